@@ -1,0 +1,37 @@
+// Single-port RAM wrapper with a one-cycle read and no write mask.
+module pra_ram_1p #(
+    parameter int unsigned Depth = 64,
+    parameter type data_t = logic [87:0],
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  data_t            wdata_i,
+    output data_t            rdata_o
+);
+
+  // BEHAVIORAL MODEL
+  // Contents are not reset and the read data holds between reads, as in the
+  // macro. A write returns no read data.
+  data_t mem_q[Depth];
+
+  always_ff @(posedge clk_i) begin
+    if (req_i) begin
+      if (we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end else begin
+        rdata_o <= mem_q[addr_i];
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  addr_in_range_a :
+  assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < Depth))
+  else $error("pra_ram_1p: address %0d out of range", addr_i);
+`endif
+
+endmodule
