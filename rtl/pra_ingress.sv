@@ -1,0 +1,149 @@
+// AXI4-Stream ingress that frames groups and routes beats to their consumers.
+module pra_ingress #(
+    parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
+    parameter type axis_req_t = pra_pkg::pra_axis_rx_req_t,
+    parameter type axis_rsp_t = pra_pkg::pra_axis_rsp_t,
+    parameter type beat_t = pra_pkg::pra_beat_t,
+    parameter type job_t = pra_pkg::pra_job_t,
+    parameter type jobq_view_t = pra_pkg::pra_jobq_view_t,
+    localparam int unsigned Depth = Cfg.job_queue_depth,
+    localparam int unsigned PopW = $clog2(pra_pkg::JobQueueDepth + 1)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  axis_req_t                       s_axis_req_i,
+    output axis_rsp_t                       s_axis_rsp_o,
+    input  jobq_view_t                      jobq_view_i,
+    output logic                [ PopW-1:0] jobq_pop_o,
+    output pra_pkg::pra_event_t [Depth-1:0] events_o,
+    output beat_t                           gram_beat_o,
+    output logic                            gram_valid_o,
+    input  logic                            gram_ready_i,
+    output beat_t                           whiten_beat_o,
+    output logic                            whiten_valid_o,
+    input  logic                            whiten_ready_i,
+    output beat_t                           precode_beat_o,
+    output logic                            precode_valid_o,
+    input  logic                            precode_ready_i
+);
+
+  import pra_pkg::*;
+
+  localparam int unsigned NumOut = 3;
+  localparam int unsigned OutGram = 0;
+  localparam int unsigned OutWhiten = 1;
+  localparam int unsigned OutPrecode = 2;
+
+  // FRAMER
+  logic  framer_ready;
+  logic  beat_valid;
+  logic  beat_ready;
+  beat_t beat;
+
+  pra_framer #(
+      .Cfg(Cfg),
+      .beat_t(beat_t),
+      .job_t(job_t),
+      .jobq_view_t(jobq_view_t)
+  ) u_framer (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(s_axis_req_i.tvalid),
+      .in_ready_o(framer_ready),
+      .in_start_i(s_axis_req_i.tuser[0]),
+      .in_seq_i(s_axis_req_i.tuser[SeqW:1]),
+      .in_last_i(s_axis_req_i.tlast),
+      .in_data_i(s_axis_req_i.tdata),
+      .abort_i(1'b0),
+      .jobq_view_i(jobq_view_i),
+      .jobq_pop_o(jobq_pop_o),
+      .events_o(events_o),
+      .out_valid_o(beat_valid),
+      .out_ready_i(beat_ready),
+      .out_beat_o(beat)
+  );
+
+  always_comb begin
+    s_axis_rsp_o = '0;
+    s_axis_rsp_o.tready = framer_ready;
+  end
+
+  // ROUTING
+  logic [NumOut-1:0] target;
+  logic [NumOut-1:0] out_ready;
+  logic [NumOut-1:0] out_free;
+  logic [NumOut-1:0] valid_q;
+  beat_t [NumOut-1:0] beat_q;
+  logic take;
+
+  always_comb begin
+    target = '0;
+    unique case (beat.kind)
+      BeatChannel, BeatClose: begin
+        target[OutGram] = 1'b1;
+        target[OutWhiten] = !beat.job.downlink;
+        target[OutPrecode] = beat.job.downlink;
+      end
+      BeatSample: target[OutWhiten] = 1'b1;
+      default: target[OutPrecode] = 1'b1;
+    endcase
+  end
+
+  assign out_ready = {precode_ready_i, whiten_ready_i, gram_ready_i};
+  assign out_free = ~valid_q | out_ready;
+  assign beat_ready = &(out_free | ~target);
+  assign take = beat_valid && beat_ready;
+
+  // OUTPUT REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      for (int o = 0; o < NumOut; o++) begin
+        if (take && target[o]) begin
+          valid_q[o] <= 1'b1;
+        end else if (out_ready[o]) begin
+          valid_q[o] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int o = 0; o < NumOut; o++) begin
+      if (take && target[o]) begin
+        beat_q[o] <= beat;
+      end
+    end
+  end
+
+  assign gram_valid_o = valid_q[OutGram];
+  assign gram_beat_o = beat_q[OutGram];
+  assign whiten_valid_o = valid_q[OutWhiten];
+  assign whiten_beat_o = beat_q[OutWhiten];
+  assign precode_valid_o = valid_q[OutPrecode];
+  assign precode_beat_o = beat_q[OutPrecode];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A copy of the reset for disable iff, because Verilator reports rst_ni
+  // there as a synchronous use of an asynchronous reset.
+  logic sva_off;
+  assign sva_off = !rst_ni;
+
+  for (genvar o = 0; o < NumOut; o++) begin : gen_out_sva
+    out_stable_a :
+    assert property (@(posedge clk_i) disable iff (sva_off)
+        valid_q[o] && !out_ready[o] |=> valid_q[o] && $stable(
+        beat_q[o]
+    ))
+    else $error("pra_ingress: output %0d changed while stalled", o);
+  end
+
+  stream_held_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      s_axis_req_i.tvalid && !s_axis_rsp_o.tready |=> s_axis_req_i.tvalid)
+  else $error("pra_ingress: TVALID dropped without TREADY");
+`endif
+
+endmodule
