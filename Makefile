@@ -27,7 +27,8 @@ help:
 	@echo "make unit-<name>           one unit testbench"
 
 # UNIT TESTBENCHES
-$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard dv/unit/%/*)
+.SECONDEXPANSION:
+$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/$$*/*) $$(wildcard model/*.h model/*.cpp)
 	@mkdir -p $(@D)
 	@if [ -f dv/unit/$*/main.cpp ]; then \
 	  $(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -f dv/unit/$*/files.f \
@@ -40,7 +41,40 @@ $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard dv/unit/%
 unit-%: $(BUILD)/unit/%/Vtb
 	@cd $(BUILD)/unit/$* && ./Vtb $(SIM_RUN_FLAGS)
 
+.SECONDARY:
+
 include dv/test.mk
 
 clean:
 	rm -rf $(BUILD)
+
+# LINT AND ELABORATION
+# Each shipped build is linted through its top; FILELIST lists its sources.
+LINT_BUILDS ?= inline
+
+.PHONY: lint lint-verilator lint-slang
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for build in $(LINT_BUILDS); do \
+	  echo "verilator -Wall: pra_$$build"; \
+	  $(VERILATOR) --lint-only -Wall --timing syn/lint/verilator.vlt -f rtl/pra_$$build.f \
+	    --top-module pra_$$build || exit 1; \
+	done
+
+lint-slang:
+	@for build in $(LINT_BUILDS); do \
+	  echo "slang: pra_$$build"; \
+	  $(SLANG) -q -f rtl/pra_$$build.f --top pra_$$build -Werror || exit 1; \
+	done
+
+.PHONY: elab
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for build in $(LINT_BUILDS); do \
+	  echo "yosys elaboration: pra_$$build"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/pra_$$build.log -p "read_slang -f rtl/pra_$$build.f --top pra_$$build; \
+	    hierarchy -check -top pra_$$build; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	    check -assert" || { tail -30 $(BUILD)/elab/pra_$$build.log; exit 1; }; \
+	done

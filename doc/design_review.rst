@@ -1,0 +1,205 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and saw only the requirements and the plan. They worked concrete cases
+through it and reported the faults they could show. A second reading of the
+plan against the requirements added the cases from DR-17 on. Each row gives
+the failing case, its severity, the fix now in the design or the reason for
+none, and the test or run that covers it. The status column says what has
+been run on the design as it stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 18 8
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - DR-01
+     - With two reference-counted contexts, group g+2 can load only when the
+       last RE of group g leaves its LLR unit, about 400 cycles after g
+       starts, while g+2 is due at 360. Whiten stalls about 67 cycles every
+       second group.
+     - high
+     - Four context slots, each counted from load until the LLR of its last
+       RE is done, with the slot count derived from the latency bound.
+     - ``pra_whiten`` unit test with a group arriving while three older
+       groups hold slots; top-level throughput run.
+     - open
+   * - DR-02
+     - The metric ignored the constellation scale, so a noise-free 64-QAM
+       corner point was decided as an inner point, and QPSK and 256-QAM
+       could not share one scale.
+     - high
+     - L carries c of each layer, symbols stay on the odd-integer grid.
+     - Noise-free cases of every order and QPSK mixed with 256-QAM, against
+       the model and the exhaustive detector.
+     - open
+   * - DR-03
+     - A nearest-point fallback leaf lies above 2r, so a clamped fill at the
+       current radius gives every LLR the wrong sign.
+     - high
+     - In nearest-point mode the radius is the path metric plus the original
+       radius, and the clamped fill uses the current radius.
+     - Engine case where every child fails twice, in both fill modes, with
+       the LLR sign assertion on.
+     - open
+   * - DR-04
+     - Greedy sorted-QR ordering with h_a = e1, h_b = 10 e2 and
+       h_c = 10 e2 + 0.1 e3 puts the most reliable layer deepest.
+     - medium
+     - V-BLAST order from a min-diagonal pivoted Cholesky of G^-1.
+     - Python ordering check on this case and random channels; factor cycle
+       counts at four and eight layers.
+     - open
+   * - DR-05
+     - MMSE loading adds N0 ||D x||^2 to every metric and biases the LLRs.
+     - medium
+     - The LLR unit subtracts N0 sum c_t^2 |x_t|^2 from each leaf first.
+     - Loading-on cases against the model and the Python max-log reference.
+     - open
+   * - DR-06
+     - Claiming the output bank at the start of the fetch keeps a bank pair
+       about 95 cycles per vector, over the 90-cycle budget.
+     - high
+     - Claim the bank at the first child write, and hold children in the PS
+       blocks while it is still read.
+     - Bank occupancy printed per stage by the harness; throughput run.
+     - open
+   * - DR-07
+     - The budget had no examination rate, and with alpha = 1 a stage needs
+       about 96 cycles per vector.
+     - high
+     - Examinations in the budget, and alpha = 0.25 at 64 antennas from the
+       1e-4 tail criterion.
+     - Throughput run with survivors and examinations printed per stage.
+     - open
+   * - DR-08
+     - At group size 1 the factorization sets the rate, about 13 times short
+       of the per-RE target, and the target named no group size.
+     - high
+     - Target stated at group size 16 with one i.i.d. H per group, and the
+       rate tabled for every group size.
+     - Harness runs at group sizes 1, 4 and 16.
+     - open
+   * - DR-09
+     - A PSK step loop with squares in it needs about 4.5 ns, over two
+       cycles.
+     - medium
+     - Expand the metric, form |P_c|^2 and l_tt P_c once per survivor, and
+       keep shifts and adds in the loop.
+     - Synthesis timing of ``pra_extend`` at 450 MHz, slow corner.
+     - open
+   * - DR-10
+     - The reduced layout build is about 350,000 cells, far over the
+       40,000-cell line.
+     - medium
+     - The configuration also scales PS blocks, MAC lanes, K and layer
+       maxima, and the large units are laid out one by one.
+     - ``make pnr`` and ``make synth`` reports.
+     - open
+   * - DR-11
+     - One ROB RAM takes writes from four LLR units at once, so a write can
+       wait.
+     - medium
+     - ROB banked by engine with a dispatch-order list.
+     - ``pra_rob`` unit test with four engines finishing in one cycle and
+       the ordering assertion on.
+     - open
+   * - DR-12
+     - A dropped TLAST makes the framer discard the next group and pair every
+       later group with the wrong job, silently.
+     - high
+     - Start marker and 4-bit sequence number in TUSER; the framer
+       resynchronizes on start markers and flags skipped jobs.
+     - ``pra_ingress`` unit test: missing TLAST, spurious TLAST in each part
+       and a sequence gap, each followed by good groups.
+     - open
+   * - DR-13
+     - A lookaside bus error mid-job leaves REs waiting in whiten, so the DMA
+       hangs or the next job fills the old group.
+     - high
+     - On abort the shared framer closes the group, the DMA suppresses the
+       delivered REs and goes on after they drain.
+     - Lookaside bus-error tests (lookaside build not built yet).
+     - not built
+   * - DR-14
+     - A ring wholly inside the radius makes the PSK walk cycle or store
+       duplicate children.
+     - high
+     - Each side is bounded by half the ring's points.
+     - Duplicate-child assertion; ``pra_extend`` cases with a large radius
+       and QPSK at low SNR.
+     - open
+   * - DR-15
+     - The retry re-reads the bank, and the fallback used the first fetched
+       survivor instead of the best.
+     - high
+     - The best fetched survivor is kept in a register, and the fetch
+       invariant holds per attempt.
+     - Retry case with the per-attempt fetch assertion; fallback case
+       checking the survivor used.
+     - open
+   * - DR-16
+     - Rank deficiency that rounds to a small positive pivot escapes the flag
+       and saturates L^-1 and A.
+     - medium
+     - Pivots below a floor under the smallest pivot of condition number 100
+       are floored and flagged.
+     - Two identical columns, with and without loading, flag every time.
+     - open
+   * - DR-17
+     - A group cut after its context has loaded (channel and 5 REs, a long
+       pause, then an early TLAST) leaves 11 references that are never
+       released, and four such groups hang dispatch.
+     - high
+     - The context loads and dispatch starts only after the framer closes
+       the group, with the count and the TLAST position taken from the
+       complete REs.
+     - ``pra_whiten`` slow-group case.
+     - open
+   * - DR-18
+     - A nearest-point fallback at the last depth leaves the radius below the
+       leaf, so the clamped fill inverts every LLR of the vector.
+     - high
+     - Whenever a nearest point is stored, at any depth including the last,
+       the radius becomes its metric plus the original radius.
+     - Engine fallback case at the last depth with the sign assertion.
+     - open
+   * - DR-19
+     - The precoder weights W = H D G^-1 D invert H^H, not the reciprocal
+       downlink channel H^T, so a two-antenna case cancels the signal.
+     - high
+     - Downlink defined as r = H^T W x with W = conj(H D G^-1 D).
+     - H^T W close to a scaled identity (precoder not built yet).
+     - not built
+   * - DR-20
+     - A resent or stale group number pops every queued job, and the stream
+       stays behind the queue for good.
+     - high
+     - Skipped jobs are popped only when the number matches a queued job;
+       otherwise the group is discarded and the queue is unchanged. The
+       queue holds 8 jobs.
+     - ``pra_ingress`` resent-group case with three jobs queued.
+     - open
+   * - DR-21
+     - Mixed QAM orders make G = D H^H H D up to 85 times worse conditioned,
+       so the pivot floor flags a valid 256-QAM layer.
+     - high
+     - G is factored without D, the pivot comparison is weighted by
+       1/c_j^2, and L's columns are multiplied by c_j afterwards.
+     - Factor check with orthogonal QPSK and 256-QAM columns of norm 1 and
+       0.02.
+     - open
+   * - DR-22
+     - Lookaside descriptors bypass the job field checks, and K = 0 hangs an
+       engine.
+     - high
+     - The job checker is shared, and every fetched descriptor is checked
+       before any data read.
+     - Lookaside descriptor with bad fields (lookaside build not built yet).
+     - not built

@@ -1,0 +1,11 @@
+`verilator_config
+// Package constants and helpers serve every unit, the models and the tops,
+// so a build that leaves some of them unused is expected.
+lint_off -rule UNUSEDPARAM -file "*pra_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*pra_pkg.sv"
+// Outputs left open at an instance are deliberate: ring pointers in the
+// inline build, statistics the top does not use.
+lint_off -rule PINCONNECTEMPTY
+// Statistics kept for the testbench only.
+lint_off -rule UNUSEDSIGNAL -file "*pra_inline.sv" -match "*engine_*"
+lint_off -rule UNUSEDSIGNAL -file "*pra_inline.sv" -match "*rob_max_latency*"
