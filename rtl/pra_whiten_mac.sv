@@ -1,0 +1,352 @@
+// Shared complex multiplier array that forms A and applies it to the samples.
+module pra_whiten_mac #(
+    parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
+    localparam int unsigned Lanes = Cfg.mac_lanes,
+    localparam int unsigned AW = 18,  // A entries, s1.16
+    localparam int unsigned BankW = 1,
+    localparam int unsigned BlockW = 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Operation, one cycle after issue
+    input logic op_valid_i,
+    input logic op_form_i,  // forming A
+    input logic op_first_i,  // first term of a sum
+    input logic op_last_i,  // last term of a sum
+    input logic op_row_last_i,  // last depth of an RE
+    input logic [BankW-1:0] op_bank_i,
+    input logic [pra_pkg::LayerIdxW-1:0] op_depth_i,
+    input logic [BlockW-1:0] op_block_i,
+    input logic signed [pra_pkg::ExpW-1:0] op_exp_i,
+    input logic [Lanes-1:0] lane_valid_i,
+    input pra_pkg::pra_cplx_m_t m_i,
+    input logic signed [Lanes-1:0][1:0][AW-1:0] a_i,  // [lane][im, re]
+    input pra_pkg::pra_cplx16_t [Lanes-1:0] h_i,
+    input pra_pkg::pra_cplx16_t [Lanes-1:0] y_i,
+
+    // A row block
+    output logic                                              a_wr_valid_o,
+    output logic        [             BankW-1:0]              a_wr_bank_o,
+    output logic        [pra_pkg::LayerIdxW-1:0]              a_wr_depth_o,
+    output logic        [            BlockW-1:0]              a_wr_block_o,
+    output logic signed [             Lanes-1:0][1:0][AW-1:0] a_wr_data_o,
+
+    // z entry
+    output logic                                          z_valid_o,
+    output logic                 [pra_pkg::LayerIdxW-1:0] z_depth_o,
+    output logic                                          z_end_o,    // completes the RE
+    output pra_pkg::pra_cplx_z_t                          z_o
+);
+
+  import pra_pkg::*;
+
+  localparam int unsigned XW = MW;  // multiplicand, M or sign-extended A
+  localparam int unsigned YW = SampleW;
+  localparam int unsigned PW = XW + YW;
+  localparam int unsigned SumW = PW + 4;  // A sums over up to 8 depths
+  localparam int unsigned ZSumW = 44;  // z sums over up to 64 antennas
+  localparam int unsigned Quads = Lanes / 8;
+
+  typedef struct packed {
+    logic signed [PW-1:0] rr;
+    logic signed [PW-1:0] ii;
+    logic signed [PW-1:0] ri;
+    logic signed [PW-1:0] ir;
+  } prod_t;
+
+  typedef struct packed {
+    logic signed [ZSumW-1:0] im;
+    logic signed [ZSumW-1:0] re;
+  } zsum_t;
+
+  typedef struct packed {
+    logic                   form;
+    logic                   first;
+    logic                   last;
+    logic                   row_last;
+    logic [BankW-1:0]       bank;
+    logic [LayerIdxW-1:0]   depth;
+    logic [BlockW-1:0]      block;
+    logic signed [ExpW-1:0] exp;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic                   first;
+    logic                   last;
+    logic                   row_last;
+    logic [LayerIdxW-1:0]   depth;
+    logic signed [ExpW-1:0] exp;
+  } zctrl_t;
+
+  function automatic logic signed [AW-1:0] round_a(logic signed [SumW-1:0] sum,
+                                                   logic signed [ExpW-1:0] exp);
+    int                 shift;
+    logic signed [63:0] wide;
+    shift = 22 - (int'(exp) >>> 1);
+    wide  = (64'(sum) + (64'sd1 <<< (shift - 1))) >>> shift;
+    if (wide > 64'sd131071) begin
+      return AW'(131071);
+    end else if (wide < -64'sd131072) begin
+      return AW'(-131072);
+    end
+    return AW'(wide);
+  endfunction
+
+  function automatic logic signed [ZW-1:0] round_z(logic signed [ZSumW-1:0] sum,
+                                                   logic signed [ExpW-1:0] exp);
+    int                 shift;
+    logic signed [63:0] wide;
+    shift = 12 - (int'(exp) >>> 1);
+    if (shift > 0) begin
+      wide = (64'(sum) + (64'sd1 <<< (shift - 1))) >>> shift;
+    end else begin
+      wide = 64'(sum) <<< (-shift);
+    end
+    if (wide > 64'sd8388607) begin
+      return ZW'(8388607);
+    end else if (wide < -64'sd8388608) begin
+      return ZW'(-8388608);
+    end
+    return ZW'(wide);
+  endfunction
+
+  ctrl_t op_ctrl;
+  assign op_ctrl = '{
+          form: op_form_i,
+          first: op_first_i,
+          last: op_last_i,
+          row_last: op_row_last_i,
+          bank: op_bank_i,
+          depth: op_depth_i,
+          block: op_block_i,
+          exp: op_exp_i
+      };
+
+  // PRODUCTS
+  // Lanes above n_rx enter as zero so that neither A nor z sees them.
+  logic              prod_valid_q;
+  ctrl_t             prod_ctrl_q;
+  prod_t [Lanes-1:0] prod_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_valid_q <= 1'b0;
+    end else begin
+      prod_valid_q <= op_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_valid_i) begin
+      prod_ctrl_q <= op_ctrl;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        logic signed [XW-1:0] x_re;
+        logic signed [XW-1:0] x_im;
+        logic signed [YW-1:0] y_re;
+        logic signed [YW-1:0] y_im;
+        if (op_form_i) begin
+          x_re = m_i.re;
+          x_im = m_i.im;
+          y_re = h_i[lane].re;
+          y_im = h_i[lane].im;
+        end else begin
+          x_re = XW'($signed(a_i[lane][0]));
+          x_im = XW'($signed(a_i[lane][1]));
+          y_re = y_i[lane].re;
+          y_im = y_i[lane].im;
+        end
+        if (!lane_valid_i[lane]) begin
+          y_re = '0;
+          y_im = '0;
+        end
+        prod_q[lane].rr <= PW'(x_re) * PW'(y_re);
+        prod_q[lane].ii <= PW'(x_im) * PW'(y_im);
+        prod_q[lane].ri <= PW'(x_re) * PW'(y_im);
+        prod_q[lane].ir <= PW'(x_im) * PW'(y_re);
+      end
+    end
+  end
+
+  // A ACCUMULATION
+  logic                                  form_step;
+  logic                                  acc_done_q;
+  logic        [    BankW-1:0]           acc_bank_q;
+  logic        [LayerIdxW-1:0]           acc_depth_q;
+  logic        [   BlockW-1:0]           acc_block_q;
+  logic signed [     ExpW-1:0]           acc_exp_q;
+  logic signed [    Lanes-1:0][SumW-1:0] acc_re_q;
+  logic signed [    Lanes-1:0][SumW-1:0] acc_im_q;
+
+  assign form_step = prod_valid_q && prod_ctrl_q.form;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_done_q <= 1'b0;
+    end else begin
+      acc_done_q <= form_step && prod_ctrl_q.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (form_step) begin
+      acc_bank_q  <= prod_ctrl_q.bank;
+      acc_depth_q <= prod_ctrl_q.depth;
+      acc_block_q <= prod_ctrl_q.block;
+      acc_exp_q   <= prod_ctrl_q.exp;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        logic signed [SumW-1:0] term_re;
+        logic signed [SumW-1:0] term_im;
+        term_re = SumW'(prod_q[lane].rr) - SumW'(prod_q[lane].ii);
+        term_im = SumW'(prod_q[lane].ri) + SumW'(prod_q[lane].ir);
+        acc_re_q[lane] <= prod_ctrl_q.first ? term_re : acc_re_q[lane] + term_re;
+        acc_im_q[lane] <= prod_ctrl_q.first ? term_im : acc_im_q[lane] + term_im;
+      end
+    end
+  end
+
+  // A ROUNDING
+  // The imaginary sum is negated before the rounding, because rounding half up
+  // is not symmetric about zero.
+  logic a_wr_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_wr_valid_q <= 1'b0;
+    end else begin
+      a_wr_valid_q <= acc_done_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_done_q) begin
+      a_wr_bank_o  <= acc_bank_q;
+      a_wr_depth_o <= acc_depth_q;
+      a_wr_block_o <= acc_block_q;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        a_wr_data_o[lane][0] <= round_a(acc_re_q[lane], acc_exp_q);
+        a_wr_data_o[lane][1] <= round_a(-acc_im_q[lane], acc_exp_q);
+      end
+    end
+  end
+
+  assign a_wr_valid_o = a_wr_valid_q;
+
+  // Z ADDER TREE
+  logic                 pair_valid_q;
+  zctrl_t               pair_ctrl_q;
+  zsum_t  [Lanes/2-1:0] pair_q;
+  logic                 quad_valid_q;
+  zctrl_t               quad_ctrl_q;
+  zsum_t  [  Quads-1:0] quad_q;
+  logic                 block_valid_q;
+  zctrl_t               block_ctrl_q;
+  zsum_t                block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q  <= 1'b0;
+      quad_valid_q  <= 1'b0;
+      block_valid_q <= 1'b0;
+    end else begin
+      pair_valid_q  <= prod_valid_q && !prod_ctrl_q.form;
+      quad_valid_q  <= pair_valid_q;
+      block_valid_q <= quad_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prod_valid_q && !prod_ctrl_q.form) begin
+      pair_ctrl_q <= '{
+          first: prod_ctrl_q.first,
+          last: prod_ctrl_q.last,
+          row_last: prod_ctrl_q.row_last,
+          depth: prod_ctrl_q.depth,
+          exp: prod_ctrl_q.exp
+      };
+      for (int pair = 0; pair < Lanes / 2; pair++) begin
+        pair_q[pair].re <= ZSumW'(prod_q[2*pair].rr) - ZSumW'(prod_q[2*pair].ii)
+            + ZSumW'(prod_q[2*pair+1].rr) - ZSumW'(prod_q[2*pair+1].ii);
+        pair_q[pair].im <= ZSumW'(prod_q[2*pair].ri) + ZSumW'(prod_q[2*pair].ir)
+            + ZSumW'(prod_q[2*pair+1].ri) + ZSumW'(prod_q[2*pair+1].ir);
+      end
+    end
+
+    if (pair_valid_q) begin
+      quad_ctrl_q <= pair_ctrl_q;
+      for (int quad = 0; quad < Quads; quad++) begin
+        quad_q[quad].re <= pair_q[4*quad].re + pair_q[4*quad+1].re
+            + pair_q[4*quad+2].re + pair_q[4*quad+3].re;
+        quad_q[quad].im <= pair_q[4*quad].im + pair_q[4*quad+1].im
+            + pair_q[4*quad+2].im + pair_q[4*quad+3].im;
+      end
+    end
+
+    if (quad_valid_q) begin
+      zsum_t total;
+      total = '0;
+      for (int quad = 0; quad < Quads; quad++) begin
+        total.re = total.re + quad_q[quad].re;
+        total.im = total.im + quad_q[quad].im;
+      end
+      block_ctrl_q <= quad_ctrl_q;
+      block_q      <= total;
+    end
+  end
+
+  // Z BLOCK ACCUMULATION
+  logic                        sum_valid_q;
+  logic        [LayerIdxW-1:0] sum_depth_q;
+  logic                        sum_end_q;
+  logic signed [     ExpW-1:0] sum_exp_q;
+  zsum_t                       sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= block_valid_q && block_ctrl_q.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (block_valid_q) begin
+      sum_depth_q <= block_ctrl_q.depth;
+      sum_end_q   <= block_ctrl_q.row_last;
+      sum_exp_q   <= block_ctrl_q.exp;
+      if (block_ctrl_q.first) begin
+        sum_q <= block_q;
+      end else begin
+        sum_q.re <= sum_q.re + block_q.re;
+        sum_q.im <= sum_q.im + block_q.im;
+      end
+    end
+  end
+
+  // Z ROUNDING
+  assign z_valid_o = sum_valid_q;
+  assign z_depth_o = sum_depth_q;
+  assign z_end_o = sum_end_q;
+  assign z_o.re = round_z(sum_q.re, sum_exp_q);
+  assign z_o.im = round_z(sum_q.im, sum_exp_q);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  initial begin
+    if (Lanes != StreamLanes) begin
+      $fatal(1, "pra_whiten_mac: mac_lanes must equal the stream lanes");
+    end
+  end
+
+  exp_even_a :
+  assert property (@(posedge clk_i) disable iff (in_reset) op_valid_i |-> !op_exp_i[0]);
+
+  form_sum_closed_a :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      op_valid_i && op_form_i && !op_last_i |=> op_valid_i && op_form_i && !op_first_i);
+`endif
+
+endmodule
