@@ -78,3 +78,10 @@ elab:
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
 	    check -assert" || { tail -30 $(BUILD)/elab/pra_$$build.log; exit 1; }; \
 	done
+
+# MUTANTS
+# Every row of dv/mutants/mutants.tsv is applied to a copy and run against
+# its unit test.
+.PHONY: mutants
+mutants:
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh

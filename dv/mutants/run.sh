@@ -7,49 +7,58 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
 work=$root/${BUILD:-build}/mutants
-filter=${1:-}
-mkdir -p "$work"
-killed=0
-survived=0
-unbuilt=0
-waived=0
-report=$work/report.tsv
-printf 'id\tresult\n' >"$report"
 
-while IFS=$'\t' read -r id unit class file line old new test; do
-  [ "$id" = id ] && continue
-  [ -z "$filter" ] || [[ " $filter " == *" $id "* ]] || [[ " $filter " == *" $unit "* ]] || continue
-  copy=$work/$id
+run_one() {
+  local id=$1 unit class file line old new test
+  IFS=$'\t' read -r id unit class file line old new test < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
+  local copy=$work/$id result
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && tar cf - --exclude=./build --exclude=./.git .) | tar xf - -C "$copy"
-  current=$(sed -n "${line}p" "$copy/$file")
-  if [ "$current" != "$old" ]; then
-    echo "$id: line $file:$line has changed, row must be redrawn" >&2
-    printf '%s\tline-gone\n' "$id" >>"$report"
-    unbuilt=$((unbuilt + 1))
-    continue
-  fi
-  NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
-    "$copy/$file" >"$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
-  if ! make -C "$copy" --no-print-directory "build/unit/$test/Vtb" >"$copy/build.log" 2>&1; then
-    result=no-build
-    unbuilt=$((unbuilt + 1))
-  elif make -C "$copy" --no-print-directory "unit-$test" SEED="${SEED:-3}" >"$copy/run.log" 2>&1; then
-    if [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
-      result=waived
-      waived=$((waived + 1))
-    else
-      result=SURVIVED
-      survived=$((survived + 1))
-    fi
+  if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    result=line-gone
   else
-    result=killed
-    killed=$((killed + 1))
+    NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
+      "$copy/$file" >"$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
+    if ! make -C "$copy" --no-print-directory BUILD=build "build/unit/$test/Vtb" \
+      >"$copy/build.log" 2>&1; then
+      result=no-build
+    elif make -C "$copy" --no-print-directory BUILD=build "unit-$test" SEED="${SEED:-3}" \
+      >"$copy/run.log" 2>&1; then
+      if [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
+        result=waived
+      else
+        result=SURVIVED
+      fi
+    else
+      result=killed
+    fi
   fi
-  printf '%s\t%s\n' "$id" "$result" >>"$report"
-  printf '%-4s %-10s %-8s %s:%s\n' "$id" "$result" "$class" "$file" "$line"
-done <"$table"
+  printf '%s\t%s\t%s\t%s:%s\n' "$id" "$result" "$class" "$file" "$line" >"$work/$id.result"
+  rm -rf "$copy/build"
+}
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $unbuilt not built"
+if [ "${1:-}" = --one ]; then
+  run_one "$2"
+  exit 0
+fi
+
+filter=${1:-}
+mkdir -p "$work"
+rm -f "$work"/*.result
+ids=$(awk -F'\t' -v f=" $filter " 'NR > 1 && (f == "  " || index(f, " " $1 " ") || index(f, " " $2 " ")) { print $1 }' "$table")
+printf '%s\n' $ids | xargs -P "${JOBS:-$(nproc)}" -I{} "$0" --one {}
+
+killed=0 survived=0 waived=0 unbuilt=0
+for id in $ids; do
+  result_line=$(cat "$work/$id.result" 2>/dev/null || printf '%s\tmissing\n' "$id")
+  echo "$result_line"
+  case $(cut -f2 <<<"$result_line") in
+    killed) killed=$((killed + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    SURVIVED) survived=$((survived + 1)) ;;
+    *) unbuilt=$((unbuilt + 1)) ;;
+  esac
+done
+echo "mutants: $killed killed, $survived survived, $waived waived, $unbuilt not built or line gone"
 [ "$survived" = 0 ] && [ "$unbuilt" = 0 ]
