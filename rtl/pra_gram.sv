@@ -1,0 +1,429 @@
+// Block-scaled Gram matrix of a group's channel columns.
+module pra_gram #(
+    parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
+    parameter type beat_t = pra_pkg::pra_beat_t,
+    parameter type gram_t = pra_pkg::pra_gram_t
+) (
+    input  logic  clk_i,
+    input  logic  rst_ni,
+    input  logic  beat_valid_i,
+    output logic  beat_ready_o,
+    input  beat_t beat_i,
+    output logic  gram_valid_o,
+    input  logic  gram_ready_i,
+    output gram_t gram_o
+);
+
+  import pra_pkg::*;
+
+  localparam int unsigned Lanes = StreamLanes;
+  localparam int unsigned Layers = Cfg.max_layers;
+  localparam int unsigned Blocks = (Cfg.max_rx + Lanes - 1) / Lanes;
+  localparam int unsigned BlockW = (Blocks > 1) ? $clog2(Blocks) : 1;
+  localparam int unsigned ColW = (Layers > 1) ? $clog2(Layers) : 1;
+  localparam int unsigned Depth = 2 * Layers * Blocks;
+  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned ProdW = 2 * SampleW;
+  localparam int unsigned Tree1W = ProdW + 2;  // four products
+  localparam int unsigned Tree2W = Tree1W + 2;
+  localparam int unsigned SumW = Tree2W + 2;
+  localparam int unsigned AccW = 40;  // 30 fraction bits
+  localparam int unsigned LoadW = AccW + 2;  // 32 fraction bits
+  localparam int unsigned LeadW = $clog2(LoadW);
+  localparam int unsigned WideW = LoadW + 28;
+
+  typedef pra_cplx16_t [Lanes-1:0] word_t;
+
+  typedef struct packed {
+    logic            last;
+    logic            first;  // first block of the pair
+    logic [ColW-1:0] row;
+    logic [ColW-1:0] col;
+  } tag_t;
+
+  typedef struct packed {
+    logic signed [AccW-1:0] im;
+    logic signed [AccW-1:0] re;
+  } acc_t;
+
+  typedef struct packed {
+    logic signed [LoadW-1:0] im;
+    logic signed [LoadW-1:0] re;
+  } load_t;
+
+  // INPUT BUFFERS
+  logic alive_q;  // low in reset and in the first cycle after it
+  logic [1:0] full_q;
+  pra_job_t job_q[2];
+  logic fill_q;
+  logic read_q;
+  logic beat_fire;
+  logic channel_fire;
+  logic close_fire;
+  logic release_buffer;
+
+  assign beat_ready_o = alive_q && !full_q[fill_q];
+  assign beat_fire = beat_valid_i && beat_ready_o;
+  assign channel_fire = beat_fire && (beat_i.kind == BeatChannel);
+  assign close_fire = beat_fire && (beat_i.kind == BeatClose) && !beat_i.drop;
+
+  logic unused_beat;
+  assign unused_beat = ^{beat_i.re, beat_i.re_count};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+      full_q  <= '0;
+      fill_q  <= 1'b0;
+      read_q  <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+      if (close_fire) begin
+        full_q[fill_q] <= 1'b1;
+        fill_q <= !fill_q;
+      end
+      if (release_buffer) begin
+        full_q[read_q] <= 1'b0;
+        read_q <= !read_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (close_fire) begin
+      job_q[fill_q] <= beat_i.job;
+    end
+  end
+
+  // Lanes above n_rx are written as zero so that the MAC needs no mask.
+  word_t write_word;
+  logic [AddrW-1:0] write_addr;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if ((int'(beat_i.block) * Lanes + lane) < int'(beat_i.job.n_rx)) begin
+        write_word[lane] = beat_i.data[lane];
+      end else begin
+        write_word[lane] = '0;
+      end
+    end
+    write_addr = AddrW'((int'(fill_q) * Layers + int'(beat_i.col)) * Blocks + int'(beat_i.block));
+  end
+
+  // MAC SEQUENCER
+  typedef enum logic [1:0] {
+    MacIdle,
+    MacIssue,
+    MacDrain
+  } mac_state_e;
+
+  mac_state_e mac_state_q;
+  logic [ColW-1:0] row_q;
+  logic [ColW-1:0] col_q;
+  logic [BlockW-1:0] block_q;
+  logic [LayerW-1:0] layers_q;
+  logic [BlockW-1:0] last_block_q;
+  pra_job_t mac_job_q;
+  logic issue;
+  logic issue_last;
+  logic pair_last;
+  logic out_load;
+
+  assign issue = (mac_state_q == MacIssue);
+  assign pair_last = (block_q == last_block_q);
+  assign issue_last = issue && pair_last && (LayerW'(row_q) == layers_q - 1)
+      && (LayerW'(col_q) == layers_q - 1);
+  assign release_buffer = issue_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mac_state_q <= MacIdle;
+    end else begin
+      unique case (mac_state_q)
+        MacIdle: begin
+          if (full_q[read_q]) begin
+            mac_state_q <= MacIssue;
+          end
+        end
+        MacIssue: begin
+          if (issue_last) begin
+            mac_state_q <= MacDrain;
+          end
+        end
+        MacDrain: begin
+          if (out_load) begin
+            mac_state_q <= MacIdle;
+          end
+        end
+        default: mac_state_q <= MacIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mac_state_q == MacIdle) begin
+      row_q <= '0;
+      col_q <= '0;
+      block_q <= '0;
+      mac_job_q <= job_q[read_q];
+      layers_q <= job_q[read_q].n_layers;
+      last_block_q <= (int'(job_q[read_q].n_rx) > Lanes) ? BlockW'(Blocks - 1) : '0;
+    end else if (issue) begin
+      if (!pair_last) begin
+        block_q <= block_q + 1'b1;
+      end else begin
+        block_q <= '0;
+        if (LayerW'(col_q) == layers_q - 1) begin
+          row_q <= row_q + 1'b1;
+          col_q <= row_q + 1'b1;
+        end else begin
+          col_q <= col_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // CHANNEL RAMS
+  word_t row_word;
+  word_t col_word;
+  logic [AddrW-1:0] row_addr;
+  logic [AddrW-1:0] col_addr;
+
+  assign row_addr = AddrW'((int'(read_q) * Layers + int'(row_q)) * Blocks + int'(block_q));
+  assign col_addr = AddrW'((int'(read_q) * Layers + int'(col_q)) * Blocks + int'(block_q));
+
+  pra_ram_1r1w #(
+      .Depth (Depth),
+      .data_t(word_t)
+  ) u_row_ram (
+      .clk_i  (clk_i),
+      .we_i   (channel_fire),
+      .waddr_i(write_addr),
+      .wdata_i(write_word),
+      .re_i   (issue),
+      .raddr_i(row_addr),
+      .rdata_o(row_word)
+  );
+
+  pra_ram_1r1w #(
+      .Depth (Depth),
+      .data_t(word_t)
+  ) u_col_ram (
+      .clk_i  (clk_i),
+      .we_i   (channel_fire),
+      .waddr_i(write_addr),
+      .wdata_i(write_word),
+      .re_i   (issue),
+      .raddr_i(col_addr),
+      .rdata_o(col_word)
+  );
+
+  // PIPELINE TAGS
+  localparam int unsigned MacStages = 5;  // read, product, three tree levels
+  logic [MacStages-1:0] mac_valid_q;
+  tag_t mac_tag_q[MacStages];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mac_valid_q <= '0;
+    end else begin
+      mac_valid_q <= {mac_valid_q[MacStages-2:0], issue};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mac_tag_q[0] <= '{last: issue_last, first: (block_q == '0), row: row_q, col: col_q};
+    for (int unsigned stage = 1; stage < MacStages; stage++) begin
+      mac_tag_q[stage] <= mac_tag_q[stage-1];
+    end
+  end
+
+  // PRODUCTS
+  // conj(h_row) h_col per lane: re = rr + ii, im = ri - ir
+  logic signed [ProdW-1:0] prod_rr_q[Lanes];
+  logic signed [ProdW-1:0] prod_ii_q[Lanes];
+  logic signed [ProdW-1:0] prod_ri_q[Lanes];
+  logic signed [ProdW-1:0] prod_ir_q[Lanes];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      prod_rr_q[lane] <= row_word[lane].re * col_word[lane].re;
+      prod_ii_q[lane] <= row_word[lane].im * col_word[lane].im;
+      prod_ri_q[lane] <= row_word[lane].re * col_word[lane].im;
+      prod_ir_q[lane] <= row_word[lane].im * col_word[lane].re;
+    end
+  end
+
+  // ADDER TREE
+  logic signed [Tree1W-1:0] tree1_re_q[Lanes/2];
+  logic signed [Tree1W-1:0] tree1_im_q[Lanes/2];
+  logic signed [Tree2W-1:0] tree2_re_q[Lanes/8];
+  logic signed [Tree2W-1:0] tree2_im_q[Lanes/8];
+  logic signed [  SumW-1:0] sum_re_q;
+  logic signed [  SumW-1:0] sum_im_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned pair = 0; pair < Lanes / 2; pair++) begin
+      tree1_re_q[pair] <= Tree1W'(prod_rr_q[2*pair]) + Tree1W'(prod_ii_q[2*pair])
+          + Tree1W'(prod_rr_q[2*pair+1]) + Tree1W'(prod_ii_q[2*pair+1]);
+      tree1_im_q[pair] <= Tree1W'(prod_ri_q[2*pair]) - Tree1W'(prod_ir_q[2*pair])
+          + Tree1W'(prod_ri_q[2*pair+1]) - Tree1W'(prod_ir_q[2*pair+1]);
+    end
+    for (int unsigned quad = 0; quad < Lanes / 8; quad++) begin
+      tree2_re_q[quad] <= Tree2W'(tree1_re_q[4*quad]) + Tree2W'(tree1_re_q[4*quad+1])
+          + Tree2W'(tree1_re_q[4*quad+2]) + Tree2W'(tree1_re_q[4*quad+3]);
+      tree2_im_q[quad] <= Tree2W'(tree1_im_q[4*quad]) + Tree2W'(tree1_im_q[4*quad+1])
+          + Tree2W'(tree1_im_q[4*quad+2]) + Tree2W'(tree1_im_q[4*quad+3]);
+    end
+    sum_re_q <= SumW'(tree2_re_q[0]) + SumW'(tree2_re_q[1]) + SumW'(tree2_re_q[2])
+        + SumW'(tree2_re_q[3]);
+    sum_im_q <= SumW'(tree2_im_q[0]) + SumW'(tree2_im_q[1]) + SumW'(tree2_im_q[2])
+        + SumW'(tree2_im_q[3]);
+  end
+
+  // ACCUMULATORS
+  acc_t acc_q[Layers][Layers];
+  tag_t sum_tag;
+  logic acc_done_q;
+
+  assign sum_tag = mac_tag_q[MacStages-1];
+
+  always_ff @(posedge clk_i) begin
+    if (mac_valid_q[MacStages-1]) begin
+      if (sum_tag.first) begin
+        acc_q[sum_tag.row][sum_tag.col].re <= AccW'(sum_re_q);
+        acc_q[sum_tag.row][sum_tag.col].im <= AccW'(sum_im_q);
+      end else begin
+        acc_q[sum_tag.row][sum_tag.col].re <= acc_q[sum_tag.row][sum_tag.col].re + AccW'(sum_re_q);
+        acc_q[sum_tag.row][sum_tag.col].im <= acc_q[sum_tag.row][sum_tag.col].im + AccW'(sum_im_q);
+      end
+    end
+  end
+
+
+  // LOADING
+  load_t load_q[Layers][Layers];
+  logic load_done_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned row = 0; row < Layers; row++) begin
+      for (int unsigned col = 0; col < Layers; col++) begin
+        if ((row <= col) && (col < int'(mac_job_q.n_layers))) begin
+          load_q[row][col].re <= {acc_q[row][col].re, 2'b00};
+          load_q[row][col].im <= {acc_q[row][col].im, 2'b00};
+          if ((row == col) && mac_job_q.mmse) begin
+            load_q[row][col].re <= {acc_q[row][col].re, 2'b00} + LoadW'(mac_job_q.n0);
+          end
+        end else begin
+          load_q[row][col] <= '0;
+        end
+      end
+    end
+  end
+
+  // EXPONENT
+  logic [LoadW-1:0] diag_max;
+  logic [LoadW-1:0] diag_max_q;
+  logic [LeadW-2:0] lead_pair;  // leading one index / 2
+  logic signed [ExpW-1:0] exp_q;
+  logic max_done_q;
+  logic exp_done_q;
+
+  always_comb begin
+    diag_max = '0;
+    for (int unsigned row = 0; row < Layers; row++) begin
+      if (load_q[row][row].re > $signed(diag_max)) begin
+        diag_max = load_q[row][row].re;
+      end
+    end
+    lead_pair = '0;
+    for (int unsigned bit_index = 0; bit_index < LoadW; bit_index++) begin
+      if (diag_max_q[bit_index]) begin
+        lead_pair = (LeadW - 1)'(bit_index >> 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    diag_max_q <= diag_max;
+    exp_q <= ExpW'(30 - 2 * int'(lead_pair));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_done_q  <= 1'b0;
+      load_done_q <= 1'b0;
+      max_done_q  <= 1'b0;
+      exp_done_q  <= 1'b0;
+    end else begin
+      acc_done_q  <= mac_valid_q[MacStages-1] && sum_tag.last;
+      load_done_q <= acc_done_q;
+      max_done_q  <= load_done_q;
+      exp_done_q  <= max_done_q;
+    end
+  end
+
+  // SCALING AND OUTPUT
+  // g = rnd(C << 28, 30 - e), which covers both shift directions.
+  logic [5:0] shift;
+  gram_t gram_d;
+
+  assign shift = 6'(30 - int'(exp_q));
+
+  always_comb begin
+    gram_d = '0;
+    gram_d.job = mac_job_q;
+    gram_d.exp = exp_q;
+    for (int unsigned row = 0; row < Layers; row++) begin
+      for (int unsigned col = 0; col < Layers; col++) begin
+        logic signed [WideW-1:0] wide_re;
+        logic signed [WideW-1:0] wide_im;
+        logic signed [WideW-1:0] half;
+        half = (shift == '0) ? '0 : (WideW'(1) <<< (shift - 1'b1));
+        wide_re = ({{28{1'b0}}, load_q[row][col].re} <<< 28) + half;
+        wide_im = ({{28{1'b0}}, load_q[row][col].im} <<< 28) + half;
+        gram_d.g[row][col].re = GramW'(wide_re >>> shift);
+        gram_d.g[row][col].im = GramW'(wide_im >>> shift);
+      end
+    end
+  end
+
+  assign out_load = exp_done_q && (!gram_valid_o || gram_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gram_valid_o <= 1'b0;
+    end else if (out_load) begin
+      gram_valid_o <= 1'b1;
+    end else if (gram_ready_i) begin
+      gram_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      gram_o <= gram_d;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  gram_stable_a :
+  assert property (@(posedge clk_i) disable iff (in_reset) gram_valid_o && !gram_ready_i |=> gram_valid_o && $stable(
+      gram_o
+  ))
+  else $error("pra_gram: output changed while stalled");
+
+  result_not_lost_a :
+  assert property (@(posedge clk_i) disable iff (in_reset) exp_done_q |-> out_load)
+  else $error("pra_gram: result reached the output stage while it was full");
+
+  one_group_a :
+  assert property (@(posedge clk_i) disable iff (in_reset) (mac_state_q == MacIdle) |-> !(|mac_valid_q))
+  else $error("pra_gram: MAC started with a group in flight");
+`endif
+
+endmodule
