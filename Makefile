@@ -43,6 +43,8 @@ unit-%: $(BUILD)/unit/%/Vtb
 
 .SECONDARY:
 
+include model/model.mk
+-include dv/top/top.mk
 include dv/test.mk
 
 clean:

@@ -214,6 +214,32 @@ context slot exactly as a complete group does.
 Rank-deficient groups, dropped paths, retries and fallbacks are not errors.
 They set status bits and count, and the group's LLRs are still produced.
 
+Downlink precoding
+------------------
+
+The precoder is not built in this release, and the rules below fix what it
+will do. The channel columns of a downlink job are the uplink estimates H
+(n_rx by n_layers). By reciprocity the downlink channel is H^T, so antenna
+samples t = W x reach the users as r = H^T W x. The precoder uses
+
+  W = conj(H D G^-1 D), with G = D (H^H H + N0 I) D,
+
+scaled so that ||W||_F^2 = n_layers. Then H^T W is close to a scaled identity
+for a well-conditioned channel with small N0, and firmware supplies the
+estimates unconjugated. A one-layer case with h = [1, j] gives W proportional
+to [1, -j] and a received amplitude of 2, where the unconjugated weights would
+cancel the signal.
+
+Lookaside descriptors
+---------------------
+
+The lookaside build is not built in this release. Every descriptor it fetches
+will pass the same field checks as a pushed job (``pra_job_check``). A
+descriptor that fails is not run: no data read is issued, an error status with
+the refusal cause is written back for it, the interrupt is raised and the DMA
+goes on with the next descriptor. A K of 0 or a group size of 0 can therefore
+never reach an engine or a context.
+
 Reset
 -----
 
