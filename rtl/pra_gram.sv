@@ -359,7 +359,10 @@ module pra_gram #(
       acc_done_q  <= mac_valid_q[MacStages-1] && sum_tag.last;
       load_done_q <= acc_done_q;
       max_done_q  <= load_done_q;
-      exp_done_q  <= max_done_q;
+      // The result waits here while the output register is full. The MAC
+      // holds in its drain state until then, so the accumulators and the
+      // stages behind them keep their values.
+      exp_done_q  <= max_done_q || (exp_done_q && !out_load);
     end
   end
 
@@ -417,9 +420,13 @@ module pra_gram #(
   ))
   else $error("pra_gram: output changed while stalled");
 
-  result_not_lost_a :
-  assert property (@(posedge clk_i) disable iff (in_reset) exp_done_q |-> out_load)
-  else $error("pra_gram: result reached the output stage while it was full");
+  result_held_a :
+  assert property (@(posedge clk_i) disable iff (in_reset) exp_done_q && !out_load |=> exp_done_q)
+  else $error("pra_gram: result dropped while the output register was full");
+
+  drain_while_pending_a :
+  assert property (@(posedge clk_i) disable iff (in_reset) exp_done_q |-> (mac_state_q == MacDrain))
+  else $error("pra_gram: MAC left its drain state with a result pending");
 
   one_group_a :
   assert property (@(posedge clk_i) disable iff (in_reset) (mac_state_q == MacIdle) |-> !(|mac_valid_q))
