@@ -15,7 +15,15 @@ run_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && tar cf - --exclude=./build --exclude=./.git .) | tar xf - -C "$copy"
+  # Lines move as the file is edited, so the row's text is looked up near its
+  # recorded line number.
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    line=$(OLD="$old" awk -v n="$line" '$0 == ENVIRON["OLD"] {
+        d = FNR - n; if (d < 0) d = -d
+        if (best == "" || d < bestd) { best = FNR; bestd = d } }
+      END { print best }' "$copy/$file")
+  fi
+  if [ -z "$line" ]; then
     result=line-gone
   else
     NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
