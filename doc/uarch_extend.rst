@@ -1,0 +1,258 @@
+Path extension microarchitecture
+================================
+
+``pra_extend`` extends the survivors of one depth stage. It contains one PC
+block (``pra_pc``), a dealer and ``Cfg.ps_blocks`` (8) PS blocks
+(``pra_ps``), each with two PSK units (``pra_psk``), unit A walking outward
+and unit B walking inward. Each PS block writes its own sorter. The
+arithmetic and the child order follow the detection algorithm note, and this
+note fixes the parts that it leaves to us: the CORDIC, the ring reach test,
+the start point on a ring, the nearest-point search and the attempt report.
+The RTL produces children in exactly the order of the algorithm note, so a
+model needs no cycle timing.
+
+Ports
+-----
+
+Parameters are ``Cfg`` (``pra_cfg_t``), ``vec_t`` (``pra_stage_vec_t``),
+``surv_t`` (``pra_surv_t``) and ``child_t`` (``pra_child_t``). P is
+``Cfg.ps_blocks``, and ``Cfg.psk_per_ps`` must be 2. ``CountW`` (16) is in
+``pra_extend_pkg``.
+
+=====================  ===  ==================  ===================================
+port                   dir  type                meaning
+=====================  ===  ==================  ===================================
+``clk_i``              in   logic               clock
+``rst_ni``             in   logic               asynchronous reset, active low
+``vec_valid_i``        in   logic               stage vector of one attempt
+``vec_i``              in   ``vec_t``
+``vec_ready_o``        out  logic
+``surv_valid_i``       in   logic               survivor, ``last`` on the final one
+``surv_i``             in   ``surv_t``
+``surv_ready_o``       out  logic
+``child_valid_o``      out  logic [P-1:0]       child or eoa beat, per PS block
+``child_o``            out  child_t [P-1:0]
+``child_ready_i``      in   logic [P-1:0]
+``report_valid_o``     out  logic               attempt report, one cycle, no ready
+``report_vid_o``       out  logic               vid of the attempt
+``report_children_o``  out  logic [CountW-1:0]  children passed in the attempt
+``report_examined_o``  out  logic [CountW-1:0]  points examined in the attempt
+=====================  ===  ==================  ===================================
+
+The stage vector of an attempt must be accepted before its first survivor.
+It is held per vid, so the next vector can be sent while the current one is
+still being extended. A vector for vid v must not be sent between the first
+survivor of an attempt of v and that attempt's report (an assertion checks
+this). ``vec_ready_o`` is low for 9 cycles after each accepted vector while
+the per-vector tables are formed, and a survivor of v waits at the input
+until the tables of v are ready. All ready outputs are low in reset and in
+the first cycle after it.
+
+Survivors of one attempt arrive in fetch order and end with ``last``. The
+root of an entry stage is one survivor with ``last`` set. Children leave with
+the parent symbols, the new symbol at index ``depth`` and the new metric.
+Each PS block ends every attempt with one eoa beat (``eoa`` set, the vid, a
+zero path), after its last child of that attempt. The report follows the
+last eoa beat of the attempt to be accepted by two cycles (an eoa beat taken
+at edge e gives ``report_valid_o`` high after edge e + 2).
+
+Formats
+-------
+
+Raw values follow the algorithm note. These are added here.
+
+==============  ===========  ====================================================
+value           format       rule
+==============  ===========  ====================================================
+``l``           u1.22        ``row[depth].re``, taken as 0 when negative (``row[depth].im`` is not used)
+``l2``          u2.20        (l * l + 2^23) >> 24
+``Pc``          s5.18        as the algorithm note
+``q``           s13.18       (l * Pc + 2^21) >> 22 per part
+``pc2``         u12.16       (Pc.re^2 + Pc.im^2 + 2^19) >> 20, never saturated
+``ring_k``      u11.16       (l2 * rho2_k + 8) >> 4
+``mag``         u7.12        CORDIC magnitude of Pc
+``theta``       u0.16 turn   CORDIC angle of Pc, 2^16 units per turn
+``R_k``         u7.12        (l * S_k + 2^25) >> 26, S_k = round(sqrt(rho2_k) * 2^16)
+``D``           s8.16        r - Gamma
+==============  ===========  ====================================================
+
+The constants S_k, the ring points and the sector bounds are in
+``pra_ring_table``, which ``syn/gen_ring_table.py`` generates.
+
+CORDIC
+------
+
+The CORDIC runs in vectoring mode on the first quadrant and has 12
+iterations, one per pipeline stage.
+
+#. x_0 = abs(Pc.re) << 2 and y_0 = abs(Pc.im) << 2 (20 fraction bits, signed 30
+   bits), z_0 = 0 (signed, 2^20 units per turn).
+#. For i = 0 to 11: when y_i >= 0, x_{i+1} = x_i + (y_i >>> i),
+   y_{i+1} = y_i - (x_i >>> i), z_{i+1} = z_i + A_i. Otherwise the signs of
+   the three updates are reversed. The shifts are arithmetic, so they round
+   toward minus infinity.
+#. A_i = round(2^20 * atan(2^-i) / (2 pi)), which is 131072, 77376, 40884,
+   20753, 10417, 5213, 2607, 1304, 652, 326, 163 and 81.
+#. The angle is placed in its quadrant, with Pc.re < 0 and Pc.im < 0 as the
+   sign tests: t = z_12 for re >= 0 and im >= 0, 2^19 - z_12 for re < 0 and
+   im >= 0, 2^19 + z_12 for re < 0 and im < 0, and 2^20 - z_12 otherwise,
+   all modulo 2^20. Then theta = ((t + 8) >> 4) mod 2^16.
+#. The gain is removed with one product. mag = (x_12 * 39797 + 2^23) >> 24,
+   where 39797 is round(2^16 * prod 1/sqrt(1 + 2^-2i)) over the 12
+   iterations.
+
+Pc = 0 gives a defined angle through the same steps.
+
+Ring reach test and k0
+----------------------
+
+For a survivor with D = r - Gamma, ring k is reached when D >= 0 and
+(mag - R_k)^2 <= D * 2^8, in exact integers. The hardware forms
+s = floor(sqrt(D * 2^8)) once per survivor and tests
+mag - s <= R_k <= mag + s, which is the same test.
+
+k0 is the number of rings of the order with R_k < mag. Because R_k never
+decreases with k, this is the lowest ring with R_k >= mag, or the number of
+rings when there is none. Unit A takes rings k0, k0 + 1, ... and stops at the
+first ring that is not reached or at the last ring. Unit B takes rings
+k0 - 1, k0 - 2, ... and stops at the first ring that is not reached or after
+ring 0.
+
+Start point
+-----------
+
+A ring with n points has m = n / 4 points in the first quadrant, with angles
+phi_0 < ... < phi_{m-1} in (0, pi/2). Point j of quadrant Q (Q = 0 to 3, by
+the points' quarter turns) is ring point Q * m + j, so the numbering matches
+the algorithm note. The ring is symmetric about every quadrant's diagonal,
+so the sector of point j within its quadrant is bounded by the mid angles
+b_j = round(2^14 * (phi_j + phi_{j+1}) / pi) for j < m - 1, with 2^14
+units per quarter turn, rounded half up (no bound lies near a tie).
+
+With Q = theta[15:14] and a = theta[13:0], the start point is p0 = Q * m +
+j0, where j0 counts the bounds b_j with a >= b_j. A value on a bound thus
+goes to the counter-clockwise point.
+
+Walk
+----
+
+A unit walks each of its rings as the algorithm note says: p0, then p0 + 1,
+p0 - 1, p0 + 2, ... with at most n / 2 points on the plus side and n / 2 - 1
+on the minus side, each side stopping after its first failing point. With
+S = q.re * x.re + q.im * x.im at 18 fraction bits, cross = (S + 1) >> 1
+(the algorithm note's rounding), delta = max(0, pc2 + ring_k - cross) and
+metric = min(Gamma + delta, 2^24 - 1). A point passes when metric <= r. The
+loop tests this as S + bias >= 0 with bias = 1 - 2 * (pc2 + ring_k - D) and
+D >= 0, or passes every point when r = 2^24 - 1, which is the same test.
+
+Root
+----
+
+When the stage vector has ``root`` set, the root survivor goes to every PS
+block. Ring k is walked by PSK unit k mod 2P, which is unit A of block
+(k mod 2P) / 2 when k mod 2P is even and unit B otherwise. A unit walks its
+rings in increasing order and skips, without stopping, a ring that is not
+reached. k0 is not used.
+
+Nearest-point mode
+------------------
+
+When the stage vector has ``nearest`` set, the one survivor goes to PS block
+0, whether ``root`` is set or not. Per coordinate c, with M the largest coordinate, x_c = -M + 2 n_c, where
+n_c counts the even integers e in -(M - 1), ..., M - 1 with
+Pc.c * 2^4 >= l * e (exact, 22 fraction bits). The child gets the metric of
+the walk formula with rho2 = x.re^2 + x.im^2, without a radius check. The
+attempt counts one examined point and one child, and every other PS block
+sends only its eoa beat.
+
+Attempt report
+--------------
+
+Each PS block counts, per attempt, the points it examined (failing points
+included) and the children it sent. A block's counts are taken when its eoa
+beat is accepted, and the report carries the sums over all P blocks.
+``report_children_o`` is 0 exactly when the attempt is empty.
+
+Pipelines
+---------
+
+The PC block takes one survivor a cycle.
+
+=========  =======================================================
+stage      work
+=========  =======================================================
+S0         input register, vector tables of the vid
+S1         products l_tj x_j by shift and add, D
+S2         four partial sums of up to four terms per part
+S3         Pc at 22 fraction bits
+S4         Pc rounded to s5.18
+S5         l * Pc, Pc.re^2, Pc.im^2, nearest compares, CORDIC fold
+S6         q, pc2, nearest point, CORDIC iteration 0
+S7 to S17  CORDIC iterations 1 to 11
+S18        angle, product x_12 * 39797
+S19        mag
+S20        R_k compares
+S21        k0 and reach mask, token to the dealer
+=========  =======================================================
+
+The integer square root runs beside it, one result bit a stage from S2 to
+S17. The dealer sends survivor n of an attempt to the input queue (two
+entries) of block n mod P and waits while that queue is full, so stalls never
+change the dealing.
+After the last survivor it places an eoa token in every queue, in a cycle
+when all of them have room. A root survivor and the eoa token go to every
+queue at once, and a nearest-mode survivor to queue 0.
+
+In a PS block a loader moves the queue head into one of two survivor slots
+and forms the odd multiples 1q to 15q of each part of q. Each PSK unit has a
+ring setup pipeline of five stages (ring choice, table and start point,
+l2 * rho2, pc2 + ring_k, loop bias) that runs ahead of its walk into a
+four-entry descriptor queue, up to the next survivor. The walk is a
+two-cycle loop. The first cycle picks the point and selects its two odd
+multiples, inverting them for negative coordinates, and the second adds
+them to the ring bias in one carry-save level and one adder, tests the sign
+and picks the side of the next point. Three more stages form the metric
+(2 * energy - S, the clamped increment, then Gamma plus the increment with
+saturation). Every examined point, pass or fail, goes into the unit's result
+queue, followed by an end marker per survivor.
+
+A merger takes the result queues in turn, A then B, one point a cycle, and
+goes on with one unit alone once the other has sent its end marker. It
+writes passing points to the child output register. The units therefore run
+at their own pace, and may start the next survivor early, without changing
+the order.
+
+Latency and throughput
+----------------------
+
+=====================================================  ==================
+item                                                   value
+=====================================================  ==================
+survivor accepted to token dealt                       22 cycles
+token dealt to its first point selected                9 cycles
+point selected to child valid at the output            6 cycles
+survivor accepted to first child valid, idle stage     37 cycles
+survivors taken by the PC block                        1 a cycle
+points examined by one PSK unit                        1 every 2 cycles
+points examined by one PS block                        up to 1 a cycle
+=====================================================  ==================
+
+Cycle counts run from the accepting clock edge to the edge after which the
+output is valid, with the vector tables ready and no backpressure. A ring
+switch costs no cycle while the descriptor queue holds the next ring.
+A survivor in a PS block therefore takes about as many cycles as the larger
+of its two units' point counts times two, plus 2 cycles for the end
+markers.
+
+Assertions
+----------
+
+* No survivor gets a duplicate child, in a PS block and, for the root, over
+  all PS blocks.
+* Every child outside nearest-point mode has a metric at most the radius of
+  its attempt.
+* Child beats are stable while valid and not ready, and so must be the stage
+  vector and survivor inputs.
+* Points examined per survivor never exceed the constellation size.
+* No queue overflows or underflows, and no stage vector overwrites a vid in
+  use.

@@ -1,0 +1,122 @@
+// Internal formats and payloads of the path extension unit.
+package pra_extend_pkg;
+
+  import pra_pkg::*;
+
+  // NAMED WIDTHS
+  localparam int unsigned CountW = 16;  // report counts
+  localparam int unsigned MaxRings = 32;  // 256-QAM
+  localparam int unsigned RingW = $clog2(MaxRings);
+  localparam int unsigned RingCntW = $clog2(MaxRings + 1);
+  localparam int unsigned PointW = 4;  // index of a point in its quadrant or side
+  localparam int unsigned LttW = 23;  // l_tt, u1.22
+  localparam int unsigned L2W = 23;  // l_tt^2, u2.20
+  localparam int unsigned PcW = 24;  // s5.18
+  localparam int unsigned PcWideW = 34;  // Pc before rounding, 22 fraction bits
+  localparam int unsigned QW = 32;  // l_tt * Pc, 18 fraction bits
+  localparam int unsigned Pc2W = 28;  // u12.16
+  localparam int unsigned EnergyW = 29;  // pc2 + ring energy
+  localparam int unsigned DW = 25;  // r - Gamma, s8.16
+  localparam int unsigned MagW = 19;  // u7.12
+  localparam int unsigned RootW = 17;  // floor(sqrt(D * 2^8))
+  localparam int unsigned SqrtTabW = 21;  // sqrt(rho2), u5.16
+  localparam int unsigned AngleW = 16;  // 2^16 units per turn
+  localparam int unsigned QuarterAngleW = AngleW - 2;
+  localparam int unsigned MultW = 37;  // odd multiples of q
+  localparam int unsigned SumW = 39;  // q.re x.re + q.im x.im
+  localparam int unsigned ThrW = 33;  // loop bias
+  localparam int unsigned CordicIter = 12;
+  localparam int unsigned CordicW = 30;  // x and y, 20 fraction bits
+  localparam int unsigned CordicAngleW = 22;  // 2^20 units per turn, signed
+  localparam int unsigned CordicGain = 39797;  // 2^16 / prod sqrt(1 + 2^-2i)
+  localparam int unsigned NearCount = 7;  // l_tt times 2, 4, ..., 14
+  localparam int unsigned NearW = 27;  // l_tt * 14 at 22 fraction bits
+
+  function automatic logic [RingCntW-1:0] ring_count(pra_qam_e qam);
+    logic [RingCntW-1:0] count;
+    unique case (qam)
+      QamQpsk: count = 6'd1;
+      Qam16:   count = 6'd3;
+      Qam64:   count = 6'd9;
+      default: count = 6'd32;
+    endcase
+    return count;
+  endfunction
+
+  function automatic logic [8:0] qam_size(pra_qam_e qam);
+    return 9'(1 << qam_bits(qam));
+  endfunction
+
+  // PAYLOADS
+  // Survivor as the PC block hands it to a PS block
+  typedef struct packed {
+    logic                 vid;
+    logic                 eoa;         // end of attempt, no survivor
+    logic                 root;
+    logic                 nearest;
+    logic                 force_pass;  // radius saturated
+    logic [LayerIdxW-1:0] depth;
+    pra_qam_e             qam;
+    pra_path_t            path;
+    logic signed [QW-1:0] q_re;
+    logic signed [QW-1:0] q_im;
+    logic [Pc2W-1:0]      pc2;
+    logic [AngleW-1:0]    theta;
+    logic signed [DW-1:0] margin;      // r - Gamma
+    logic [L2W-1:0]       l2;
+    logic [MaxRings-1:0]  reach;
+    logic [RingCntW-1:0]  k0;
+    logic [SymW-1:0]      near_sym;
+  } pra_ext_token_t;
+
+  // Ring setup data a PSK unit reads from its survivor slot
+  typedef struct packed {
+    logic                 eoa;
+    logic                 root;
+    logic                 nearest;
+    logic                 force_pass;
+    pra_qam_e             qam;
+    logic [Pc2W-1:0]      pc2;
+    logic [AngleW-1:0]    theta;
+    logic signed [DW-1:0] margin;
+    logic [L2W-1:0]       l2;
+    logic [MaxRings-1:0]  reach;
+    logic [RingCntW-1:0]  k0;
+    logic [SymW-1:0]      near_sym;
+  } pra_ext_setup_t;
+
+  // Odd multiples 1q, 3q, ..., 15q of both parts
+  typedef struct packed {
+    logic signed [7:0][MultW-1:0] re;
+    logic signed [7:0][MultW-1:0] im;
+  } pra_ext_mult_t;
+
+  // One ring, or the end of a survivor, for the walk
+  typedef struct packed {
+    logic                   done;         // end marker of the survivor
+    logic                   eoa;
+    logic                   slot;
+    logic                   force_pass;
+    logic                   dist_ok;      // r >= Gamma
+    logic [2:0]             quarter;      // points per quadrant
+    logic [3:0][3:0]        base_re;
+    logic [3:0][3:0]        base_im;
+    logic [1:0]             quad0;
+    logic [1:0]             index0;
+    logic [PointW-1:0]      plus_limit;
+    logic [PointW-1:0]      minus_limit;
+    logic signed [ThrW-1:0] bias;         // 1 - 2 (energy - margin)
+    logic [EnergyW-1:0]     energy;       // pc2 + ring energy
+  } pra_ext_ring_t;
+
+  // One examined point, or the end of a survivor, for the merger
+  typedef struct packed {
+    logic               done;
+    logic               eoa;
+    logic               pass;
+    logic               slot;
+    logic [SymW-1:0]    sym;
+    logic [MetricW-1:0] metric;
+  } pra_ext_result_t;
+
+endpackage

@@ -1,0 +1,538 @@
+// PC block that forms the survivor terms and deals survivors to the PS blocks.
+module pra_pc
+  import pra_pkg::*;
+  import pra_extend_pkg::*;
+#(
+    parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
+    parameter type vec_t = pra_pkg::pra_stage_vec_t,
+    parameter type surv_t = pra_pkg::pra_surv_t,
+    localparam int unsigned Blocks = Cfg.ps_blocks
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        vec_valid_i,
+    input  vec_t                        vec_i,
+    output logic                        vec_ready_o,
+    input  logic                        surv_valid_i,
+    input  surv_t                       surv_i,
+    output logic                        surv_ready_o,
+    output logic           [Blocks-1:0] token_push_o,
+    output pra_ext_token_t              token_o,
+    input  logic           [Blocks-1:0] token_room_i
+);
+
+  localparam int unsigned TermW = LW + 5;
+  localparam int unsigned SetupRounds = MaxRings / 4;
+  localparam int unsigned RadicandW = 32;
+  localparam int unsigned Stages = 22;  // S0 to S21
+  localparam int unsigned CordicOut = 19;
+  localparam logic [MetricW-1:0] MetricMax = '1;
+
+  // Odd symbol coordinate times a factor entry, by shift and add
+  // The coordinate 2 * index - 15 has magnitude 2k + 1, with k the low index
+  // bits for a positive coordinate and their complement otherwise.
+  function automatic logic signed [TermW-1:0] odd_mult(logic signed [LW-1:0] value,
+                                                       logic [3:0] index);
+    logic signed [TermW-1:0] v;
+    logic signed [TermW-1:0] magnitude;
+    logic [2:0] k;
+    v = TermW'(value);
+    k = index[3] ? index[2:0] : ~index[2:0];
+    magnitude = v + (k[0] ? v <<< 1 : '0) + (k[1] ? v <<< 2 : '0) + (k[2] ? v <<< 3 : '0);
+    return index[3] ? magnitude : -magnitude;
+  endfunction
+
+  logic live_q;
+
+  logic sva_off;
+
+  assign sva_off = !rst_ni;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  // VECTOR TABLES
+  logic [1:0] table_root_q;
+  logic [1:0] table_nearest_q;
+  logic [1:0][LayerIdxW-1:0] table_depth_q;
+  pra_qam_e [1:0] table_qam_q;
+  pra_cplx_z_t [1:0] table_zt_q;
+  pra_cplx_l_t [1:0][MaxLayers-2:0] table_row_q;  // off-diagonal part
+  logic [1:0][MetricW-1:0] table_rad_q;
+  logic [1:0] table_ready_q;
+  logic [1:0][LttW-1:0] table_l_q;
+  logic [1:0][L2W-1:0] table_l2_q;
+  logic [1:0][NearCount-1:0][NearW-1:0] table_near_q;
+  logic [1:0][MaxRings-1:0][MagW-1:0] table_radius_q;
+
+  logic setup_busy_q;
+  logic setup_vid_q;
+  logic [$clog2(SetupRounds+1)-1:0] setup_round_q;
+  logic setup_write_q;
+  logic [$clog2(SetupRounds)-1:0] setup_write_round_q;
+  logic [3:0][LttW+SqrtTabW-1:0] setup_product_q;
+  logic [2*LttW-1:0] setup_square_q;
+  logic vec_take;
+  logic signed [LW-1:0] vec_diag;
+  logic [LttW-1:0] vec_l;
+
+  assign vec_ready_o = live_q && !setup_busy_q && !setup_write_q;
+  assign vec_take = vec_valid_i && vec_ready_o;
+  assign vec_diag = vec_i.row[vec_i.depth].re;
+  assign vec_l = vec_diag < 0 ? '0 : LttW'(vec_diag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_ready_q <= '0;
+      setup_busy_q  <= 1'b0;
+      setup_vid_q   <= 1'b0;
+      setup_round_q <= '0;
+      setup_write_q <= 1'b0;
+    end else begin
+      setup_write_q <= setup_busy_q;
+      if (vec_take) begin
+        table_ready_q[vec_i.vid] <= 1'b0;
+        setup_busy_q <= 1'b1;
+        setup_vid_q <= vec_i.vid;
+        setup_round_q <= '0;
+      end else if (setup_busy_q) begin
+        setup_round_q <= setup_round_q + 1'b1;
+        if (setup_round_q == ($bits(setup_round_q))'(SetupRounds - 1)) setup_busy_q <= 1'b0;
+      end
+      if (setup_write_q && !setup_busy_q) table_ready_q[setup_vid_q] <= 1'b1;
+    end
+  end
+
+  // Ring radii four a round, with l_tt^2 and the slicer bounds
+  always_ff @(posedge clk_i) begin
+    if (vec_take) begin
+      table_root_q[vec_i.vid] <= vec_i.root;
+      table_nearest_q[vec_i.vid] <= vec_i.nearest;
+      table_depth_q[vec_i.vid] <= vec_i.depth;
+      table_qam_q[vec_i.vid] <= vec_i.qam;
+      table_zt_q[vec_i.vid] <= vec_i.zt;
+      table_row_q[vec_i.vid] <= vec_i.row[MaxLayers-2:0];
+      table_rad_q[vec_i.vid] <= vec_i.radius;
+      table_l_q[vec_i.vid] <= vec_l;
+      table_near_q[vec_i.vid][0] <= NearW'(vec_l) << 1;
+      table_near_q[vec_i.vid][1] <= NearW'(vec_l) << 2;
+      table_near_q[vec_i.vid][2] <= (NearW'(vec_l) << 2) + (NearW'(vec_l) << 1);
+      table_near_q[vec_i.vid][3] <= NearW'(vec_l) << 3;
+      table_near_q[vec_i.vid][4] <= (NearW'(vec_l) << 3) + (NearW'(vec_l) << 1);
+      table_near_q[vec_i.vid][5] <= (NearW'(vec_l) << 3) + (NearW'(vec_l) << 2);
+      table_near_q[vec_i.vid][6] <= (NearW'(vec_l) << 4) - (NearW'(vec_l) << 1);
+    end
+    if (setup_busy_q) begin
+      for (int i = 0; i < 4; i++) begin
+        setup_product_q[i] <= (LttW + SqrtTabW)'(table_l_q[setup_vid_q]) *
+            (LttW + SqrtTabW)'(pra_ring_table::ring_sqrt(table_qam_q[setup_vid_q],
+                                                         5'(4 * setup_round_q + i)));
+      end
+      setup_write_round_q <= ($clog2(SetupRounds))'(setup_round_q);
+      if (setup_round_q == 0) begin
+        setup_square_q <= (2 * LttW)'(table_l_q[setup_vid_q]) * (2 * LttW)'(table_l_q[setup_vid_q]);
+      end
+      if (setup_round_q == 1) begin
+        table_l2_q[setup_vid_q] <= L2W'((setup_square_q + (2 * LttW)'(1 << 23)) >> 24);
+      end
+    end
+    if (setup_write_q) begin
+      for (int i = 0; i < 4; i++) begin
+        table_radius_q[setup_vid_q][4*setup_write_round_q+i] <=
+            MagW'((setup_product_q[i] + (LttW + SqrtTabW)'(1 << 25)) >> 26);
+      end
+    end
+  end
+
+  // PIPELINE CONTROL
+  logic advance;
+  logic [Stages-1:0] valid_q;
+  logic [Stages-1:0] vid_q;
+  logic [Stages-1:0] last_q;
+  pra_path_t [Stages-1:0] path_q;
+  logic s0_move;
+  logic dealt;
+
+  assign advance = !valid_q[Stages-1] || dealt;
+  assign s0_move = advance && valid_q[0] && table_ready_q[vid_q[0]];
+  assign surv_ready_o = live_q && (!valid_q[0] || s0_move);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      if (surv_ready_o) valid_q[0] <= surv_valid_i;
+      if (advance) begin
+        valid_q[1] <= s0_move;
+        valid_q[Stages-1:2] <= valid_q[Stages-2:1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (surv_ready_o && surv_valid_i) begin
+      vid_q[0]  <= surv_i.vid;
+      last_q[0] <= surv_i.last;
+      path_q[0] <= surv_i.path;
+    end
+    if (advance) begin
+      vid_q[Stages-1:1]  <= vid_q[Stages-2:0];
+      last_q[Stages-1:1] <= last_q[Stages-2:0];
+      path_q[Stages-1:1] <= path_q[Stages-2:0];
+    end
+  end
+
+  // S1 PRODUCTS
+  logic signed [TermW-1:0] term_q[MaxLayers-1][4];
+  logic signed [DW-1:0] dist_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int j = 0; j < MaxLayers - 1; j++) begin
+        if (j < int'(table_depth_q[vid_q[0]])) begin
+          term_q[j][0] <= -odd_mult(table_row_q[vid_q[0]][j].re, path_q[0].sym[j][7:4]);
+          term_q[j][1] <= odd_mult(table_row_q[vid_q[0]][j].im, path_q[0].sym[j][3:0]);
+          term_q[j][2] <= -odd_mult(table_row_q[vid_q[0]][j].re, path_q[0].sym[j][3:0]);
+          term_q[j][3] <= -odd_mult(table_row_q[vid_q[0]][j].im, path_q[0].sym[j][7:4]);
+        end else begin
+          for (int p = 0; p < 4; p++) term_q[j][p] <= '0;
+        end
+      end
+      dist_q <= DW'($signed(
+          {1'b0, table_rad_q[vid_q[0]]}
+      )) - DW'($signed(
+          {1'b0, path_q[0].metric}
+      ));
+    end
+  end
+
+  // S2 PARTIAL SUMS
+  logic signed [PcWideW-1:0] part_re_q[4];
+  logic signed [PcWideW-1:0] part_im_q[4];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int g = 0; g < 3; g++) begin
+        part_re_q[g] <= PcWideW'(term_q[2*g][0]) + PcWideW'(term_q[2*g][1]) +
+            PcWideW'(term_q[2*g+1][0]) + PcWideW'(term_q[2*g+1][1]);
+        part_im_q[g] <= PcWideW'(term_q[2*g][2]) + PcWideW'(term_q[2*g][3]) +
+            PcWideW'(term_q[2*g+1][2]) + PcWideW'(term_q[2*g+1][3]);
+      end
+      part_re_q[3] <= PcWideW'(term_q[6][0]) + PcWideW'(term_q[6][1]) +
+          (PcWideW'(table_zt_q[vid_q[1]].re) <<< 3);
+      part_im_q[3] <= PcWideW'(term_q[6][2]) + PcWideW'(term_q[6][3]) +
+          (PcWideW'(table_zt_q[vid_q[1]].im) <<< 3);
+    end
+  end
+
+  // S3 AND S4 PC
+  logic signed [PcWideW-1:0] wide_re_q;
+  logic signed [PcWideW-1:0] wide_im_q;
+  logic signed [PcW-1:0] pc_re_q;
+  logic signed [PcW-1:0] pc_im_q;
+
+  function automatic logic signed [PcW-1:0] round_pc(logic signed [PcWideW-1:0] value);
+    logic signed [PcWideW-1:0] rounded;
+    rounded = (value + PcWideW'(8)) >>> 4;
+    if (rounded > PcWideW'(2 ** (PcW - 1) - 1)) return {1'b0, {(PcW - 1) {1'b1}}};
+    if (rounded < -PcWideW'(2 ** (PcW - 1))) return {1'b1, {(PcW - 1) {1'b0}}};
+    return PcW'(rounded);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      wide_re_q <= part_re_q[0] + part_re_q[1] + part_re_q[2] + part_re_q[3];
+      wide_im_q <= part_im_q[0] + part_im_q[1] + part_im_q[2] + part_im_q[3];
+      pc_re_q   <= round_pc(wide_re_q);
+      pc_im_q   <= round_pc(wide_im_q);
+    end
+  end
+
+  // S5 PRODUCTS AND SLICER COMPARES
+  localparam int unsigned ProdW = LttW + PcW + 1;
+  localparam int unsigned ShiftedW = PcW + 4;
+  logic [LttW-1:0] l4;
+  logic signed [ProdW-1:0] q_prod_re_q;
+  logic signed [ProdW-1:0] q_prod_im_q;
+  logic [2*PcW-1:0] square_re_q;
+  logic [2*PcW-1:0] square_im_q;
+  logic [NearCount-1:0] above_re_q;
+  logic [NearCount-1:0] above_im_q;
+  logic [NearCount-1:0] below_re_q;
+  logic [NearCount-1:0] below_im_q;
+  logic zero_re_q;
+  logic zero_im_q;
+  logic signed [ShiftedW-1:0] shifted_re;
+  logic signed [ShiftedW-1:0] shifted_im;
+
+  assign l4 = table_l_q[vid_q[4]];
+  assign shifted_re = ShiftedW'(pc_re_q) <<< 4;
+  assign shifted_im = ShiftedW'(pc_im_q) <<< 4;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      q_prod_re_q <= $signed({1'b0, l4}) * pc_re_q;
+      q_prod_im_q <= $signed({1'b0, l4}) * pc_im_q;
+      square_re_q <= (2 * PcW)'(pc_re_q) * (2 * PcW)'(pc_re_q);
+      square_im_q <= (2 * PcW)'(pc_im_q) * (2 * PcW)'(pc_im_q);
+      zero_re_q   <= pc_re_q >= 0;
+      zero_im_q   <= pc_im_q >= 0;
+      for (int m = 0; m < NearCount; m++) begin
+        above_re_q[m] <= shifted_re >= $signed({1'b0, table_near_q[vid_q[4]][m]});
+        above_im_q[m] <= shifted_im >= $signed({1'b0, table_near_q[vid_q[4]][m]});
+        below_re_q[m] <= shifted_re >= -$signed({1'b0, table_near_q[vid_q[4]][m]});
+        below_im_q[m] <= shifted_im >= -$signed({1'b0, table_near_q[vid_q[4]][m]});
+      end
+    end
+  end
+
+  // S6 Q, PC2 AND NEAREST POINT
+  logic signed [QW-1:0] q_re_q;
+  logic signed [QW-1:0] q_im_q;
+  logic [Pc2W-1:0] pc2_q;
+  logic [SymW-1:0] near_sym_q;
+  pra_qam_e qam5;
+
+  assign qam5 = table_qam_q[vid_q[5]];
+
+  function automatic logic signed [QW-1:0] round_q(logic signed [ProdW-1:0] value);
+    logic signed [ProdW-1:0] rounded;
+    rounded = (value + ProdW'(1 << 21)) >>> 22;
+    if (rounded > ProdW'(2 ** (QW - 1) - 1)) return {1'b0, {(QW - 1) {1'b1}}};
+    if (rounded < -ProdW'(2 ** (QW - 1))) return {1'b1, {(QW - 1) {1'b0}}};
+    return QW'(rounded);
+  endfunction
+
+  // Slicer index (x + 15) / 2 from the bounds inside the constellation
+  function automatic logic [3:0] slice(pra_qam_e qam, logic zero, logic [NearCount-1:0] above,
+                                       logic [NearCount-1:0] below);
+    logic [3:0] count;
+    logic [3:0] half;
+    half  = 4'((qam_max_coord(qam) - 1) / 2);
+    count = {3'b0, zero};
+    for (int m = 0; m < NearCount; m++) begin
+      if (4'(m) < half) count = count + {3'b0, above[m]} + {3'b0, below[m]};
+    end
+    return 4'd7 - half + count;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      q_re_q <= round_q(q_prod_re_q);
+      q_im_q <= round_q(q_prod_im_q);
+      pc2_q <= Pc2W'((square_re_q + square_im_q + (2 * PcW)'(1 << 19)) >> 20);
+      near_sym_q <= {
+        slice(qam5, zero_re_q, above_re_q, below_re_q),
+        slice(qam5, zero_im_q, above_im_q, below_im_q)
+      };
+    end
+  end
+
+  // DELAY TO THE REACH TEST
+  localparam int unsigned Carry = Stages - 1 - 7;  // S7 to S20
+  logic signed [QW-1:0] q_re_d[Carry];
+  logic signed [QW-1:0] q_im_d[Carry];
+  logic [Carry-1:0][Pc2W-1:0] pc2_d;
+  logic [Carry-1:0][SymW-1:0] near_sym_d;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      q_re_d[0] <= q_re_q;
+      q_im_d[0] <= q_im_q;
+      pc2_d[0] <= pc2_q;
+      near_sym_d[0] <= near_sym_q;
+      for (int i = 1; i < Carry; i++) begin
+        q_re_d[i] <= q_re_d[i-1];
+        q_im_d[i] <= q_im_d[i-1];
+      end
+      pc2_d[Carry-1:1] <= pc2_d[Carry-2:0];
+      near_sym_d[Carry-1:1] <= near_sym_d[Carry-2:0];
+    end
+  end
+
+  // INTEGER SQUARE ROOT
+  // One result bit a stage, from S2 to S17, then carried to S20.
+  localparam int unsigned RootSteps = RadicandW / 2;
+  localparam int unsigned RootDelay = 3;  // S18 to S20
+  logic [RadicandW-1:0] radicand;
+  logic [RootSteps:1][RadicandW-1:0] rem_q;
+  logic [RootSteps:1][RadicandW-1:0] root_q;
+  logic [RootSteps:1] dist_ok_q;
+  logic signed [DW-1:0] dist_d[RootSteps+1];
+  logic [RootSteps-1:0][RadicandW-1:0] rem_in;
+  logic [RootSteps-1:0][RadicandW-1:0] root_in;
+  logic [RootSteps-1:0][RadicandW-1:0] trial;
+
+  assign radicand = dist_q < 0 ? '0 : RadicandW'(dist_q) << 8;
+
+  always_comb begin
+    for (int i = 0; i < RootSteps; i++) begin
+      rem_in[i]  = i == 0 ? radicand : rem_q[i];
+      root_in[i] = i == 0 ? '0 : root_q[i];
+      trial[i]   = root_in[i] | (RadicandW'(1) << (RadicandW - 2 - 2 * i));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int i = 0; i < RootSteps; i++) begin
+        if (rem_in[i] >= trial[i]) begin
+          rem_q[i+1]  <= rem_in[i] - trial[i];
+          root_q[i+1] <= (root_in[i] >> 1) | (RadicandW'(1) << (RadicandW - 2 - 2 * i));
+        end else begin
+          rem_q[i+1]  <= rem_in[i];
+          root_q[i+1] <= root_in[i] >> 1;
+        end
+        dist_ok_q[i+1] <= i == 0 ? dist_q >= 0 : dist_ok_q[i];
+        dist_d[i+1] <= i == 0 ? dist_q : dist_d[i];
+      end
+    end
+  end
+
+  logic [1:0][RootW-1:0] root_d;
+  logic [1:0] dist_ok_d;
+  logic signed [DW-1:0] dist_dd[RootDelay];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      root_d[0] <= RootW'(root_q[RootSteps]);
+      dist_ok_d[0] <= dist_ok_q[RootSteps];
+      dist_dd[0] <= dist_d[RootSteps];
+      root_d[1] <= root_d[0];
+      dist_ok_d[1] <= dist_ok_d[0];
+      for (int i = 1; i < RootDelay; i++) dist_dd[i] <= dist_dd[i-1];
+    end
+  end
+
+  // CORDIC, S5 TO S19
+  logic [  MagW-1:0] mag;
+  logic [AngleW-1:0] theta;
+
+  pra_cordic u_cordic (
+      .clk_i    (clk_i),
+      .advance_i(advance),
+      .re_i     (pc_re_q),
+      .im_i     (pc_im_q),
+      .mag_o    (mag),
+      .theta_o  (theta)
+  );
+
+  // S20 RING COMPARES
+  localparam int unsigned BoundW = MagW + 2;
+  pra_qam_e qam19;
+  logic signed [BoundW-1:0] low_bound;
+  logic signed [BoundW-1:0] high_bound;
+  logic [MaxRings-1:0] reach_q;
+  logic [MaxRings-1:0] below_q;
+  logic [AngleW-1:0] theta_q;
+
+  assign qam19 = table_qam_q[vid_q[CordicOut]];
+  assign low_bound = $signed(BoundW'(mag)) - $signed(BoundW'(root_d[1]));
+  assign high_bound = $signed(BoundW'(mag)) + $signed(BoundW'(root_d[1]));
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int k = 0; k < MaxRings; k++) begin
+        reach_q[k] <= dist_ok_d[1] && 6'(k) < ring_count(
+            qam19
+        ) && $signed(
+            BoundW'(table_radius_q[vid_q[CordicOut]][k])
+        ) >= low_bound && $signed(
+            BoundW'(table_radius_q[vid_q[CordicOut]][k])
+        ) <= high_bound;
+        below_q[k] <= table_radius_q[vid_q[CordicOut]][k] < mag;
+      end
+      theta_q <= theta;
+    end
+  end
+
+  // S21 TOKEN
+  localparam int unsigned Last = Stages - 1;
+  pra_ext_token_t token_q;
+  logic vid20;
+  logic [RingCntW-1:0] k0;
+
+  assign vid20 = vid_q[Last-1];
+
+  always_comb begin
+    k0 = ring_count(table_qam_q[vid20]);
+    for (int k = MaxRings - 1; k >= 0; k--) begin
+      if (6'(k) < ring_count(table_qam_q[vid20]) && !below_q[k]) k0 = RingCntW'(k);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      token_q.vid <= vid_q[Last-1];
+      token_q.eoa <= 1'b0;
+      token_q.root <= table_root_q[vid20];
+      token_q.nearest <= table_nearest_q[vid20];
+      token_q.force_pass <= table_rad_q[vid20] == MetricMax;
+      token_q.depth <= table_depth_q[vid20];
+      token_q.qam <= table_qam_q[vid20];
+      token_q.path <= path_q[Last-1];
+      token_q.q_re <= q_re_d[Carry-1];
+      token_q.q_im <= q_im_d[Carry-1];
+      token_q.pc2 <= pc2_d[Carry-1];
+      token_q.theta <= theta_q;
+      token_q.margin <= dist_dd[2];
+      token_q.l2 <= table_l2_q[vid_q[Last-1]];
+      token_q.reach <= reach_q;
+      token_q.k0 <= k0;
+      token_q.near_sym <= near_sym_d[Carry-1];
+    end
+  end
+
+  // DEALER
+  logic [$clog2(Blocks)-1:0] deal_q;
+  logic eoa_pending_q;
+  logic eoa_vid_q;
+  logic [Blocks-1:0] target;
+  pra_ext_token_t eoa_token;
+
+  always_comb begin
+    eoa_token = '0;
+    eoa_token.vid = eoa_vid_q;
+    eoa_token.eoa = 1'b1;
+    target = '0;
+    if (eoa_pending_q) target = '1;
+    else if (valid_q[Last] && token_q.nearest) target[0] = 1'b1;
+    else if (valid_q[Last] && token_q.root) target = '1;
+    else if (valid_q[Last]) target[deal_q] = 1'b1;
+  end
+
+  assign dealt = !eoa_pending_q && valid_q[Last] && ((target & token_room_i) == target);
+  assign token_push_o = ((target & token_room_i) == target) ? target : '0;
+  assign token_o = eoa_pending_q ? eoa_token : token_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deal_q <= '0;
+      eoa_pending_q <= 1'b0;
+      eoa_vid_q <= 1'b0;
+    end else if (eoa_pending_q) begin
+      if (&token_room_i) eoa_pending_q <= 1'b0;
+    end else if (dealt) begin
+      if (last_q[Last]) begin
+        deal_q <= '0;
+        eoa_pending_q <= 1'b1;
+        eoa_vid_q <= vid_q[Last];
+      end else if (!token_q.root && !token_q.nearest) begin
+        deal_q <= deal_q == ($bits(deal_q))'(Blocks - 1) ? '0 : deal_q + 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_push_has_room :
+  assert property (@(posedge clk_i) disable iff (sva_off) (token_push_o & ~token_room_i) == '0);
+  a_table_ready_at_use :
+  assert property (@(posedge clk_i) disable iff (sva_off) s0_move |-> table_ready_q[vid_q[0]]);
+  a_setup_not_overlapped :
+  assert property (@(posedge clk_i) disable iff (sva_off) vec_take |-> !setup_busy_q);
+`endif
+
+endmodule

@@ -1,0 +1,364 @@
+// PS block with survivor slots, two PSK units and the child merger.
+module pra_ps
+  import pra_pkg::*;
+  import pra_extend_pkg::*;
+#(
+    parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
+    parameter int unsigned Block = 0,
+    parameter type child_t = pra_pkg::pra_child_t
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        token_push_i,
+    input  pra_ext_token_t              token_i,
+    output logic                        token_room_o,
+    output logic                        child_valid_o,
+    output child_t                      child_o,
+    input  logic                        child_ready_i,
+    output logic                        report_valid_o,
+    output logic                        report_vid_o,
+    output logic           [CountW-1:0] report_children_o,
+    output logic           [CountW-1:0] report_examined_o,
+    input  logic                        report_pop_i
+);
+
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned ReportDepth = 2;
+
+  logic sva_off;
+
+  assign sva_off = !rst_ni;
+
+  // INPUT QUEUE
+  pra_ext_token_t queue_q[QueueDepth];
+  logic queue_wr_q;
+  logic queue_rd_q;
+  logic [1:0] queue_count_q;
+  logic queue_pop;
+  pra_ext_token_t head;
+
+  assign token_room_o = rst_ni && queue_count_q < 2'(QueueDepth);
+  assign head = queue_q[queue_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_wr_q <= 1'b0;
+      queue_rd_q <= 1'b0;
+      queue_count_q <= '0;
+    end else begin
+      if (token_push_i) queue_wr_q <= !queue_wr_q;
+      if (queue_pop) queue_rd_q <= !queue_rd_q;
+      queue_count_q <= queue_count_q + {1'b0, token_push_i} - {1'b0, queue_pop};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (token_push_i) queue_q[queue_wr_q] <= token_i;
+  end
+
+  // SURVIVOR SLOTS
+  logic [1:0] slot_valid_q;
+  logic [1:0] todo_a_q;
+  logic [1:0] todo_b_q;
+  logic load_slot_q;
+  pra_ext_setup_t [1:0] setup_q;
+  pra_ext_mult_t [1:0] mult_q;
+  pra_path_t [1:0] path_q;
+  logic [1:0] vid_q;
+  logic [1:0][LayerIdxW-1:0] depth_q;
+  logic [1:0][MetricW-1:0] gamma;
+  logic setup_done_a;
+  logic setup_done_b;
+  logic setup_slot_a;
+  logic setup_slot_b;
+  logic slot_free;
+  logic free_slot_q;
+
+  assign queue_pop = queue_count_q != 0 && !slot_valid_q[load_slot_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      todo_a_q <= '0;
+      todo_b_q <= '0;
+      load_slot_q <= 1'b0;
+    end else begin
+      if (queue_pop) begin
+        slot_valid_q[load_slot_q] <= 1'b1;
+        todo_a_q[load_slot_q] <= 1'b1;
+        todo_b_q[load_slot_q] <= 1'b1;
+        load_slot_q <= !load_slot_q;
+      end
+      if (setup_done_a) todo_a_q[setup_slot_a] <= 1'b0;
+      if (setup_done_b) todo_b_q[setup_slot_b] <= 1'b0;
+      if (slot_free) slot_valid_q[free_slot_q] <= 1'b0;
+    end
+  end
+
+  // Odd multiples of q
+  function automatic logic signed [MultW-1:0] times(logic signed [QW-1:0] value, int unsigned odd);
+    logic signed [MultW-1:0] v;
+    v = MultW'(value);
+    unique case (odd)
+      1: return v;
+      3: return (v <<< 1) + v;
+      5: return (v <<< 2) + v;
+      7: return (v <<< 3) - v;
+      9: return (v <<< 3) + v;
+      11: return (v <<< 3) + (v <<< 1) + v;
+      13: return (v <<< 4) - (v <<< 1) - v;
+      default: return (v <<< 4) - v;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (queue_pop) begin
+      setup_q[load_slot_q].eoa <= head.eoa;
+      setup_q[load_slot_q].root <= head.root;
+      setup_q[load_slot_q].nearest <= head.nearest;
+      setup_q[load_slot_q].force_pass <= head.force_pass;
+      setup_q[load_slot_q].qam <= head.qam;
+      setup_q[load_slot_q].pc2 <= head.pc2;
+      setup_q[load_slot_q].theta <= head.theta;
+      setup_q[load_slot_q].margin <= head.margin;
+      setup_q[load_slot_q].l2 <= head.l2;
+      setup_q[load_slot_q].reach <= head.reach;
+      setup_q[load_slot_q].k0 <= head.k0;
+      setup_q[load_slot_q].near_sym <= head.near_sym;
+      for (int m = 0; m < 8; m++) begin
+        mult_q[load_slot_q].re[m] <= times(head.q_re, 2 * m + 1);
+        mult_q[load_slot_q].im[m] <= times(head.q_im, 2 * m + 1);
+      end
+      path_q[load_slot_q]  <= head.path;
+      vid_q[load_slot_q]   <= head.vid;
+      depth_q[load_slot_q] <= head.depth;
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : gen_gamma
+    assign gamma[s] = path_q[s].metric;
+  end
+
+  // PSK UNITS
+  logic result_valid_a;
+  logic result_valid_b;
+  pra_ext_result_t result_a;
+  pra_ext_result_t result_b;
+  logic pop_a;
+  logic pop_b;
+
+  pra_psk #(
+      .Cfg   (Cfg),
+      .Block (Block),
+      .Inward(1'b0)
+  ) u_psk_a (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slot_todo_i   (todo_a_q),
+      .setup_i       (setup_q),
+      .mult_i        (mult_q),
+      .gamma_i       (gamma),
+      .setup_done_o  (setup_done_a),
+      .setup_slot_o  (setup_slot_a),
+      .result_valid_o(result_valid_a),
+      .result_o      (result_a),
+      .result_pop_i  (pop_a)
+  );
+
+  pra_psk #(
+      .Cfg   (Cfg),
+      .Block (Block),
+      .Inward(1'b1)
+  ) u_psk_b (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slot_todo_i   (todo_b_q),
+      .setup_i       (setup_q),
+      .mult_i        (mult_q),
+      .gamma_i       (gamma),
+      .setup_done_o  (setup_done_b),
+      .setup_slot_o  (setup_slot_b),
+      .result_valid_o(result_valid_b),
+      .result_o      (result_b),
+      .result_pop_i  (pop_b)
+  );
+
+  // MERGER
+  // Points leave in the order A1, B1, A2, B2, ... whatever the units' timing.
+  // A survivor ends in the cycle that takes its last end marker, and both
+  // markers are taken together when they head both queues.
+  logic done_a_q;
+  logic done_b_q;
+  logic turn_b_q;
+  logic use_b;
+  pra_ext_result_t result;
+  logic res_valid;
+  logic other_done;
+  logic out_free;
+  logic both_done;
+  logic take;
+  logic take_both;
+  logic finish;
+  logic emit_child;
+  logic emit_eoa;
+  logic [CountW-1:0] examined_q;
+  logic [CountW-1:0] children_q;
+  child_t child_q;
+  logic child_valid_q;
+
+  assign use_b = done_a_q || (turn_b_q && !done_b_q);
+  assign result = use_b ? result_b : result_a;
+  assign res_valid = use_b ? result_valid_b : result_valid_a;
+  assign other_done = use_b ? done_a_q : done_b_q;
+  assign out_free = !child_valid_q || child_ready_i;
+  assign both_done = !done_a_q && !done_b_q && result_valid_a && result_valid_b && result_a.done &&
+      result_b.done;
+  assign take_both = both_done && (!result_a.eoa || out_free);
+  assign take = !both_done && res_valid &&
+      (result.done ? (!other_done || !result.eoa || out_free) : (!result.pass || out_free));
+  assign pop_a = take_both || (take && !use_b);
+  assign pop_b = take_both || (take && use_b);
+  assign finish = take_both || (take && result.done && other_done);
+  assign emit_child = take && !result.done && result.pass;
+  assign emit_eoa = finish && result.eoa;
+  assign slot_free = finish;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_a_q <= 1'b0;
+      done_b_q <= 1'b0;
+      turn_b_q <= 1'b0;
+      free_slot_q <= 1'b0;
+      examined_q <= '0;
+      children_q <= '0;
+      child_valid_q <= 1'b0;
+    end else begin
+      if (finish) begin
+        done_a_q <= 1'b0;
+        done_b_q <= 1'b0;
+        turn_b_q <= 1'b0;
+        free_slot_q <= !free_slot_q;
+      end else if (take) begin
+        if (result.done && use_b) done_b_q <= 1'b1;
+        else if (result.done) done_a_q <= 1'b1;
+        else turn_b_q <= !use_b;
+      end
+      if (emit_eoa) begin
+        examined_q <= '0;
+        children_q <= '0;
+      end else if (take && !result.done) begin
+        examined_q <= examined_q + 1'b1;
+        if (result.pass) children_q <= children_q + 1'b1;
+      end
+      if (emit_child || emit_eoa) child_valid_q <= 1'b1;
+      else if (child_ready_i) child_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_eoa) begin
+      child_q <= '0;
+      child_q.vid <= vid_q[free_slot_q];
+      child_q.eoa <= 1'b1;
+    end else if (emit_child) begin
+      child_q.path <= path_q[free_slot_q];
+      child_q.path.metric <= result.metric;
+      child_q.path.sym[depth_q[free_slot_q]] <= result.sym;
+      child_q.vid <= vid_q[free_slot_q];
+      child_q.eoa <= 1'b0;
+    end
+  end
+
+  assign child_valid_o = child_valid_q;
+  assign child_o = child_q;
+
+  // ATTEMPT REPORTS
+  logic [ReportDepth-1:0] report_valid_q;
+  logic [ReportDepth-1:0] report_vid_q;
+  logic [ReportDepth-1:0][CountW-1:0] report_children_q;
+  logic [ReportDepth-1:0][CountW-1:0] report_examined_q;
+  logic report_wr_q;
+  logic report_rd_q;
+  logic pending_vid_q;
+  logic [CountW-1:0] pending_children_q;
+  logic [CountW-1:0] pending_examined_q;
+  logic report_push;
+
+  assign report_push = child_valid_q && child_ready_i && child_q.eoa;
+
+  always_ff @(posedge clk_i) begin
+    if (emit_eoa) begin
+      pending_vid_q <= vid_q[free_slot_q];
+      pending_children_q <= children_q;
+      pending_examined_q <= examined_q;
+    end
+    if (report_push) begin
+      report_vid_q[report_wr_q] <= pending_vid_q;
+      report_children_q[report_wr_q] <= pending_children_q;
+      report_examined_q[report_wr_q] <= pending_examined_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= '0;
+      report_wr_q <= 1'b0;
+      report_rd_q <= 1'b0;
+    end else begin
+      if (report_push) begin
+        report_valid_q[report_wr_q] <= 1'b1;
+        report_wr_q <= !report_wr_q;
+      end
+      if (report_pop_i) begin
+        report_valid_q[report_rd_q] <= 1'b0;
+        report_rd_q <= !report_rd_q;
+      end
+    end
+  end
+
+  assign report_valid_o = report_valid_q[report_rd_q];
+  assign report_vid_o = report_vid_q[report_rd_q];
+  assign report_children_o = report_children_q[report_rd_q];
+  assign report_examined_o = report_examined_q[report_rd_q];
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic [255:0] emitted_q;
+  logic [  8:0] survivor_examined_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emitted_q <= '0;
+      survivor_examined_q <= '0;
+    end else if (slot_free) begin
+      emitted_q <= '0;
+      survivor_examined_q <= '0;
+    end else if (take && !result.done) begin
+      survivor_examined_q <= survivor_examined_q + 1'b1;
+      if (result.pass) emitted_q[result.sym] <= 1'b1;
+    end
+  end
+
+  a_no_duplicate_child :
+  assert property (@(posedge clk_i) disable iff (sva_off) emit_child |-> !emitted_q[result.sym]);
+  a_examined_bounded :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      slot_valid_q[free_slot_q] |-> survivor_examined_q <= qam_size(
+      setup_q[free_slot_q].qam
+  ));
+  a_result_of_slot :
+  assert property (@(posedge clk_i) disable iff (sva_off) take |-> result.slot == free_slot_q);
+  a_child_stable :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      child_valid_q && !child_ready_i |=> child_valid_q && $stable(
+      child_q
+  ));
+  a_queue_no_overflow :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      !(token_push_i && queue_count_q == 2'(QueueDepth)));
+  a_report_no_overflow :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      !(report_push && report_valid_q[report_wr_q]) && !(report_pop_i && !report_valid_q[report_rd_q]));
+`endif
+
+endmodule

@@ -1,0 +1,613 @@
+// PSK unit with its ring setup and two-cycle point walk.
+module pra_psk
+  import pra_pkg::*;
+  import pra_extend_pkg::*;
+#(
+    parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
+    parameter int unsigned Block = 0,
+    parameter bit Inward = 1'b0  // unit B
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic            [1:0]              slot_todo_i,
+    input  pra_ext_setup_t  [1:0]              setup_i,
+    input  pra_ext_mult_t   [1:0]              mult_i,
+    input  logic            [1:0][MetricW-1:0] gamma_i,
+    output logic                               setup_done_o,
+    output logic                               setup_slot_o,
+    output logic                               result_valid_o,
+    output pra_ext_result_t                    result_o,
+    input  logic                               result_pop_i
+);
+
+  localparam int unsigned Units = 2 * Cfg.ps_blocks;
+  localparam int unsigned FirstRing = 2 * Block + (Inward ? 1 : 0);
+  localparam int unsigned DescDepth = 4;
+  localparam int unsigned ResultDepth = 4;
+  localparam int unsigned SetupStages = 5;
+  localparam int unsigned RingIndexW = RingCntW + 1;  // signed ring index
+  localparam int unsigned ProdW = L2W + 9;
+
+  typedef enum logic [1:0] {
+    KindRing,
+    KindPoint,
+    KindDone
+  } kind_e;
+
+  typedef enum logic [1:0] {
+    SeqIdle,
+    SeqRings,
+    SeqPoint,
+    SeqDone
+  } seq_e;
+
+  logic sva_off;
+
+  assign sva_off = !rst_ni;
+
+  // RING SEQUENCE
+  seq_e seq_q;
+  logic seq_slot_q;
+  logic signed [RingIndexW-1:0] seq_ring_q;
+  logic [SetupStages-1:0] stage_valid_q;
+  logic [$clog2(DescDepth+1)-1:0] desc_count_q;
+  logic credit;
+  logic issue;
+  kind_e issue_kind;
+  logic issue_skip;
+  logic ring_ok;
+  logic [RingIndexW-1:0] ring_limit;
+
+  assign credit = 32'(desc_count_q) + 32'($countones(stage_valid_q)) < DescDepth;
+  assign ring_limit = RingIndexW'(ring_count(setup_i[seq_slot_q].qam));
+  assign ring_ok = seq_ring_q >= 0 && seq_ring_q < $signed(
+      ring_limit
+  ) && setup_i[seq_slot_q].reach[RingW'(seq_ring_q)];
+
+  always_comb begin
+    issue = 1'b0;
+    issue_skip = 1'b0;
+    issue_kind = KindDone;
+    if (credit) begin
+      unique case (seq_q)
+        SeqRings: begin
+          if (setup_i[seq_slot_q].root) begin
+            if (seq_ring_q >= $signed(ring_limit)) begin
+              issue = 1'b1;
+            end else if (ring_ok) begin
+              issue = 1'b1;
+              issue_kind = KindRing;
+            end else begin
+              issue_skip = 1'b1;
+            end
+          end else begin
+            issue = 1'b1;
+            if (ring_ok) issue_kind = KindRing;
+          end
+        end
+        SeqPoint: begin
+          issue = 1'b1;
+          issue_kind = KindPoint;
+        end
+        SeqDone: issue = 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  assign setup_done_o = issue && issue_kind == KindDone;
+  assign setup_slot_o = seq_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= SeqIdle;
+      seq_slot_q <= 1'b0;
+      seq_ring_q <= '0;
+    end else begin
+      unique case (seq_q)
+        SeqIdle: begin
+          if (slot_todo_i[seq_slot_q]) begin
+            if (setup_i[seq_slot_q].eoa) begin
+              seq_q <= SeqDone;
+            end else if (setup_i[seq_slot_q].nearest) begin
+              seq_q <= Inward ? SeqDone : SeqPoint;
+            end else if (setup_i[seq_slot_q].root) begin
+              seq_q <= SeqRings;
+              seq_ring_q <= RingIndexW'(FirstRing);
+            end else begin
+              seq_q <= SeqRings;
+              seq_ring_q <= Inward ? $signed(
+                  {1'b0, setup_i[seq_slot_q].k0}
+              ) - RingIndexW'(1) : $signed(
+                  {1'b0, setup_i[seq_slot_q].k0}
+              );
+            end
+          end
+        end
+        SeqPoint: if (issue) seq_q <= SeqDone;
+        default: begin
+          if (issue && issue_kind == KindDone) begin
+            seq_q <= SeqIdle;
+            seq_slot_q <= !seq_slot_q;
+          end else if (issue || issue_skip) begin
+            if (setup_i[seq_slot_q].root) seq_ring_q <= seq_ring_q + RingIndexW'(Units);
+            else if (Inward) seq_ring_q <= seq_ring_q - RingIndexW'(1);
+            else seq_ring_q <= seq_ring_q + RingIndexW'(1);
+          end
+        end
+      endcase
+    end
+  end
+
+  // SETUP PIPELINE
+  // G1 ring and slot, G2 table and start point, G3 l2 * rho2, G4 energy,
+  // G5 loop bias.
+  kind_e [2:1] kind_q;
+  logic [SetupStages-1:1] slot_q;
+  logic [RingW-1:0] ring_q;
+  logic [2:0] quarter_q;
+  logic [3:0][3:0] base_re_q;
+  logic [3:0][3:0] base_im_q;
+  logic [1:0] quad0_q;
+  logic [1:0] index0_q;
+  logic [8:0] rho2_q;
+  logic [ProdW-1:0] prod_q;
+  logic [EnergyW-1:0] energy_q;
+  pra_ext_ring_t desc_d;
+  pra_ext_ring_t [SetupStages-1:2] desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stage_valid_q <= '0;
+    else stage_valid_q <= {stage_valid_q[SetupStages-2:0], issue};
+  end
+
+  always_ff @(posedge clk_i) begin
+    kind_q[1] <= issue_kind;
+    slot_q[1] <= seq_slot_q;
+    ring_q <= RingW'(seq_ring_q);
+    kind_q[2] <= kind_q[1];
+    slot_q[SetupStages-1:2] <= slot_q[SetupStages-2:1];
+  end
+
+  // G2 ring constants and start point
+  logic [2:0] quarter;
+  logic [3:0][3:0] base_re;
+  logic [3:0][3:0] base_im;
+  logic [2:0][QuarterAngleW-1:0] mid;
+  logic [1:0] index0;
+  logic [1:0] quad0;
+  logic [8:0] rho2;
+  logic signed [4:0] near_re;
+  logic signed [4:0] near_im;
+  logic [3:0] near_a;
+  logic [3:0] near_b;
+
+  assign near_re = sym_coord(setup_i[slot_q[1]].near_sym[7:4]);
+  assign near_im = sym_coord(setup_i[slot_q[1]].near_sym[3:0]);
+
+  always_comb begin
+    quarter = pra_ring_table::ring_quarter(setup_i[slot_q[1]].qam, ring_q);
+    base_re = pra_ring_table::ring_base_re(setup_i[slot_q[1]].qam, ring_q);
+    base_im = pra_ring_table::ring_base_im(setup_i[slot_q[1]].qam, ring_q);
+    mid = pra_ring_table::ring_mid(setup_i[slot_q[1]].qam, ring_q);
+    rho2 = pra_ring_table::ring_rho2(setup_i[slot_q[1]].qam, ring_q);
+    quad0 = setup_i[slot_q[1]].theta[AngleW-1-:2];
+    index0 = '0;
+    for (int j = 0; j < 3; j++) begin
+      if (3'(j) < quarter - 3'd1 && setup_i[slot_q[1]].theta[QuarterAngleW-1:0] >= mid[j])
+        index0 = index0 + 2'd1;
+    end
+
+    // The nearest point becomes a one-point ring in its own quadrant.
+    if (kind_q[1] == KindPoint) begin
+      unique case ({
+        near_re < 0, near_im < 0
+      })
+        2'b00: begin
+          quad0  = 2'd0;
+          near_a = 4'(near_re);
+          near_b = 4'(near_im);
+        end
+        2'b10: begin
+          quad0  = 2'd1;
+          near_a = 4'(near_im);
+          near_b = 4'(-near_re);
+        end
+        2'b11: begin
+          quad0  = 2'd2;
+          near_a = 4'(-near_re);
+          near_b = 4'(-near_im);
+        end
+        default: begin
+          quad0  = 2'd3;
+          near_a = 4'(-near_im);
+          near_b = 4'(near_re);
+        end
+      endcase
+      quarter = 3'd1;
+      index0 = '0;
+      base_re = {12'b0, near_a};
+      base_im = {12'b0, near_b};
+      rho2 = 9'(near_a * near_a) + 9'(near_b * near_b);
+    end else begin
+      near_a = '0;
+      near_b = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    quarter_q <= quarter;
+    base_re_q <= base_re;
+    base_im_q <= base_im;
+    quad0_q <= quad0;
+    index0_q <= index0;
+    rho2_q <= rho2;
+  end
+
+  // G3 to G5 ring energy and loop bias
+  logic signed [ThrW-1:0] bias;
+
+  assign bias = ThrW'(1) - ((ThrW'(energy_q) - ThrW'(setup_i[slot_q[4]].margin)) <<< 1);
+
+  always_comb begin
+    desc_d = '0;
+    desc_d.done = kind_q[2] == KindDone;
+    desc_d.eoa = setup_i[slot_q[2]].eoa;
+    desc_d.slot = slot_q[2];
+    desc_d.force_pass = setup_i[slot_q[2]].force_pass || kind_q[2] == KindPoint;
+    desc_d.dist_ok = setup_i[slot_q[2]].margin >= 0;
+    desc_d.quarter = quarter_q;
+    desc_d.base_re = base_re_q;
+    desc_d.base_im = base_im_q;
+    desc_d.quad0 = quad0_q;
+    desc_d.index0 = index0_q;
+    desc_d.plus_limit = kind_q[2] == KindRing ? PointW'({quarter_q, 1'b0}) : '0;
+    desc_d.minus_limit = kind_q[2] == KindRing ? PointW'({quarter_q, 1'b0}) - PointW'(1) : '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    desc_q[2] <= desc_d;
+    prod_q <= ProdW'(setup_i[slot_q[2]].l2) * ProdW'(rho2_q);
+    desc_q[3] <= desc_q[2];
+    energy_q <= EnergyW'(setup_i[slot_q[3]].pc2) + EnergyW'((prod_q + ProdW'(8)) >> 4);
+    desc_q[4] <= desc_q[3];
+    desc_q[4].energy <= energy_q;
+    desc_q[4].bias <= bias;
+  end
+
+  // DESCRIPTOR QUEUE
+  pra_ext_ring_t desc_mem_q[DescDepth];
+  logic [$clog2(DescDepth)-1:0] desc_wr_q;
+  logic [$clog2(DescDepth)-1:0] desc_rd_q;
+  logic desc_push;
+  logic desc_pop;
+  pra_ext_ring_t desc_head;
+
+  assign desc_push = stage_valid_q[SetupStages-1];
+  assign desc_head = desc_mem_q[desc_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_wr_q <= '0;
+      desc_rd_q <= '0;
+      desc_count_q <= '0;
+    end else begin
+      if (desc_push) desc_wr_q <= desc_wr_q + 1'b1;
+      if (desc_pop) desc_rd_q <= desc_rd_q + 1'b1;
+      desc_count_q <= desc_count_q + {2'b0, desc_push} - {2'b0, desc_pop};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (desc_push) desc_mem_q[desc_wr_q] <= desc_q[SetupStages-1];
+  end
+
+  // WALK
+  typedef enum logic [1:0] {
+    WalkIdle,
+    WalkSelect,
+    WalkCompare
+  } walk_e;
+
+  typedef enum logic [1:0] {
+    SideStart,
+    SidePlus,
+    SideMinus
+  } side_e;
+
+  walk_e walk_q;
+  pra_ext_ring_t walk_ring_q;
+  logic first_q;
+  logic plus_next_q;
+  logic plus_on_q;
+  logic minus_on_q;
+  logic [PointW-1:0] plus_count_q;
+  logic [PointW-1:0] minus_count_q;
+  logic [1:0] plus_quad_q;
+  logic [1:0] plus_index_q;
+  logic [1:0] minus_quad_q;
+  logic [1:0] minus_index_q;
+  side_e side_q;
+  logic signed [MultW-1:0] term_re_q;
+  logic signed [MultW-1:0] term_im_q;
+  logic carry_re_q;
+  logic carry_im_q;
+  logic [SymW-1:0] sym_q;
+  logic [2:0] result_valid_d;  // M1 to M3
+  logic [$clog2(ResultDepth+1)-1:0] result_count_q;
+  logic result_credit;
+  logic load_ring;
+  logic emit_done;
+
+  assign result_credit = 32'(result_count_q) + 32'($countones(result_valid_d)) < ResultDepth;
+
+  // Point selection
+  side_e side;
+  logic [1:0] quad;
+  logic [1:0] index;
+  logic [3:0] coord_a;
+  logic [3:0] coord_b;
+  logic [3:0] mag_re;
+  logic [3:0] mag_im;
+  logic sign_re;
+  logic sign_im;
+
+  always_comb begin
+    if (first_q) begin
+      side  = SideStart;
+      quad  = walk_ring_q.quad0;
+      index = walk_ring_q.index0;
+    end else if ((plus_next_q && plus_on_q) || !minus_on_q) begin
+      side  = SidePlus;
+      quad  = plus_quad_q;
+      index = plus_index_q;
+    end else begin
+      side  = SideMinus;
+      quad  = minus_quad_q;
+      index = minus_index_q;
+    end
+    coord_a = walk_ring_q.base_re[index];
+    coord_b = walk_ring_q.base_im[index];
+    mag_re  = quad[0] ? coord_b : coord_a;
+    mag_im  = quad[0] ? coord_a : coord_b;
+    sign_re = quad == 2'd1 || quad == 2'd2;
+    sign_im = quad[1];
+  end
+
+  function automatic logic [3:0] sym_index(logic [3:0] magnitude, logic negative);
+    logic [4:0] biased;
+    biased = negative ? 5'd15 - {1'b0, magnitude} : 5'd15 + {1'b0, magnitude};
+    return 4'(biased >> 1);
+  endfunction
+
+  // Loop compare and next side
+  // The compare S + bias >= 0 is one carry-save level and one adder. The
+  // second carry-in is handled by testing for -1, to keep it off the adder.
+  logic signed [SumW-1:0] operand_re;
+  logic signed [SumW-1:0] operand_im;
+  logic signed [SumW-1:0] operand_bias;
+  logic [SumW-1:0] save_sum;
+  logic [SumW-1:0] save_carry;
+  logic [SumW-1:0] total;
+  logic signed [SumW-1:0] point_sum;
+  logic pass;
+  logic [PointW-1:0] plus_count_next;
+  logic [PointW-1:0] minus_count_next;
+  logic plus_on_next;
+  logic minus_on_next;
+  logic ring_done;
+
+  assign operand_re = SumW'(term_re_q);
+  assign operand_im = SumW'(term_im_q);
+  assign operand_bias = SumW'(walk_ring_q.bias);
+  assign save_sum = operand_re ^ operand_im ^ operand_bias;
+  assign save_carry = {
+    (SumW - 1)'((operand_re & operand_im) | (operand_re & operand_bias) |
+                (operand_im & operand_bias)),
+    carry_re_q
+  };
+  assign total = save_sum + save_carry;
+  assign pass = walk_ring_q.force_pass ||
+      (walk_ring_q.dist_ok && (!total[SumW-1] || (carry_im_q && &total)));
+  assign point_sum = operand_re + operand_im + SumW'(carry_re_q) + SumW'(carry_im_q);
+
+  always_comb begin
+    plus_count_next = plus_count_q;
+    minus_count_next = minus_count_q;
+    plus_on_next = plus_on_q;
+    minus_on_next = minus_on_q;
+    if (side_q == SidePlus) begin
+      plus_count_next = plus_count_q + 1'b1;
+      plus_on_next = pass && plus_count_next < walk_ring_q.plus_limit;
+    end
+    if (side_q == SideMinus) begin
+      minus_count_next = minus_count_q + 1'b1;
+      minus_on_next = pass && minus_count_next < walk_ring_q.minus_limit;
+    end
+    ring_done = !plus_on_next && !minus_on_next;
+  end
+
+  assign load_ring = desc_count_q != 0 && !desc_head.done &&
+      (walk_q == WalkIdle || (walk_q == WalkCompare && ring_done));
+  assign emit_done = walk_q == WalkIdle && desc_count_q != 0 && desc_head.done && result_credit;
+  assign desc_pop = load_ring || emit_done;
+
+  function automatic logic [3:0] step_index(logic [1:0] from_quad, logic [1:0] from_index,
+                                            logic [2:0] points, logic up);
+    if (up) begin
+      return from_index == 2'(points - 3'd1) ? {from_quad + 2'd1, 2'd0} :
+          {from_quad, from_index + 2'd1};
+    end
+    return from_index == 2'd0 ? {from_quad - 2'd1, 2'(points - 3'd1)} :
+        {from_quad, from_index - 2'd1};
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q <= WalkIdle;
+    end else begin
+      unique case (walk_q)
+        WalkIdle:   if (load_ring) walk_q <= WalkSelect;
+        WalkSelect: if (result_credit) walk_q <= WalkCompare;
+        default: begin
+          if (!ring_done) walk_q <= WalkSelect;
+          else if (!load_ring) walk_q <= WalkIdle;
+          else walk_q <= WalkSelect;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_ring) begin
+      walk_ring_q <= desc_head;
+      first_q <= 1'b1;
+      plus_next_q <= 1'b1;
+      plus_on_q <= desc_head.plus_limit != 0;
+      minus_on_q <= desc_head.minus_limit != 0;
+      plus_count_q <= '0;
+      minus_count_q <= '0;
+      {plus_quad_q, plus_index_q} <= step_index(
+          desc_head.quad0, desc_head.index0, desc_head.quarter, 1'b1
+      );
+      {minus_quad_q, minus_index_q} <= step_index(
+          desc_head.quad0, desc_head.index0, desc_head.quarter, 1'b0
+      );
+    end else if (walk_q == WalkCompare) begin
+      first_q <= 1'b0;
+      plus_next_q <= side_q != SidePlus;
+      plus_on_q <= plus_on_next;
+      minus_on_q <= minus_on_next;
+      plus_count_q <= plus_count_next;
+      minus_count_q <= minus_count_next;
+      if (side_q == SidePlus) begin
+        {plus_quad_q, plus_index_q} <=
+            step_index(plus_quad_q, plus_index_q, walk_ring_q.quarter, 1'b1);
+      end
+      if (side_q == SideMinus) begin
+        {minus_quad_q, minus_index_q} <=
+            step_index(minus_quad_q, minus_index_q, walk_ring_q.quarter, 1'b0);
+      end
+    end
+    if (walk_q == WalkSelect) begin
+      side_q <= side;
+      term_re_q <= sign_re ? ~mult_i[walk_ring_q.slot].re[mag_re[3:1]] :
+          mult_i[walk_ring_q.slot].re[mag_re[3:1]];
+      term_im_q <= sign_im ? ~mult_i[walk_ring_q.slot].im[mag_im[3:1]] :
+          mult_i[walk_ring_q.slot].im[mag_im[3:1]];
+      carry_re_q <= sign_re;
+      carry_im_q <= sign_im;
+      sym_q <= {sym_index(mag_re, sign_re), sym_index(mag_im, sign_im)};
+    end
+  end
+
+  // METRIC
+  // M1 holds S and 2E, M2 the clamped increment and M3 the child metric.
+  localparam logic [MetricW:0] DeltaMax = (MetricW + 1)'(1) << MetricW;
+  logic m1_done_q;
+  logic m1_eoa_q;
+  logic m1_pass_q;
+  logic m1_slot_q;
+  logic [SymW-1:0] m1_sym_q;
+  logic signed [SumW-1:0] m1_sum_q;
+  logic [EnergyW:0] m1_twice_q;
+  logic m2_done_q;
+  logic m2_eoa_q;
+  logic m2_pass_q;
+  logic m2_slot_q;
+  logic [SymW-1:0] m2_sym_q;
+  logic [MetricW:0] m2_delta_q;
+  logic signed [SumW:0] delta;
+  logic [MetricW:0] metric_sum;
+  pra_ext_result_t m3_q;
+
+  // E - ((S + 1) >> 1) is formed as (2E - S) >> 1, which needs one adder.
+  assign delta = ($signed({1'b0, (SumW)'(m1_twice_q)}) - (SumW + 1)'(m1_sum_q)) >>> 1;
+  assign metric_sum = (MetricW + 1)'(gamma_i[m2_slot_q]) + m2_delta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) result_valid_d <= '0;
+    else result_valid_d <= {result_valid_d[1:0], walk_q == WalkCompare || emit_done};
+  end
+
+  always_ff @(posedge clk_i) begin
+    m1_done_q  <= emit_done;
+    m1_eoa_q   <= desc_head.eoa;
+    m1_slot_q  <= emit_done ? desc_head.slot : walk_ring_q.slot;
+    m1_pass_q  <= pass;
+    m1_sym_q   <= sym_q;
+    m1_sum_q   <= point_sum;
+    m1_twice_q <= {walk_ring_q.energy, 1'b0};
+    m2_done_q  <= m1_done_q;
+    m2_eoa_q   <= m1_eoa_q;
+    m2_pass_q  <= m1_pass_q && !m1_done_q;
+    m2_slot_q  <= m1_slot_q;
+    m2_sym_q   <= m1_sym_q;
+    if (delta < 0) m2_delta_q <= '0;
+    else if (delta > (SumW + 1)'(DeltaMax)) m2_delta_q <= DeltaMax;
+    else m2_delta_q <= (MetricW + 1)'(delta);
+    m3_q.done <= m2_done_q;
+    m3_q.eoa <= m2_eoa_q;
+    m3_q.pass <= m2_pass_q;
+    m3_q.slot <= m2_slot_q;
+    m3_q.sym <= m2_sym_q;
+    m3_q.metric <= metric_sum[MetricW] ? '1 : metric_sum[MetricW-1:0];
+  end
+
+  // RESULT QUEUE
+  pra_ext_result_t result_mem_q[ResultDepth];
+  logic [$clog2(ResultDepth)-1:0] result_wr_q;
+  logic [$clog2(ResultDepth)-1:0] result_rd_q;
+  logic result_push;
+
+  assign result_push = result_valid_d[2];
+  assign result_valid_o = result_count_q != 0;
+  assign result_o = result_mem_q[result_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_wr_q <= '0;
+      result_rd_q <= '0;
+      result_count_q <= '0;
+    end else begin
+      if (result_push) result_wr_q <= result_wr_q + 1'b1;
+      if (result_pop_i) result_rd_q <= result_rd_q + 1'b1;
+      result_count_q <= result_count_q + {2'b0, result_push} - {2'b0, result_pop_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_push) result_mem_q[result_wr_q] <= m3_q;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic [15:0] seen_q;
+  logic [ 3:0] point_index;
+
+  assign point_index = 4'(32'(quad) * 32'(walk_ring_q.quarter) + 32'(index));
+
+  always_ff @(posedge clk_i) begin
+    if (load_ring) seen_q <= '0;
+    else if (walk_q == WalkSelect && result_credit) seen_q[point_index] <= 1'b1;
+  end
+
+  a_point_once :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      walk_q == WalkSelect && result_credit |-> !seen_q[point_index]);
+  a_desc_no_overflow :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      32'(desc_count_q) <= DescDepth && !(desc_pop && desc_count_q == 0));
+  a_res_no_overflow :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      32'(result_count_q) <= ResultDepth && !(result_pop_i && result_count_q == 0));
+  a_ring_loaded :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      walk_q != WalkIdle |-> !walk_ring_q.done && !walk_ring_q.eoa);
+  a_sides_bounded :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      walk_q != WalkIdle |->
+      plus_count_q <= walk_ring_q.plus_limit && minus_count_q <= walk_ring_q.minus_limit);
+`endif
+
+endmodule
