@@ -1,0 +1,561 @@
+// Distributed approximate sorter of one PS block with a ping-pong bank pair.
+module pra_asort #(
+    parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
+    parameter type path_t = pra_pkg::pra_path_t,
+    parameter type child_t = pra_pkg::pra_child_t,
+    parameter type sort_cfg_t = pra_pkg::pra_sort_cfg_t,
+    localparam int unsigned Depth = Cfg.bank_depth,
+    localparam int unsigned Segments = pra_pkg::MaxSegments,
+    localparam int unsigned CountW = $clog2(pra_pkg::BankDepth + 1),
+    localparam int unsigned AddrW = $clog2(pra_pkg::BankDepth)
+) (
+    input  logic                                                               clk_i,
+    input  logic                                                               rst_ni,
+    input  logic                                                               cfg_valid_i,
+    output logic                                                               cfg_ready_o,
+    input  sort_cfg_t                                                          cfg_i,
+    input  logic                                                               child_valid_i,
+    output logic                                                               child_ready_o,
+    input  child_t                                                             child_i,
+    input  logic                                                               close_valid_i,
+    input  logic                                                               close_vid_i,
+    output logic      [                 1:0]                                   bank_open_o,
+    output logic      [                 1:0]                                   bank_readable_o,
+    output logic      [                 1:0][   pra_pkg::SegW-1:0]             bank_segments_o,
+    output logic      [                 1:0][        Segments-1:0][CountW-1:0] seg_count_o,
+    input  logic      [                 1:0]                                   rd_req_i,
+    input  logic      [                 1:0]                                   rd_bank_i,
+    input  logic      [                 1:0][pra_pkg::SegIdxW-1:0]             rd_seg_i,
+    input  logic      [                 1:0][           AddrW-1:0]             rd_index_i,
+    output path_t     [                 1:0]                                   rd_data_o,
+    input  logic      [                 1:0]                                   release_valid_i,
+    input  logic      [                 1:0]                                   release_bank_i,
+    output logic                                                               drop_o,
+    output logic                                                               nearest_valid_o,
+    output logic                                                               nearest_vid_o,
+    output logic      [pra_pkg::MetricW-1:0]                                   nearest_radius_o,
+    output logic      [pra_pkg::MetricW-1:0]                                   nearest_step_o
+);
+
+  import pra_pkg::*;
+
+  localparam int unsigned ThrW = MetricW + 4;  // i * step without saturation
+  localparam int unsigned ProductW = MetricW + RecipW;
+
+  typedef enum logic [1:0] {
+    BankFree   = 2'd0,
+    BankOpen   = 2'd1,
+    BankClosed = 2'd2
+  } bank_state_e;
+
+  typedef enum logic [1:0] {
+    NearIdle    = 2'd0,
+    NearProduct = 2'd1,
+    NearStep    = 2'd2
+  } near_state_e;
+
+  // Entries per segment, floor(64 / l)
+  function automatic logic [CountW-1:0] seg_size(logic [SegW-1:0] segments);
+    logic [CountW-1:0] size;
+    size = '0;
+    for (int l = 1; l <= int'(MaxSegments); l++) begin
+      if (32'(segments) == l) begin
+        size = CountW'(int'(BankDepth) / l);
+      end
+    end
+    return size;
+  endfunction
+
+  // RESET RELEASE
+  // Ready outputs stay low in the first cycle after reset.
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // ATTEMPT CONFIGURATION PER VID
+  logic [1:0] near_mode_q;
+  logic [1:0][MetricW-1:0] radius_q;
+  logic [1:0][MetricW-1:0] step_q;
+  logic [1:0][SegW-1:0] segments_q;
+  logic [1:0][RecipW-1:0] recip_q;
+  logic [1:0][Segments-1:0][ThrW-1:0] thr_q;
+  logic [1:0] thr_pending_q;
+  logic [1:0] near_done_q;
+
+  // BANK STATE
+  bank_state_e [1:0] bank_state_q;
+  logic [1:0][Segments-1:0][CountW-1:0] count_q;
+  logic [1:0][SegW-1:0] bank_segments_q;
+  logic [1:0][CountW-1:0] bank_size_q;
+  logic [1:0][Segments-1:0][AddrW-1:0] bank_base_q;
+  logic [1:0] close_pending_q;
+
+  // PIPELINE REGISTERS
+  logic s1_valid_q;
+  child_t s1_q;
+  logic s2_valid_q;
+  child_t s2_q;
+  logic [Segments-1:0] s2_le_q;
+  logic s3_valid_q;
+  logic s3_bank_q;
+  logic [AddrW-1:0] s3_addr_q;
+  path_t s3_path_q;
+
+  // Beats of a vid still in the pipeline
+  logic [1:0] vid_busy;
+
+  always_comb begin
+    vid_busy = '0;
+    if (s1_valid_q) begin
+      vid_busy[s1_q.vid] = 1'b1;
+    end
+    if (s2_valid_q) begin
+      vid_busy[s2_q.vid] = 1'b1;
+    end
+    if (s3_valid_q) begin
+      vid_busy[s3_bank_q] = 1'b1;
+    end
+  end
+
+  // INPUT STAGE HOLD
+  logic s1_vid;
+  logic s1_child;
+  logic s1_near_wait;
+  logic s1_hold;
+  logic s1_advance;
+
+  assign s1_vid = s1_q.vid;
+  assign s1_child = s1_valid_q && !s1_q.eoa;
+  assign s1_near_wait = s1_child && near_mode_q[s1_vid] && !near_done_q[s1_vid];
+  assign s1_hold = thr_pending_q[s1_vid] || s1_near_wait ||
+      (s1_child && (bank_state_q[s1_vid] == BankClosed));
+  assign s1_advance = s1_valid_q && !s1_hold;
+
+  assign child_ready_o = live_q && (!s1_valid_q || s1_advance);
+  assign cfg_ready_o = live_q && !vid_busy[cfg_i.vid] && !close_pending_q[cfg_i.vid];
+
+  logic cfg_take;
+  logic child_take;
+  assign cfg_take   = cfg_valid_i && cfg_ready_o;
+  assign child_take = child_valid_i && child_ready_o;
+
+  // NEAREST-POINT RADIUS
+  // The one child of a nearest-mode attempt waits in S1 while its radius,
+  // step and thresholds are formed, so the multiplier gets a full cycle.
+  near_state_e near_state_q;
+  logic [MetricW-1:0] near_radius_q;
+  logic [ProductW-1:0] near_product_q;
+  logic [MetricW:0] near_sum;
+  // The fraction bits of the rounded product are dropped by the shift.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ProductW-1:0] near_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ProductW-RecipFracW-1:0] near_shifted;
+  logic [MetricW-1:0] near_step;
+  logic near_write;
+
+  assign near_sum = {1'b0, s1_q.path.metric} + {1'b0, radius_q[s1_vid]};
+  assign near_rounded = near_product_q + ProductW'(1 << (RecipFracW - 1));
+  assign near_shifted = near_rounded[ProductW-1:RecipFracW];
+  assign near_step = (near_shifted >> MetricW) != '0 ? '1 : near_shifted[MetricW-1:0];
+  assign near_write = (near_state_q == NearStep);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_state_q <= NearIdle;
+    end else begin
+      unique case (near_state_q)
+        NearIdle: begin
+          if (s1_near_wait && !thr_pending_q[s1_vid]) begin
+            near_state_q <= NearProduct;
+          end
+        end
+        NearProduct: near_state_q <= NearStep;
+        default: near_state_q <= NearIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (near_state_q == NearIdle) begin
+      near_radius_q <= near_sum[MetricW] ? '1 : near_sum[MetricW-1:0];
+    end
+    if (near_state_q == NearProduct) begin
+      near_product_q <= ProductW'(near_radius_q) * ProductW'(recip_q[s1_vid]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nearest_valid_o <= 1'b0;
+      nearest_vid_o   <= 1'b0;
+    end else begin
+      nearest_valid_o <= near_write;
+      if (near_write) begin
+        nearest_vid_o <= s1_vid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (near_write) begin
+      nearest_radius_o <= near_radius_q;
+      nearest_step_o   <= near_step;
+    end
+  end
+
+  // CONFIGURATION AND THRESHOLDS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_mode_q <= '0;
+      thr_pending_q <= '0;
+      near_done_q <= '0;
+      segments_q <= '0;
+    end else begin
+      for (int v = 0; v < 2; v++) begin
+        thr_pending_q[v] <= 1'b0;
+        if (cfg_take && (cfg_i.vid == 1'(v))) begin
+          near_mode_q[v] <= cfg_i.nearest;
+          segments_q[v] <= cfg_i.segments;
+          thr_pending_q[v] <= 1'b1;
+          near_done_q[v] <= 1'b0;
+        end
+        if (near_write && (s1_vid == 1'(v))) begin
+          thr_pending_q[v] <= 1'b1;
+          near_done_q[v]   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int v = 0; v < 2; v++) begin
+      if (cfg_take && (cfg_i.vid == 1'(v))) begin
+        radius_q[v] <= cfg_i.radius;
+        step_q[v]   <= cfg_i.seg_step;
+        recip_q[v]  <= seg_recip(cfg_i.segments);
+      end
+      if (near_write && (s1_vid == 1'(v))) begin
+        radius_q[v] <= near_radius_q;
+        step_q[v]   <= near_step;
+      end
+      if (thr_pending_q[v]) begin
+        for (int i = 0; i < int'(Segments); i++) begin
+          if (i + 1 < int'(segments_q[v])) begin
+            thr_q[v][i] <= ThrW'(i + 1) * ThrW'(step_q[v]);
+          end else begin
+            thr_q[v][i] <= ThrW'(radius_q[v]);
+          end
+        end
+      end
+    end
+  end
+
+  // S1: THRESHOLD COMPARE
+  logic [Segments-1:0] s1_le;
+
+  always_comb begin
+    for (int i = 0; i < int'(Segments); i++) begin
+      s1_le[i] = (ThrW'(s1_q.path.metric) <= thr_q[s1_vid][i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      if (child_take) begin
+        s1_valid_q <= 1'b1;
+      end else if (s1_advance) begin
+        s1_valid_q <= 1'b0;
+      end
+      s2_valid_q <= s1_advance;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (child_take) begin
+      s1_q <= child_i;
+    end
+    if (s1_advance) begin
+      s2_q <= s1_q;
+      s2_le_q <= s1_le;
+    end
+  end
+
+  // S2: HAND-OVER PICK
+  // The pick and the count update share one cycle, so a child right behind
+  // one that fills a segment already sees it full.
+  logic s2_bank;
+  logic s2_child;
+  logic [Segments-1:0] s2_reach;
+  logic reach_any;
+  logic [Segments-1:0] s2_free;
+  logic [Segments-1:0] s2_cand;
+  logic [SegIdxW-1:0] s2_seg;
+  logic s2_found;
+  logic s2_write;
+  logic [AddrW-1:0] s2_addr;
+  logic [Segments-1:0][AddrW-1:0] s2_next_addr;
+
+  assign s2_bank  = s2_q.vid;
+  assign s2_child = s2_valid_q && !s2_q.eoa;
+
+  always_comb begin
+    reach_any = 1'b0;
+    for (int i = 0; i < int'(Segments); i++) begin
+      reach_any   = reach_any || s2_le_q[i];
+      s2_reach[i] = reach_any;
+    end
+    for (int i = 0; i < int'(Segments); i++) begin
+      s2_free[i] = (i < int'(bank_segments_q[s2_bank])) &&
+          (count_q[s2_bank][i] != bank_size_q[s2_bank]);
+    end
+    s2_cand  = s2_reach & s2_free;
+    s2_found = 1'b0;
+    s2_seg   = '0;
+    for (int i = int'(Segments) - 1; i >= 0; i--) begin
+      if (s2_cand[i]) begin
+        s2_found = 1'b1;
+        s2_seg   = SegIdxW'(i);
+      end
+    end
+    s2_write = s2_child && s2_found;
+    for (int i = 0; i < int'(Segments); i++) begin
+      s2_next_addr[i] = bank_base_q[s2_bank][i] + AddrW'(count_q[s2_bank][i]);
+    end
+    s2_addr = s2_next_addr[s2_seg];
+  end
+
+  assign drop_o = s2_child && !s2_found;
+
+  // S3: WRITE REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_write) begin
+      s3_bank_q <= s2_bank;
+      s3_addr_q <= s2_addr;
+      s3_path_q <= s2_q.path;
+    end
+  end
+
+  // BANK STATE, COUNTS, CLOSE AND RELEASE
+  logic [1:0] claim;
+  logic [1:0] close_now;
+  logic [1:0] release_now;
+
+  always_comb begin
+    for (int v = 0; v < 2; v++) begin
+      claim[v] = s1_advance && s1_child && (s1_vid == 1'(v)) && (bank_state_q[v] == BankFree);
+      close_now[v] = close_pending_q[v] && !vid_busy[v] && (bank_state_q[v] != BankClosed);
+      release_now[v] = (bank_state_q[v] == BankClosed) &&
+          ((release_valid_i[0] && (release_bank_i[0] == 1'(v))) ||
+           (release_valid_i[1] && (release_bank_i[1] == 1'(v))));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int v = 0; v < 2; v++) begin
+        bank_state_q[v] <= BankFree;
+      end
+      count_q <= '0;
+      close_pending_q <= '0;
+      bank_segments_q <= '0;
+      bank_size_q <= '0;
+      bank_base_q <= '0;
+    end else begin
+      for (int v = 0; v < 2; v++) begin
+        if (release_now[v]) begin
+          bank_state_q[v] <= BankFree;
+          count_q[v] <= '0;
+        end else if (close_now[v]) begin
+          bank_state_q[v] <= BankClosed;
+        end else if (claim[v]) begin
+          bank_state_q[v] <= BankOpen;
+        end
+
+        if (claim[v] || (close_now[v] && (bank_state_q[v] == BankFree))) begin
+          bank_segments_q[v] <= segments_q[v];
+          bank_size_q[v] <= seg_size(segments_q[v]);
+          for (int i = 0; i < int'(Segments); i++) begin
+            bank_base_q[v][i] <= AddrW'(i * int'(seg_size(segments_q[v])));
+          end
+        end
+
+        if (close_valid_i && (close_vid_i == 1'(v))) begin
+          close_pending_q[v] <= 1'b1;
+        end else if (close_now[v]) begin
+          close_pending_q[v] <= 1'b0;
+        end
+      end
+
+      if (s2_write) begin
+        count_q[s2_bank][s2_seg] <= count_q[s2_bank][s2_seg] + 1'b1;
+      end
+    end
+  end
+
+  // BANKS
+  path_t [1:0] ram_rdata;
+  logic  [1:0] rd_port_bank_q;
+
+  for (genvar b = 0; b < 2; b++) begin : gen_bank
+    logic rd_hit0;
+    logic rd_hit1;
+    logic wr_hit;
+    logic [SegIdxW-1:0] rd_seg;
+    logic [AddrW-1:0] rd_index;
+    logic [AddrW-1:0] rd_addr;
+
+    assign rd_hit0  = rd_req_i[0] && (rd_bank_i[0] == 1'(b));
+    assign rd_hit1  = rd_req_i[1] && (rd_bank_i[1] == 1'(b));
+    assign wr_hit   = s3_valid_q && (s3_bank_q == 1'(b));
+    assign rd_seg   = rd_hit1 ? rd_seg_i[1] : rd_seg_i[0];
+    assign rd_index = rd_hit1 ? rd_index_i[1] : rd_index_i[0];
+    assign rd_addr  = bank_base_q[b][rd_seg] + rd_index;
+
+    pra_ram_1p #(
+        .Depth (Depth),
+        .data_t(path_t)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .req_i  (wr_hit || rd_hit0 || rd_hit1),
+        .we_i   (wr_hit),
+        .addr_i (wr_hit ? s3_addr_q : rd_addr),
+        .wdata_i(s3_path_q),
+        .rdata_o(ram_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 2; p++) begin
+      if (rd_req_i[p]) begin
+        rd_port_bank_q[p] <= rd_bank_i[p];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      rd_data_o[p] = ram_rdata[rd_port_bank_q[p]];
+    end
+  end
+
+  // STATUS
+  always_comb begin
+    for (int v = 0; v < 2; v++) begin
+      bank_open_o[v] = (bank_state_q[v] == BankOpen);
+      bank_readable_o[v] = (bank_state_q[v] == BankClosed);
+    end
+  end
+
+  assign bank_segments_o = bank_segments_q;
+  assign seg_count_o = count_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic sva_off;
+  assign sva_off = !rst_ni;
+
+  // Current range of the target segment: (t_k, t_j] for the highest non-full
+  // segment k below j, or [0, t_j] when there is none.
+  logic s2_in_range;
+  logic [ThrW-1:0] s2_upper;
+  logic [ThrW-1:0] s2_lower;
+  logic s2_has_lower;
+
+  always_comb begin
+    s2_upper = thr_q[s2_q.vid][s2_seg];
+    s2_lower = '0;
+    s2_has_lower = 1'b0;
+    for (int i = 0; i < int'(Segments); i++) begin
+      if ((i < int'(s2_seg)) && s2_free[i]) begin
+        s2_lower = thr_q[s2_q.vid][i];
+        s2_has_lower = 1'b1;
+      end
+    end
+    s2_in_range = (ThrW'(s2_q.path.metric) <= s2_upper) &&
+        (!s2_has_lower || (ThrW'(s2_q.path.metric) > s2_lower));
+  end
+
+  stored_below_radius_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      s2_write |-> (s2_q.path.metric <= radius_q[s2_q.vid]))
+  else $error("pra_asort: stored path %0h above radius %0h", s2_q.path.metric, radius_q[s2_q.vid]);
+
+  stored_in_range_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) s2_write |-> s2_in_range)
+  else $error("pra_asort: path %0h stored outside segment %0d", s2_q.path.metric, s2_seg);
+
+  child_in_radius_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      s1_advance && s1_child |-> (s1_q.path.metric <= radius_q[s1_vid]))
+  else $error("pra_asort: child %0h above radius %0h", s1_q.path.metric, radius_q[s1_vid]);
+
+  no_write_closed_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      s3_valid_q |-> (bank_state_q[s3_bank_q] != BankClosed))
+  else $error("pra_asort: write to bank %0d while it is read", s3_bank_q);
+
+  for (genvar p = 0; p < 2; p++) begin : gen_port_assert
+    read_closed_a :
+    assert property (@(posedge clk_i) disable iff (sva_off)
+        rd_req_i[p] |-> (bank_state_q[rd_bank_i[p]] == BankClosed))
+    else $error("pra_asort: port %0d reads bank %0d that is not closed", p, rd_bank_i[p]);
+
+    read_in_count_a :
+    assert property (@(posedge clk_i) disable iff (sva_off)
+        rd_req_i[p] |-> (CountW'(rd_index_i[p]) < count_q[rd_bank_i[p]][rd_seg_i[p]]))
+    else $error("pra_asort: port %0d reads beyond the segment count", p);
+
+    release_closed_a :
+    assert property (@(posedge clk_i) disable iff (sva_off)
+        release_valid_i[p] |-> (bank_state_q[release_bank_i[p]] == BankClosed))
+    else $error("pra_asort: release of bank %0d that is not closed", release_bank_i[p]);
+  end
+
+  ports_apart_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      rd_req_i[0] && rd_req_i[1] |-> (rd_bank_i[0] != rd_bank_i[1]))
+  else $error("pra_asort: both read ports on one bank");
+
+  child_stable_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      child_valid_i && !child_ready_o |=> child_valid_i && $stable(
+      child_i
+  ))
+  else $error("pra_asort: child changed while held");
+
+  cfg_stable_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      cfg_valid_i && !cfg_ready_o |=> cfg_valid_i && $stable(
+      cfg_i
+  ))
+  else $error("pra_asort: configuration changed while held");
+
+  close_once_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      close_valid_i |-> !close_pending_q[close_vid_i])
+  else $error("pra_asort: second close of vid %0d", close_vid_i);
+
+  no_ready_in_reset_a :
+  assert property (@(posedge clk_i) !live_q |-> !child_ready_o && !cfg_ready_o)
+  else $error("pra_asort: ready in the first cycle after reset");
+`endif
+
+endmodule
