@@ -1,0 +1,424 @@
+// Detection engine: input queue, four depth stages in a ring and the LLR unit.
+module pra_engine #(
+    parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
+    parameter type vec_t = pra_pkg::pra_vec_t,
+    parameter type ctx_req_t = pra_pkg::pra_ctx_req_t,
+    parameter type ctx_rsp_t = pra_pkg::pra_ctx_rsp_t,
+    parameter type path_t = pra_pkg::pra_path_t,
+    parameter type rec_t = pra_pkg::pra_llr_rec_t,
+    parameter type info_t = pra_engine_pkg::pra_rob_info_t,
+    parameter type event_t = pra_pkg::pra_event_t,
+    localparam int unsigned Stages = 4,
+    localparam int unsigned Requesters = Stages + 1,
+    localparam int unsigned InStagesW = $clog2(Cfg.engine_max_vectors + 2)
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                vec_valid_i,
+    input  vec_t                                vec_i,
+    output logic                                vec_ready_o,
+    output logic     [    Requesters-1:0]       ctx_req_valid_o,
+    output ctx_req_t [    Requesters-1:0]       ctx_req_o,
+    input  logic     [    Requesters-1:0]       ctx_req_ready_i,
+    input  logic     [    Requesters-1:0]       ctx_rsp_valid_i,
+    input  ctx_rsp_t                            ctx_rsp_i,
+    output logic                                ctx_release_valid_o,
+    output logic     [pra_pkg::SlotW-1:0]       ctx_release_slot_o,
+    output logic                                llr_valid_o,
+    output rec_t                                llr_rec_o,
+    output info_t                               llr_info_o,
+    output event_t                              event_o,
+    output logic     [              31:0]       retries_o,
+    output logic     [              31:0]       fallbacks_o,
+    output logic     [              31:0]       dropped_o,
+    output logic     [              31:0]       vectors_o,
+    output logic     [        Stages-1:0][31:0] survivors_o,
+    output logic     [        Stages-1:0][31:0] examined_o,
+    output logic     [        Stages-1:0][31:0] occupancy_o,
+    output logic     [     InStagesW-1:0]       in_stages_o
+);
+
+  import pra_pkg::*;
+  import pra_engine_pkg::*;
+
+  localparam int unsigned Sorters = Cfg.ps_blocks;
+  localparam int unsigned Segments = MaxSegments;
+  localparam int unsigned CountW = $clog2(BankDepth + 1);
+  localparam int unsigned AddrW = $clog2(BankDepth);
+  localparam int unsigned ReportW = pra_extend_pkg::CountW;
+  localparam int unsigned DropW = $clog2(Sorters + 1);
+  localparam int unsigned QueueDepth = Cfg.engine_queue_depth;
+  localparam int unsigned QueueIdxW = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned StageIdxW = $clog2(Stages);
+
+  // RESET RELEASE
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
+  // INPUT QUEUE
+  vec_t [QueueDepth-1:0] queue_q;
+  logic [QueueIdxW-1:0] queue_head_q;
+  logic [QueueIdxW-1:0] queue_tail_q;
+  logic [QueueCountW-1:0] queue_count_q;
+  logic push;
+  logic admit;
+  vec_t head_vec;
+
+  function automatic logic [QueueIdxW-1:0] next_entry(logic [QueueIdxW-1:0] entry);
+    return (32'(entry) == QueueDepth - 1) ? '0 : entry + 1'b1;
+  endfunction
+
+  assign vec_ready_o = open_q && (32'(queue_count_q) < QueueDepth);
+  assign push = vec_valid_i && vec_ready_o;
+  assign head_vec = queue_q[queue_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (push) begin
+        queue_tail_q <= next_entry(queue_tail_q);
+      end
+      if (admit) begin
+        queue_head_q <= next_entry(queue_head_q);
+      end
+      queue_count_q <= queue_count_q + QueueCountW'(push) - QueueCountW'(admit);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      queue_q[queue_tail_q] <= vec_i;
+    end
+  end
+
+  // ADMISSION
+  // A vector of n layers enters at stage 4 - n, or 8 - n when it recirculates.
+  logic [InStagesW-1:0] in_stages_q;
+  logic [StageIdxW-1:0] entry_stage;
+  pra_token_t root_tok;
+  logic room;
+
+  assign room = (queue_count_q != '0) && (32'(in_stages_q) < Cfg.engine_max_vectors);
+  assign entry_stage = (head_vec.n_layers <= LayerW'(Stages))
+      ? StageIdxW'(LayerW'(Stages) - head_vec.n_layers)
+      : StageIdxW'(LayerW'(2 * Stages) - head_vec.n_layers);
+
+  always_comb begin
+    root_tok = '0;
+    root_tok.vec = head_vec;
+  end
+
+  // STAGE RING
+  logic [Stages-1:0] tok_in_valid;
+  pra_token_t [Stages-1:0] tok_in;
+  logic [Stages-1:0] tok_in_ready;
+  logic [Stages-1:0] tok_out_valid;
+  pra_token_t [Stages-1:0] tok_out;
+  logic [Stages-1:0] tok_out_ready;
+  logic [Stages-1:0] up_valid;
+  logic [Stages-1:0] root_sel;
+  logic finished;
+  logic llr_vec_ready;
+
+  assign finished = (tok_out[Stages-1].depth == tok_out[Stages-1].vec.n_layers);
+
+  // A token from the previous stage always goes before a new root.
+  for (genvar s = 0; s < Stages; s++) begin : gen_ring
+    if (s == 0) begin : gen_first
+      assign up_valid[s] = tok_out_valid[Stages-1] && !finished;
+      assign tok_in[s]   = up_valid[s] ? tok_out[Stages-1] : root_tok;
+    end else begin : gen_next
+      assign up_valid[s] = tok_out_valid[s-1];
+      assign tok_in[s] = up_valid[s] ? tok_out[s-1] : root_tok;
+      assign tok_out_ready[s-1] = tok_in_ready[s];
+    end
+    assign root_sel[s] = room && (entry_stage == StageIdxW'(s)) && !up_valid[s];
+    assign tok_in_valid[s] = up_valid[s] || root_sel[s];
+  end
+
+  assign tok_out_ready[Stages-1] = finished ? llr_vec_ready : tok_in_ready[0];
+  assign admit = |(root_sel & tok_in_ready);
+
+  // STAGES
+  logic [Stages-1:0][Sorters-1:0][1:0] readable;
+  logic [Stages-1:0][Sorters-1:0][1:0][Segments-1:0][CountW-1:0] seg_count;
+  logic [Stages-1:0][1:0][Sorters-1:0] rd_req;
+  logic [Stages-1:0][1:0] rd_bank;
+  logic [Stages-1:0][1:0][SegIdxW-1:0] rd_seg;
+  logic [Stages-1:0][1:0][AddrW-1:0] rd_index;
+  path_t [Stages-1:0][1:0][Sorters-1:0] rd_data;
+  logic [Stages-1:0][1:0] release_valid;
+  logic [Stages-1:0][1:0] release_bank;
+  logic [Stages-1:0] retry;
+  logic [Stages-1:0] fallback;
+  logic [Stages-1:0][DropW-1:0] dropped;
+  logic [Stages-1:0] survivor;
+  logic [Stages-1:0] examined_valid;
+  logic [Stages-1:0][ReportW-1:0] examined;
+  logic [Stages-1:0][1:0] claimed;
+
+  for (genvar s = 0; s < Stages; s++) begin : gen_stage
+    localparam int unsigned Prev = (s + Stages - 1) % Stages;
+
+    pra_stage #(
+        .Cfg(Cfg),
+        .ctx_req_t(ctx_req_t),
+        .ctx_rsp_t(ctx_rsp_t),
+        .path_t(path_t)
+    ) u_stage (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .tok_valid_i         (tok_in_valid[s]),
+        .tok_i               (tok_in[s]),
+        .tok_ready_o         (tok_in_ready[s]),
+        .tok_valid_o         (tok_out_valid[s]),
+        .tok_o               (tok_out[s]),
+        .tok_ready_i         (tok_out_ready[s]),
+        .ctx_req_valid_o     (ctx_req_valid_o[s]),
+        .ctx_req_o           (ctx_req_o[s]),
+        .ctx_req_ready_i     (ctx_req_ready_i[s]),
+        .ctx_rsp_valid_i     (ctx_rsp_valid_i[s]),
+        .ctx_rsp_i           (ctx_rsp_i),
+        .prev_readable_i     (readable[Prev]),
+        .prev_seg_count_i    (seg_count[Prev]),
+        .prev_rd_req_o       (rd_req[Prev][0]),
+        .prev_rd_bank_o      (rd_bank[Prev][0]),
+        .prev_rd_seg_o       (rd_seg[Prev][0]),
+        .prev_rd_index_o     (rd_index[Prev][0]),
+        .prev_rd_data_i      (rd_data[Prev][0]),
+        .prev_release_valid_o(release_valid[Prev][0]),
+        .prev_release_bank_o (release_bank[Prev][0]),
+        .readable_o          (readable[s]),
+        .seg_count_o         (seg_count[s]),
+        .rd_req_i            (rd_req[s]),
+        .rd_bank_i           (rd_bank[s]),
+        .rd_seg_i            (rd_seg[s]),
+        .rd_index_i          (rd_index[s]),
+        .rd_data_o           (rd_data[s]),
+        .release_valid_i     (release_valid[s]),
+        .release_bank_i      (release_bank[s]),
+        .retry_o             (retry[s]),
+        .fallback_o          (fallback[s]),
+        .dropped_o           (dropped[s]),
+        .survivor_o          (survivor[s]),
+        .examined_valid_o    (examined_valid[s]),
+        .examined_o          (examined[s]),
+        .claimed_o           (claimed[s])
+    );
+
+    // Only the last stage has a second reader, the LLR unit.
+    if (s != Stages - 1) begin : gen_no_llr_port
+      assign rd_req[s][1] = '0;
+      assign rd_bank[s][1] = 1'b0;
+      assign rd_seg[s][1] = '0;
+      assign rd_index[s][1] = '0;
+      assign release_valid[s][1] = 1'b0;
+      assign release_bank[s][1] = 1'b0;
+    end
+  end
+
+  // LLR UNIT
+  logic llr_take;
+  logic rec_valid;
+  rec_t rec;
+
+  assign llr_take = tok_out_valid[Stages-1] && finished && llr_vec_ready;
+
+  pra_llr #(
+      .Cfg(Cfg),
+      .path_t(path_t),
+      .vec_t(vec_t),
+      .ctx_req_t(ctx_req_t),
+      .ctx_rsp_t(ctx_rsp_t),
+      .rec_t(rec_t)
+  ) u_llr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .vec_valid_i        (tok_out_valid[Stages-1] && finished),
+      .vec_ready_o        (llr_vec_ready),
+      .vec_i              (tok_out[Stages-1].vec),
+      .vec_bank_i         (tok_out[Stages-1].bank),
+      .vec_radius_i       (tok_out[Stages-1].radius),
+      .ctx_req_valid_o    (ctx_req_valid_o[Stages]),
+      .ctx_req_o          (ctx_req_o[Stages]),
+      .ctx_req_ready_i    (ctx_req_ready_i[Stages]),
+      .ctx_rsp_valid_i    (ctx_rsp_valid_i[Stages]),
+      .ctx_rsp_i          (ctx_rsp_i),
+      .bank_readable_i    (readable[Stages-1]),
+      .seg_count_i        (seg_count[Stages-1]),
+      .rd_req_o           (rd_req[Stages-1][1]),
+      .rd_bank_o          (rd_bank[Stages-1][1]),
+      .rd_seg_o           (rd_seg[Stages-1][1]),
+      .rd_index_o         (rd_index[Stages-1][1]),
+      .rd_data_i          (rd_data[Stages-1][1]),
+      .release_valid_o    (release_valid[Stages-1][1]),
+      .release_bank_o     (release_bank[Stages-1][1]),
+      .rec_valid_o        (rec_valid),
+      .rec_o              (rec),
+      .ctx_release_valid_o(ctx_release_valid_o),
+      .ctx_release_slot_o (ctx_release_slot_o)
+  );
+
+  // Bound parameters are kept by ROB tag until the record appears.
+  info_t [RobDepth-1:0] info_q;
+
+  always_ff @(posedge clk_i) begin
+    if (llr_take) begin
+      info_q[tok_out[Stages-1].vec.tag].k <= tok_out[Stages-1].k;
+      info_q[tok_out[Stages-1].vec.tag].segments <= tok_out[Stages-1].segments;
+      info_q[tok_out[Stages-1].vec.tag].n_layers <= tok_out[Stages-1].vec.n_layers;
+      info_q[tok_out[Stages-1].vec.tag].attempts <= tok_out[Stages-1].attempts;
+    end
+  end
+
+  assign llr_valid_o = rec_valid;
+  assign llr_rec_o   = rec;
+  assign llr_info_o  = info_q[rec.tag];
+
+  // OCCUPANCY
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_stages_q <= '0;
+    end else begin
+      in_stages_q <= in_stages_q + InStagesW'(admit) - InStagesW'(rec_valid);
+    end
+  end
+
+  assign in_stages_o = in_stages_q;
+
+  // EVENTS
+  // Occurrences that meet in one cycle are handed out one per cycle.
+  logic [3:0] retry_pending_q;
+  logic [3:0] fallback_pending_q;
+  logic [15:0] drop_pending_q;
+  logic [2:0] retry_sum;
+  logic [2:0] fallback_sum;
+  logic [7:0] drop_sum;
+  logic retry_out;
+  logic fallback_out;
+  logic [3:0] drop_out;
+
+  always_comb begin
+    retry_sum = '0;
+    fallback_sum = '0;
+    drop_sum = '0;
+    for (int s = 0; s < Stages; s++) begin
+      retry_sum = retry_sum + 3'(retry[s]);
+      fallback_sum = fallback_sum + 3'(fallback[s]);
+      drop_sum = drop_sum + 8'(dropped[s]);
+    end
+  end
+
+  assign retry_out = (retry_pending_q != '0);
+  assign fallback_out = (fallback_pending_q != '0);
+  assign drop_out = (drop_pending_q > 16'd15) ? 4'd15 : drop_pending_q[3:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_pending_q <= '0;
+      fallback_pending_q <= '0;
+      drop_pending_q <= '0;
+    end else begin
+      retry_pending_q <= retry_pending_q + 4'(retry_sum) - 4'(retry_out);
+      fallback_pending_q <= fallback_pending_q + 4'(fallback_sum) - 4'(fallback_out);
+      drop_pending_q <= drop_pending_q + 16'(drop_sum) - 16'(drop_out);
+    end
+  end
+
+  always_comb begin
+    event_o = '0;
+    event_o.vector_done = rec_valid;
+    event_o.paths_dropped = drop_out;
+    event_o.retry = retry_out;
+    event_o.fallback = fallback_out;
+  end
+
+  // COUNTERS
+  logic [31:0] retries_q;
+  logic [31:0] fallbacks_q;
+  logic [31:0] dropped_q;
+  logic [31:0] vectors_q;
+  logic [Stages-1:0][31:0] survivors_q;
+  logic [Stages-1:0][31:0] examined_q;
+  logic [Stages-1:0][31:0] occupancy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retries_q   <= '0;
+      fallbacks_q <= '0;
+      dropped_q   <= '0;
+      vectors_q   <= '0;
+      survivors_q <= '0;
+      examined_q  <= '0;
+      occupancy_q <= '0;
+    end else begin
+      retries_q   <= retries_q + 32'(retry_sum);
+      fallbacks_q <= fallbacks_q + 32'(fallback_sum);
+      dropped_q   <= dropped_q + 32'(drop_sum);
+      vectors_q   <= vectors_q + 32'(rec_valid);
+      for (int s = 0; s < Stages; s++) begin
+        survivors_q[s] <= survivors_q[s] + 32'(survivor[s]);
+        if (examined_valid[s]) begin
+          examined_q[s] <= examined_q[s] + 32'(examined[s]);
+        end
+        occupancy_q[s] <= occupancy_q[s] + 32'(claimed[s]);
+      end
+    end
+  end
+
+  assign retries_o   = retries_q;
+  assign fallbacks_o = fallbacks_q;
+  assign dropped_o   = dropped_q;
+  assign vectors_o   = vectors_q;
+  assign survivors_o = survivors_q;
+  assign examined_o  = examined_q;
+  assign occupancy_o = occupancy_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic sva_off;
+  assign sva_off = !rst_ni;
+
+  vector_limit_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      32'(in_stages_q) <= Cfg.engine_max_vectors)
+  else $error("pra_engine: %0d vectors in the stages", in_stages_q);
+
+  queue_bound_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) 32'(queue_count_q) <= QueueDepth)
+  else $error("pra_engine: input queue overflow");
+
+  record_has_vector_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) rec_valid |-> (in_stages_q != '0))
+  else $error("pra_engine: LLR record without a vector in the stages");
+
+  pending_bound_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      (retry_pending_q != 4'hf) && (fallback_pending_q != 4'hf) && (drop_pending_q != 16'hffff))
+  else $error("pra_engine: event queue saturated");
+
+  layers_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      vec_valid_i |-> (vec_i.n_layers != '0) && (32'(vec_i.n_layers) <= Cfg.max_layers))
+  else $error("pra_engine: vector with %0d layers", vec_i.n_layers);
+
+  for (genvar s = 0; s < Stages; s++) begin : gen_tok_assert
+    tok_in_stable_a :
+    assert property (@(posedge clk_i) disable iff (sva_off)
+        up_valid[s] && !tok_in_ready[s] |=> up_valid[s])
+    else $error("pra_engine: token into stage %0d withdrawn", s);
+  end
+`endif
+
+endmodule
