@@ -1,0 +1,320 @@
+Top-level verification
+======================
+
+We verify the inline build end to end with ``build/pra_sim``, a C++ Verilator
+harness around ``pra_inline``. It plays firmware on the APB4 port, a source
+on ``s_axis_rx`` and a sink on ``m_axis_llr``, and it compares every LLR
+bit-exactly with the group-pipeline and detection models in RE order. The
+models and the harness are written from the interface, register and algorithm
+notes, never from the RTL. Unit testbenches cover the units on their own and
+are not described here.
+
+Harness
+-------
+
+A run draws its groups first. Each group gets one i.i.d. channel with entries
+CN(0, 1/N_r), unit-energy symbols with the Gray mapping, and noise of variance
+N0 = 10^(-Es/N0 / 10). H and y are quantized to s0.15 with one scale, which is
+0.5 at four layers and 64 antennas and shrinks with the square root of
+layers over antennas. The job gets N0 in that scale squared. Stream lanes at
+or above ``n_rx`` carry random values, which the block must ignore. The
+models then give the context, the whitened vectors and the expected LLR
+record of every RE that the framer keeps.
+
+Every cycle the harness sets its inputs, lets the model settle, samples the
+outputs and takes the rising edge.
+
+* The APB master runs setup and access phases one transfer at a time. A job
+  is pushed by writing the staging registers that changed since the last
+  push and reading ``JOB_PUSH``. The read must return ``ACCEPTED`` and the
+  sequence number that the harness predicts, without PSLVERR. At most 7 jobs
+  are outstanding.
+* The source sends a group only after its job has been accepted, and it
+  inserts random idle cycles between beats when ``--gap`` is given.
+* The sink drops TREADY in a random share of cycles (``--backpressure``). It
+  cuts the stream into records by the expected bit count, checks TKEEP and
+  TLAST on every beat, and checks that a beat held under backpressure does
+  not change.
+* ``m_axis_dl`` must stay idle.
+
+The model starts with every flop and memory at a random value
+(``+verilator+rand+reset+2``) and with assertions on. An assertion failure,
+an LLR mismatch, a protocol error, an APB error, a missing record, 20,000
+cycles without progress or the overall cycle limit each fail the run with exit
+code 1.
+
+Reset
+~~~~~
+
+Every run starts with a reset of 4 cycles. The harness checks that TREADY,
+PREADY and the LLR TVALID are low in every reset cycle and in the first cycle
+after it. It drives the setup phase of an ``ID`` read in the last reset cycle,
+so the access phase falls in the first cycle after reset. That access must be
+extended by one cycle and then return 0x5052_0100. A read of ``BUILD`` must
+then return 0x0040_8440.
+
+With ``--reset-mid`` the run resets the block halfway through the last group
+of a first batch, while earlier groups are still in the engines and the ROB.
+Records of the first batch that arrived before the reset are checked, and the
+rest are dropped. A second batch of fresh jobs then runs with sequence
+numbers from 0 and is checked in full, including every counter.
+
+End-of-run checks
+~~~~~~~~~~~~~~~~~
+
+After the last record the harness reads the registers below and compares
+them with values it derives from the stimulus and the models.
+
+=====================  ========================================================
+register               expected
+=====================  ========================================================
+``CNT_VECTORS``        records of the batch
+``CNT_FRAMING``        framing errors of the injected cases, see below
+``FRAMING_SEQ``        sequence number of the last framing case
+``CNT_RANK_DEF``       groups the model flags as rank deficient
+``CNT_RETRY``          retries in the model
+``CNT_FALLBACK``       fallbacks in the model
+``CNT_DROPPED``        dropped paths in the model
+``CNT_REFUSED``        0
+``CNT_BUS_ERROR``      0
+``QUEUE.LEVEL``        0
+``STATUS``             exactly the bits of the events above
+``irq_o``              high exactly when ``STATUS`` is nonzero, every bit enabled
+=====================  ========================================================
+
+The framing errors of each case follow the framing table of the interface
+note:
+
+=====================================  =======  ================================
+case                                   errors   LLRs expected
+=====================================  =======  ================================
+missing TLAST on the last beat         1        every RE
+TLAST in the channel part, rest sent   2        none
+TLAST in the sample part, rest sent    2        the complete REs, TLAST on the
+                                                last of them
+sequence gap (group never sent)        1        none for the skipped job
+stale group resent                     1 + 1    none for the cut group nor the
+                                                resend
+slow group                             1        5 REs, TLAST on RE 4
+=====================================  =======  ================================
+
+Figures
+~~~~~~~
+
+Each run prints the LLR mismatch count (the first mismatches as cases with
+group, RE, bit, expected and seen value), the hard-decision BER of the
+received LLRs next to the model's best-leaf BER, and the throughput. The
+window runs from the first input beat to the cycle in which the last vector
+of the batch is completed, as counted by ``engine_vectors``. For each engine
+we print the window divided by its vectors (its average cycles per vector),
+the longest interval between two of its completions and the share of the
+window in which its input queue was full (``vec_ready_o`` of ``pra_engine``
+low). The count of cycles in which the source had a beat refused shows
+whether the ingress waited. The average over
+the engines is compared with the target of 45 cycles per vector per engine
+and printed as PASS or MISS. A miss fails the run only with
+``--require-throughput``. The window includes the pipeline fill of one group,
+under 1 percent of a 4,096-vector run.
+
+The harness also prints the ROB high-water mark (``ROB_HWM``), the largest
+dispatch-to-write latency (``rob_max_latency``) and, per stage, the survivors
+and examined points per vector from the model and from the RTL
+(``engine_survivors``, ``engine_examined``) and the bank-cycles per vector
+(``engine_occupancy``) against the 90-cycle budget of a bank pair. Stage s
+holds depth d of an n-layer vector with s = (d + 4 - n) mod 4 for n up to 4
+and s = (d + 8 - n) mod 4 above.
+
+With ``--dump FILE`` the harness also records the context rows, group
+scalars and whitened vectors that each engine receives and writes them as
+JSON lines. ``dv/py/test_top_factor.py`` checks them against NumPy.
+
+Options
+-------
+
+==============================  ==================================================
+option                          meaning
+==============================  ==================================================
+``--variant inline``            the only build so far, ``lookaside`` and ``--dl``
+                                exit with code 2
+``--rx``, ``--layers``          antennas and layers (64 and 4)
+``--qam``                       QAM order per layer, for example ``64,64,64,64``.
+                                Sets separated by ``/`` are used by turns, one per
+                                group
+``--k``, ``--segments``         K and l (32 and 16)
+``--alpha``                     radius constant (0.25)
+``--esn0``                      Es/N0 in dB (20)
+``--vectors``, ``--group``      REs in all and per group (64 and 16)
+``--seed``                      stimulus and random initial state
+``--mmse``, ``--fill``          loading, ``clamped`` or ``worst`` fill
+``--backpressure P``            TREADY of ``m_axis_llr`` low in P percent of
+                                cycles
+``--gap N``                     0 to N idle cycles before each input beat
+``--drop-tlast``                missing TLAST
+``--spurious-tlast``            early TLAST in the ``channel`` or ``sample`` part
+``--seq-gap``                   a pushed job whose group is never sent
+``--stale-group``               a cut group resent with its old number
+``--reset-mid``                 reset in mid-traffic, then a fresh batch
+``--rank-deficient``            every third group has two equal columns
+``--all-fail``                  alpha of 1/256, so whole depths fail the radius
+``--agree``                     35 dB and K = 2 unless given
+``--noise-free``                no noise, and any bit error fails the run
+``--slow-group``                the first five groups are slow groups
+``--require-throughput``        a throughput miss fails the run
+``--dump FILE``                 context dump for the NumPy check
+==============================  ==================================================
+
+The framing cases are placed on every third group from the second on, and
+the last two groups of a run are always good.
+
+Test plan
+---------
+
+The tests below run in ``make test`` as ``build/pra_sim --variant inline
+--seed $(SEED)`` followed by the line in ``dv/top/tests/<name>.args``, and
+pass when ``pra_sim`` exits with 0. Unless a line says otherwise they use 64
+antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 46 34
+
+   * - Test
+     - Stimulus
+     - Shows
+   * - ``random_backpressure``
+     - 96 vectors, 30 percent output backpressure, input gaps of 0 to 2
+     - random traffic under backpressure, TKEEP, TLAST, held beats
+   * - ``back_to_back``
+     - 128 vectors in groups of 16 at full input rate
+     - a new group arriving while vectors of the previous one are in
+       flight, context slots in use by several groups (DR-01)
+   * - ``framing_missing_tlast``
+     - groups of 8, missing TLAST on two groups, 10 percent backpressure
+     - DR-12, the complete group still runs
+   * - ``framing_tlast_channel``
+     - early TLAST in the channel part, rest of the group sent
+     - DR-12, group dropped whole, later groups decode
+   * - ``framing_tlast_sample``
+     - early TLAST in the sample part, rest of the group sent
+     - DR-12, complete REs kept with TLAST on the last
+   * - ``framing_seq_gap``
+     - a pushed job whose group is never sent
+     - DR-12, skipped job popped and counted
+   * - ``stale_group``
+     - a group cut in its channel part and resent with its old number once
+       three later jobs are queued
+     - DR-20, only the resent group is lost
+   * - ``reset_mid``
+     - reset halfway through a group with earlier groups in the engines,
+       backpressure 20 percent, then 96 fresh vectors
+     - reset under traffic, first-cycle access after reset, counters and
+       sequence numbers restart
+   * - ``all_fail_clamped``
+     - alpha = 1/256, clamped fill
+     - every child of a depth fails, retries and fallbacks at every depth
+       including the last (DR-03, DR-15, DR-18)
+   * - ``all_fail_worst``
+     - alpha = 1/256, worst-metric fill
+     - the same in the paper's fill mode (DR-03)
+   * - ``agree``
+     - 35 dB, K = 2, worst-metric fill
+     - all survivors agree on most bits, so the fill rule sets the LLRs
+   * - ``rank_deficient``
+     - every third group with two equal columns
+     - DR-16, flag and counter read back, LLRs still produced
+   * - ``rank_deficient_mmse``
+     - the same with MMSE loading
+     - DR-16 under loading
+   * - ``mixed_qpsk_256``
+     - QPSK and 256-QAM layers in one vector at 24 dB
+     - DR-02 and DR-21, mixed constellation scales
+   * - ``noise_free_orders``
+     - no noise, groups of 4 taking all-QPSK, all-16, all-64, all-256 and
+       QPSK mixed with 256-QAM by turns
+     - DR-02, zero bit errors at every order
+   * - ``mmse``
+     - MMSE loading
+     - DR-05, bias removal before the metric table
+   * - ``eight_layers``
+     - eight 64-QAM layers, 64 vectors at full rate
+     - recirculation and the admission limit that keeps the stage loop free
+       of deadlock
+   * - ``group_size_1``
+     - groups of one RE
+     - DR-08, rate at group size 1
+   * - ``group_size_4``
+     - groups of four REs
+     - DR-08, rate at group size 4
+   * - ``slow_group``
+     - five groups that pause 600 cycles after 5 REs and end with a TLAST
+       inside RE 5, then three good groups
+     - DR-17, no context slot leaks and later groups still run
+   * - ``throughput_short``
+     - 512 vectors at the throughput operating point
+     - rate at group size 16 (DR-08), survivors, examinations and occupancy
+       per stage (DR-06, DR-07)
+
+``dv/py/test_top_factor.py`` runs ``pra_sim`` three times with ``--dump``
+(mixed orders at 64 antennas, eight layers with loading at 32 antennas, and
+rank-deficient groups at 16 antennas). For every group the engines received
+it checks the block exponent, radius, step, MMSE bias and LLR scale, the
+V-BLAST order, L against NumPy's Cholesky within a relative Frobenius error
+of 2^-10, and A through z = A y_s within the same bound. Groups with equal
+columns must carry the rank-deficient flag.
+
+The throughput measurement of the requirements is ``make throughput``. It
+runs 4,096 vectors at 20 dB with seed 11 and is kept out of ``make test`` for
+its run time.
+
+Results
+-------
+
+Every test of the plan above passed with ``SEED=3``, with zero LLR
+mismatches. The list takes about 85 seconds of one core.
+
+The throughput run (``make throughput``, 4,096 vectors, seed 11) gives these
+figures.
+
+======================================  ===========================
+figure                                  value
+======================================  ===========================
+LLR mismatches                          0 of 4,096 records
+hard-decision BER                       9.70e-3 (model 9.56e-3)
+cycles per vector per engine, average   57.05 against 45 (MISS)
+cycles per vector, all engines          14.26
+input beats refused (TREADY low)        47,125 cycles for 10,240 beats
+engine input queue full                 95.4 percent of the window
+ROB high-water mark                     50
+largest dispatch-to-write latency       758 cycles
+======================================  ===========================
+
+The input queue of every engine was full in 95 percent of the window, so the
+engines set the rate and the ingress waited on them. A vector that finds its
+engine empty takes about 425 cycles from dispatch to the ROB (group size 1
+below), against about 220 in the architecture budget. With at most 7 vectors
+in the stages of an engine that allows one vector every 61 cycles or so,
+which is close to the 57 measured.
+
+==========  ==================  ==================  ================================
+stage       survivors (model,   examined (model,    bank-cycles per vector
+            RTL)                RTL)                (budget 90)
+==========  ==================  ==================  ================================
+0           1.00, 1.00          14.92, 14.92        72.3
+1           4.59, 4.59          45.37, 45.37        85.2
+2           10.54, 10.54        89.39, 89.39        101.5
+3           18.48, 18.48        144.64, 144.64      73.8
+==========  ==================  ==================  ================================
+
+Stage 2 holds its banks for 101.5 cycles per vector, over the 90-cycle
+budget of a bank pair.
+
+At smaller groups (256 vectors, seed 11) the factorization sets the rate, as
+the group-pipeline note predicts.
+
+==========  ======================  ===============================
+group size  cycles per vector       cycles per vector per engine
+==========  ======================  ===============================
+1           126.77                  507.1
+4           33.29                   133.2
+16          14.26                   57.1
+==========  ======================  ===============================

@@ -1,0 +1,446 @@
+#include "bench.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+
+#include "pra_regs.h"
+
+namespace top {
+
+namespace {
+
+constexpr int kResetCycles = 4;
+constexpr int kQueueLimit = 7;  // jobs outstanding, one below the queue depth
+constexpr int kDrainCycles = 200;
+constexpr double kTargetCycles = 45.0;
+constexpr double kOccupancyBudget = 90.0;
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+}  // namespace
+
+Bench::Bench(const Options& options, Stimulus& stimulus, VerilatedContext* context)
+    : options_(options),
+      stimulus_(stimulus),
+      dut_(context, options.seed),
+      firmware_(apb_),
+      scoreboard_(options.show),
+      rng_(options.seed * 0xbf58476d1ce4e5b9ull + 7) {}
+
+void Bench::fail(const std::string& text) {
+  if (failures_.size() < 20) std::printf("FAIL: cycle %ld: %s\n", dut_.cycle(), text.c_str());
+  failures_.push_back(text);
+}
+
+// CYCLE
+const RxBeat* Bench::stream_beat() {
+  while (stream_plan_ < phase_plans_.size() && stimulus_.plans()[phase_plans_[stream_plan_]].beats.empty()) {
+    ++stream_plan_;
+  }
+  if (stream_plan_ >= phase_plans_.size()) return nullptr;
+  const GroupPlan& plan = stimulus_.plans()[phase_plans_[stream_plan_]];
+  if (stream_beat_ == 0 && pushes_done_ < plan.wait_pushes) return nullptr;
+  if (idle_ > 0) {
+    --idle_;
+    return nullptr;
+  }
+  const RxBeat& beat = plan.beats[stream_beat_];
+  if (beat.pause > 0 && !pause_done_) {
+    pause_done_ = true;
+    idle_ = beat.pause - 1;
+    return nullptr;
+  }
+  return &beat;
+}
+
+void Bench::stream_taken() {
+  const GroupPlan& plan = stimulus_.plans()[phase_plans_[stream_plan_]];
+  if (first_beat_cycle_ < 0) first_beat_cycle_ = dut_.cycle();
+
+  // A start marker pops its own job and every job skipped ahead of it
+  if (stream_beat_ == 0 && plan.push) {
+    const auto position = std::find(push_plans_.begin(), push_plans_.end(), plan.index);
+    popped_ = static_cast<int>(position - push_plans_.begin()) + 1;
+    dump_.start_group(plan.job.seq, plan.index);
+  }
+  ++stream_beat_;
+  pause_done_ = false;
+  if (stream_beat_ == plan.beats.size()) {
+    ++stream_plan_;
+    stream_beat_ = 0;
+  }
+  idle_ = options_.gap > 0 ? static_cast<int>(rng_() % (options_.gap + 1)) : 0;
+}
+
+void Bench::push_jobs() {
+  if (pushing_ || next_push_ >= push_plans_.size()) return;
+  if (static_cast<int>(next_push_) - popped_ >= kQueueLimit) return;
+  const GroupPlan& plan = stimulus_.plans()[push_plans_[next_push_]];
+  pushing_ = true;
+  ++next_push_;
+  firmware_.push(plan.job, plan.job.seq, [this]() {
+    pushing_ = false;
+    ++pushes_done_;
+    progress_cycle_ = dut_.cycle();
+  });
+}
+
+void Bench::sample_engines() {
+  stats_ = dut_.stats();
+  uint64_t total = 0;
+  for (int engine = 0; engine < kEngines; ++engine) {
+    const uint64_t count = stats_.vectors[engine];
+    if (count != completed_[engine]) {
+      if (last_completion_[engine] > 0) {
+        worst_interval_[engine] = std::max(worst_interval_[engine], dut_.cycle() - last_completion_[engine]);
+      }
+      last_completion_[engine] = dut_.cycle();
+      completed_[engine] = count;
+      progress_cycle_ = dut_.cycle();
+    }
+    total += count;
+  }
+  if (done_cycle_ < 0 && phase_vectors_ > 0 && static_cast<long>(total) >= phase_vectors_) done_cycle_ = dut_.cycle();
+}
+
+void Bench::step() {
+  push_jobs();
+
+  // INPUTS
+  dut_.set_apb(apb_.drive());
+  const RxBeat* beat = stream_beat();
+  dut_.set_rx(beat);
+  const bool ready = static_cast<int>(rng_() % 100) >= options_.backpressure;
+  dut_.set_llr_ready(ready);
+  dut_.settle();
+
+  // OUTPUTS
+  const ApbResponse response = dut_.apb();
+  const bool taken = beat != nullptr && dut_.rx_ready();
+  beats_taken_ += taken;
+  beats_refused_ += beat != nullptr && !taken;
+  const LlrBeat out = dut_.llr();
+  if (held_ && !(out == held_beat_)) fail("m_axis_llr changed or dropped TVALID while TREADY was low");
+  held_ = out.valid && !ready;
+  held_beat_ = out;
+  if (out.valid && ready) {
+    scoreboard_.beat(out, dut_.cycle());
+    progress_cycle_ = dut_.cycle();
+  }
+  if (dut_.dl_valid()) fail("m_axis_dl asserted TVALID");
+  const std::array<EnginePorts, kEngines> ports = dut_.engine_ports();
+  if (!options_.dump.empty()) dump_.observe(ports);
+  if (first_beat_cycle_ >= 0 && done_cycle_ < 0) {
+    ++window_cycles_;
+    for (int engine = 0; engine < kEngines; ++engine) queue_full_[engine] += !ports[engine].vec_ready;
+  }
+
+  // EDGE
+  const long apb_before = apb_.completed();
+  dut_.tick();
+  apb_.edge(response);
+  if (apb_.completed() != apb_before) progress_cycle_ = dut_.cycle();
+  if (taken) {
+    stream_taken();
+    progress_cycle_ = dut_.cycle();
+  }
+  sample_engines();
+
+  if (dut_.context()->gotError()) {
+    fail("assertion or $error in the RTL");
+    dut_.context()->gotError(false);
+    stopped_ = true;  // the design state is no longer trusted
+  }
+}
+
+void Bench::run_until(const std::function<bool()>& stop) {
+  const long limit = 200000 + 400 * options_.vectors;
+  while (!stop()) {
+    step();
+    if (stopped_) return;
+    if (dut_.cycle() - progress_cycle_ > options_.watchdog) {
+      fail("watchdog: no progress for " + std::to_string(options_.watchdog) + " cycles (" +
+           std::to_string(scoreboard_.pending()) + " records pending)");
+      stopped_ = true;
+      return;
+    }
+    if (dut_.cycle() > limit) {
+      fail("cycle limit of " + std::to_string(limit) + " reached");
+      stopped_ = true;
+      return;
+    }
+  }
+}
+
+// PHASES
+// Reset, with an APB read whose access phase falls in the first cycle after
+// reset. Its setup phase is driven in the last reset cycle.
+void Bench::reset() {
+  apb_.clear();
+  firmware_.forget_staging();
+  scoreboard_.drop_pending();
+  dump_.clear();
+  held_ = false;
+  dut_.set_reset(true);
+  dut_.set_rx(nullptr);
+  dut_.set_llr_ready(true);
+
+  ApbRequest setup;
+  setup.select = true;
+  setup.address = PRA_REG_ID;
+  setup.strobe = 0;
+  for (int cycle = 0; cycle < kResetCycles; ++cycle) {
+    dut_.set_apb(cycle == kResetCycles - 1 ? setup : ApbRequest{});
+    dut_.settle();
+    if (dut_.rx_ready()) fail("s_axis_rx TREADY high in reset");
+    if (dut_.apb().ready) fail("PREADY high in reset");
+    if (dut_.llr().valid) fail("m_axis_llr TVALID high in reset");
+    dut_.tick();
+  }
+
+  // First cycle after reset: nothing may be taken
+  dut_.set_reset(false);
+  ApbRequest access = setup;
+  access.enable = true;
+  dut_.set_apb(access);
+  dut_.settle();
+  if (dut_.rx_ready()) fail("s_axis_rx TREADY high in the first cycle after reset");
+  if (dut_.apb().ready) fail("PREADY high in the first cycle after reset");
+  if (dut_.llr().valid) fail("m_axis_llr TVALID high in the first cycle after reset");
+  dut_.tick();
+
+  // Second cycle: the extended access completes
+  dut_.settle();
+  const ApbResponse response = dut_.apb();
+  if (!response.ready) {
+    fail("PREADY low in the second cycle after reset");
+  } else if (response.data != PRA_ID_VALUE || response.error) {
+    fail("ID read after reset returned " + hex(response.data));
+  }
+  dut_.tick();
+  dut_.set_apb(ApbRequest{});
+  progress_cycle_ = dut_.cycle();
+
+  apb_.read(PRA_REG_BUILD, [this](const ApbResponse& read) {
+    if (read.data != 0x00408440u || read.error) fail("BUILD read " + hex(read.data) + ", expected 0x00408440");
+  });
+  apb_.write(PRA_REG_IRQ_ENABLE, PRA_ST_ALL);
+}
+
+void Bench::start_phase(int phase) {
+  phase_ = phase;
+  phase_plans_.clear();
+  push_plans_.clear();
+  for (const GroupPlan& plan : stimulus_.plans()) {
+    if (plan.phase != phase) continue;
+    phase_plans_.push_back(plan.index);
+    if (plan.push) push_plans_.push_back(plan.index);
+  }
+  stream_plan_ = 0;
+  stream_beat_ = 0;
+  idle_ = 0;
+  pause_done_ = false;
+  next_push_ = 0;
+  pushing_ = false;
+  pushes_done_ = 0;
+  popped_ = 0;
+  first_beat_cycle_ = -1;
+  done_cycle_ = -1;
+  beats_taken_ = 0;
+  beats_refused_ = 0;
+  window_cycles_ = 0;
+  queue_full_.fill(0);
+  completed_.fill(0);
+  last_completion_.fill(0);
+  worst_interval_.fill(0);
+
+  const std::vector<ExpectedRecord> expected = stimulus_.expected(phase);
+  phase_vectors_ = static_cast<long>(expected.size());
+  scoreboard_.expect(expected);
+}
+
+bool Bench::phase_done() const {
+  return stream_plan_ >= phase_plans_.size() && next_push_ >= push_plans_.size() && !pushing_ &&
+         scoreboard_.done() && apb_.idle();
+}
+
+void Bench::check_registers(int phase) {
+  const StatTotals totals = stimulus_.model_totals(phase);
+  const int framing = stimulus_.expected_framing_errors(phase);
+  int framing_seq = -1;
+  int rank_cases = 0;
+  for (const GroupPlan& plan : stimulus_.plans()) {
+    if (plan.phase != phase) continue;
+    if (plan.framing_errors > 0) framing_seq = plan.job.seq;
+    if (plan.rank_case && plan.re_count > 0) {
+      ++rank_cases;
+      if (!plan.group.ctx.rank_deficient) fail("group " + std::to_string(plan.index) + " has two equal columns but the model did not flag it");
+    }
+  }
+
+  auto expect_count = [this](uint32_t address, const char* name, long expected) {
+    apb_.read(address, [this, name, expected](const ApbResponse& read) {
+      registers_.push_back(std::string(name) + " " + std::to_string(read.data) + " (expected " +
+                           std::to_string(expected) + ")");
+      if (read.error || static_cast<long>(read.data) != expected) {
+        fail(std::string(name) + " read " + std::to_string(read.data) + ", expected " + std::to_string(expected));
+      }
+    });
+  };
+  expect_count(PRA_REG_CNT_VECTORS, "CNT_VECTORS", totals.vectors);
+  expect_count(PRA_REG_CNT_FRAMING, "CNT_FRAMING", framing);
+  expect_count(PRA_REG_CNT_RANK_DEF, "CNT_RANK_DEF", totals.rank_deficient);
+  expect_count(PRA_REG_CNT_RETRY, "CNT_RETRY", totals.retries);
+  expect_count(PRA_REG_CNT_FALLBACK, "CNT_FALLBACK", totals.fallbacks);
+  expect_count(PRA_REG_CNT_DROPPED, "CNT_DROPPED", totals.dropped);
+  expect_count(PRA_REG_CNT_REFUSED, "CNT_REFUSED", 0);
+  expect_count(PRA_REG_CNT_BUS_ERROR, "CNT_BUS_ERROR", 0);
+  if (framing_seq >= 0) expect_count(PRA_REG_FRAMING_SEQ, "FRAMING_SEQ", framing_seq);
+
+  apb_.read(PRA_REG_QUEUE, [this](const ApbResponse& read) {
+    if (read.data & PRA_QUEUE_LEVEL_MASK) fail("QUEUE.LEVEL is " + std::to_string(read.data & 0xF) + " after the run");
+  });
+  apb_.read(PRA_REG_ROB_HWM, [this](const ApbResponse& read) { rob_hwm_ = read.data & PRA_ROB_HWM_MASK; });
+
+  // STATUS against the events, and irq_o against STATUS
+  uint32_t status = 0;
+  if (framing > 0) status |= PRA_ST_FRAMING_ERROR;
+  if (totals.rank_deficient > 0) status |= PRA_ST_RANK_DEFICIENT;
+  if (totals.dropped > 0) status |= PRA_ST_PATHS_DROPPED;
+  if (totals.retries > 0) status |= PRA_ST_RETRY;
+  if (totals.fallbacks > 0) status |= PRA_ST_FALLBACK;
+  apb_.read(PRA_REG_STATUS, [this, status](const ApbResponse& read) {
+    registers_.push_back("STATUS " + hex(read.data) + " (expected " + hex(status) + ")");
+    if (read.data != status) fail("STATUS read " + hex(read.data) + ", expected " + hex(status));
+    if (dut_.irq() != (read.data != 0)) fail("irq_o does not follow STATUS with every bit enabled");
+  });
+  if (options_.rank_deficient && rank_cases == 0) fail("no rank-deficient group was run");
+}
+
+// RESULTS
+void Bench::report(int phase) {
+  const StatTotals totals = stimulus_.model_totals(phase);
+  const long vectors = std::max(1L, totals.vectors);
+
+  std::printf("\nLLR mismatches against the model: %ld (in %ld of %ld records)\n", scoreboard_.mismatches(),
+              scoreboard_.mismatched_records(), scoreboard_.records());
+  const double bits = std::max(1L, scoreboard_.bits());
+  std::printf("hard-decision BER: %.4e (%ld errors in %ld bits), model best leaf %.4e\n",
+              scoreboard_.bit_errors() / bits, scoreboard_.bit_errors(), scoreboard_.bits(),
+              scoreboard_.model_bit_errors() / bits);
+
+  // THROUGHPUT
+  const long window = (done_cycle_ > 0 ? done_cycle_ : dut_.cycle()) - std::max(0L, first_beat_cycle_);
+  std::printf("\ncycles per vector per engine (window of %ld cycles from the first input beat to the last vector)\n",
+              window);
+  std::printf("  engine  vectors  cycles per vector  longest interval  input queue full\n");
+  double sum = 0.0;
+  double worst = 0.0;
+  int active = 0;
+  long longest = 0;
+  for (int engine = 0; engine < kEngines; ++engine) {
+    const uint64_t count = stats_.vectors[engine];
+    const double per_vector = count ? static_cast<double>(window) / count : 0.0;
+    if (count) {
+      sum += per_vector;
+      worst = std::max(worst, per_vector);
+      ++active;
+    }
+    longest = std::max(longest, worst_interval_[engine]);
+    const double full = window_cycles_ ? 100.0 * queue_full_[engine] / window_cycles_ : 0.0;
+    std::printf("  %6d  %7llu  %17.2f  %16ld  %14.1f%%\n", engine, static_cast<unsigned long long>(count),
+                per_vector, worst_interval_[engine], full);
+  }
+  const double average = active ? sum / active : 0.0;
+  const double overall = static_cast<double>(window) / vectors;
+  std::printf("  average %.2f, worst engine %.2f, longest interval %ld cycles per vector per engine\n", average,
+              worst, longest);
+  std::printf("  all engines together: %.2f cycles per vector\n", overall);
+  std::printf("  input: %ld beats taken, TREADY low in %ld cycles with a beat offered\n", beats_taken_,
+              beats_refused_);
+  const bool met = average > 0.0 && average <= kTargetCycles;
+  std::printf("throughput: %.2f cycles per vector per engine against the target of %.0f: %s\n", average,
+              kTargetCycles, met ? "PASS" : "MISS");
+  std::printf("group size %d: %.2f cycles per vector\n", options_.group, overall);
+  if (!met && options_.require_throughput) fail("throughput target missed");
+
+  std::printf("\nROB high-water mark: %u (ROB_HWM), largest dispatch-to-write latency %llu cycles\n", rob_hwm_,
+              static_cast<unsigned long long>(stats_.rob_max_latency));
+
+  // STAGES
+  std::printf("\nper stage and vector    survivors         examined          occupancy\n");
+  std::printf("  stage                 model     RTL     model     RTL     RTL (bank-cycles, budget %.0f)\n",
+              kOccupancyBudget);
+  for (int stage = 0; stage < kStages; ++stage) {
+    uint64_t survivors = 0;
+    uint64_t examined = 0;
+    uint64_t occupancy = 0;
+    for (int engine = 0; engine < kEngines; ++engine) {
+      survivors += stats_.survivors[engine][stage];
+      examined += stats_.examined[engine][stage];
+      occupancy += stats_.occupancy[engine][stage];
+    }
+    std::printf("  %5d               %7.2f %7.2f   %7.2f %7.2f   %7.2f\n", stage,
+                static_cast<double>(totals.survivors[stage]) / vectors, static_cast<double>(survivors) / vectors,
+                static_cast<double>(totals.examined[stage]) / vectors, static_cast<double>(examined) / vectors,
+                static_cast<double>(occupancy) / vectors);
+  }
+  std::printf("model: %ld retries, %ld fallbacks, %ld dropped paths, %ld rank-deficient groups\n", totals.retries,
+              totals.fallbacks, totals.dropped, totals.rank_deficient);
+
+  std::printf("\nregisters:\n");
+  for (const std::string& line : registers_) std::printf("  %s\n", line.c_str());
+}
+
+int Bench::run() {
+  const int phases = options_.reset_mid ? 2 : 1;
+  for (int phase = 0; phase < phases && !stopped_; ++phase) {
+    reset();
+    start_phase(phase);
+    if (phase + 1 < phases) {
+      // Reset in mid-traffic: halfway through the last group of the phase
+      const GroupPlan& last = stimulus_.plans()[phase_plans_.back()];
+      const size_t final_plan = phase_plans_.size() - 1;
+      run_until([&]() { return stream_plan_ > final_plan || (stream_plan_ == final_plan && stream_beat_ >= last.beats.size() / 2); });
+      std::printf("reset in mid-traffic at cycle %ld: %ld records checked, %zu in flight dropped\n", dut_.cycle(),
+                  scoreboard_.records(), scoreboard_.pending());
+      continue;
+    }
+    run_until([this]() { return phase_done(); });
+    if (stopped_) break;
+
+    check_registers(phase);
+    run_until([this]() { return apb_.idle(); });
+    const long drain_end = dut_.cycle() + kDrainCycles;
+    run_until([&]() { return dut_.cycle() >= drain_end; });
+  }
+
+  if (scoreboard_.mismatches() > 0) fail(std::to_string(scoreboard_.mismatches()) + " LLR mismatches");
+  if (scoreboard_.protocol_errors() > 0) fail(std::to_string(scoreboard_.protocol_errors()) + " LLR stream protocol errors");
+  if (firmware_.errors() > 0) fail("APB: " + firmware_.first_error());
+  if (options_.noise_free && scoreboard_.bit_errors() > 0) fail("bit errors on noise-free vectors");
+  if (!stopped_ && !scoreboard_.done()) fail(std::to_string(scoreboard_.pending()) + " records never arrived");
+
+  if (!options_.dump.empty()) {
+    std::vector<std::string> problems;
+    const int written = dump_.write(options_.dump, stimulus_.plans(), problems);
+    for (const std::string& problem : problems) fail(problem);
+    std::printf("contexts written to %s: %d groups\n", options_.dump.c_str(), written);
+  }
+
+  report(phases - 1);
+  std::printf("\ncycles simulated: %ld\n", dut_.cycle());
+  if (failures_.empty()) {
+    std::printf("pra_sim: PASS\n");
+    return 0;
+  }
+  std::printf("pra_sim: FAIL (%zu failures, first: %s)\n", failures_.size(), failures_.front().c_str());
+  return 1;
+}
+
+}  // namespace top

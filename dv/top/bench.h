@@ -1,0 +1,88 @@
+#pragma once
+
+#include <array>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "apb.h"
+#include "contexts.h"
+#include "dut.h"
+#include "options.h"
+#include "scoreboard.h"
+#include "stimulus.h"
+
+namespace top {
+
+class Bench {
+ public:
+  Bench(const Options& options, Stimulus& stimulus, VerilatedContext* context);
+  int run();
+
+ private:
+  // CYCLE
+  void step();
+  const RxBeat* stream_beat();
+  void stream_taken();
+  void push_jobs();
+  void sample_engines();
+
+  // PHASES
+  void reset();
+  void start_phase(int phase);
+  bool phase_done() const;
+  void run_until(const std::function<bool()>& stop);
+  void check_registers(int phase);
+
+  // RESULTS
+  void fail(const std::string& text);
+  void report(int phase);
+
+  Options options_;
+  Stimulus& stimulus_;
+  Dut dut_;
+  ApbMaster apb_;
+  Firmware firmware_;
+  Scoreboard scoreboard_;
+  ContextDump dump_;
+  std::mt19937_64 rng_;
+
+  int phase_ = 0;
+  std::vector<int> phase_plans_;  // plan indices of the phase
+  std::vector<int> push_plans_;   // plans with a job, in push order
+  size_t stream_plan_ = 0;        // position in phase_plans_
+  size_t stream_beat_ = 0;
+  int idle_ = 0;
+  bool pause_done_ = false;
+  size_t next_push_ = 0;
+  bool pushing_ = false;
+  int pushes_done_ = 0;
+  int popped_ = 0;
+
+  // Output stream hold check
+  bool held_ = false;
+  LlrBeat held_beat_;
+
+  // Progress and throughput
+  long progress_cycle_ = 0;
+  long first_beat_cycle_ = -1;
+  long done_cycle_ = -1;
+  long phase_vectors_ = 0;
+  long beats_taken_ = 0;
+  long beats_refused_ = 0;  // cycles with a beat offered and TREADY low
+  long window_cycles_ = 0;
+  std::array<long, kEngines> queue_full_{};  // cycles with the engine input queue full
+  std::array<uint64_t, kEngines> completed_{};
+  std::array<long, kEngines> last_completion_{};
+  std::array<long, kEngines> worst_interval_{};
+  EngineStats stats_;
+  bool stopped_ = false;
+
+  // Register read-back
+  uint32_t rob_hwm_ = 0;
+  std::vector<std::string> registers_;
+  std::vector<std::string> failures_;
+};
+
+}  // namespace top

@@ -1,0 +1,97 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <memory>
+
+#include "Vpra_inline.h"
+#include "stimulus.h"
+#include "verilated.h"
+
+namespace top {
+
+constexpr int kEngines = 4;
+constexpr int kStages = 4;
+constexpr int kLlrBytes = 32;
+
+struct ApbRequest {
+  bool select = false;
+  bool enable = false;
+  bool write = false;
+  uint32_t address = 0;
+  uint32_t data = 0;
+  uint32_t strobe = 0xF;
+};
+
+struct ApbResponse {
+  bool ready = false;
+  uint32_t data = 0;
+  bool error = false;
+};
+
+struct LlrBeat {
+  bool valid = false;
+  std::array<uint8_t, kLlrBytes> bytes{};
+  uint32_t keep = 0;
+  bool last = false;
+};
+
+bool operator==(const LlrBeat& a, const LlrBeat& b);
+
+// Bits low to low + width - 1 of a packed value held in 32-bit words
+uint64_t field(const uint32_t* words, int low, int width);
+
+// Statistic signals of the top, one sample
+struct EngineStats {
+  std::array<uint64_t, kEngines> vectors{};
+  std::array<std::array<uint64_t, kStages>, kEngines> survivors{};
+  std::array<std::array<uint64_t, kStages>, kEngines> examined{};
+  std::array<std::array<uint64_t, kStages>, kEngines> occupancy{};
+  uint64_t rob_max_latency = 0;
+};
+
+// Context and vector ports of one engine, raw packed words
+struct EnginePorts {
+  bool vec_taken = false;
+  bool vec_ready = false;
+  std::array<uint32_t, 13> vec{};  // pra_vec_t
+  uint32_t req_valid = 0;          // per requester
+  uint32_t req_ready = 0;
+  uint32_t req = 0;                // pra_ctx_req_t per requester
+  uint32_t rsp_valid = 0;
+  std::array<uint32_t, 25> rsp{};  // pra_ctx_rsp_t
+};
+
+// Drives pra_inline one clock at a time. Inputs are set, then settle() shows
+// the outputs of the cycle, then tick() takes the rising edge.
+class Dut {
+ public:
+  Dut(VerilatedContext* context, uint64_t seed);
+  ~Dut();
+
+  void set_reset(bool active);
+  void set_apb(const ApbRequest& request);
+  void set_rx(const RxBeat* beat);  // nullptr for idle
+  void set_llr_ready(bool ready);
+
+  void settle();
+  void tick();
+
+  ApbResponse apb() const;
+  bool rx_ready() const;
+  LlrBeat llr() const;
+  bool dl_valid() const;
+  bool irq() const;
+  EngineStats stats() const;
+  std::array<EnginePorts, kEngines> engine_ports() const;
+
+  long cycle() const { return cycle_; }
+  VerilatedContext* context() { return context_; }
+
+ private:
+  VerilatedContext* context_;
+  std::unique_ptr<Vpra_inline> model_;
+  long cycle_ = 0;
+};
+
+}  // namespace top

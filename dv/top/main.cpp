@@ -1,0 +1,45 @@
+#include <cstdio>
+#include <memory>
+
+#include "bench.h"
+#include "options.h"
+#include "stimulus.h"
+#include "verilated.h"
+
+int main(int argc, char** argv) {
+  const top::Options options = top::parse_options(argc, argv);
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+
+  // Assertion failures are counted by the bench, which then reports and exits 1
+  context->fatalOnError(false);
+
+  std::printf("pra_sim: inline, %d antennas, %d layers, QAM", options.rx, options.layers);
+  for (size_t set = 0; set < options.qam_sets.size(); ++set) {
+    std::printf("%s", set ? " /" : " ");
+    for (size_t layer = 0; layer < options.qam_sets[set].size(); ++layer) {
+      std::printf("%s%d", layer ? "," : "", 1 << pra::qam_bits(options.qam_sets[set][layer]));
+    }
+  }
+  std::printf(", K %d, %d segments, alpha %.4f, Es/N0 %.1f dB%s, group %d, %ld vectors, seed %llu\n", options.k,
+              options.segments, options.alpha, options.esn0, options.noise_free ? " (noise-free)" : "",
+              options.group, options.vectors, static_cast<unsigned long long>(options.seed));
+  std::printf("         %s fill, MMSE %s, backpressure %d%%, gap %d", options.fill == pra::Fill::kWorst ? "worst" : "clamped",
+              options.mmse ? "on" : "off", options.backpressure, options.gap);
+  for (top::Scenario scenario : options.scenarios) std::printf(", %s", top::scenario_name(scenario));
+  if (options.reset_mid) std::printf(", reset in mid-traffic");
+  if (options.rank_deficient) std::printf(", rank-deficient groups");
+  if (options.slow_group) std::printf(", slow groups");
+  std::printf("\n");
+
+  top::Stimulus stimulus(options);
+  std::printf("stream scale %.4f, n0 raw %u, alpha raw %u, %zu groups planned\n", stimulus.input_scale(),
+              stimulus.n0_raw(), stimulus.alpha_raw(), stimulus.plans().size());
+  std::fflush(stdout);
+
+  top::Bench bench(options, stimulus, context.get());
+  const int status = bench.run();
+  std::fflush(stdout);
+  return status;
+}

@@ -1,0 +1,182 @@
+#include "options.h"
+
+#include <cstdio>
+#include <cstdlib>
+#include <sstream>
+
+namespace top {
+
+namespace {
+
+[[noreturn]] void usage(const std::string& message) {
+  std::fprintf(stderr, "pra_sim: %s\n", message.c_str());
+  std::fprintf(stderr,
+               "usage: pra_sim --variant inline [--rx N] [--layers N] [--qam q0,q1,..[/q0,q1,..]] [--k K]\n"
+               "               [--segments L] [--alpha A] [--esn0 dB] [--vectors N] [--group G] [--seed S]\n"
+               "               [--mmse] [--fill clamped|worst] [--backpressure P] [--gap N] [--gain G]\n"
+               "               [--drop-tlast] [--spurious-tlast channel|sample] [--seq-gap] [--stale-group]\n"
+               "               [--reset-mid] [--rank-deficient] [--all-fail] [--agree] [--noise-free]\n"
+               "               [--slow-group] [--require-throughput] [--watchdog N] [--dump FILE]\n");
+  std::exit(2);
+}
+
+pra::Qam parse_qam(const std::string& text) {
+  const int order = std::atoi(text.c_str());
+  switch (order) {
+    case 4: return pra::Qam::kQpsk;
+    case 16: return pra::Qam::k16;
+    case 64: return pra::Qam::k64;
+    case 256: return pra::Qam::k256;
+    default: usage("QAM order must be 4, 16, 64 or 256, not " + text);
+  }
+}
+
+std::vector<std::vector<pra::Qam>> parse_qam_sets(const std::string& text) {
+  std::vector<std::vector<pra::Qam>> sets;
+  std::stringstream groups(text);
+  std::string group;
+  while (std::getline(groups, group, '/')) {
+    std::vector<pra::Qam> set;
+    std::stringstream items(group);
+    std::string item;
+    while (std::getline(items, item, ',')) set.push_back(parse_qam(item));
+    if (set.empty()) usage("empty QAM list");
+    sets.push_back(set);
+  }
+  if (sets.empty()) usage("empty QAM list");
+  return sets;
+}
+
+}  // namespace
+
+const char* scenario_name(Scenario scenario) {
+  switch (scenario) {
+    case Scenario::kNone: return "none";
+    case Scenario::kDropTlast: return "missing TLAST";
+    case Scenario::kTlastChannel: return "spurious TLAST in the channel part";
+    case Scenario::kTlastSample: return "spurious TLAST in the sample part";
+    case Scenario::kSeqGap: return "sequence gap";
+    case Scenario::kStaleGroup: return "stale group resent";
+  }
+  return "?";
+}
+
+Options parse_options(int argc, char** argv) {
+  Options options;
+  bool k_given = false;
+  bool esn0_given = false;
+  bool alpha_given = false;
+  for (int index = 1; index < argc; ++index) {
+    const std::string flag = argv[index];
+    if (flag.rfind("+", 0) == 0) continue;  // Verilator plusargs
+    auto value = [&]() -> std::string {
+      if (index + 1 >= argc) usage("missing value for " + flag);
+      return argv[++index];
+    };
+    if (flag == "--variant") {
+      options.variant = value();
+    } else if (flag == "--dl") {
+      usage("--dl needs the precoder, which is not built yet");
+    } else if (flag == "--rx") {
+      options.rx = std::atoi(value().c_str());
+    } else if (flag == "--layers") {
+      options.layers = std::atoi(value().c_str());
+    } else if (flag == "--qam") {
+      options.qam_sets = parse_qam_sets(value());
+    } else if (flag == "--k") {
+      options.k = std::atoi(value().c_str());
+      k_given = true;
+    } else if (flag == "--segments") {
+      options.segments = std::atoi(value().c_str());
+    } else if (flag == "--alpha") {
+      options.alpha = std::atof(value().c_str());
+      alpha_given = true;
+    } else if (flag == "--esn0") {
+      options.esn0 = std::atof(value().c_str());
+      esn0_given = true;
+    } else if (flag == "--vectors") {
+      options.vectors = std::atol(value().c_str());
+    } else if (flag == "--group") {
+      options.group = std::atoi(value().c_str());
+    } else if (flag == "--seed") {
+      options.seed = std::strtoull(value().c_str(), nullptr, 10);
+    } else if (flag == "--mmse") {
+      options.mmse = true;
+    } else if (flag == "--fill") {
+      const std::string mode = value();
+      if (mode == "clamped") {
+        options.fill = pra::Fill::kClamped;
+      } else if (mode == "worst") {
+        options.fill = pra::Fill::kWorst;
+      } else {
+        usage("--fill takes clamped or worst");
+      }
+    } else if (flag == "--backpressure") {
+      options.backpressure = std::atoi(value().c_str());
+    } else if (flag == "--gap") {
+      options.gap = std::atoi(value().c_str());
+    } else if (flag == "--gain") {
+      options.gain = std::atof(value().c_str());
+    } else if (flag == "--drop-tlast") {
+      options.scenarios.push_back(Scenario::kDropTlast);
+    } else if (flag == "--spurious-tlast") {
+      const std::string part = value();
+      if (part == "channel") {
+        options.scenarios.push_back(Scenario::kTlastChannel);
+      } else if (part == "sample") {
+        options.scenarios.push_back(Scenario::kTlastSample);
+      } else {
+        usage("--spurious-tlast takes channel or sample");
+      }
+    } else if (flag == "--seq-gap") {
+      options.scenarios.push_back(Scenario::kSeqGap);
+    } else if (flag == "--stale-group") {
+      options.scenarios.push_back(Scenario::kStaleGroup);
+    } else if (flag == "--reset-mid") {
+      options.reset_mid = true;
+    } else if (flag == "--rank-deficient") {
+      options.rank_deficient = true;
+    } else if (flag == "--all-fail") {
+      options.all_fail = true;
+    } else if (flag == "--agree") {
+      options.agree = true;
+    } else if (flag == "--noise-free") {
+      options.noise_free = true;
+    } else if (flag == "--slow-group") {
+      options.slow_group = true;
+    } else if (flag == "--require-throughput") {
+      options.require_throughput = true;
+    } else if (flag == "--watchdog") {
+      options.watchdog = std::atol(value().c_str());
+    } else if (flag == "--dump") {
+      options.dump = value();
+    } else {
+      usage("unknown option " + flag);
+    }
+  }
+
+  if (options.variant == "lookaside") usage("the lookaside build is not built yet");
+  if (options.variant != "inline") usage("--variant must be inline");
+
+  // Directed cases pick their own operating point unless it is given
+  if (options.all_fail && !alpha_given) options.alpha = 1.0 / 256.0;
+  if (options.agree) {
+    if (!esn0_given) options.esn0 = 35.0;
+    if (!k_given) options.k = 2;
+  }
+
+  if (options.rx < 1 || options.rx > pra::kMaxRx) usage("--rx must be 1 to 64");
+  if (options.layers < 1 || options.layers > pra::kMaxLayers || options.layers > options.rx) usage("bad --layers");
+  if (options.k < 1 || options.k > pra::kMaxK) usage("--k must be 1 to 64");
+  if (options.segments < 1 || options.segments > pra::kMaxSegments) usage("--segments must be 1 to 16");
+  if (options.group < 1 || options.group > pra::kMaxGroupSize) usage("--group must be 1 to 16");
+  if (options.alpha <= 0.0 || options.alpha >= 256.0) usage("--alpha must lie in (0, 256)");
+  if (options.vectors < 1) usage("--vectors must be positive");
+  if (options.backpressure < 0 || options.backpressure > 95) usage("--backpressure must be 0 to 95");
+  if (options.gap < 0) usage("--gap must not be negative");
+  if (options.gain <= 0.0 || options.gain >= 16.0) usage("--gain must lie in (0, 16)");
+  if (options.slow_group && options.group < 7) usage("--slow-group needs a group size of at least 7");
+  return options;
+}
+
+}  // namespace top

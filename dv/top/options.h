@@ -1,0 +1,57 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "pra_types.h"
+
+namespace top {
+
+enum class Scenario {
+  kNone,
+  kDropTlast,
+  kTlastChannel,
+  kTlastSample,
+  kSeqGap,
+  kStaleGroup,
+};
+
+struct Options {
+  std::string variant = "inline";
+  int rx = 64;
+  int layers = 4;
+  std::vector<std::vector<pra::Qam>> qam_sets{{pra::Qam::k64}};  // one set per group, cycled
+  int k = 32;
+  int segments = 16;
+  double alpha = 0.25;
+  double esn0 = 20.0;
+  long vectors = 64;
+  int group = 16;
+  uint64_t seed = 1;
+  bool mmse = false;
+  pra::Fill fill = pra::Fill::kClamped;
+  int backpressure = 0;  // percent of cycles with TREADY low
+  int gap = 0;           // idle cycles between input beats, 0 to gap
+  double gain = 1.0;
+
+  std::vector<Scenario> scenarios;
+  bool reset_mid = false;
+  bool rank_deficient = false;
+  bool all_fail = false;
+  bool agree = false;
+  bool noise_free = false;
+  bool slow_group = false;
+
+  bool require_throughput = false;
+  long watchdog = 20000;  // cycles without progress
+  int show = 5;           // mismatches printed as cases
+  std::string dump;       // JSON lines of the contexts seen at the engines
+};
+
+// Exits with status 2 on a bad option or an unbuilt variant
+Options parse_options(int argc, char** argv);
+
+const char* scenario_name(Scenario scenario);
+
+}  // namespace top

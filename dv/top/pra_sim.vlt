@@ -1,0 +1,7 @@
+`verilator_config
+// Statistics the harness reads directly
+public_flat_rd -module "pra_inline" -var "engine_*"
+public_flat_rd -module "pra_inline" -var "rob_max_latency"
+// Context reads and vectors at each engine, for the factor dump
+public_flat_rd -module "pra_engine" -var "ctx_*"
+public_flat_rd -module "pra_engine" -var "vec_*"

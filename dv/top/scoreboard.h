@@ -1,0 +1,51 @@
+#pragma once
+
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "dut.h"
+#include "stimulus.h"
+
+namespace top {
+
+// Parses the LLR stream into records and compares them with the model in RE order
+class Scoreboard {
+ public:
+  explicit Scoreboard(int show) : show_(show) {}
+
+  void expect(const std::vector<ExpectedRecord>& records);
+  void beat(const LlrBeat& beat, long cycle);
+  void drop_pending();  // a reset ends every record in flight
+
+  bool done() const { return pending_.empty() && beats_.empty(); }
+  size_t pending() const { return pending_.size(); }
+
+  long records() const { return records_; }
+  long mismatches() const { return mismatches_; }
+  long mismatched_records() const { return mismatched_records_; }
+  long protocol_errors() const { return protocol_errors_; }
+  long bits() const { return bits_; }
+  long bit_errors() const { return bit_errors_; }
+  long model_bit_errors() const { return model_bit_errors_; }
+  long last_cycle() const { return last_cycle_; }
+
+ private:
+  void protocol(const std::string& text, long cycle);
+  void compare(const ExpectedRecord& expected, const std::vector<int8_t>& seen);
+
+  int show_;
+  std::deque<ExpectedRecord> pending_;
+  std::vector<LlrBeat> beats_;  // beats of the record being received
+  long records_ = 0;
+  long mismatches_ = 0;
+  long mismatched_records_ = 0;
+  long protocol_errors_ = 0;
+  long shown_ = 0;
+  long bits_ = 0;
+  long bit_errors_ = 0;
+  long model_bit_errors_ = 0;
+  long last_cycle_ = 0;
+};
+
+}  // namespace top

@@ -1,0 +1,297 @@
+#include "stimulus.h"
+
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+
+#include "pra_qam.h"
+
+namespace top {
+
+namespace {
+
+using Complex = std::complex<double>;
+
+constexpr int kSlowGroups = 5;
+constexpr int kSlowRes = 5;
+constexpr int kSlowPause = 600;
+
+int16_t quantize(double value) {
+  const long raw = std::lround(value * 32768.0);
+  return static_cast<int16_t>(std::clamp(raw, -32768L, 32767L));
+}
+
+uint32_t pack_lane(const pra::Cplx16& sample) {
+  return static_cast<uint16_t>(sample.re) | (static_cast<uint32_t>(static_cast<uint16_t>(sample.im)) << 16);
+}
+
+}  // namespace
+
+int stage_of_depth(int depth, int layers) {
+  const int entry = layers <= 4 ? 4 - layers : 8 - layers;
+  return (entry + depth) % 4;
+}
+
+Stimulus::Stimulus(const Options& options) : options_(options) {
+  input_scale_ = 0.5 * std::min(1.0, std::sqrt(static_cast<double>(options.rx) / (16.0 * options.layers)));
+  const double n0 = std::pow(10.0, -options.esn0 / 10.0);
+  n0_raw_ = static_cast<uint32_t>(
+      std::clamp(std::round(n0 * input_scale_ * input_scale_ * 4294967296.0), 1.0, 4294967295.0));
+  alpha_raw_ = static_cast<uint16_t>(std::clamp(std::lround(options.alpha * 256.0), 1L, 65535L));
+
+  std::mt19937_64 rng(options.seed * 0x9e3779b97f4a7c15ull + 1);
+  const int groups = static_cast<int>((options.vectors + options.group - 1) / options.group);
+  const int phases = options.reset_mid ? 2 : 1;
+
+  for (int phase = 0; phase < phases; ++phase) {
+    const int count = (phase == 0 && options.reset_mid) ? std::max(2, groups / 2) : groups;
+    const size_t first = plans_.size();
+    int pushes = 0;
+
+    // GROUPS OF THE PHASE
+    for (int index = 0; index < count; ++index) {
+      GroupPlan plan;
+      plan.index = static_cast<int>(plans_.size());
+      plan.phase = phase;
+      plan.job.seq = static_cast<uint8_t>(pushes % 16);
+      plan.wait_pushes = pushes + 1;
+      ++pushes;
+      make_group(plan, rng);
+      plan.slow = options.slow_group && index < kSlowGroups;
+      plan.rank_case = options.rank_deficient && plan.job.n_layers >= 2 && index % 3 == 1;
+      if (plan.rank_case) plan.h[1] = plan.h[0];
+      plans_.push_back(std::move(plan));
+    }
+
+    // FRAMING CASES
+    // Cases sit on every third group from the second on, and the last two
+    // groups always stay good so that recovery is seen.
+    if (!options.scenarios.empty()) {
+      int which = 0;
+      for (int index = 1; index + 2 < count; index += 3) {
+        plans_[first + index].scenario = options.scenarios[which % options.scenarios.size()];
+        ++which;
+      }
+      if (which == 0) {
+        std::fprintf(stderr, "pra_sim: too few groups for the framing cases (need at least 4)\n");
+        std::exit(2);
+      }
+    }
+
+    // Stale groups repeat a cut group after three more jobs are queued
+    for (size_t index = first; index < plans_.size(); ++index) {
+      if (plans_[index].scenario != Scenario::kStaleGroup) continue;
+      GroupPlan resend = plans_[index];
+      resend.push = false;
+      resend.resend = true;
+      resend.scenario = Scenario::kNone;
+      resend.wait_pushes = std::min(plans_[index].wait_pushes + 3, pushes);
+      plans_.insert(plans_.begin() + static_cast<long>(index) + 1, std::move(resend));
+      ++index;
+    }
+  }
+
+  for (size_t index = 0; index < plans_.size(); ++index) {
+    plans_[index].index = static_cast<int>(index);
+    frame(plans_[index], rng);
+    run_model(plans_[index]);
+  }
+}
+
+void Stimulus::make_group(GroupPlan& plan, std::mt19937_64& rng) {
+  std::normal_distribution<double> normal(0.0, 1.0);
+  const int layers = options_.layers;
+  const int rx = options_.rx;
+  const std::vector<pra::Qam>& set = options_.qam_sets[plan.index % options_.qam_sets.size()];
+
+  pra::Job& job = plan.job;
+  job.n_rx = rx;
+  job.n_layers = layers;
+  for (int layer = 0; layer < pra::kMaxLayers; ++layer) job.qam[layer] = set[std::min<size_t>(layer, set.size() - 1)];
+  job.k = options_.k;
+  job.segments = options_.segments;
+  job.alpha = alpha_raw_;
+  job.n0 = n0_raw_;
+  job.gain = static_cast<uint16_t>(std::clamp(std::lround(options_.gain * 4096.0), 1L, 65535L));
+  job.group_size = options_.group;
+  job.mmse = options_.mmse;
+  job.fill = options_.fill;
+
+  // Channel, entries CN(0, 1/N_r)
+  const double h_sigma = std::sqrt(0.5 / rx);
+  std::vector<std::vector<Complex>> h(layers, std::vector<Complex>(rx));
+  for (auto& column : h) {
+    for (auto& tap : column) tap = Complex(normal(rng), normal(rng)) * h_sigma;
+  }
+  plan.h.assign(layers, std::vector<pra::Cplx16>(rx));
+  for (int layer = 0; layer < layers; ++layer) {
+    for (int antenna = 0; antenna < rx; ++antenna) {
+      plan.h[layer][antenna] = {quantize(h[layer][antenna].real() * input_scale_),
+                                quantize(h[layer][antenna].imag() * input_scale_)};
+    }
+  }
+
+  // Unit-energy symbols and noise of variance N0
+  const double n0 = std::pow(10.0, -options_.esn0 / 10.0);
+  const double noise_sigma = options_.noise_free ? 0.0 : std::sqrt(0.5 * n0);
+  plan.sent.assign(options_.group, {});
+  plan.y.assign(options_.group, std::vector<pra::Cplx16>(rx));
+  for (int re = 0; re < options_.group; ++re) {
+    std::vector<Complex> x(layers);
+    for (int layer = 0; layer < layers; ++layer) {
+      const pra::Qam qam = job.qam[layer];
+      const uint32_t word = static_cast<uint32_t>(rng() & ((1u << pra::qam_bits(qam)) - 1));
+      for (int bit = 0; bit < pra::qam_bits(qam); ++bit) plan.sent[re].push_back((word >> bit) & 1);
+      const pra::Point symbol = pra::qam_map(qam, word);
+      x[layer] = Complex(symbol.i, symbol.q) * pra::qam_scale(qam);
+    }
+    for (int antenna = 0; antenna < rx; ++antenna) {
+      Complex sum(normal(rng) * noise_sigma, normal(rng) * noise_sigma);
+      for (int layer = 0; layer < layers; ++layer) sum += h[layer][antenna] * x[layer];
+      plan.y[re][antenna] = {quantize(sum.real() * input_scale_), quantize(sum.imag() * input_scale_)};
+    }
+  }
+}
+
+void Stimulus::frame(GroupPlan& plan, std::mt19937_64& rng) {
+  const int blocks = (options_.rx + kLanes - 1) / kLanes;
+  const int channel_beats = options_.layers * blocks;
+  const int total = channel_beats + options_.group * blocks;
+
+  // Lanes at or above n_rx carry junk, which the block must ignore
+  auto beat_of = [&](const std::vector<pra::Cplx16>& samples, int block) {
+    RxBeat beat;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const int antenna = block * kLanes + lane;
+      beat.lanes[lane] = antenna < options_.rx ? pack_lane(samples[antenna]) : static_cast<uint32_t>(rng());
+    }
+    return beat;
+  };
+
+  std::vector<RxBeat> beats;
+  for (int layer = 0; layer < options_.layers; ++layer) {
+    for (int block = 0; block < blocks; ++block) beats.push_back(beat_of(plan.h[layer], block));
+  }
+  for (int re = 0; re < options_.group; ++re) {
+    for (int block = 0; block < blocks; ++block) beats.push_back(beat_of(plan.y[re], block));
+  }
+  beats.front().start = true;
+  beats.front().seq = plan.job.seq;
+  beats.back().last = true;
+  plan.re_count = options_.group;
+  plan.framing_errors = 0;
+
+  if (plan.resend) {
+    // Discarded whole: no queued job matches its number
+    plan.re_count = 0;
+    plan.framing_errors = 1;
+  } else if (plan.slow) {
+    // Channel and five REs, a long pause, then an early TLAST inside RE 5
+    const int cut = channel_beats + kSlowRes * blocks;
+    beats.resize(cut + 1);
+    beats[cut].pause = kSlowPause;
+    beats[cut].last = true;
+    plan.re_count = (cut - channel_beats + 1) / blocks;
+    plan.framing_errors = 1;
+  } else {
+    switch (plan.scenario) {
+      case Scenario::kNone:
+        break;
+      case Scenario::kDropTlast:
+        beats.back().last = false;
+        plan.framing_errors = 1;
+        break;
+      case Scenario::kTlastChannel: {
+        const int cut = static_cast<int>(rng() % channel_beats);
+        beats[cut].last = true;
+        plan.re_count = 0;
+        plan.framing_errors = 2;  // the cut, then the stray beats behind it
+        break;
+      }
+      case Scenario::kTlastSample: {
+        const int cut = channel_beats + static_cast<int>(rng() % (total - channel_beats - 1));
+        beats[cut].last = true;
+        plan.re_count = (cut - channel_beats + 1) / blocks;
+        plan.framing_errors = 2;
+        break;
+      }
+      case Scenario::kSeqGap:
+        beats.clear();
+        plan.re_count = 0;
+        plan.framing_errors = 1;  // reported when the next group skips the job
+        break;
+      case Scenario::kStaleGroup: {
+        const int cut = static_cast<int>(rng() % channel_beats);
+        beats.resize(cut + 1);
+        beats[cut].last = true;
+        plan.re_count = 0;
+        plan.framing_errors = 1;
+        break;
+      }
+    }
+  }
+  plan.beats = std::move(beats);
+}
+
+void Stimulus::run_model(GroupPlan& plan) {
+  if (plan.re_count == 0) return;
+  pra::Samples complete(plan.y.begin(), plan.y.begin() + plan.re_count);
+  pra::Job job = plan.job;
+  plan.group = pra::group_model(job, plan.h, complete);
+  if (!plan.group.loaded || static_cast<int>(plan.group.vectors.size()) != plan.re_count) {
+    std::fprintf(stderr, "pra_sim: group model loaded %d vectors of group %d, expected %d\n",
+                 static_cast<int>(plan.group.vectors.size()), plan.index, plan.re_count);
+    std::exit(1);
+  }
+  for (const pra::Vector& vector : plan.group.vectors) plan.detected.push_back(pra::detect(plan.group.ctx, vector));
+}
+
+std::vector<ExpectedRecord> Stimulus::expected(int phase) const {
+  std::vector<ExpectedRecord> records;
+  for (const GroupPlan& plan : plans_) {
+    if (plan.phase != phase) continue;
+    for (int re = 0; re < plan.re_count; ++re) {
+      ExpectedRecord record;
+      record.group = plan.index;
+      record.re = re;
+      record.last = re == plan.re_count - 1;
+      record.llr = plan.detected[re].llr.record.llr;
+      record.sent = plan.sent[re];
+      record.model = plan.detected[re].llr.hard_bits;
+      records.push_back(std::move(record));
+    }
+  }
+  return records;
+}
+
+StatTotals Stimulus::model_totals(int phase) const {
+  StatTotals totals;
+  for (const GroupPlan& plan : plans_) {
+    if (plan.phase != phase || plan.re_count == 0) continue;
+    totals.rank_deficient += plan.group.ctx.rank_deficient;
+    for (const pra::DetectResult& result : plan.detected) {
+      ++totals.vectors;
+      for (int depth = 0; depth < plan.job.n_layers; ++depth) {
+        const pra::StageStats& stage = result.stages[depth];
+        const int index = stage_of_depth(depth, plan.job.n_layers);
+        totals.survivors[index] += stage.fetched;
+        totals.examined[index] += stage.examined;
+        totals.retries += stage.retries;
+        totals.fallbacks += stage.fallbacks;
+        totals.dropped += stage.dropped;
+      }
+    }
+  }
+  return totals;
+}
+
+int Stimulus::expected_framing_errors(int phase) const {
+  int errors = 0;
+  for (const GroupPlan& plan : plans_) {
+    if (plan.phase == phase) errors += plan.framing_errors;
+  }
+  return errors;
+}
+
+}  // namespace top
