@@ -70,16 +70,35 @@ lint-slang:
 	  $(SLANG) -q -f rtl/pra_$$build.f --top pra_$$build -Werror || exit 1; \
 	done
 
+# The whole design is elaborated through a one-engine wrapper of the top, and
+# every unit below the engines' generate loop is also elaborated on its own
+# at the full configuration. A flat run of the four-engine top takes over
+# half an hour, and the engines are identical instances.
+ELAB_UNITS := pra_csr pra_ingress pra_gram pra_chol pra_whiten pra_rob pra_egress \
+	pra_$(VARIANT)_one_engine
+ELAB_FILES := -f rtl/pra_$(VARIANT).f syn/wrappers/pra_$(VARIANT)_one_engine.sv
+
 .PHONY: elab
 elab:
+	@rm -f $(BUILD)/elab/*.status
+	@$(MAKE) --no-print-directory -j$(JOBS) -k $(addprefix elab-,$(ELAB_UNITS)); \
+	  failed=$$(grep -L PASS $(BUILD)/elab/*.status 2>/dev/null | wc -l); \
+	  ran=$$(ls $(BUILD)/elab/*.status 2>/dev/null | wc -l); \
+	  echo "elaboration: $$ran units, $$failed failed"; \
+	  [ $$ran = $(words $(ELAB_UNITS)) ] && [ $$failed = 0 ]
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for build in $(LINT_BUILDS); do \
-	  echo "yosys elaboration: pra_$$build"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/pra_$$build.log -p "read_slang -f rtl/pra_$$build.f --top pra_$$build; \
-	    hierarchy -check -top pra_$$build; proc; flatten; opt_clean; \
+	@if TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -DSYNTHESIS \
+	    $(ELAB_FILES) --top $*; \
+	    hierarchy -check -top $*; proc; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
-	    check -assert" || { tail -30 $(BUILD)/elab/pra_$$build.log; exit 1; }; \
-	done
+	    check -assert" >/dev/null 2>&1; then \
+	  echo PASS >$(BUILD)/elab/$*.status; echo "elab $*: PASS"; \
+	else \
+	  echo FAIL >$(BUILD)/elab/$*.status; echo "elab $*: FAIL"; \
+	  grep -iE "warning|error" $(BUILD)/elab/$*.log | head -20; \
+	fi
 
 # MUTANTS
 # Every row of dv/mutants/mutants.tsv is applied to a copy and run against

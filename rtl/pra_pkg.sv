@@ -172,6 +172,30 @@ package pra_pkg;
       axi_max_bursts: 32
   };
 
+  // Full build with one engine, for checks whose run time grows with the
+  // engine count (elaboration of the whole top)
+  localparam pra_cfg_t OneEngineCfg = '{
+      variant: VariantInline,
+      max_rx: 64,
+      num_engines: 1,
+      max_layers: 8,
+      max_k: 64,
+      bank_depth: 64,
+      max_segments: 16,
+      ps_blocks: 8,
+      psk_per_ps: 2,
+      mac_lanes: 32,
+      ctx_slots: 4,
+      job_queue_depth: 8,
+      engine_queue_depth: 4,
+      engine_max_vectors: 7,
+      rob_depth: 16,
+      axi_data_width: 512,
+      axi_addr_width: 64,
+      axi_id_width: 4,
+      axi_max_bursts: 32
+  };
+
   // JOBS
   typedef enum logic [1:0] {
     QamQpsk = 2'd0,
