@@ -6,7 +6,7 @@ TOP_TESTS := $(sort $(notdir $(wildcard dv/top/tests/*.args)))
 TOP_TESTS := $(TOP_TESTS:.args=)
 PY_NAMES := $(patsubst dv/py/%.py,%,$(PY_TESTS))
 
-RUN_TARGETS := $(addprefix run-unit-,$(UNIT_TESTS)) \
+RUN_TARGETS := run-ber-quick $(addprefix run-unit-,$(UNIT_TESTS)) \
 	$(addprefix run-py-,$(PY_NAMES)) \
 	$(addprefix run-top-,$(TOP_TESTS))
 
@@ -27,3 +27,6 @@ run-py-%: model-tools
 run-top-%: sim
 	@dv/run_one.sh top-$* $(BUILD)/pra_sim --variant $(VARIANT) --seed $(SEED) \
 	  $$(cat dv/top/tests/$*.args)
+
+run-ber-quick: model-tools
+	@dv/run_one.sh ber-quick $(MAKE) --no-print-directory ber-quick

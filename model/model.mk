@@ -18,4 +18,9 @@ model-tools: $(BUILD)/model/pra_ber model/pra_ber
 
 # Reduced sweep for CI, about a minute on 8 cores
 ber-quick: $(BUILD)/model/pra_ber
-	$(BUILD)/model/pra_ber --k 32 --qam 64 --esn0 20:24:1 --vectors 20000 --seed 1
+	$(BUILD)/model/pra_ber --k 32 --qam 64 --esn0 20:24:1 --vectors 20000 --seed 1 --max-gap 0.3
+
+# Accuracy sweep of the requirements, outside the default test list
+.PHONY: ber
+ber: model/pra_ber
+	model/pra_ber --k 32 --qam 64 --esn0 14:24:0.5 --vectors 200000
