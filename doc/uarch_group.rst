@@ -349,36 +349,111 @@ The value ``mant`` 2^(``exp`` - 15) is then gain / N0_s per raw metric unit.
 Pipeline
 ~~~~~~~~
 
-The datapath is a set of lanes under a sequencer, and the arithmetic above
-does not depend on its timing.
+The datapath is a few pipelined units under a static schedule, and the
+arithmetic above does not depend on its timing. Every product is split into
+partial products of at most 17 by 17 bits, each partial product has a register
+behind it, and a stage adds at most four terms plus a rounding constant.
 
-* One reciprocal square root (``pra_rsqrt``) with 8 stages: normalize, table,
-  and three multiplier stages per Newton step.
-* Scale lanes: 8 complex-by-real products, one op a cycle. An op either forms
-  the pivot column u from X or, in phase 1, the swept column from u.
-* Row lanes: 8 complex products u_i conj(u_j) for one row i a cycle, written
-  back one cycle later.
-* Diagonal lanes: in phase 2 the new diagonal and the pivot keys are formed
-  beside the row lanes with the same rounding, so the next pivot is chosen
-  before the rows finish.
-* Substitution lanes (``pra_chol_subst``): 8 complex products and
-  accumulators. Row i of L' starts once depth i has its pivot and row i-1 is
-  done, so it runs in the shadow of phase 2.
+.. list-table::
+   :header-rows: 1
 
-In phase 1 the two copies are interleaved. A copy issues its next pivot as
-soon as the row of that pivot has been updated, and the row lanes do that row
-first. A pivot column is read only after every write of the previous pivot of
-the same copy has landed. The group scalars are formed by
-``pra_chol_scalars`` while phase 1 runs.
+   * - unit
+     - module
+     - stages
+     - contents
+   * - seeds
+     - ``pra_chol_seed``, one per diagonal and one spare
+     - 2
+     - floor and leading pair, then the shift and the table of T and T^2
+   * - Newton steps
+     - ``pra_chol_newton``
+     - 10
+     - five products (b and y of step 1, then y^2, b and y of step 2), each as
+       a partial-product stage and a sum stage. The first square is T^2 from
+       the table.
+   * - scale lanes
+     - ``pra_chol_scale``
+     - 3
+     - 8 complex-by-real products, then the sum with the rounding constant,
+       then the shift and saturation
+   * - row lanes
+     - ``pra_chol_rows``
+     - 3
+     - 8 complex products, then three partial sums that already hold X 2^30
+       and the rounding, then the final sum, shift and saturation
+   * - substitution
+     - ``pra_chol_subst``
+     - 4 per term, then 1
+     - operands, partial products, the four real products and the
+       accumulators, then rnd(acc, 30) with saturation
+   * - conversion to L
+     - ``pra_chol_subst``
+     - 3
+     - L' c24 in partial products, the rounded sum, saturation
+   * - group scalars
+     - ``pra_chol_scalars``
+     - up to 6
+     - radius, step, N0_s, one bias product a cycle and the LLR scale
+
+``pra_rsqrt`` is one seed and the Newton steps, so its result is valid 12
+cycles after its input. Inside ``pra_chol`` every diagonal of the first copy
+has its own seed. In phase 2 the keys and the pivot choice therefore take the
+same two cycles as the seed, and the chosen seed goes straight to the Newton
+steps.
+
+A pivot step of either phase takes 18 cycles. The table gives its actions by
+cycle from the start of the step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - action
+   * - 0
+     - diagonal read, floored, keys formed
+   * - 1
+     - seed table, pivot chosen (phase 2), flag and order updated
+   * - 2 to 11
+     - Newton steps. The pivot column is fetched at 10 and conjugated at 11.
+   * - 12
+     - root ready. The pivot column enters the scale lanes, and the root is
+       squared for X(k, k).
+   * - 13
+     - substitution row of this depth enters the scale lanes (phase 2)
+   * - 15
+     - u ready. Every diagonal enters the row lanes, and the swept column
+       enters the scale lanes (phase 1).
+   * - 16 to 22
+     - off-diagonal rows 1 to 7, one a cycle, skipping masked rows
+   * - 18
+     - new diagonals written, which is cycle 0 of the next step
+
+With the input handshake in cycle 0, the steps start at these cycles:
+
+* the first copy of phase 1 at 1 + 18k for pivot k,
+* the second copy at 10 + 18k, so both copies share every unit without a
+  conflict,
+* phase 2 at 18n + 2 + 18t for depth t.
+
+The extra cycle before phase 2 is the one in which the last writes of the
+first copy are negated into W. Row i of the substitution issues its terms from
+cycle 2 of depth i, one term a cycle, and its L' row is written at cycle 16.
+The last depth issues its terms from cycle 0, because its layer is known one
+step earlier. At the last depth the scale lanes take the substitution row and
+the last column of M together at cycle 12, L is converted at cycles 15 to 17,
+and the result enters the output register at cycle 18 if the output is free.
+
+The unit holds 5 products in the Newton steps, 1 for the square of the root,
+16 wide products in the scale lanes, 32 in the row lanes, 32 in the
+substitution, 16 in the conversion and 5 in the group scalars, which is 107.
 
 Latency
 ~~~~~~~
 
-The factorization takes one group at a time. The result is valid the
-following number of cycles after the input handshake, for every group of
-that size, and the next group is accepted in the cycle after the result
-enters the output register. A group that arrives while the output is still
-stalled waits for it.
+The factorization takes one group at a time. The result is valid 36n + 3
+cycles after the input handshake, for every group of n layers, and the next
+group is accepted in the cycle after the result enters the output register. A
+group that arrives while the output is still stalled waits for it.
 
 .. list-table::
    :header-rows: 1
@@ -393,14 +468,14 @@ stalled waits for it.
      - 7
      - 8
    * - cycles
-     - 36
-     - 65
-     - 96
-     - 125
-     - 155
-     - 185
-     - 215
-     - 277
+     - 39
+     - 75
+     - 111
+     - 147
+     - 183
+     - 219
+     - 255
+     - 291
 
 Precision
 ---------
@@ -449,18 +524,18 @@ antennas or fewer it takes 21 (47 at eight layers).
      - 8
      - 16
    * - factorization, cycles per group
-     - 125
-     - 125
-     - 125
-     - 125
-     - 125
+     - 147
+     - 147
+     - 147
+     - 147
+     - 147
    * - cycles per RE
-     - 125
-     - 62.5
-     - 31.3
-     - 15.6
-     - 7.8
+     - 147
+     - 73.5
+     - 36.8
+     - 18.4
+     - 9.2
 
-At group size 16 the factorization needs 125 of the 180 cycles a
-four-layer, 64-antenna group may take. At eight layers it needs 277 cycles,
-so eight-layer groups of size 16 run at about 17.3 cycles per RE.
+At group size 16 the factorization needs 147 of the 180 cycles a
+four-layer, 64-antenna group may take. At eight layers it needs 291 cycles,
+so eight-layer groups of size 16 run at about 18.2 cycles per RE.

@@ -23,35 +23,56 @@ module pra_chol #(
   localparam int unsigned XW = 48;  // s17.30
   localparam int unsigned YW = 32;  // u2.30
   localparam int unsigned ShiftW = 5;
-  localparam int unsigned ScaleW = XW + YW + 1;
-  localparam int unsigned ProdW = 2 * XW;
-  localparam logic [XW-1:0] Floor = 48'd24576;  // about 2.29e-5 at 30 fraction bits
-
-  typedef struct packed {
-    logic signed [XW-1:0] im;
-    logic signed [XW-1:0] re;
-  } wide_t;
-
-  typedef struct packed {
-    logic            scalar;  // the noise root, not a pivot
-    logic            slot;
-    logic [IdxW-1:0] pivot;
-    logic [XW-1:0]   value;   // floored pivot
-  } root_tag_t;
-
-  typedef enum logic [2:0] {
-    ChIdle,
-    ChSweep,
-    ChTransfer,
-    ChKeys,
-    ChSelect,
-    ChIssue,
-    ChFactor,
-    ChFinish
-  } chol_state_e;
-
+  localparam int unsigned CycleW = 10;
+  localparam int unsigned StepW = IdxW + 2;
   localparam logic signed [XW:0] WideMax = {2'b00, {(XW - 1) {1'b1}}};
   localparam logic signed [XW:0] WideMin = {2'b11, {(XW - 1) {1'b0}}};
+
+  // SCHEDULE
+  // Every pivot step is a token that walks down a delay line, and each unit
+  // acts at a fixed tap. Steps of one stream are Period cycles apart, the
+  // second sweep copy runs CopyOffset cycles behind the first, and the unit
+  // taps never meet for up to eight layers.
+  localparam int unsigned Period = 18;
+  localparam int unsigned CopyOffset = 9;
+  localparam int unsigned TapSelect = 1;
+  localparam int unsigned TapRowStart = 2;
+  localparam int unsigned TapFetch = 10;
+  localparam int unsigned TapOperand = 11;
+  localparam int unsigned TapRoot = 12;
+  localparam int unsigned TapSubst = 13;
+  localparam int unsigned TapLatch = 14;
+  localparam int unsigned TapColumn = 15;
+  localparam int unsigned TapConvert = 16;
+  localparam int unsigned TapReorder = 17;
+  localparam int unsigned TapPack = 18;
+  localparam int unsigned Taps = TapColumn + Layers;
+  localparam int unsigned ScalarCycle = 2;
+
+  typedef logic signed [1:0][XW-1:0] cplx_t;  // [im, re]
+
+  typedef struct packed {
+    logic            valid;
+    logic            copy;    // 1: the copy without loading
+    logic            factor;  // phase 2
+    logic            last;
+    logic [IdxW-1:0] index;   // pivot of the sweep or depth of phase 2
+  } token_t;
+
+  typedef struct packed {
+    logic              copy;
+    logic              diag;
+    logic              transfer;
+    logic [IdxW-1:0]   row;
+    logic [Layers-1:0] mask;
+  } row_tag_t;
+
+  typedef struct packed {
+    logic            scalar;
+    logic            copy;
+    logic            transfer;
+    logic [IdxW-1:0] pivot;
+  } square_tag_t;
 
   function automatic logic signed [XW-1:0] sat_x(logic signed [XW:0] value);
     if (value > WideMax) return WideMax[XW-1:0];
@@ -59,549 +80,506 @@ module pra_chol #(
     return value[XW-1:0];
   endfunction
 
-  // scale(v) = rnd(v y, 16 + a), saturated to 48 bits
-  function automatic logic signed [XW-1:0] round_scale(logic signed [ScaleW-1:0] product,
-                                                       logic [ShiftW-1:0] shift);
-    logic signed [ScaleW-1:0] rounded;
-    rounded = (product + (ScaleW'(1) <<< (15 + shift))) >>> (16 + shift);
-    if (rounded > ScaleW'(WideMax)) return WideMax[XW-1:0];
-    if (rounded < ScaleW'(WideMin)) return WideMin[XW-1:0];
-    return rounded[XW-1:0];
+  function automatic cplx_t conj(cplx_t value);
+    cplx_t result;
+    result[0] = value[0];
+    result[1] = sat_x(-(XW + 1)'($signed(value[1])));
+    return result;
   endfunction
 
   // STATE
+  typedef enum logic [1:0] {
+    ChIdle,
+    ChRun,
+    ChWait
+  } chol_state_e;
+
   chol_state_e state_q;
   logic alive_q;
+  logic load;
+  logic pack;
   pra_job_t job_q;
   logic signed [ExpW-1:0] exp_q;
   logic [LayerW-1:0] layers_q;
+  logic [Layers-1:0] valid_layers;
   logic flag_q;
-  logic load;
-  logic transfer;
-  logic pack;
-
-  wide_t x_q[2][Layers][Layers];  // lower triangle, [slot][row][col]
-
-  function automatic wide_t read_x(logic slot, int unsigned row, int unsigned col);
-    wide_t value;
-    if (row >= col) begin
-      value = x_q[slot][row][col];
-    end else begin
-      value.re = x_q[slot][col][row].re;
-      value.im = sat_x(-(XW + 1)'(x_q[slot][col][row].im));
-    end
-    return value;
-  endfunction
+  logic signed [1:0][Layers-1:0][Layers-1:0][1:0][XW-1:0] x;  // [copy][row][col][im, re]
 
   assign gram_ready_o = alive_q && (state_q == ChIdle);
   assign load = gram_valid_i && gram_ready_o;
 
-  // LOADING
-  // The second copy has the loading removed so that a singular channel
-  // floors a pivot whatever N0 is.
-  logic signed [  63:0] loading;
-  logic signed [XW-1:0] loading_sat;
-
   always_comb begin
-    int shift;
-    shift = 2 - int'(gram_i.exp);
-    if (shift > 0) begin
-      loading = (64'(gram_i.job.n0) + (64'sd1 <<< (shift - 1))) >>> shift;
-    end else begin
-      loading = 64'(gram_i.job.n0) <<< (-shift);
-    end
-    loading_sat = (loading > 64'(WideMax)) ? WideMax[XW-1:0] : loading[XW-1:0];
-    if (!gram_i.job.mmse) begin
-      loading_sat = '0;
+    for (int unsigned layer = 0; layer < Layers; layer++) begin
+      valid_layers[layer] = layer < int'(layers_q);
     end
   end
 
-  // RECIPROCAL SQUARE ROOT
+  // TOKENS
+  logic [CycleW-1:0] cycle_q;
+  logic [CycleW-1:0] next_q[2];
+  logic [StepW-1:0] step_q[2];
+  logic [1:0] inject;
+  token_t token;
+  token_t tok_q[1:Taps];
+
+  always_comb begin
+    logic [StepW-1:0] sweep_steps;
+    sweep_steps = StepW'(layers_q);
+    inject[0] = (state_q == ChRun) && (cycle_q == next_q[0]) && (step_q[0] < 2 * sweep_steps);
+    inject[1] = (state_q == ChRun) && (cycle_q == next_q[1]) && (step_q[1] < sweep_steps);
+    token = '0;
+    if (inject[0]) begin
+      token.valid  = 1'b1;
+      token.factor = step_q[0] >= sweep_steps;
+      token.index  = token.factor ? IdxW'(step_q[0] - sweep_steps) : IdxW'(step_q[0]);
+    end else if (inject[1]) begin
+      token.valid = 1'b1;
+      token.copy  = 1'b1;
+      token.index = IdxW'(step_q[1]);
+    end
+    token.last = token.valid && ((IdxW + 1)'(token.index) == (IdxW + 1)'(layers_q - 1'b1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned tap = 1; tap <= Taps; tap++) begin
+        tok_q[tap] <= '0;
+      end
+    end else begin
+      tok_q[1] <= token;
+      for (int unsigned tap = 2; tap <= Taps; tap++) begin
+        tok_q[tap] <= tok_q[tap-1];
+      end
+    end
+  end
+
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      cycle_q   <= CycleW'(1);
+      next_q[0] <= CycleW'(1);
+      next_q[1] <= CycleW'(1 + CopyOffset);
+      step_q[0] <= '0;
+      step_q[1] <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      if (inject[0]) begin
+        step_q[0] <= step_q[0] + 1'b1;
+        next_q[0] <= next_q[0] + CycleW'(Period)
+            + ((step_q[0] == StepW'(layers_q - 1'b1)) ? CycleW'(1) : CycleW'(0));
+      end
+      if (inject[1]) begin
+        step_q[1] <= step_q[1] + 1'b1;
+        next_q[1] <= next_q[1] + CycleW'(Period);
+      end
+    end
+  end
+
+  // PIVOTS AND ROOTS
+  logic scalar_seed;
+  logic scalar_select_q;
+  logic signed [Layers-1:0][XW-1:0] diag;
+  logic [Layers-1:0] active_q;
+  logic [Layers-1:0] select;
+  logic [IdxW-1:0] select_index;
+  logic signed [XW-1:0] select_x;
+  logic select_floored;
+  logic [IdxW-1:0] pivot_q;
+  logic signed [XW-1:0] pivot_value_q;
+  logic [Layers-1:0][IdxW-1:0] perm_q;
   logic root_valid;
-  logic [XW-1:0] root_x;
-  root_tag_t root_tag;
-  logic root_out_valid;
   logic [YW-1:0] root_y;
   logic [ShiftW-1:0] root_shift;
-  root_tag_t root_out_tag;
+  logic root_scalar;
 
-  pra_rsqrt #(
-      .tag_t(root_tag_t)
-  ) u_rsqrt (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(root_valid),
-      .x_i    (root_x),
-      .tag_i  (root_tag),
-      .valid_o(root_out_valid),
-      .y_o    (root_y),
-      .shift_o(root_shift),
-      .tag_o  (root_out_tag)
+  assign scalar_seed = (state_q == ChRun) && (cycle_q == CycleW'(ScalarCycle)) && (job_q.n0 != '0);
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Layers; lane++) begin
+      diag[lane] = x[0][lane][lane][0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scalar_select_q <= 1'b0;
+    end else begin
+      scalar_select_q <= scalar_seed;
+    end
+  end
+
+  pra_chol_pivot #(
+      .Layers(Layers)
+  ) u_pivot (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .diag_i        (diag),
+      .aux_i         (scalar_seed ? XW'(job_q.n0) : x[1][token.index][token.index][0]),
+      .aux_raw_i     (scalar_seed),
+      .qam_i         (job_q.qam[Layers-1:0]),
+      .active_i      (active_q),
+      .select_i      (tok_q[TapSelect].valid || scalar_select_q),
+      .select_aux_i  (scalar_select_q || tok_q[TapSelect].copy),
+      .select_best_i (tok_q[TapSelect].factor && !job_q.downlink),
+      .select_index_i(tok_q[TapSelect].index),
+      .scalar_i      (scalar_select_q),
+      .select_o      (select),
+      .index_o       (select_index),
+      .pivot_o       (select_x),
+      .floored_o     (select_floored),
+      .root_valid_o  (root_valid),
+      .root_y_o      (root_y),
+      .root_shift_o  (root_shift),
+      .root_scalar_o (root_scalar)
   );
 
-  // PIVOT ISSUE
-  logic [IdxW:0] next_pivot_q[2];
-  logic [1:0] diag_ready_q;
-  logic [IdxW:0] pivots_done_q[2];
-  logic [IdxW-1:0] select_q;
-  logic [IdxW:0] depth_q;
-  logic [1:0] issue_slot;
-  logic [XW-1:0] pivot_raw;
-  logic [XW-1:0] pivot;
-  logic issue_pivot;
-  logic issue_sel;
-  logic [IdxW-1:0] issue_k;
-  logic signed [Layers-1:0][XW-1:0] pv_q;  // pending diagonal of W in phase 2
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < 2; slot++) begin
-      issue_slot[slot] = (state_q == ChSweep) && (next_pivot_q[slot] < (IdxW + 1)'(layers_q))
-          && diag_ready_q[slot];
-    end
-    issue_sel = !issue_slot[0];
-    issue_k = issue_slot[0] ? next_pivot_q[0][IdxW-1:0] : next_pivot_q[1][IdxW-1:0];
-    issue_pivot = (|issue_slot) || (state_q == ChIssue);
-    if (state_q == ChIssue) begin
-      issue_sel = 1'b0;
-      issue_k   = select_q;
-      pivot_raw = pv_q[select_q];
-    end else begin
-      pivot_raw = x_q[issue_sel][issue_k][issue_k].re;
-    end
-    pivot = ($signed(pivot_raw) < $signed(Floor)) ? Floor : pivot_raw;
-    root_valid = issue_pivot || (load && (gram_i.job.n0 != '0));
-    root_x = issue_pivot ? pivot : XW'(gram_i.job.n0);
-    root_tag = '{scalar: !issue_pivot, slot: issue_sel, pivot: issue_k, value: pivot};
-  end
-
-  // HELD ROOTS
-  logic [1:0] hold_valid_q;
-  root_tag_t hold_tag_q[2];
-  logic [YW-1:0] hold_y_q[2];
-  logic [ShiftW-1:0] hold_shift_q[2];
-  logic [1:0] u_start;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < 2; slot++) begin
-        if (root_out_valid && !root_out_tag.scalar && (root_out_tag.slot == 1'(slot))) begin
-          hold_valid_q[slot] <= 1'b1;
-        end else if (u_start[slot]) begin
-          hold_valid_q[slot] <= 1'b0;
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    if (root_out_valid && !root_out_tag.scalar) begin
-      hold_tag_q[root_out_tag.slot] <= root_out_tag;
-      hold_y_q[root_out_tag.slot] <= root_y;
-      hold_shift_q[root_out_tag.slot] <= root_shift;
+    if (tok_q[TapSelect].valid && tok_q[TapSelect].factor) begin
+      pivot_q <= select_index;
+      pivot_value_q <= select_x;
+      perm_q[tok_q[TapSelect].index] <= select_index;
     end
   end
 
-  // SCALE LANES
-  // One op a cycle: U makes the pivot column u from X, C writes the swept
-  // column from u. C goes first, so a U op waits a cycle behind it.
-  logic c_pending_q;
-  logic c_slot_q;
-  logic [IdxW-1:0] c_pivot_q;
-  logic [YW-1:0] c_y_q;
-  logic [ShiftW-1:0] c_shift_q;
-  logic [1:0] writes_clear;
-  logic [Layers-1:0] row_mask_q[2];
-  logic row_busy_q;
-  logic row_slot_q;
-
-  logic sca_valid_q;
-  logic sca_column_q;  // C op
-  logic sca_slot_q;
-  logic sca_factor_q;  // phase 2
-  logic [IdxW-1:0] sca_pivot_q;
-  logic [YW-1:0] sca_y_q;
-  logic [ShiftW-1:0] sca_shift_q;
-  logic signed [ScaleW-1:0] sca_re_q[Layers];
-  logic signed [ScaleW-1:0] sca_im_q[Layers];
-  logic [2*YW-1:0] sca_square_q;
-  logic [IdxW-1:0] sca_depth_q;
-
-  wide_t u_q[2][Layers];
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < 2; slot++) begin
-      writes_clear[slot] = (row_mask_q[slot] == '0) && !(row_busy_q && (row_slot_q == 1'(slot)))
-          && !(sca_valid_q && (sca_slot_q == 1'(slot))) && !(c_pending_q && (c_slot_q == 1'(slot)));
-    end
-    u_start[0] = hold_valid_q[0] && writes_clear[0] && !c_pending_q;
-    u_start[1] = hold_valid_q[1] && writes_clear[1] && !c_pending_q && !u_start[0];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sca_valid_q <= 1'b0;
-    end else begin
-      sca_valid_q <= c_pending_q || (|u_start);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    logic slot;
-    logic [YW-1:0] y;
-    logic [IdxW-1:0] pivot_index;
-    logic [XW-1:0] pivot_value;
-    slot = !u_start[0];
-    pivot_index = hold_tag_q[slot].pivot;
-    pivot_value = hold_tag_q[slot].value;
-    y = hold_y_q[slot];
-    sca_column_q <= c_pending_q;
-    sca_factor_q <= (state_q != ChSweep);
-    sca_depth_q  <= depth_q[IdxW-1:0];
-    if (c_pending_q) begin
-      sca_slot_q <= c_slot_q;
-      sca_pivot_q <= c_pivot_q;
-      sca_y_q <= c_y_q;
-      sca_shift_q <= c_shift_q;
-      for (int unsigned row = 0; row < Layers; row++) begin
-        sca_re_q[row] <= u_q[c_slot_q][row].re * $signed({1'b0, c_y_q});
-        sca_im_q[row] <= u_q[c_slot_q][row].im * $signed({1'b0, c_y_q});
-      end
-      sca_square_q <= c_y_q * c_y_q;
-    end else begin
-      sca_slot_q <= slot;
-      sca_pivot_q <= pivot_index;
-      sca_y_q <= y;
-      sca_shift_q <= hold_shift_q[slot];
-      for (int unsigned row = 0; row < Layers; row++) begin
-        wide_t value;
-        value = read_x(slot, row, int'(pivot_index));
-        if (row == int'(pivot_index)) begin
-          value.re = (state_q == ChSweep) ? '0 : pivot_value;
-          value.im = '0;
-        end
-        sca_re_q[row] <= value.re * $signed({1'b0, y});
-        sca_im_q[row] <= value.im * $signed({1'b0, y});
-      end
-    end
-  end
-
-  wide_t scaled[Layers];
+  // SQUARE OF THE ROOT
+  // -rnd(y^2, 2 + 2a) is the new pivot entry of the sweep, and the noise root
+  // gets y^2 rounded at bit 30 for the LLR scale.
+  logic [1:0] square_valid_q;
+  square_tag_t square_tag_q[2];
+  logic [ShiftW-1:0] square_shift_q[2];
+  logic [2:0][31:0] square_part_q;
+  logic [63:0] square_sum_q;
   logic signed [XW-1:0] neg_square;
 
-  always_comb begin
-    logic [XW-1:0] square_rounded;  // 1 / pivot, below 2^46 because of the floor
-    for (int unsigned row = 0; row < Layers; row++) begin
-      scaled[row].re = round_scale(sca_re_q[row], sca_shift_q);
-      scaled[row].im = round_scale(sca_im_q[row], sca_shift_q);
-    end
-    square_rounded = XW'((sca_square_q + (64'd1 << (1 + 2 * sca_shift_q))) >> (2 + 2 * sca_shift_q));
-    neg_square = -$signed(XW'(square_rounded));
-  end
-
-  logic u_done;
-  logic c_done;
-
-  assign u_done = sca_valid_q && !sca_column_q;
-  assign c_done = sca_valid_q && sca_column_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c_pending_q <= 1'b0;
+      square_valid_q <= '0;
     end else begin
-      c_pending_q <= u_done && !sca_factor_q;
+      square_valid_q <= {
+        square_valid_q[0],
+        (tok_q[TapRoot].valid && !tok_q[TapRoot].factor) || (root_valid && root_scalar)
+      };
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (u_done) begin
-      u_q[sca_slot_q] <= scaled;
-      c_slot_q <= sca_slot_q;
-      c_pivot_q <= sca_pivot_q;
-      c_y_q <= sca_y_q;
-      c_shift_q <= sca_shift_q;
-    end
+    square_part_q[0] <= root_y[15:0] * root_y[15:0];
+    square_part_q[1] <= root_y[15:0] * root_y[31:16];
+    square_part_q[2] <= root_y[31:16] * root_y[31:16];
+    square_shift_q[0] <= root_shift;
+    square_tag_q[0] <= '{
+        scalar: root_valid && root_scalar,
+        copy: tok_q[TapRoot].copy,
+        transfer: tok_q[TapRoot].last && !tok_q[TapRoot].copy,
+        pivot: tok_q[TapRoot].index
+    };
+    square_sum_q <= 64'(square_part_q[0]) + (64'(square_part_q[1]) << 17)
+        + (64'(square_part_q[2]) << 32)
+        + (square_tag_q[0].scalar ? 64'd536870912 : (64'd1 << (1 + 2 * square_shift_q[0])));
+    square_shift_q[1] <= square_shift_q[0];
+    square_tag_q[1] <= square_tag_q[0];
   end
 
-  // PHASE 2 RESULTS
-  logic [Layers-1:0] active_q;
-  logic [Layers-1:0] depth_valid_q;
-  logic [Layers-1:0][IdxW-1:0] perm_q;
-  logic [Layers-1:0][YW-1:0] depth_y_q;
-  logic [Layers-1:0][ShiftW-1:0] depth_shift_q;
-  logic signed [Layers-1:0][Layers-1:0][1:0][XW-1:0] mlay_q;  // [layer][depth][im, re]
-  logic factor_step;
+  assign neg_square = -$signed(XW'(square_sum_q >> (2 + 2 * square_shift_q[1])));
 
-  assign factor_step = u_done && sca_factor_q;
+  // COLUMNS
+  logic signed [Layers-1:0][1:0][XW-1:0] u;
+  logic signed [Layers-1:0][Layers-1:0][1:0][XW-1:0] mlay;  // [layer][depth][im, re]
+  logic swept_valid_q;
+  logic swept_copy_q;
+  logic swept_transfer_q;
+  logic [IdxW-1:0] swept_pivot_q;
+  logic signed [Layers-1:0][1:0][XW-1:0] swept_q;
+  logic signed [Layers-1:0][1:0][XW-1:0] subst_v;
+  logic subst_write;
+  logic [IdxW-1:0] subst_row;
+  logic [Layers-1:0] subst_mask;
+  logic signed [Layers-1:0][1:0][XW-1:0] subst_value;
 
-  always_ff @(posedge clk_i) begin
-    if (factor_step) begin
-      for (int unsigned row = 0; row < Layers; row++) begin
-        mlay_q[row][sca_depth_q][0] <= scaled[row].re;
-        mlay_q[row][sca_depth_q][1] <= scaled[row].im;
-      end
-      perm_q[sca_depth_q] <= sca_pivot_q;
-      depth_y_q[sca_depth_q] <= sca_y_q;
-      depth_shift_q[sca_depth_q] <= sca_shift_q;
-    end
-  end
+  pra_chol_column #(
+      .Layers(Layers)
+  ) u_column (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .fetch_i(tok_q[TapFetch]),
+      .operand_i({
+        tok_q[TapOperand].valid,
+        tok_q[TapOperand].factor,
+        tok_q[TapOperand].last,
+        tok_q[TapOperand].index
+      }),
+      .prepare_i({
+        tok_q[TapSubst-1].valid,
+        tok_q[TapSubst-1].factor,
+        tok_q[TapSubst-1].last,
+        tok_q[TapSubst-1].index
+      }),
+      .root_i(tok_q[TapRoot]),
+      .subst_i({
+        tok_q[TapSubst].valid, tok_q[TapSubst].factor, tok_q[TapSubst].last, tok_q[TapSubst].index
+      }),
+      .column_i(tok_q[TapColumn]),
+      .x_i(x),
+      .layers_i(valid_layers),
+      .active_i(active_q),
+      .pivot_i(pivot_q),
+      .pivot_value_i(pivot_value_q),
+      .subst_v_i(subst_v),
+      .root_y_i(root_y),
+      .root_shift_i(root_shift),
+      .u_o(u),
+      .mlay_o(mlay),
+      .swept_valid_o(swept_valid_q),
+      .swept_copy_o(swept_copy_q),
+      .swept_transfer_o(swept_transfer_q),
+      .swept_pivot_o(swept_pivot_q),
+      .swept_o(swept_q),
+      .subst_write_o(subst_write),
+      .subst_row_o(subst_row),
+      .subst_mask_o(subst_mask),
+      .subst_value_o(subst_value)
+  );
 
   // ROW UPDATES
-  // X(i, j) -= rnd(u_i conj(u_j), 30) for one row i a cycle, lanes j.
-  logic row_pick;
-  logic row_slot;
-  logic [IdxW-1:0] row_index;
-  logic [IdxW-1:0] row_pivot_q[2];
-  logic [IdxW-1:0] row_row_q;
-  logic [IdxW-1:0] row_k_q;
-  logic signed [ProdW-1:0] rr_q[Layers];
-  logic signed [ProdW-1:0] ii_q[Layers];
-  logic signed [ProdW-1:0] ir_q[Layers];
-  logic signed [ProdW-1:0] ri_q[Layers];
+  // The tap after the pivot column updates every diagonal, and the next
+  // taps take one row each. The step's pivot and active set are latched
+  // because the next phase 2 pivot is chosen before the last rows issue.
+  logic step_copy_q;
+  logic step_transfer_q;
+  logic [IdxW-1:0] step_pivot_q;
+  logic [Layers-1:0] step_active_q;
+  cplx_t row_a_q;
+  logic row_valid;
+  logic signed [Layers-1:0][1:0][XW-1:0] row_a;
+  logic signed [Layers-1:0][1:0][XW-1:0] row_b;
+  logic signed [Layers-1:0][1:0][XW-1:0] row_x;
+  row_tag_t row_tag;
+  logic row_out_valid;
+  logic signed [Layers-1:0][1:0][XW-1:0] row_out;
+  row_tag_t row_out_tag;
 
-  always_comb begin
-    logic [IdxW-1:0] next_row;
-    row_slot  = (row_mask_q[0] == '0);
-    row_pick  = (row_mask_q[row_slot] != '0);
-    row_index = '0;
-    for (int row = Layers - 1; row >= 0; row--) begin
-      if (row_mask_q[row_slot][row]) begin
-        row_index = IdxW'(row);
-      end
+
+  always_ff @(posedge clk_i) begin
+    if (tok_q[TapLatch].valid) begin
+      step_copy_q <= tok_q[TapLatch].copy;
+      step_transfer_q <= tok_q[TapLatch].last && !tok_q[TapLatch].copy && !tok_q[TapLatch].factor;
+      step_pivot_q <= tok_q[TapLatch].factor ? pivot_q : tok_q[TapLatch].index;
+      step_active_q <= tok_q[TapLatch].factor ? active_q : valid_layers;
     end
-    // the next pivot row goes first so the next issue can start early
-    next_row = row_pivot_q[row_slot] + 1'b1;
-    if ((state_q == ChSweep) && row_mask_q[row_slot][next_row]) begin
-      row_index = next_row;
+    for (int unsigned row = 1; row < Layers; row++) begin
+      if (tok_q[TapLatch+row].valid) begin
+        row_a_q <= u[row];
+      end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_mask_q[0] <= '0;
-      row_mask_q[1] <= '0;
-      row_busy_q <= 1'b0;
-    end else begin
-      row_busy_q <= row_pick;
-      if (row_pick) begin
-        row_mask_q[row_slot][row_index] <= 1'b0;
+  always_comb begin
+    row_valid = 1'b0;
+    row_tag = '0;
+    row_tag.copy = step_copy_q;
+    row_tag.transfer = step_transfer_q;
+    for (int unsigned lane = 0; lane < Layers; lane++) begin
+      row_a[lane] = row_a_q;
+      row_b[lane] = u[lane];
+      row_x[lane] = '0;
+    end
+    if (tok_q[TapColumn].valid && !(tok_q[TapColumn].factor && tok_q[TapColumn].last)) begin
+      row_valid = 1'b1;
+      row_tag.diag = 1'b1;
+      for (int unsigned lane = 0; lane < Layers; lane++) begin
+        row_a[lane] = u[lane];
+        row_x[lane] = x[step_copy_q][lane][lane];
+        row_tag.mask[lane] = step_active_q[lane] && (lane != int'(step_pivot_q));
       end
-      if (u_done) begin
-        for (int unsigned row = 0; row < Layers; row++) begin
-          row_mask_q[sca_slot_q][row] <= (row < int'(layers_q)) && (row != int'(sca_pivot_q))
-              && (!sca_factor_q || active_q[row]);
+    end
+    for (int unsigned row = 1; row < Layers; row++) begin
+      if (tok_q[TapColumn+row].valid && !(tok_q[TapColumn+row].factor && tok_q[TapColumn+row].last)) begin
+        row_valid = 1'b1;
+        row_tag.diag = 1'b0;
+        row_tag.row = IdxW'(row);
+        for (int unsigned lane = 0; lane < Layers; lane++) begin
+          row_x[lane] = x[step_copy_q][row][lane];
+          row_tag.mask[lane] = (lane < row) && step_active_q[lane] && step_active_q[row]
+              && (lane != int'(step_pivot_q)) && (row != int'(step_pivot_q));
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (u_done) begin
-      row_pivot_q[sca_slot_q] <= sca_pivot_q;
-    end
-    row_slot_q <= row_slot;
-    row_row_q <= row_index;
-    row_k_q <= row_pivot_q[row_slot];
-    for (int unsigned col = 0; col < Layers; col++) begin
-      rr_q[col] <= u_q[row_slot][row_index].re * u_q[row_slot][col].re;
-      ii_q[col] <= u_q[row_slot][row_index].im * u_q[row_slot][col].im;
-      ir_q[col] <= u_q[row_slot][row_index].im * u_q[row_slot][col].re;
-      ri_q[col] <= u_q[row_slot][row_index].re * u_q[row_slot][col].im;
-    end
-  end
-
-  function automatic logic signed [XW-1:0] update(logic signed [XW-1:0] value,
-                                                  logic signed [ProdW-1:0] first,
-                                                  logic signed [ProdW-1:0] second, logic subtract);
-    logic signed [ProdW+1:0] sum;
-    logic signed [ProdW+1:0] diff;
-    sum = subtract ? ((ProdW + 2)'(first) - (ProdW + 2)'(second))
-        : ((ProdW + 2)'(first) + (ProdW + 2)'(second));
-    diff = (ProdW + 2)'(value) - ((sum + ((ProdW + 2)'(1) <<< 29)) >>> 30);
-    if (diff > (ProdW + 2)'(WideMax)) return WideMax[XW-1:0];
-    if (diff < (ProdW + 2)'(WideMin)) return WideMin[XW-1:0];
-    return diff[XW-1:0];
-  endfunction
-
-  // KEYS AND SELECTION
-  logic keys_ready;
-  logic [IdxW-1:0] best;
-  logic signed [Layers-1:0][XW-1:0] diag_now;
-  logic signed [Layers-1:0][XW-1:0] u_re;
-  logic signed [Layers-1:0][XW-1:0] u_im;
-
-  always_comb begin
-    for (int unsigned row = 0; row < Layers; row++) begin
-      diag_now[row] = x_q[0][row][row].re;
-      u_re[row] = u_q[0][row].re;
-      u_im[row] = u_q[0][row].im;
-    end
-  end
-
-  pra_chol_keys #(
-      .Layers(Layers)
-  ) u_keys (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .init_i    (state_q == ChKeys),
-      .step_i    (factor_step),
-      .diag_i    (diag_now),
-      .u_re_i    (u_re),
-      .u_im_i    (u_im),
-      .qam_i     (job_q.qam[Layers-1:0]),
-      .active_i  (active_q),
-      .downlink_i(job_q.downlink),
-      .depth_i   (depth_q[IdxW-1:0]),
-      .ready_o   (keys_ready),
-      .pivot_o   (pv_q),
-      .best_o    (best)
+  pra_chol_rows #(
+      .Lanes(Layers),
+      .tag_t(row_tag_t)
+  ) u_rows (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(row_valid),
+      .a_i    (row_a),
+      .b_i    (row_b),
+      .x_i    (row_x),
+      .tag_i  (row_tag),
+      .valid_o(row_out_valid),
+      .x_o    (row_out),
+      .tag_o  (row_out_tag)
   );
 
   // WORKING MATRIX
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      for (int unsigned row = 0; row < Layers; row++) begin
-        for (int unsigned col = 0; col <= row; col++) begin
-          for (int unsigned slot = 0; slot < 2; slot++) begin
-            x_q[slot][row][col].re <= XW'(gram_i.g[col][row].re);
-            x_q[slot][row][col].im <= -XW'(gram_i.g[col][row].im);
-          end
-        end
-        if (row < int'(gram_i.job.n_layers)) begin
-          x_q[1][row][row].re <= XW'(gram_i.g[row][row].re) - loading_sat;
-        end
+  pra_chol_matrix #(
+      .Layers(Layers)
+  ) u_matrix (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .load_i           (load),
+      .g_i              (gram_i.g),
+      .layers_i         (valid_layers),
+      .n0_i             (job_q.n0),
+      .exp_i            (exp_q),
+      .mmse_i           (job_q.mmse),
+      .square_valid_i   (square_valid_q[1] && !square_tag_q[1].scalar),
+      .square_copy_i    (square_tag_q[1].copy),
+      .square_transfer_i(square_tag_q[1].transfer),
+      .square_pivot_i   (square_tag_q[1].pivot),
+      .square_i         (neg_square),
+      .swept_valid_i    (swept_valid_q),
+      .swept_copy_i     (swept_copy_q),
+      .swept_transfer_i (swept_transfer_q),
+      .swept_pivot_i    (swept_pivot_q),
+      .swept_i          (swept_q),
+      .row_valid_i      (row_out_valid),
+      .row_copy_i       (row_out_tag.copy),
+      .row_transfer_i   (row_out_tag.transfer),
+      .row_diag_i       (row_out_tag.diag),
+      .row_index_i      (row_out_tag.row),
+      .row_mask_i       (row_out_tag.mask),
+      .row_i            (row_out),
+      .x_o              (x)
+  );
+
+  // SUBSTITUTION
+  // A row starts its terms two cycles after its pivot is chosen. The last
+  // row starts at its own step, because its layer is known a step earlier
+  // and its terms must be done before the root.
+  logic row_start;
+  logic [IdxW-1:0] row_layer;
+  logic [IdxW-1:0] remaining;
+  pra_cplx_l_t [Layers-1:0][Layers-1:0] l_rows;
+
+
+  always_comb begin
+    remaining = '0;
+    for (int unsigned lane = 0; lane < Layers; lane++) begin
+      if (active_q[lane]) begin
+        remaining |= IdxW'(lane);
       end
-    end else if (transfer) begin
-      for (int unsigned row = 0; row < Layers; row++) begin
-        for (int unsigned col = 0; col <= row; col++) begin
-          x_q[0][row][col].re <= sat_x(-(XW + 1)'(x_q[0][row][col].re));
-          x_q[0][row][col].im <= sat_x(-(XW + 1)'(x_q[0][row][col].im));
-        end
-      end
-    end else begin
-      // swept column of a C op
-      if (c_done) begin
-        for (int unsigned row = 0; row < Layers; row++) begin
-          if (row > int'(sca_pivot_q)) begin
-            x_q[sca_slot_q][row][sca_pivot_q] <= scaled[row];
-          end else if (row < int'(sca_pivot_q)) begin
-            x_q[sca_slot_q][sca_pivot_q][row].re <= scaled[row].re;
-            x_q[sca_slot_q][sca_pivot_q][row].im <= sat_x(-(XW + 1)'(scaled[row].im));
-          end else begin
-            x_q[sca_slot_q][row][row].re <= neg_square;
-            x_q[sca_slot_q][row][row].im <= '0;
-          end
-        end
-      end
-      // the pivot row and column leave W in phase 2
-      if (factor_step) begin
-        for (int unsigned row = 0; row < Layers; row++) begin
-          if (row >= int'(sca_pivot_q)) begin
-            x_q[0][row][sca_pivot_q] <= '0;
-          end else begin
-            x_q[0][sca_pivot_q][row] <= '0;
-          end
-        end
-      end
-      if (row_busy_q) begin
-        for (int unsigned col = 0; col < Layers; col++) begin
-          if ((col <= int'(row_row_q)) && (col != int'(row_k_q)) && (col < int'(layers_q))) begin
-            x_q[row_slot_q][row_row_q][col].re <= update(
-                x_q[row_slot_q][row_row_q][col].re, rr_q[col], ii_q[col], 1'b0
-            );
-            x_q[row_slot_q][row_row_q][col].im <= update(
-                x_q[row_slot_q][row_row_q][col].im, ir_q[col], ri_q[col], 1'b1
-            );
-          end
-        end
-      end
+    end
+    row_start = 1'b0;
+    row_layer = pivot_q;
+    if (token.valid && token.factor && token.last) begin
+      row_start = 1'b1;
+      row_layer = remaining;
+    end else if (tok_q[TapRowStart].valid && tok_q[TapRowStart].factor && !tok_q[TapRowStart].last) begin
+      row_start = 1'b1;
     end
   end
 
-  // SEQUENCER
-  logic sweep_done;
-  logic rows_idle;
-  logic finish_ready;
-  logic subst_done;
-  logic scalars_done;
+  pra_chol_subst #(
+      .Layers(Layers)
+  ) u_subst (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(load),
+      .row_start_i(row_start),
+      .row_i((token.valid && token.factor && token.last) ? token.index : tok_q[TapRowStart].index),
+      .row_layer_i(row_layer),
+      .mlay_i(mlay),
+      .v_o(subst_v),
+      .diag_valid_i(tok_q[TapRoot].valid && tok_q[TapRoot].factor),
+      .diag_row_i(tok_q[TapRoot].index),
+      .y_i(root_y),
+      .shift_i(root_shift),
+      .lp_write_i(subst_write),
+      .lp_row_i(subst_row),
+      .lp_mask_i(subst_mask),
+      .lp_value_i(subst_value),
+      .conv_valid_i((tok_q[TapConvert].valid && tok_q[TapConvert].factor && !tok_q[TapConvert].last)
+                    || (tok_q[TapColumn].valid && tok_q[TapColumn].factor && tok_q[TapColumn].last)),
+      .conv_row_i  ((tok_q[TapColumn].valid && tok_q[TapColumn].factor && tok_q[TapColumn].last)
+                    ? tok_q[TapColumn].index : tok_q[TapConvert].index),
+      .perm_i(perm_q),
+      .qam_i(job_q.qam[Layers-1:0]),
+      .l_o(l_rows)
+  );
 
-  assign rows_idle = (row_mask_q[0] == '0) && (row_mask_q[1] == '0) && !row_busy_q;
-  assign sweep_done = (pivots_done_q[0] == (IdxW + 1)'(layers_q))
-      && (pivots_done_q[1] == (IdxW + 1)'(layers_q)) && rows_idle && !c_pending_q;
-  assign transfer = (state_q == ChTransfer);
-  assign finish_ready = subst_done && scalars_done && rows_idle && !keys_ready
-      && (!fact_valid_o || fact_ready_i);
-  assign pack = (state_q == ChFinish) && finish_ready;
+  // GROUP SCALARS
+  logic scalars_done;
+  logic [MetricW-1:0] n0_scaled;
+  logic [MetricW-1:0] radius;
+  logic [MetricW-1:0] seg_step;
+  logic [Layers-1:0][MetricW-1:0] bias;
+  pra_scale_t llr_scale;
+
+  pra_chol_scalars #(
+      .Layers(Layers)
+  ) u_scalars (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (load),
+      .alpha_i       (gram_i.job.alpha),
+      .n_rx_i        (gram_i.job.n_rx),
+      .n0_i          (gram_i.job.n0),
+      .gain_i        (gram_i.job.gain),
+      .segments_i    (gram_i.job.segments),
+      .exp_i         (gram_i.exp),
+      .qam_i         (gram_i.job.qam[Layers-1:0]),
+      .square_valid_i(square_valid_q[1] && square_tag_q[1].scalar),
+      .square_i      (square_sum_q),
+      .shift_i       (square_shift_q[1]),
+      .done_o        (scalars_done),
+      .n0_scaled_o   (n0_scaled),
+      .radius_o      (radius),
+      .seg_step_o    (seg_step),
+      .bias_o        (bias),
+      .llr_scale_o   (llr_scale)
+  );
+
+  // SEQUENCER
+  logic finish;
+
+  assign finish  = ((state_q == ChRun) && tok_q[TapPack].valid && tok_q[TapPack].factor && tok_q[TapPack].last)
+      || (state_q == ChWait);
+  assign pack = finish && (!fact_valid_o || fact_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= ChIdle;
-      alive_q <= 1'b0;
-      next_pivot_q[0] <= '0;
-      next_pivot_q[1] <= '0;
-      pivots_done_q[0] <= '0;
-      pivots_done_q[1] <= '0;
-      diag_ready_q <= '0;
-      depth_q <= '0;
+      state_q  <= ChIdle;
+      alive_q  <= 1'b0;
       active_q <= '0;
-      depth_valid_q <= '0;
-      flag_q <= 1'b0;
+      flag_q   <= 1'b0;
     end else begin
       alive_q <= 1'b1;
-      for (int unsigned slot = 0; slot < 2; slot++) begin
-        if (issue_slot[slot] && (issue_sel == 1'(slot))) begin
-          next_pivot_q[slot] <= next_pivot_q[slot] + 1'b1;
-          diag_ready_q[slot] <= 1'b0;
-        end else if (row_busy_q && (row_slot_q == 1'(slot)) && (row_row_q == row_k_q + 1'b1)) begin
-          diag_ready_q[slot] <= 1'b1;
-        end
-        if (c_done && (sca_slot_q == 1'(slot))) begin
-          pivots_done_q[slot] <= pivots_done_q[slot] + 1'b1;
-        end
-      end
-      if (issue_pivot && ($signed(pivot_raw) < $signed(Floor))) begin
+      if (tok_q[TapSelect].valid && select_floored) begin
         flag_q <= 1'b1;
       end
-      if (factor_step) begin
-        active_q[sca_pivot_q] <= 1'b0;
-        depth_valid_q[sca_depth_q] <= 1'b1;
-        depth_q <= depth_q + 1'b1;
+      if (tok_q[TapSelect].valid && tok_q[TapSelect].factor) begin
+        active_q <= active_q & ~select;
       end
       unique case (state_q)
         ChIdle: begin
           if (load) begin
-            state_q <= ChSweep;
-            next_pivot_q[0] <= '0;
-            next_pivot_q[1] <= '0;
-            pivots_done_q[0] <= '0;
-            pivots_done_q[1] <= '0;
-            diag_ready_q <= 2'b11;
-            depth_q <= '0;
-            depth_valid_q <= '0;
-            flag_q <= 1'b0;
+            state_q <= ChRun;
+            flag_q  <= 1'b0;
+            for (int unsigned layer = 0; layer < Layers; layer++) begin
+              active_q[layer] <= layer < int'(gram_i.job.n_layers);
+            end
           end
         end
-        ChSweep: begin
-          if (sweep_done) begin
-            state_q <= ChTransfer;
+        ChRun: begin
+          if (pack) begin
+            state_q <= ChIdle;
+          end else if (finish) begin
+            state_q <= ChWait;
           end
         end
-        ChTransfer: state_q <= ChKeys;
-        ChKeys: begin
-          state_q <= ChSelect;
-          for (int unsigned row = 0; row < Layers; row++) begin
-            active_q[row] <= (row < int'(layers_q));
-          end
-        end
-        ChSelect: state_q <= ChIssue;
-        ChIssue: state_q <= ChFactor;
-        ChFactor: begin
-          if (keys_ready) begin
-            state_q <= (depth_q == (IdxW + 1)'(layers_q)) ? ChFinish : ChSelect;
-          end
-        end
-        ChFinish: begin
+        ChWait: begin
           if (pack) begin
             state_q <= ChIdle;
           end
@@ -617,59 +595,19 @@ module pra_chol #(
       exp_q <= gram_i.exp;
       layers_q <= gram_i.job.n_layers;
     end
-    if (state_q == ChSelect) begin
-      select_q <= best;
-    end
   end
 
-  // SUBSTITUTION
-  pra_cplx_l_t [Layers-1:0][Layers-1:0] l_rows;
-
-  pra_chol_subst #(
-      .Layers(Layers)
-  ) u_subst (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (load),
-      .n_layers_i   (layers_q),
-      .depth_valid_i(depth_valid_q),
-      .perm_i       (perm_q),
-      .y_i          (depth_y_q),
-      .shift_i      (depth_shift_q),
-      .qam_i        (job_q.qam[Layers-1:0]),
-      .mlay_i       (mlay_q),
-      .done_o       (subst_done),
-      .l_o          (l_rows)
-  );
-
-  // GROUP SCALARS
-  logic [MetricW-1:0] n0_scaled;
-  logic [MetricW-1:0] radius;
-  logic [MetricW-1:0] seg_step;
-  pra_scale_t llr_scale;
-
-  pra_chol_scalars u_scalars (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (load),
-      .alpha_i      (gram_i.job.alpha),
-      .n_rx_i       (gram_i.job.n_rx),
-      .n0_i         (gram_i.job.n0),
-      .gain_i       (gram_i.job.gain),
-      .segments_i   (gram_i.job.segments),
-      .exp_i        (gram_i.exp),
-      .rsqrt_valid_i(root_out_valid && root_out_tag.scalar),
-      .rsqrt_y_i    (root_y),
-      .rsqrt_shift_i(root_shift),
-      .done_o       (scalars_done),
-      .n0_scaled_o  (n0_scaled),
-      .radius_o     (radius),
-      .seg_step_o   (seg_step),
-      .llr_scale_o  (llr_scale)
-  );
-
   // OUTPUT
+  logic signed [Layers-1:0][Layers-1:0][1:0][XW-1:0] mdep_q;  // M in depth order
   fact_t fact_d;
+
+  always_ff @(posedge clk_i) begin
+    if (tok_q[TapReorder].valid && tok_q[TapReorder].factor && tok_q[TapReorder].last) begin
+      for (int unsigned depth = 0; depth < Layers; depth++) begin
+        mdep_q[depth] <= mlay[perm_q[depth]];
+      end
+    end
+  end
 
   pra_chol_pack #(
       .Layers(Layers),
@@ -679,9 +617,9 @@ module pra_chol #(
       .exp_i           (exp_q),
       .rank_deficient_i(flag_q),
       .perm_i          (perm_q),
-      .mlay_i          (mlay_q),
+      .m_i             (mdep_q),
       .l_i             (l_rows),
-      .n0_scaled_i     (n0_scaled),
+      .bias_i          (bias),
       .radius_i        (radius),
       .seg_step_i      (seg_step),
       .llr_scale_i     (llr_scale),
@@ -712,7 +650,9 @@ module pra_chol #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic in_reset;
-  assign in_reset = !rst_ni;
+  logic unused_n0;
+  assign in_reset  = !rst_ni;
+  assign unused_n0 = ^n0_scaled;
 
   fact_stable_a :
   assert property (@(posedge clk_i) disable iff (in_reset)
@@ -721,20 +661,24 @@ module pra_chol #(
   ))
   else $error("pra_chol: output changed while stalled");
 
-  hold_free_a :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    root_out_valid && !root_out_tag.scalar |-> !hold_valid_q[root_out_tag.slot])
-  else $error("pra_chol: a pivot root arrived while the previous one was held");
+  one_stream_a :
+  assert property (@(posedge clk_i) disable iff (in_reset) !(inject[0] && inject[1]))
+  else $error("pra_chol: both streams injected a step in one cycle");
 
-  one_root_a :
+  root_aligned_a :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    issue_pivot |-> !(load && (gram_i.job.n0 != '0)))
-  else $error("pra_chol: two roots issued in one cycle");
+    tok_q[TapRoot].valid |-> root_valid && !root_scalar)
+  else $error("pra_chol: pivot root missing at its tap");
 
-  row_order_a :
+  scale_free_a :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    u_done |-> (row_mask_q[sca_slot_q] == '0))
-  else $error("pra_chol: new pivot column while rows of the last one were pending");
+    tok_q[TapRoot].valid |-> !(tok_q[TapSubst].valid && tok_q[TapSubst].factor) && !(tok_q[TapColumn].valid
+        && !tok_q[TapColumn].factor))
+  else $error("pra_chol: two ops for the scale lanes in one cycle");
+
+  scalars_ready_a :
+  assert property (@(posedge clk_i) disable iff (in_reset) finish |-> scalars_done)
+  else $error("pra_chol: group scalars late");
 `endif
 
 endmodule

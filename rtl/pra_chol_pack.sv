@@ -9,9 +9,9 @@ module pra_chol_pack #(
     input logic signed [pra_pkg::ExpW-1:0] exp_i,
     input logic rank_deficient_i,
     input logic [Layers-1:0][IdxW-1:0] perm_i,
-    input logic signed [Layers-1:0][Layers-1:0][1:0][XW-1:0] mlay_i,  // [layer][depth][im, re]
+    input logic signed [Layers-1:0][Layers-1:0][1:0][XW-1:0] m_i,  // [depth][depth][im, re]
     input pra_pkg::pra_cplx_l_t [Layers-1:0][Layers-1:0] l_i,
-    input logic [pra_pkg::MetricW-1:0] n0_scaled_i,
+    input logic [Layers-1:0][pra_pkg::MetricW-1:0] bias_i,  // by layer
     input logic [pra_pkg::MetricW-1:0] radius_i,
     input logic [pra_pkg::MetricW-1:0] seg_step_i,
     input pra_pkg::pra_scale_t llr_scale_i,
@@ -23,28 +23,12 @@ module pra_chol_pack #(
   localparam logic signed [XW:0] MMax = {{(XW - MW + 2) {1'b0}}, {(MW - 1) {1'b1}}};
   localparam logic signed [XW:0] MMin = {{(XW - MW + 2) {1'b1}}, {(MW - 1) {1'b0}}};
 
-  // c^2 at 20 fraction bits for the MMSE bias
-  function automatic logic [19:0] c2(pra_qam_e qam);
-    unique case (qam)
-      QamQpsk: return 20'd524288;
-      Qam16:   return 20'd104858;
-      Qam64:   return 20'd24966;
-      default: return 20'd6168;
-    endcase
-  endfunction
-
   function automatic logic signed [MW-1:0] m_out(logic signed [XW-1:0] value);
     logic signed [XW:0] rounded;
     rounded = ((XW + 1)'(value) + 49'sd64) >>> 7;
     if (rounded > MMax) return MMax[MW-1:0];
     if (rounded < MMin) return MMin[MW-1:0];
     return rounded[MW-1:0];
-  endfunction
-
-  function automatic logic [MetricW-1:0] bias_out(logic [MetricW-1:0] n0_scaled, pra_qam_e qam);
-    logic [MetricW+20-1:0] product;
-    product = n0_scaled * c2(qam);
-    return MetricW'((product + (1 << 19)) >> 20);
   endfunction
 
   always_comb begin
@@ -62,12 +46,12 @@ module pra_chol_pack #(
       if (depth < int'(job_i.n_layers)) begin
         fact_o.grp.perm[depth] = LayerIdxW'(perm_i[depth]);
         if (job_i.mmse) begin
-          fact_o.grp.bias[depth] = bias_out(n0_scaled_i, job_i.qam[perm_i[depth]]);
+          fact_o.grp.bias[depth] = bias_i[perm_i[depth]];
         end
         for (int unsigned col = 0; col < Layers; col++) begin
           if (col < int'(job_i.n_layers)) begin
-            fact_o.m[depth][col].re = m_out(mlay_i[perm_i[depth]][col][0]);
-            fact_o.m[depth][col].im = m_out(mlay_i[perm_i[depth]][col][1]);
+            fact_o.m[depth][col].re = m_out(m_i[depth][col][0]);
+            fact_o.m[depth][col].im = m_out(m_i[depth][col][1]);
           end
         end
       end

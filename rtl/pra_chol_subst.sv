@@ -2,68 +2,55 @@
 module pra_chol_subst #(
     parameter int unsigned Layers = 8,
     localparam int unsigned IdxW = (Layers > 1) ? $clog2(Layers) : 1,
-    localparam int unsigned WideW = 48,
+    localparam int unsigned XW = 48,
     localparam int unsigned YW = 32,
     localparam int unsigned ShiftW = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic start_i,
-    input logic [pra_pkg::LayerW-1:0] n_layers_i,
-    input logic [Layers-1:0] depth_valid_i,
-    input logic [Layers-1:0][IdxW-1:0] perm_i,
-    input logic [Layers-1:0][YW-1:0] y_i,
-    input logic [Layers-1:0][ShiftW-1:0] shift_i,
-    input pra_pkg::pra_qam_e [Layers-1:0] qam_i,  // by layer
-    input logic signed [Layers-1:0][Layers-1:0][1:0][WideW-1:0] mlay_i,  // [layer][depth][im, re]
-    output logic done_o,
-    output pra_pkg::pra_cplx_l_t [Layers-1:0][Layers-1:0] l_o  // [depth][depth]
+
+    // TERMS
+    input logic row_start_i,
+    input logic [IdxW-1:0] row_i,
+    input logic [IdxW-1:0] row_layer_i,
+    input logic signed [Layers-1:0][Layers-1:0][1:0][XW-1:0] mlay_i,  // [layer][depth][im, re]
+    output logic signed [Layers-1:0][1:0][XW-1:0] v_o,  // rnd(acc, 30), saturated
+
+    // ROWS OF L'
+    input logic                                  diag_valid_i,
+    input logic        [  IdxW-1:0]              diag_row_i,
+    input logic        [    YW-1:0]              y_i,
+    input logic        [ShiftW-1:0]              shift_i,
+    input logic                                  lp_write_i,
+    input logic        [  IdxW-1:0]              lp_row_i,
+    input logic        [Layers-1:0]              lp_mask_i,
+    input logic signed [Layers-1:0][1:0][XW-1:0] lp_value_i,
+
+    // SCALED FACTOR
+    input  logic                                          conv_valid_i,
+    input  logic                 [  IdxW-1:0]             conv_row_i,
+    input  logic                 [Layers-1:0][  IdxW-1:0] perm_i,
+    input  pra_pkg::pra_qam_e    [Layers-1:0]             qam_i,         // by layer
+    output pra_pkg::pra_cplx_l_t [Layers-1:0][Layers-1:0] l_o            // [depth][depth]
 );
 
   import pra_pkg::*;
 
   localparam int unsigned LpW = 33;  // s2.30
-  localparam int unsigned ProdW = WideW + LpW + 1;
+  localparam int unsigned ProdW = XW + LpW + 1;
   localparam int unsigned AccW = ProdW + 4;
-  localparam int unsigned ScaleW = WideW + YW;
+  localparam int unsigned DiagW = YW + 32;
   localparam int unsigned ConstW = 25;
-  localparam int unsigned ConvW = LpW + ConstW;
+  localparam int unsigned ConvW = LpW + ConstW + 1;
 
-  typedef struct packed {
-    logic signed [LpW-1:0] im;
-    logic signed [LpW-1:0] re;
-  } lp_t;
-
-  localparam logic signed [ScaleW:0] LpMax = {{(ScaleW - LpW + 2) {1'b0}}, {(LpW - 1) {1'b1}}};
-  localparam logic signed [ScaleW:0] LpMin = {{(ScaleW - LpW + 2) {1'b1}}, {(LpW - 1) {1'b0}}};
-  localparam logic signed [AccW-1:0] WideMax = {{(AccW - WideW + 1) {1'b0}}, {(WideW - 1) {1'b1}}};
-  localparam logic signed [AccW-1:0] WideMin = {{(AccW - WideW + 1) {1'b1}}, {(WideW - 1) {1'b0}}};
+  localparam logic signed [AccW-1:0] WideMax = {{(AccW - XW + 1) {1'b0}}, {(XW - 1) {1'b1}}};
+  localparam logic signed [AccW-1:0] WideMin = {{(AccW - XW + 1) {1'b1}}, {(XW - 1) {1'b0}}};
   localparam logic signed [ConvW-1:0] LMax = {{(ConvW - LW + 1) {1'b0}}, {(LW - 1) {1'b1}}};
   localparam logic signed [ConvW-1:0] LMin = {{(ConvW - LW + 1) {1'b1}}, {(LW - 1) {1'b0}}};
+  localparam logic [DiagW-1:0] LpMax = {{(DiagW - LpW + 1) {1'b0}}, {(LpW - 1) {1'b1}}};
 
-  function automatic logic signed [LpW-1:0] sat_lp(logic signed [ScaleW:0] value);
-    if (value > LpMax) return LpMax[LpW-1:0];
-    if (value < LpMin) return LpMin[LpW-1:0];
-    return value[LpW-1:0];
-  endfunction
-
-  // rnd(acc, 30), saturated to 48 bits
-  function automatic logic signed [WideW-1:0] sat_wide(logic signed [AccW-1:0] value);
-    logic signed [AccW-1:0] rounded;
-    rounded = (value + (AccW'(1) <<< 29)) >>> 30;
-    if (rounded > WideMax) return WideMax[WideW-1:0];
-    if (rounded < WideMin) return WideMin[WideW-1:0];
-    return rounded[WideW-1:0];
-  endfunction
-
-  // rnd(value, 32), saturated to s1.22
-  function automatic logic signed [LW-1:0] sat_l(logic signed [ConvW-1:0] value);
-    logic signed [ConvW-1:0] rounded;
-    rounded = (value + (ConvW'(1) <<< 31)) >>> 32;
-    if (rounded > LMax) return LMax[LW-1:0];
-    if (rounded < LMin) return LMin[LW-1:0];
-    return rounded[LW-1:0];
-  endfunction
+  typedef logic signed [2:0][1:0][33:0] parts_t;  // [m chunk][l' chunk]
 
   // round(2^24 c) for QPSK to 256-QAM
   function automatic logic [ConstW-1:0] scale_const(pra_qam_e qam);
@@ -75,178 +62,243 @@ module pra_chol_subst #(
     endcase
   endfunction
 
-  // SEQUENCER
-  typedef enum logic [2:0] {
-    SubIdle,
-    SubTerm,
-    SubDrain,
-    SubRound,
-    SubWrite,
-    SubConvert,
-    SubDone
-  } sub_state_e;
+  function automatic logic signed [16:0] chunk_m(logic signed [XW-1:0] value, int unsigned index);
+    if (index == 2) return 17'($signed(value[47:32]));
+    return $signed({1'b0, value[16*index+:16]});
+  endfunction
 
-  sub_state_e state_q;
-  logic [IdxW:0] row_q;
-  logic [IdxW-1:0] term_q;
-  logic [IdxW-1:0] row_idx;
-  logic term_valid_q;
-  logic row_ready;
+  function automatic logic signed [16:0] chunk_l(logic signed [LpW-1:0] value, int unsigned index);
+    if (index == 1) return value[32:16];
+    return $signed({1'b0, value[15:0]});
+  endfunction
 
-  assign row_idx   = row_q[IdxW-1:0];
-  assign row_ready = depth_valid_i[row_idx];
+  function automatic parts_t partials(logic signed [XW-1:0] m, logic signed [LpW-1:0] l);
+    parts_t result;
+    for (int unsigned mc = 0; mc < 3; mc++) begin
+      for (int unsigned lc = 0; lc < 2; lc++) begin
+        result[mc][lc] = chunk_m(m, mc) * chunk_l(l, lc);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic signed [ProdW-1:0] product(parts_t part);
+    return ((ProdW'($signed(part[1][1])) <<< 32) | ProdW'(part[0][0][31:0])) +
+        ((ProdW'($signed(part[2][1])) <<< 48) | (ProdW'(part[1][0][31:0]) << 16)) +
+        (ProdW'($signed(part[0][1])) <<< 16) + (ProdW'($signed(part[2][0])) <<< 32);
+  endfunction
+
+  // L' ROWS
+  logic signed [LpW-1:0] lp_q[Layers][Layers][2];  // [row][col][re, im]
+  logic diag_valid_q;
+  logic [IdxW-1:0] diag_row_q;
+  logic [ShiftW-1:0] diag_shift_q;
+  logic [DiagW-1:0] diag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= SubDone;
-      row_q <= '0;
-      term_q <= '0;
-      term_valid_q <= 1'b0;
+      diag_valid_q <= 1'b0;
     end else begin
-      term_valid_q <= (state_q == SubTerm);
-      if (start_i) begin
-        state_q <= SubIdle;
-        row_q   <= '0;
-      end else begin
-        unique case (state_q)
-          SubIdle: begin
-            if (row_q == (IdxW + 1)'(n_layers_i)) begin
-              state_q <= SubDone;
-            end else if (row_ready) begin
-              term_q  <= '0;
-              state_q <= (row_q == '0) ? SubRound : SubTerm;
-            end
-          end
-          SubTerm: begin
-            if ((IdxW + 1)'(term_q) == row_q - 1'b1) begin
-              state_q <= SubDrain;
-            end
-            term_q <= term_q + 1'b1;
-          end
-          SubDrain: state_q <= SubRound;
-          SubRound: state_q <= SubWrite;
-          SubWrite: state_q <= SubConvert;
-          SubConvert: begin
-            row_q   <= row_q + 1'b1;
-            state_q <= SubIdle;
-          end
-          default:  state_q <= SubDone;
-        endcase
-      end
+      diag_valid_q <= diag_valid_i;
     end
   end
 
-  assign done_o = (state_q == SubDone) && !start_i;
-
-  // TERMS
-  // Lane j adds M(i, k) L'(k, j) for k = term, where j <= k.
-  lp_t lp_q[Layers][Layers];
-  logic signed [ProdW-1:0] prod_re_q[Layers];
-  logic signed [ProdW-1:0] prod_im_q[Layers];
-  logic signed [AccW-1:0] acc_re_q[Layers];
-  logic signed [AccW-1:0] acc_im_q[Layers];
-  logic signed [WideW-1:0] m_re;
-  logic signed [WideW-1:0] m_im;
-
-  assign m_re = mlay_i[perm_i[row_idx]][term_q][0];
-  assign m_im = mlay_i[perm_i[row_idx]][term_q][1];
+  // L'(i, i) = rnd(2^30 y, 16 + a), saturated
+  always_ff @(posedge clk_i) begin
+    diag_q <= {2'b00, y_i, 30'd0} + (DiagW'(1) << (15 + shift_i));
+    diag_row_q <= diag_row_i;
+    diag_shift_q <= shift_i;
+  end
 
   always_ff @(posedge clk_i) begin
+    if (lp_write_i) begin
+      for (int unsigned col = 0; col < Layers; col++) begin
+        if (lp_mask_i[col]) begin
+          lp_q[lp_row_i][col][0] <= lp_value_i[col][0][LpW-1:0];
+          lp_q[lp_row_i][col][1] <= lp_value_i[col][1][LpW-1:0];
+        end
+      end
+    end
+    if (diag_valid_q) begin
+      logic [DiagW-1:0] value;
+      value = diag_q >> (16 + diag_shift_q);
+      lp_q[diag_row_q][diag_row_q][0] <= (value > LpMax) ? LpMax[LpW-1:0] : value[LpW-1:0];
+      lp_q[diag_row_q][diag_row_q][1] <= '0;
+    end
+  end
+
+  // TERM ISSUE
+  // Lane j adds M(i, k) L'(k, j) for k = term, where j <= k. Term 0 goes out
+  // in the cycle of the row start.
+  logic issue_q;
+  logic [IdxW-1:0] term_q;
+  logic [IdxW-1:0] last_term_q;
+  logic [IdxW-1:0] layer_q;
+  logic issue;
+  logic [IdxW-1:0] term;
+  logic [IdxW-1:0] last_term;
+  logic [IdxW-1:0] layer;
+
+  always_comb begin
+    issue = issue_q || (row_start_i && (row_i != '0));
+    term = row_start_i ? '0 : term_q;
+    last_term = row_start_i ? (row_i - 1'b1) : last_term_q;
+    layer = row_start_i ? row_layer_i : layer_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= 1'b0;
+    end else if (start_i) begin
+      issue_q <= 1'b0;
+    end else begin
+      issue_q <= issue && (term != last_term);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      term_q <= term + 1'b1;
+      last_term_q <= last_term;
+      layer_q <= layer;
+    end
+  end
+
+  // TERM PIPELINE
+  logic [3:0] valid_q;
+  logic [2:0] first_q;
+  logic [3:0] last_q;
+  logic signed [XW-1:0] m_q[2];
+  logic signed [LpW-1:0] l_q[Layers][2];
+  parts_t part_q[Layers][4];  // [lane][rr, ii, ri, ir]
+  logic signed [ProdW-1:0] prod_q[Layers][4];
+  logic signed [AccW-1:0] acc_q[Layers][2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[2:0], issue && !start_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    first_q <= {first_q[1:0], term == '0};
+    last_q  <= {last_q[2:0], term == last_term};
+
+    m_q[0]  <= mlay_i[layer][term][0];
+    m_q[1]  <= mlay_i[layer][term][1];
     for (int unsigned lane = 0; lane < Layers; lane++) begin
-      if (lane <= int'(term_q)) begin
-        prod_re_q[lane] <= m_re * lp_q[term_q][lane].re - m_im * lp_q[term_q][lane].im;
-        prod_im_q[lane] <= m_re * lp_q[term_q][lane].im + m_im * lp_q[term_q][lane].re;
-      end else begin
-        prod_re_q[lane] <= '0;
-        prod_im_q[lane] <= '0;
-      end
+      l_q[lane][0] <= (lane <= int'(term)) ? lp_q[term][lane][0] : '0;
+      l_q[lane][1] <= (lane <= int'(term)) ? lp_q[term][lane][1] : '0;
     end
+
     for (int unsigned lane = 0; lane < Layers; lane++) begin
-      if (state_q == SubIdle) begin
-        acc_re_q[lane] <= '0;
-        acc_im_q[lane] <= '0;
-      end else if (term_valid_q) begin
-        acc_re_q[lane] <= acc_re_q[lane] + AccW'(prod_re_q[lane]);
-        acc_im_q[lane] <= acc_im_q[lane] + AccW'(prod_im_q[lane]);
+      part_q[lane][0] <= partials(m_q[0], l_q[lane][0]);
+      part_q[lane][1] <= partials(m_q[1], l_q[lane][1]);
+      part_q[lane][2] <= partials(m_q[0], l_q[lane][1]);
+      part_q[lane][3] <= partials(m_q[1], l_q[lane][0]);
+    end
+
+    for (int unsigned lane = 0; lane < Layers; lane++) begin
+      for (int unsigned index = 0; index < 4; index++) begin
+        prod_q[lane][index] <= product(part_q[lane][index]);
       end
     end
-  end
 
-  // SCALE BY THE PIVOT ROOT
-  logic signed [ScaleW:0] scaled_re_q[Layers];
-  logic signed [ScaleW:0] scaled_im_q[Layers];
-  logic signed [ScaleW:0] diag_q;
-  logic [YW-1:0] row_y;
-  logic [ShiftW-1:0] row_shift;
-
-  assign row_y = y_i[row_idx];
-  assign row_shift = shift_i[row_idx];
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == SubRound) begin
+    if (valid_q[2]) begin
       for (int unsigned lane = 0; lane < Layers; lane++) begin
-        scaled_re_q[lane] <= sat_wide(acc_re_q[lane]) * $signed({1'b0, row_y});
-        scaled_im_q[lane] <= sat_wide(acc_im_q[lane]) * $signed({1'b0, row_y});
+        logic signed [AccW-1:0] base_re;
+        logic signed [AccW-1:0] base_im;
+        base_re = first_q[2] ? '0 : acc_q[lane][0];
+        base_im = first_q[2] ? '0 : acc_q[lane][1];
+        acc_q[lane][0] <= base_re + AccW'(prod_q[lane][0]) - AccW'(prod_q[lane][1]);
+        acc_q[lane][1] <= base_im + AccW'(prod_q[lane][2]) + AccW'(prod_q[lane][3]);
       end
-      diag_q <= (ScaleW + 1)'($signed({1'b0, row_y, 30'd0}));
     end
-  end
 
-  function automatic logic signed [ScaleW:0] round_scale(logic signed [ScaleW:0] value,
-                                                         logic [ShiftW-1:0] shift);
-    return (value + ((ScaleW + 1)'(1) <<< (15 + shift))) >>> (16 + shift);
-  endfunction
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == SubWrite) begin
+    if (valid_q[3] && last_q[3]) begin
       for (int unsigned lane = 0; lane < Layers; lane++) begin
-        if (lane < int'(row_q)) begin
-          lp_q[row_idx][lane].re <= sat_lp(-round_scale(scaled_re_q[lane], row_shift));
-          lp_q[row_idx][lane].im <= sat_lp(-round_scale(scaled_im_q[lane], row_shift));
-        end else if (lane == int'(row_q)) begin
-          lp_q[row_idx][lane].re <= sat_lp(round_scale(diag_q, row_shift));
-          lp_q[row_idx][lane].im <= '0;
+        for (int unsigned part = 0; part < 2; part++) begin
+          logic signed [AccW-1:0] rounded;
+          rounded = (acc_q[lane][part] + (AccW'(1) <<< 29)) >>> 30;
+          if (rounded > WideMax) begin
+            rounded = WideMax;
+          end else if (rounded < WideMin) begin
+            rounded = WideMin;
+          end
+          v_o[lane][part] <= rounded[XW-1:0];
         end
       end
     end
   end
 
   // SCALED FACTOR
-  logic signed [ConvW-1:0] conv_re_q[Layers];
-  logic signed [ConvW-1:0] conv_im_q[Layers];
-  logic [IdxW-1:0] conv_row_q;
-  logic conv_valid_q;
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == SubConvert) begin
-      for (int unsigned lane = 0; lane < Layers; lane++) begin
-        conv_re_q[lane] <= lp_q[row_idx][lane].re * $signed(
-            {1'b0, scale_const(qam_i[perm_i[lane]])}
-        );
-        conv_im_q[lane] <= lp_q[row_idx][lane].im * $signed(
-            {1'b0, scale_const(qam_i[perm_i[lane]])}
-        );
-      end
-      conv_row_q <= row_idx;
-    end
-  end
+  // l = rnd(L' c24, 32), saturated to s1.22
+  logic [1:0] conv_valid_q;
+  logic [IdxW-1:0] conv_row_q[2];
+  logic signed [1:0][1:0][33:0] conv_part_q[Layers][2];  // [lane][part][l' chunk][c chunk]
+  logic signed [ConvW-1:0] conv_q[Layers][2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      conv_valid_q <= 1'b0;
+      conv_valid_q <= '0;
     end else begin
-      conv_valid_q <= (state_q == SubConvert) && !start_i;
+      conv_valid_q <= {conv_valid_q[0], conv_valid_i && !start_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    conv_row_q[0] <= conv_row_i;
+    conv_row_q[1] <= conv_row_q[0];
+    for (int unsigned lane = 0; lane < Layers; lane++) begin
+      logic [ConstW-1:0] scale;
+      scale = scale_const(qam_i[perm_i[lane]]);
+      for (int unsigned part = 0; part < 2; part++) begin
+        for (int unsigned lc = 0; lc < 2; lc++) begin
+          conv_part_q[lane][part][lc][0] <= chunk_l(
+              lp_q[conv_row_i][lane][part], lc
+          ) * $signed(
+              {1'b0, scale[15:0]}
+          );
+          conv_part_q[lane][part][lc][1] <= chunk_l(
+              lp_q[conv_row_i][lane][part], lc
+          ) * $signed(
+              {8'd0, scale[24:16]}
+          );
+        end
+      end
+    end
+    for (int unsigned lane = 0; lane < Layers; lane++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        conv_q[lane][part] <= ((ConvW'($signed(conv_part_q[lane][part][1][1])) <<< 32) |
+                               ConvW'(conv_part_q[lane][part][0][0][31:0])) +
+            (ConvW'($signed(conv_part_q[lane][part][0][1])) <<< 16) +
+            (ConvW'($signed(conv_part_q[lane][part][1][0])) <<< 16) + (ConvW'(1) <<< 31);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       l_o <= '0;
-    end else if (conv_valid_q) begin
+    end else if (conv_valid_q[1]) begin
       for (int unsigned lane = 0; lane < Layers; lane++) begin
-        if (lane <= int'(conv_row_q)) begin
-          l_o[conv_row_q][lane].re <= sat_l(conv_re_q[lane]);
-          l_o[conv_row_q][lane].im <= sat_l(conv_im_q[lane]);
+        if (lane <= int'(conv_row_q[1])) begin
+          for (int unsigned part = 0; part < 2; part++) begin
+            logic signed [ConvW-1:0] value;
+            value = conv_q[lane][part] >>> 32;
+            if (value > LMax) begin
+              value = LMax;
+            end else if (value < LMin) begin
+              value = LMin;
+            end
+            if (part == 0) begin
+              l_o[conv_row_q[1]][lane].re <= value[LW-1:0];
+            end else begin
+              l_o[conv_row_q[1]][lane].im <= value[LW-1:0];
+            end
+          end
         end
       end
     end

@@ -10,8 +10,14 @@ rtl/pra_framer.sv
 rtl/pra_ingress.sv
 rtl/pra_gram.sv
 rtl/pra_rsqrt_table.sv
+rtl/pra_chol_seed.sv
+rtl/pra_chol_newton.sv
 rtl/pra_rsqrt.sv
-rtl/pra_chol_keys.sv
+rtl/pra_chol_pivot.sv
+rtl/pra_chol_scale.sv
+rtl/pra_chol_rows.sv
+rtl/pra_chol_matrix.sv
+rtl/pra_chol_column.sv
 rtl/pra_chol_pack.sv
 rtl/pra_chol_scalars.sv
 rtl/pra_chol_subst.sv

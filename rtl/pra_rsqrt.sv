@@ -16,103 +16,64 @@ module pra_rsqrt #(
     output tag_t              tag_o
 );
 
-  localparam int unsigned Stages = 8;
-  localparam int unsigned SeedW = 16;
-  localparam int unsigned MantW = 32;
-  localparam logic [YW:0] Three = 33'h0_c000_0000;  // 3.0 at 30 fraction bits
-
-  typedef struct packed {
-    logic [ShiftW-1:0] shift;
-    logic [MantW-1:0]  mant;   // u0.32, truncated
-    tag_t              tag;
-  } side_t;
-
-  // CONTROL
-  logic [Stages-1:0] valid_q;
+  // SEED
+  logic [1:0] valid_q;
+  tag_t tag_q[2];
+  logic [InW-1:0] x_unused;
+  logic [ShiftW-1:0] seed_shift;
+  logic [31:0] seed_mant;
+  logic [15:0] seed;
+  logic [31:0] seed_square;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], valid_i};
+      valid_q <= {valid_q[0], valid_i};
     end
   end
 
-  assign valid_o = valid_q[Stages-1];
-
-  // NORMALIZE
-  logic [ShiftW-1:0] lead;
-  logic [InW-1:0] norm;  // low bits are dropped by the truncated mantissa
-
-  always_comb begin
-    lead = '0;
-    for (int unsigned bit_index = 0; bit_index < InW; bit_index++) begin
-      if (x_i[bit_index]) begin
-        lead = ShiftW'(bit_index >> 1);
-      end
-    end
-    norm = x_i << (6'd46 - {lead, 1'b0});
-  end
-
-  logic [InW-MantW-1:0] unused_norm;
-  assign unused_norm = norm[InW-MantW-1:0];
-
-  side_t side_q[Stages];
-  logic [7:0] index_q;
-
-  always_ff @(posedge clk_i) begin
-    index_q   <= norm[InW-1-:8];
-    side_q[0] <= '{shift: lead, mant: norm[InW-1-:MantW], tag: tag_i};
-    for (int unsigned stage = 1; stage < Stages; stage++) begin
-      side_q[stage] <= side_q[stage-1];
-    end
-  end
-
-  // SEED
-  logic [SeedW-1:0] seed;
-  logic [YW-1:0] seed_q;
-
-  pra_rsqrt_table u_table (
-      .index_i(index_q),
-      .seed_o (seed)
+  pra_chol_seed u_seed (
+      .clk_i   (clk_i),
+      .x_i     (x_i),
+      .x_o     (x_unused),
+      .shift_o (seed_shift),
+      .mant_o  (seed_mant),
+      .seed_o  (seed),
+      .square_o(seed_square)
   );
 
+  logic [ShiftW-1:0] shift_q;
+  logic [31:0] mant_q;
+  logic [15:0] seed_q;
+  logic [31:0] square_q;
+
   always_ff @(posedge clk_i) begin
-    seed_q <= {1'b0, seed, 15'd0};
+    tag_q[0] <= tag_i;
+    tag_q[1] <= tag_q[0];
+    shift_q  <= seed_shift;
+    mant_q   <= seed_mant;
+    seed_q   <= seed;
+    square_q <= seed_square;
   end
 
   // NEWTON STEPS
-  logic [YW-1:0] y_in[2];
-  logic [YW-1:0] y_sq_q[2];  // y carried beside the square
-  logic [YW-1:0] y_b_q[2];
-  logic [2*YW-1:0] square_q[2];
-  logic [2*YW-1:0] b_q[2];
-  logic [2*YW+1:0] yc_q[2];
-
-  assign y_in[0] = seed_q;
-  assign y_in[1] = YW'((yc_q[0] + (66'd1 << 30)) >> 31);
-
-  for (genvar step = 0; step < 2; step++) begin : gen_step
-    logic [YW-1:0] square;
-    logic [YW:0] corr;
-    logic [MantW-1:0] mant;
-
-    assign mant   = side_q[2+3*step].mant;
-    assign square = YW'((square_q[step] + (64'd1 << 29)) >> 30);
-    assign corr   = Three - (YW + 1)'((b_q[step] + (64'd1 << 31)) >> 32);
-
-    always_ff @(posedge clk_i) begin
-      square_q[step] <= y_in[step] * y_in[step];
-      y_sq_q[step] <= y_in[step];
-      b_q[step] <= mant * square;
-      y_b_q[step] <= y_sq_q[step];
-      yc_q[step] <= y_b_q[step] * corr;
-    end
-  end
-
-  assign y_o = YW'((yc_q[1] + (66'd1 << 30)) >> 31);
-  assign shift_o = side_q[Stages-1].shift;
-  assign tag_o = side_q[Stages-1].tag;
+  pra_chol_newton #(
+      .tag_t(tag_t)
+  ) u_newton (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (valid_q[1]),
+      .mant_i  (mant_q),
+      .seed_i  (seed_q),
+      .square_i(square_q),
+      .shift_i (shift_q),
+      .tag_i   (tag_q[1]),
+      .valid_o (valid_o),
+      .y_o     (y_o),
+      .shift_o (shift_o),
+      .tag_o   (tag_o)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS

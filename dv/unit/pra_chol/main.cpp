@@ -17,7 +17,7 @@ constexpr int kLW = 24;
 constexpr int kMW = 32;
 constexpr int kGramW = 32;
 constexpr long kWatchdog = 20000;  // cycles without progress
-const long kLatency[9] = {0, 36, 65, 96, 125, 155, 185, 215, 277};  // input handshake to fact_valid_o
+const long kLatency[9] = {0, 39, 75, 111, 147, 183, 219, 255, 291};  // input handshake to fact_valid_o
 const double kTolerance = std::ldexp(1.0, -10);
 
 struct Case {

@@ -1,0 +1,191 @@
+// Working matrix of the factorization, both sweep copies, with their write ports.
+module pra_chol_matrix #(
+    parameter int unsigned Layers = 8,
+    localparam int unsigned IdxW = (Layers > 1) ? $clog2(Layers) : 1,
+    localparam int unsigned XW = 48
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // GROUP
+    input logic                                                                     load_i,
+    input pra_pkg::pra_cplx_gram_t [pra_pkg::MaxLayers-1:0][pra_pkg::MaxLayers-1:0] g_i,
+    input logic                    [            Layers-1:0]                         layers_i,
+    input logic                    [      pra_pkg::N0W-1:0]                         n0_i,
+    input logic signed             [     pra_pkg::ExpW-1:0]                         exp_i,
+    input logic                                                                     mmse_i,
+
+    // WRITES
+    input logic                                  square_valid_i,
+    input logic                                  square_copy_i,
+    input logic                                  square_transfer_i,
+    input logic        [  IdxW-1:0]              square_pivot_i,
+    input logic signed [    XW-1:0]              square_i,
+    input logic                                  swept_valid_i,
+    input logic                                  swept_copy_i,
+    input logic                                  swept_transfer_i,
+    input logic        [  IdxW-1:0]              swept_pivot_i,
+    input logic signed [Layers-1:0][1:0][XW-1:0] swept_i,
+    input logic                                  row_valid_i,
+    input logic                                  row_copy_i,
+    input logic                                  row_transfer_i,
+    input logic                                  row_diag_i,
+    input logic        [  IdxW-1:0]              row_index_i,
+    input logic        [Layers-1:0]              row_mask_i,
+    input logic signed [Layers-1:0][1:0][XW-1:0] row_i,
+
+    output logic signed [1:0][Layers-1:0][Layers-1:0][1:0][XW-1:0] x_o  // [copy][row][col][im, re]
+);
+
+  localparam logic signed [XW:0] WideMax = {2'b00, {(XW - 1) {1'b1}}};
+  localparam logic signed [XW:0] WideMin = {2'b11, {(XW - 1) {1'b0}}};
+
+  typedef logic signed [1:0][XW-1:0] cplx_t;  // [im, re]
+
+  function automatic logic signed [XW-1:0] sat_x(logic signed [XW:0] value);
+    if (value > WideMax) return WideMax[XW-1:0];
+    if (value < WideMin) return WideMin[XW-1:0];
+    return value[XW-1:0];
+  endfunction
+
+  function automatic cplx_t conj(cplx_t value);
+    cplx_t result;
+    result[0] = value[0];
+    result[1] = sat_x(-(XW + 1)'($signed(value[1])));
+    return result;
+  endfunction
+
+  // Only the lower triangle is written.
+  cplx_t x_q[2][Layers][Layers];  // [copy][row][col]
+
+  always_comb begin
+    for (int unsigned copy = 0; copy < 2; copy++) begin
+      for (int unsigned row = 0; row < Layers; row++) begin
+        for (int unsigned col = 0; col < Layers; col++) begin
+          x_o[copy][row][col] = (col <= row) ? x_q[copy][row][col] : '0;
+        end
+      end
+    end
+  end
+
+  // LOADING
+  // The second copy has the loading removed so that a singular channel
+  // floors a pivot whatever N0 is.
+  logic load_q;
+  logic loading_valid_q;
+  logic signed [XW-1:0] loading_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q <= 1'b0;
+      loading_valid_q <= 1'b0;
+    end else begin
+      load_q <= load_i;
+      loading_valid_q <= load_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    int shift;
+    logic signed [63:0] loading;
+    shift = 2 - int'(exp_i);
+    if (shift > 0) begin
+      loading = (64'(n0_i) + (64'sd1 <<< (shift - 1))) >>> shift;
+    end else begin
+      loading = 64'(n0_i) <<< (-shift);
+    end
+    loading_q <= (loading > 64'(WideMax)) ? WideMax[XW-1:0] : loading[XW-1:0];
+    if (!mmse_i) begin
+      loading_q <= '0;
+    end
+  end
+
+  // WORKING MATRIX
+  // The last sweep step of the first copy writes every entry once, and each
+  // write is negated in the following cycle, which leaves W = -X.
+  logic [Layers-1:0][Layers-1:0] negate_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      negate_pending_q <= '0;
+    end else begin
+      negate_pending_q <= '0;
+      if (square_valid_i && square_transfer_i) begin
+        negate_pending_q[square_pivot_i][square_pivot_i] <= 1'b1;
+      end
+      if (swept_valid_i && swept_transfer_i) begin
+        for (int unsigned lane = 0; lane < Layers; lane++) begin
+          if (layers_i[lane] && (lane > int'(swept_pivot_i))) begin
+            negate_pending_q[lane][swept_pivot_i] <= 1'b1;
+          end else if (lane < int'(swept_pivot_i)) begin
+            negate_pending_q[swept_pivot_i][lane] <= 1'b1;
+          end
+        end
+      end
+      if (row_valid_i && row_transfer_i) begin
+        for (int unsigned lane = 0; lane < Layers; lane++) begin
+          if (row_mask_i[lane]) begin
+            if (row_diag_i) begin
+              negate_pending_q[lane][lane] <= 1'b1;
+            end else begin
+              negate_pending_q[row_index_i][lane] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      for (int unsigned row = 0; row < Layers; row++) begin
+        for (int unsigned col = 0; col <= row; col++) begin
+          for (int unsigned copy = 0; copy < 2; copy++) begin
+            x_q[copy][row][col][0] <= XW'(g_i[col][row].re);
+            x_q[copy][row][col][1] <= -XW'(g_i[col][row].im);
+          end
+        end
+      end
+    end else begin
+      if (loading_valid_q) begin
+        for (int unsigned row = 0; row < Layers; row++) begin
+          if (layers_i[row]) begin
+            x_q[1][row][row][0] <= x_q[1][row][row][0] - loading_q;
+          end
+        end
+      end
+      if (square_valid_i) begin
+        x_q[square_copy_i][square_pivot_i][square_pivot_i] <= {{XW{1'b0}}, square_i};
+      end
+      if (swept_valid_i) begin
+        for (int unsigned lane = 0; lane < Layers; lane++) begin
+          if (layers_i[lane] && (lane > int'(swept_pivot_i))) begin
+            x_q[swept_copy_i][lane][swept_pivot_i] <= swept_i[lane];
+          end else if (lane < int'(swept_pivot_i)) begin
+            x_q[swept_copy_i][swept_pivot_i][lane] <= conj(swept_i[lane]);
+          end
+        end
+      end
+      if (row_valid_i) begin
+        for (int unsigned lane = 0; lane < Layers; lane++) begin
+          if (row_mask_i[lane]) begin
+            if (row_diag_i) begin
+              x_q[row_copy_i][lane][lane] <= row_i[lane];
+            end else begin
+              x_q[row_copy_i][row_index_i][lane] <= row_i[lane];
+            end
+          end
+        end
+      end
+      for (int unsigned row = 0; row < Layers; row++) begin
+        for (int unsigned col = 0; col <= row; col++) begin
+          if (negate_pending_q[row][col]) begin
+            x_q[0][row][col][0] <= sat_x(-(XW + 1)'($signed(x_q[0][row][col][0])));
+            x_q[0][row][col][1] <= sat_x(-(XW + 1)'($signed(x_q[0][row][col][1])));
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,133 @@
+// Lanes of the rank-one update X - rnd(a conj(b), 30), saturated, in three stages.
+module pra_chol_rows #(
+    parameter int unsigned Lanes = 8,
+    parameter type tag_t = logic,
+    localparam int unsigned XW = 48
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 valid_i,
+    input  logic signed [Lanes-1:0][1:0][XW-1:0] a_i,      // [lane][im, re]
+    input  logic signed [Lanes-1:0][1:0][XW-1:0] b_i,
+    input  logic signed [Lanes-1:0][1:0][XW-1:0] x_i,
+    input  tag_t                                 tag_i,
+    output logic                                 valid_o,
+    output logic signed [Lanes-1:0][1:0][XW-1:0] x_o,
+    output tag_t                                 tag_o
+);
+
+  localparam int unsigned SumW = 2 * XW + 4;
+  localparam logic signed [SumW-1:0] WideMax = {{(SumW - XW + 1) {1'b0}}, {(XW - 1) {1'b1}}};
+  localparam logic signed [SumW-1:0] WideMin = {{(SumW - XW + 1) {1'b1}}, {(XW - 1) {1'b0}}};
+  // X - rnd(s, 30) is (X 2^30 - s + 2^29 - 1) >> 30
+  localparam logic signed [SumW-1:0] Half = SumW'(536870911);
+
+  typedef logic signed [2:0][2:0][33:0] parts_t;  // [a chunk][b chunk]
+  typedef logic signed [4:0][SumW-1:0] terms_t;
+
+  // CONTROL
+  logic [1:0] valid_q;
+  tag_t tag_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[0], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_q[0] <= tag_i;
+    tag_q[1] <= tag_q[0];
+  end
+
+  assign valid_o = valid_q[1];
+  assign tag_o   = tag_q[1];
+
+  function automatic logic signed [16:0] chunk(logic signed [XW-1:0] value, int unsigned index);
+    if (index == 2) return 17'($signed(value[47:32]));
+    return $signed({1'b0, value[16*index+:16]});
+  endfunction
+
+  function automatic parts_t partials(logic signed [XW-1:0] a, logic signed [XW-1:0] b);
+    parts_t result;
+    for (int unsigned ac = 0; ac < 3; ac++) begin
+      for (int unsigned bc = 0; bc < 3; bc++) begin
+        result[ac][bc] = chunk(a, ac) * chunk(b, bc);
+      end
+    end
+    return result;
+  endfunction
+
+  // Five aligned terms of one product. Clean unsigned partials share a term
+  // with the signed partials two chunks above them.
+  function automatic terms_t terms(parts_t part);
+    terms_t result;
+    result[0] = (SumW'($signed(part[2][2])) <<< 64) | (SumW'(part[1][1][31:0]) << 32) |
+        SumW'(part[0][0][31:0]);
+    result[1] = (SumW'($signed(part[1][2])) <<< 48) | (SumW'(part[0][1][31:0]) << 16);
+    result[2] = (SumW'($signed(part[2][1])) <<< 48) | (SumW'(part[1][0][31:0]) << 16);
+    result[3] = SumW'($signed(part[0][2])) <<< 32;
+    result[4] = SumW'($signed(part[2][0])) <<< 32;
+    return result;
+  endfunction
+
+  // PARTIAL PRODUCTS
+  // rr and ii make the real part, ir and ri the imaginary part.
+  parts_t rr_q[Lanes];
+  parts_t ii_q[Lanes];
+  parts_t ir_q[Lanes];
+  parts_t ri_q[Lanes];
+  logic signed [Lanes-1:0][1:0][XW-1:0] x_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      rr_q[lane] <= partials(a_i[lane][0], b_i[lane][0]);
+      ii_q[lane] <= partials(a_i[lane][1], b_i[lane][1]);
+      ir_q[lane] <= partials(a_i[lane][1], b_i[lane][0]);
+      ri_q[lane] <= partials(a_i[lane][0], b_i[lane][1]);
+    end
+    x_q <= x_i;
+  end
+
+  // PARTIAL SUMS
+  logic signed [Lanes-1:0][1:0][2:0][SumW-1:0] group_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      terms_t rr;
+      terms_t ii;
+      terms_t ir;
+      terms_t ri;
+      rr = terms(rr_q[lane]);
+      ii = terms(ii_q[lane]);
+      ir = terms(ir_q[lane]);
+      ri = terms(ri_q[lane]);
+      group_q[lane][0][0] <= (SumW'($signed(x_q[lane][0])) <<< 30) + Half - rr[0] - rr[1] - rr[2];
+      group_q[lane][0][1] <= -(rr[3] + rr[4] + ii[0] + ii[1]);
+      group_q[lane][0][2] <= -(ii[2] + ii[3] + ii[4]);
+      group_q[lane][1][0] <= (SumW'($signed(x_q[lane][1])) <<< 30) + Half - ir[0] - ir[1] - ir[2];
+      group_q[lane][1][1] <= ri[0] + ri[1] - ir[3] - ir[4];
+      group_q[lane][1][2] <= ri[2] + ri[3] + ri[4];
+    end
+  end
+
+  // SUBTRACT AND SATURATE
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        logic signed [SumW-1:0] value;
+        value = ($signed(group_q[lane][part][0]) + $signed(group_q[lane][part][1]) +
+                 $signed(group_q[lane][part][2])) >>> 30;
+        if (value > WideMax) begin
+          value = WideMax;
+        end else if (value < WideMin) begin
+          value = WideMin;
+        end
+        x_o[lane][part] = value[XW-1:0];
+      end
+    end
+  end
+
+endmodule
