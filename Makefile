@@ -46,6 +46,7 @@ unit-%: $(BUILD)/unit/%/Vtb
 include model/model.mk
 -include dv/top/top.mk
 include syn/synth.mk
+include dv/formal/formal.mk
 include dv/test.mk
 
 clean:

@@ -18,9 +18,9 @@ A symbol is stored as 8 bits, the I index in bits 7:4 and the Q index in bits
 3:0, and a coordinate is 2 * index - 15 for every order. The transmitted
 symbol is c_j x with c = 1/sqrt(2), 1/sqrt(10), 1/sqrt(42) and 1/sqrt(170).
 
-A ring is the set of points with one value of |x|^2. The orders have 1, 3, 9
+A ring is the set of points with one value of ``|x|^2``. The orders have 1, 3, 9
 and 32 rings with at most 4, 8, 12 and 16 points. Rings are numbered by
-increasing |x|^2, and the points of a ring are numbered counter-clockwise by
+increasing ``|x|^2``, and the points of a ring are numbered counter-clockwise by
 angle, starting at the smallest angle in [0, 2 pi).
 
 Bit b of a layer follows TS 38.211 directly. Bit 0 is the sign of I (0 for
@@ -44,8 +44,8 @@ the same units squared (n0, u0.32). The group pipeline works on
   times c of layer perm[j],
 * the whitening matrix A = M^H P^T H_s^H and z = A y_s.
 
-Then ||y_s - H_s D x||^2 = ||z - L x'||^2 + const, where x' is x in depth
-order, and depth t contributes |z_t - sum_{j<=t} l_tj x'_j|^2. The constellation
+Then ``||y_s - H_s D x||^2 = ||z - L x'||^2 + const``, where x' is x in depth
+order, and depth t contributes ``|z_t - sum_{j<=t} l_tj x'_j|^2``. The constellation
 scale D never enters G, so mixed QAM orders do not worsen its condition.
 
 The order is V-BLAST. Depth 0 takes the layer with the smallest diagonal of
@@ -91,7 +91,7 @@ The engine keeps every metric as u8.16 and every addition saturates at
    (24 bits). This is Pc.
 #. q = l_tt * Pc, rounded to 18 fraction bits (two 32-bit signed parts).
 #. pc2 = Pc.re^2 + Pc.im^2, rounded to 16 fraction bits.
-#. For each reached ring k with |x|^2 = rho2_k, ring_k = l2 * rho2_k rounded
+#. For each reached ring k with ``|x|^2`` = rho2_k, ring_k = l2 * rho2_k rounded
    to 16 fraction bits, where l2 = l_tt^2 rounded to 20 fraction bits.
 #. For a point x, cross = 2 * (q.re * x.re + q.im * x.im), exact at 18
    fraction bits from shifts and adds, then rounded to 16 fraction bits.
@@ -108,17 +108,17 @@ Tree search
 
 The order in which children reach the sorters depends only on the data,
 never on stalls, so the bit-exact model can follow it without cycle timing.
-The CORDIC that gives |Pc| and its angle, and the ring reach test built on
+The CORDIC that gives ``|Pc|`` and its angle, and the ring reach test built on
 it, are given bit-exactly in the extend note. The rules that shape the result
 are:
 
 * Survivors of one attempt are dealt in fetch order to the PS blocks in turn,
   survivor n to block n mod 8. A PS block extends one survivor at a time.
 * A PS block has two PSK units, A (outward) and B (inward). Let k0 be the
-  lowest ring whose radius l_tt * sqrt(rho2_k) is at least |Pc|, or the
+  lowest ring whose radius l_tt * sqrt(rho2_k) is at least ``|Pc|``, or the
   number of rings if there is none. Unit A takes rings k0, k0 + 1, ... and
   unit B takes rings k0 - 1, k0 - 2, ... Each unit stops at its first ring
-  that fails the reach test, (|Pc| - l_tt sqrt(rho2_k))^2 <= r - Gamma as the
+  that fails the reach test, ``(|Pc| - l_tt sqrt(rho2_k))^2 <= r - Gamma`` as the
   extend note computes it.
 * On a ring of n points a unit starts at the point nearest in angle to Pc
   (point p0), then examines p0 + 1, p0 - 1, p0 + 2, p0 - 2 and so on
@@ -174,7 +174,7 @@ LLRs
 ----
 
 The LLR unit reads the final banks in fetch order, at most K leaves. For each
-leaf it forms Gamma' = Gamma - sum_t bias_t * |x_t|^2 as a signed value. It
+leaf it forms Gamma' = Gamma - sum_t bias_t * ``|x_t|^2`` as a signed value. It
 keeps the best Gamma' (first in order on a tie) and, for every bit, the best
 Gamma' with that bit at 0 and at 1. A hypothesis that no leaf shows is filled
 by the job's mode:

@@ -11,7 +11,7 @@ been run on the design as it stands.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 34 8 26 18 8
+   :widths: 6 30 8 24 16 16
 
    * - Id
      - Failing case
@@ -29,7 +29,7 @@ been run on the design as it stands.
        RE is done, with the slot count derived from the latency bound.
      - ``pra_whiten`` unit test with a group arriving while three older
        groups hold slots; top-level throughput run.
-     - open
+     - passed: ``unit-pra_whiten`` (fifth group waits for a slot), ``unit-pra_group``; throughput run shows no slot stall
    * - DR-02
      - The metric ignored the constellation scale, so a noise-free 64-QAM
        corner point was decided as an inner point, and QPSK and 256-QAM
@@ -38,7 +38,7 @@ been run on the design as it stands.
      - L carries c of each layer, symbols stay on the odd-integer grid.
      - Noise-free cases of every order and QPSK mixed with 256-QAM, against
        the model and the exhaustive detector.
-     - open
+     - passed: ``test_exhaustive`` noise-free cases, ``top-noise_free_orders``, ``top-mixed_qpsk_256``
    * - DR-03
      - A nearest-point fallback leaf lies above 2r, so a clamped fill at the
        current radius gives every LLR the wrong sign.
@@ -47,7 +47,7 @@ been run on the design as it stands.
        radius, and the clamped fill uses the current radius.
      - Engine case where every child fails twice, in both fill modes, with
        the LLR sign assertion on.
-     - open
+     - passed: ``top-all_fail_clamped``, ``top-all_fail_worst``, fallback cases of ``test_exhaustive``
    * - DR-04
      - Greedy sorted-QR ordering with h_a = e1, h_b = 10 e2 and
        h_c = 10 e2 + 0.1 e3 puts the most reliable layer deepest.
@@ -55,13 +55,13 @@ been run on the design as it stands.
      - V-BLAST order from a min-diagonal pivoted Cholesky of G^-1.
      - Python ordering check on this case and random channels; factor cycle
        counts at four and eight layers.
-     - open
+     - passed: ``unit-pra_chol`` directed case, ``test_factor_model``; 147 and 291 cycles
    * - DR-05
      - MMSE loading adds N0 ||D x||^2 to every metric and biases the LLRs.
      - medium
-     - The LLR unit subtracts N0 sum c_t^2 |x_t|^2 from each leaf first.
+     - The LLR unit subtracts N0 sum c_t^2 ``|x_t|^2`` from each leaf first.
      - Loading-on cases against the model and the Python max-log reference.
-     - open
+     - passed: ``top-mmse``, loading cases of ``test_exhaustive``
    * - DR-06
      - Claiming the output bank at the start of the fetch keeps a bank pair
        about 95 cycles per vector, over the 90-cycle budget.
@@ -69,7 +69,7 @@ been run on the design as it stands.
      - Claim the bank at the first child write, and hold children in the PS
        blocks while it is still read.
      - Bank occupancy printed per stage by the harness; throughput run.
-     - open
+     - run: ``make throughput`` prints occupancy; stage 2 is at 101.5 cycles, over 90 (known issue)
    * - DR-07
      - The budget had no examination rate, and with alpha = 1 a stage needs
        about 96 cycles per vector.
@@ -77,7 +77,7 @@ been run on the design as it stands.
      - Examinations in the budget, and alpha = 0.25 at 64 antennas from the
        1e-4 tail criterion.
      - Throughput run with survivors and examinations printed per stage.
-     - open
+     - run: ``make throughput`` prints survivors and examinations; model and RTL agree
    * - DR-08
      - At group size 1 the factorization sets the rate, about 13 times short
        of the per-RE target, and the target named no group size.
@@ -85,15 +85,15 @@ been run on the design as it stands.
      - Target stated at group size 16 with one i.i.d. H per group, and the
        rate tabled for every group size.
      - Harness runs at group sizes 1, 4 and 16.
-     - open
+     - run: ``top-group_size_1``, ``top-group_size_4``; rates in the README
    * - DR-09
      - A PSK step loop with squares in it needs about 4.5 ns, over two
        cycles.
      - medium
-     - Expand the metric, form |P_c|^2 and l_tt P_c once per survivor, and
+     - Expand the metric, form ``|P_c|^2`` and l_tt P_c once per survivor, and
        keep shifts and adds in the loop.
      - Synthesis timing of ``pra_extend`` at 450 MHz, slow corner.
-     - open
+     - run: ``make synth UNIT=pra_extend``; the PSK loop has +78.9 ps before placement
    * - DR-10
      - The reduced layout build is about 350,000 cells, far over the
        40,000-cell line.
@@ -101,7 +101,7 @@ been run on the design as it stands.
      - The configuration also scales PS blocks, MAC lanes, K and layer
        maxima, and the large units are laid out one by one.
      - ``make pnr`` and ``make synth`` reports.
-     - open
+     - not run: ``make pnr``
    * - DR-11
      - One ROB RAM takes writes from four LLR units at once, so a write can
        wait.
@@ -109,7 +109,7 @@ been run on the design as it stands.
      - ROB banked by engine with a dispatch-order list.
      - ``pra_rob`` unit test with four engines finishing in one cycle and
        the ordering assertion on.
-     - open
+     - passed: ``unit-pra_rob``
    * - DR-12
      - A dropped TLAST makes the framer discard the next group and pair every
        later group with the wrong job, silently.
@@ -118,7 +118,7 @@ been run on the design as it stands.
        resynchronizes on start markers and flags skipped jobs.
      - ``pra_ingress`` unit test: missing TLAST, spurious TLAST in each part
        and a sequence gap, each followed by good groups.
-     - open
+     - passed: ``unit-pra_ingress``, ``top-framing_*``
    * - DR-13
      - A lookaside bus error mid-job leaves REs waiting in whiten, so the DMA
        hangs or the next job fills the old group.
@@ -134,7 +134,7 @@ been run on the design as it stands.
      - Each side is bounded by half the ring's points.
      - Duplicate-child assertion; ``pra_extend`` cases with a large radius
        and QPSK at low SNR.
-     - open
+     - passed: ``unit-pra_extend`` large-radius cases with the duplicate-child assertion
    * - DR-15
      - The retry re-reads the bank, and the fallback used the first fetched
        survivor instead of the best.
@@ -143,7 +143,7 @@ been run on the design as it stands.
        invariant holds per attempt.
      - Retry case with the per-attempt fetch assertion; fallback case
        checking the survivor used.
-     - open
+     - passed: per-attempt fetch assertion in every top-level run; fallback survivor checked bit-exactly by ``top-all_fail_*``
    * - DR-16
      - Rank deficiency that rounds to a small positive pivot escapes the flag
        and saturates L^-1 and A.
@@ -151,7 +151,7 @@ been run on the design as it stands.
      - Pivots below a floor under the smallest pivot of condition number 100
        are floored and flagged.
      - Two identical columns, with and without loading, flag every time.
-     - open
+     - passed: ``unit-pra_chol``, ``top-rank_deficient``, ``top-rank_deficient_mmse``
    * - DR-17
      - A group cut after its context has loaded (channel and 5 REs, a long
        pause, then an early TLAST) leaves 11 references that are never
@@ -161,7 +161,7 @@ been run on the design as it stands.
        the group, with the count and the TLAST position taken from the
        complete REs.
      - ``pra_whiten`` slow-group case.
-     - open
+     - passed: ``unit-pra_whiten`` slow group, ``top-slow_group``
    * - DR-18
      - A nearest-point fallback at the last depth leaves the radius below the
        leaf, so the clamped fill inverts every LLR of the vector.
@@ -169,14 +169,14 @@ been run on the design as it stands.
      - Whenever a nearest point is stored, at any depth including the last,
        the radius becomes its metric plus the original radius.
      - Engine fallback case at the last depth with the sign assertion.
-     - open
+     - passed: ``top-all_fail_clamped``, fallback cases of ``test_exhaustive``
    * - DR-19
      - The precoder weights W = H D G^-1 D invert H^H, not the reciprocal
        downlink channel H^T, so a two-antenna case cancels the signal.
      - high
      - Downlink defined as r = H^T W x with W = conj(H D G^-1 D).
      - H^T W close to a scaled identity (precoder not built yet).
-     - not built
+     - not built; rule in the interface specification
    * - DR-20
      - A resent or stale group number pops every queued job, and the stream
        stays behind the queue for good.
@@ -185,7 +185,7 @@ been run on the design as it stands.
        otherwise the group is discarded and the queue is unchanged. The
        queue holds 8 jobs.
      - ``pra_ingress`` resent-group case with three jobs queued.
-     - open
+     - passed: ``unit-pra_ingress``, ``top-stale_group``
    * - DR-21
      - Mixed QAM orders make G = D H^H H D up to 85 times worse conditioned,
        so the pivot floor flags a valid 256-QAM layer.
@@ -194,7 +194,7 @@ been run on the design as it stands.
        1/c_j^2, and L's columns are multiplied by c_j afterwards.
      - Factor check with orthogonal QPSK and 256-QAM columns of norm 1 and
        0.02.
-     - open
+     - passed: ``unit-pra_chol`` mixed-order case
    * - DR-22
      - Lookaside descriptors bypass the job field checks, and K = 0 hangs an
        engine.
@@ -202,4 +202,4 @@ been run on the design as it stands.
      - The job checker is shared, and every fetched descriptor is checked
        before any data read.
      - Lookaside descriptor with bad fields (lookaside build not built yet).
-     - not built
+     - not built; rule in the interface specification

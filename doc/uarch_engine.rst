@@ -173,11 +173,23 @@ context grant delayed by more than 5 cycles puts the pair over the budget.
 The sum leaves out the time a stage waits for its own previous vector. In a
 directed engine run with four 64-QAM layers, K = 32, l = 16, r = 0.16 and
 whitened noise of variance 0.01 on a synthetic channel (l_tt = 0.139), the
-engine took 67 cycles per vector, and the banks of stages 1 to 3 stayed
-claimed for 106, 133 and 101 cycles per vector. The last stage examined
-about 250 points per vector (31 per PS block) and every attempt waits 37
-cycles for its first child, so the last stage sets the rate. This misses the
-45-cycle target. The harness reports the measured occupancy per stage.
+engine took 53 cycles per vector, and the banks of stages 0 to 3 stayed
+claimed for 71, 78, 94 and 71 cycles per vector. The last stage examined
+about 250 points per vector and still sets the rate. Its PS blocks are no
+longer saturated, so the rate is now set by the time a vector holds its vid
+in the last stage, which is about 100 cycles:
+
+* fetch of about 29 survivors, about 38 cycles,
+* last survivor to the attempt report, about 52 cycles (22 in the PC block,
+  the rest in the PS blocks' backlog and tail),
+* report, close, token hand-over, context read and attempt start, about 11
+  cycles.
+
+Two vids share that span, so the stage gives about 50 cycles per vector,
+and stage 2 is sometimes late with the next token. This misses the 45-cycle
+target. Further gains have to shorten the fetch or the extend latency, or
+let a vid take its next token before its previous vector has left. The
+harness reports the measured occupancy per stage.
 
 Latency bound
 -------------
@@ -368,7 +380,8 @@ port                        dir  meaning
 ``rd_data_o[2][N]``         out  read data per port and sorter
 ``release_valid_i[2]``      in   release per port
 ``release_bank_i[2]``       in   bank released per port
-``retry_o``, ``fallback_o``  out  one-cycle pulses
+``retry_o``                 out  one-cycle pulse
+``fallback_o``              out  one-cycle pulse
 ``dropped_o``               out  paths dropped this cycle (0 to N)
 ``survivor_o``              out  a survivor entered ``pra_extend``
 ``examined_valid_o``        out  attempt report of ``pra_extend``

@@ -1,0 +1,30 @@
+# FORMAL
+# Every proof runs from dv/formal with its work folder under build/formal.
+# A proof passes only when sby reports PASS, so a failed, undecided or
+# broken run fails the target.
+FORMAL_PROOFS := pra_rob pra_rob_order pra_rob_cover pra_jobq pra_ctx_store pra_whiten_rr_arb
+FORMAL_DIR := $(abspath $(BUILD))/formal
+SBY ?= sby
+
+.PHONY: formal formal-clean
+formal: formal-clean $(addprefix formal-,$(FORMAL_PROOFS))
+	@failed=$$(grep -L PASS $(FORMAL_DIR)/*.status 2>/dev/null | wc -l); \
+	  ran=$$(ls $(FORMAL_DIR)/*.status 2>/dev/null | wc -l); \
+	  echo "formal: $$ran proofs, $$failed failed"; \
+	  [ $$ran = $(words $(FORMAL_PROOFS)) ] && [ $$failed = 0 ]
+
+formal-clean:
+	@rm -f $(FORMAL_DIR)/*.status
+
+formal-%: formal-clean
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$(date +%s); \
+	if (cd dv/formal && timeout 180 $(SBY) -f -d $(FORMAL_DIR)/$* $*.sby) \
+	    >$(FORMAL_DIR)/$*.log 2>&1 && grep -q "DONE (PASS" $(FORMAL_DIR)/$*.log; then \
+	  echo PASS >$(FORMAL_DIR)/$*.status; \
+	  echo "formal $*: PASS ($$(( $$(date +%s) - start )) s)"; \
+	else \
+	  echo FAIL >$(FORMAL_DIR)/$*.status; \
+	  echo "formal $*: FAIL"; \
+	  grep -E "summary|ERROR|error" $(FORMAL_DIR)/$*.log | head -20; \
+	fi

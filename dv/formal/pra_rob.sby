@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS pra_pkg.sv pra_engine_pkg.sv pra_ram_1r1w.sv pra_rob.sv pra_rob_formal.sv --top pra_rob_formal
+prep -top pra_rob_formal
+
+[files]
+../../rtl/pra_pkg.sv
+../../rtl/pra_engine_pkg.sv
+../../rtl/pra_ram_1r1w.sv
+../../rtl/pra_rob.sv
+pra_rob_formal.sv

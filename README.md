@@ -54,23 +54,107 @@ are programmed over APB4. This release contains the inline streaming build.
 
 ## Use
 
-Tools: Verilator 5, slang, Yosys with slang, g++, Python 3 with NumPy and
-SciPy. The test command is:
+Tools: Verilator 5, slang, Yosys with the slang frontend, g++ and Python 3
+with NumPy and SciPy (`.ci/run` installs SciPy with pip when it is missing).
+The test command is:
 
 ```
 make test VARIANT=inline SEED=3
 ```
 
-`make lint` runs Verilator -Wall and slang on the build, and `make elab`
-elaborates it in Yosys and checks for latches, loops, undriven and multiply
-driven nets.
+It runs every unit testbench (`dv/unit`), the Python checks (`dv/py`), a
+short accuracy sweep and every top-level test (`dv/top/tests`) through the
+harness `build/pra_sim`, and ends with a line `N passed, N failed`. Tests
+listed in `dv/known_failures.txt` are reported separately (the list is empty
+now).
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on the inline build, waivers with reasons in `syn/lint/verilator.vlt` |
+| `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
+| `make test` | all tests above |
+| `make mutants` | the drawn RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
+| `make sim` | builds the top-level harness `build/pra_sim` |
+| `make throughput` | the 4,096-vector throughput run |
+| `make ber` | the full accuracy sweep of `model/pra_ber` |
+| `make synth UNIT=...` | ASAP7 synthesis and timing of one unit |
+
+`make elab` elaborates the units with their full configuration one by one,
+and the whole design through a one-engine wrapper of the top
+(`syn/wrappers/pra_inline_one_engine.sv`), because a flat run of the
+four-engine top takes over half an hour and its engines are identical
+instances.
+
+The harness takes the options of the requirements, for example:
+
+```
+build/pra_sim --variant inline --rx 64 --layers 4 --qam 64,64,64,64 --k 32 \
+  --segments 16 --esn0 20 --vectors 4096 --seed 11
+model/pra_ber --k 32 --qam 64 --esn0 14:24:0.5 --vectors 200000
+```
+
+`model/pra_ber` is built by `make model-tools`.
 
 ## Measured results
 
-Results are filled in by the make targets that measure them.
+Four 64-QAM layers, 64 antennas, K = 32, 16 segments, alpha 0.25, group
+size 16, i.i.d. Rayleigh channels.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| LLR mismatches against the model, 4,096 vectors at 20 dB | 0 | 0 | `make throughput` |
+| cycles per vector per engine, average | at most 45 | 57.05 (missed) | `make throughput` |
+| gap to double-precision strict-sort K-best at BER 1e-3 | at most 0.3 dB | 0.000 dB | `make ber` |
+| L against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 4.1e-6 | `make unit-pra_chol` |
+| A against NumPy, contexts of the top | 2^-10 | 1.9e-5 | `make test` (`test_top_factor`) |
+| factorization cycles, four layers | at most 150 | 147 | `make unit-pra_chol` |
+| factorization cycles, eight layers | stated | 291 | `make unit-pra_chol` |
+| whitening cycles per four-layer 64-antenna group | 180 | 148 | `make unit-pra_whiten` |
+| ROB high-water mark | reported | 50 | `make throughput` |
+
+The rate by group size (DR-08), 256 vectors, from `build/pra_sim --group N`:
+126.8, 33.3 and 14.3 cycles per vector at group sizes 1, 4 and 16.
+Survivors, examinations and bank occupancy per stage are tabled in
+`doc/verification.rst`.
+
+Synthesis before placement at 2.22 ns on the slow corner
+(`make synth UNIT=...`, see `doc/synthesis.rst`):
+
+| unit | cells | setup slack | hold slack |
+|---|---|---|---|
+| `pra_extend` | 349,228 | -163.5 ps (register to register +64.1 ps) | +29.9 ps |
+| `pra_asort` | 19,748 (banks not mapped) | +602.0 ps | +22.9 ps |
+
+`make pnr` has not been run.
 
 ## Known issues
 
+- Throughput misses the target: 57.05 cycles per vector per engine against
+  45 (`make throughput`). A vector takes about 425 cycles from dispatch to
+  the ROB in an empty engine, and at most 7 vectors fit in an engine's
+  stages. Stage 2 holds its bank pair 101.5 cycles per vector against the
+  90-cycle budget.
+- The ROB latency bound is loose (about 3.7 million cycles in the full
+  build), so its check catches only a hang.
 - The precoder (`pra_precode`) is not built. The CSR refuses downlink jobs
-  with PSLVERR and `m_axis_dl` stays idle.
-- The lookaside build (`pra_lookaside`, `pra_dma`) is not built.
+  with PSLVERR and `m_axis_dl` stays idle. Its weights are specified in
+  `doc/interface.rst`.
+- The lookaside build (`pra_lookaside`, `pra_dma`) is not built. Its
+  descriptor checks are specified in `doc/interface.rst`.
+- `pra_extend` fails setup by 163.5 ps before placement on a path from
+  `rst_ni` through the ready of a PS block into the CORDIC.
+- `pra_chol` sub-blocks are over 2.22 ns in a rough timing estimate (pivot
+  select, substitution, scalars), and the ORFS flow has not timed it.
+  `pra_llr`, `pra_gram`, `pra_whiten`, `pra_engine` and the top have no
+  timing result. `pra_llr`'s fill maximum was rebuilt as a tree after a
+  -4.6 ns estimate and has not been timed again.
+- The sorter banks (64 x 88 bits) have no matching ASAP7 macro, and
+  `pra_ram_1p` does not map them yet, so synthesis mocks them. The LLR metric
+  table is inferred as a memory that the flow cannot mock.
+- Area: one `pra_extend` is about 350,000 cells, and an engine has four.
+- `s_axis_rx` TREADY is combinational from TVALID and TUSER through the job
+  match.
+- Coverage and formal targets are not in CI yet, and `make pnr` has not been
+  run.
+- CI takes well over the ten-minute aim: the harness build alone takes about
+  half an hour on a loaded 8-core machine.
