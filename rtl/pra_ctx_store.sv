@@ -235,6 +235,12 @@ module pra_ctx_store #(
     else $error("pra_ctx_store: slot %0d count %0d underflows", slot, count_q[slot]);
   end
 
+  rsp_latency_a :
+  assert property (@(posedge clk_i) disable iff (in_reset) 1'b1 |-> ##2 rsp_valid_o == $past(
+      req_ready_o, 2
+  ))
+  else $error("pra_ctx_store: response not two cycles after its grant");
+
   load_into_free_slot_a :
   assert property (@(posedge clk_i) disable iff (in_reset) load_row |-> slot_free[row_slot]);
 

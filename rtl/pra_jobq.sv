@@ -104,6 +104,24 @@ module pra_jobq #(
   assert property (@(posedge clk_i) disable iff (sva_off)
       valid_q == JobQueueDepth'((1 << level_q) - 1))
   else $error("pra_jobq: valid bits %b do not match level %0d", valid_q, level_q);
+
+  for (genvar i = 1; i < JobQueueDepth; i++) begin : gen_seq_checks
+    seq_order_a :
+    assert property (@(posedge clk_i) disable iff (sva_off)
+        valid_q[i] |-> job_q[i].seq == job_q[i-1].seq + 1'b1)
+    else $error("pra_jobq: entry %0d out of sequence", i);
+  end
+
+  seq_tail_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      valid_q[0] |-> job_q[0].seq + SeqW'(level_q) == next_seq_q)
+  else $error("pra_jobq: head sequence does not match the level");
+
+  seq_step_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) push_ok |=> next_seq_q == $past(
+      next_seq_q
+  ) + 1'b1)
+  else $error("pra_jobq: sequence number did not advance on a push");
 `endif
 
 endmodule

@@ -393,6 +393,11 @@ module pra_rob #(
     ) && !full_q[e][wr_rec_i[e].tag])
     else $error("pra_rob: write of engine %0d into slot %0d not reserved", e, wr_rec_i[e].tag);
   end
+  head_issue_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      head_ready && !issue && out_ready_i |=> issue || !out_ready_i)
+  else $error("pra_rob: written head not issued");
+
 `endif
 
 endmodule
