@@ -46,7 +46,8 @@ apply_operator() {
 }
 
 [ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' >"$table"
-next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+last_id=$(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -n 1)
+next_id=$((10#${last_id:-0} + 1))
 all=$(candidates)
 control=$(printf '%s\n' "$all" | awk -F'\t' -v re="$control_re" '$3 ~ re')
 data=$(printf '%s\n' "$all" | awk -F'\t' -v re="$control_re" '$3 !~ re')
