@@ -126,11 +126,10 @@ are:
   side at most n / 2 - 1, so every point is examined once. A side stops
   after its first point that fails the radius, and p0 failing does not stop
   either side. When one side has stopped the other goes on alone.
-* A unit examines one point every two cycles, and the two units of a PS block
-  take alternate cycles, A first. The block therefore emits its children in
-  the order A1, B1, A2, B2, ..., where An is unit A's n-th examined point,
-  skipping points that fail. When one unit has finished, the other's points
-  follow alone. The next survivor starts when both units have finished.
+* The block emits its children in the order A1, B1, A2, B2, ..., where An is
+  unit A's n-th examined point, skipping points that fail. When one unit has
+  finished, the other's points follow alone. Every child of one survivor
+  leaves before any child of the next survivor of the block.
 * At the entry stage the root (metric 0, Pc = z_t) is the only survivor and
   ring k goes to PSK unit k mod 16, which is unit A of PS block (k mod 16) / 2
   for even k mod 16 and unit B for odd. A unit with two rings (256-QAM) takes

@@ -203,24 +203,39 @@ After the last survivor it places an eoa token in every queue, in a cycle
 when all of them have room. A root survivor and the eoa token go to every
 queue at once, and a nearest-mode survivor to queue 0.
 
-In a PS block a loader moves the queue head into one of two survivor slots
-and forms the odd multiples 1q to 15q of each part of q. Each PSK unit has a
-ring setup pipeline of five stages (ring choice, table and start point,
-l2 * rho2, pc2 + ring_k, loop bias) that runs ahead of its walk into a
-four-entry descriptor queue, up to the next survivor. The walk is a
-two-cycle loop. The first cycle picks the point and selects its two odd
-multiples, inverting them for negative coordinates, and the second adds
-them to the ring bias in one carry-save level and one adder, tests the sign
-and picks the side of the next point. Three more stages form the metric
-(2 * energy - S, the clamped increment, then Gamma plus the increment with
-saturation). Every examined point, pass or fail, goes into the unit's result
-queue, followed by an end marker per survivor.
+In a PS block a loader moves the queue head into one of four survivor slots
+and forms the odd multiples 1q to 15q of each part of q. A slot is freed when
+the merger has taken both end markers of its survivor, so each unit can run
+up to three survivors ahead of the merger. Each PSK unit has a ring setup
+pipeline of five stages (ring choice, table and start point, l2 * rho2,
+pc2 + ring_k, loop bias) that runs ahead of its walk into a four-entry
+descriptor queue.
 
-A merger takes the result queues in turn, A then B, one point a cycle, and
-goes on with one unit alone once the other has sent its end marker. It
-writes passing points to the child output register. The units therefore run
-at their own pace, and may start the next survivor early, without changing
-the order.
+The walk has a select cycle and a compare cycle. The select cycle picks the
+point and selects its two odd multiples, inverting them for negative
+coordinates, and the compare cycle adds them to the ring bias in one
+carry-save level and one adder and tests the sign. The plus and minus sides
+of a ring are independent chains, so we select a point of one side while the
+previous point, of the other side, is in its compare cycle. A side is never
+selected while its own last point is being compared, so each side still
+closes its loop in two cycles. The select waits one cycle when the next
+point depends on the compare in flight, which happens when one side has
+stopped and at the end of a ring. The order of the examined points is the
+one of the algorithm note in every case. Three more stages form the metric
+(2 * energy - S, the clamped increment, then Gamma plus the increment with
+saturation).
+
+A unit writes only its passing points into its result queue (eight
+entries), each with its point number n within the survivor (1 for the first
+examined point), followed by one end marker per survivor that carries the
+number of points examined. Failing points are counted and dropped. The
+merger takes one entry a cycle, or both end markers together. While both
+units are still on a survivor, it takes A's child when its n is not larger
+than B's, and B's child otherwise, which restores the order A1, B1, A2, B2,
+... of the examined points. Once one unit's end marker is taken the other
+unit's children follow alone. The merger waits while the child it needs is
+not yet queued. Passing children go to the child output register, and the
+examined counts of the end markers are summed into the attempt report.
 
 Latency and throughput
 ----------------------
@@ -233,16 +248,19 @@ token dealt to its first point selected                9 cycles
 point selected to child valid at the output            6 cycles
 survivor accepted to first child valid, idle stage     37 cycles
 survivors taken by the PC block                        1 a cycle
-points examined by one PSK unit                        1 every 2 cycles
-points examined by one PS block                        up to 1 a cycle
+points examined by one PSK unit, both sides open       up to 1 a cycle
+points examined by one PSK unit, one side open         1 every 2 cycles
+children and end markers taken by the merger           1 a cycle
 =====================================================  ==================
 
 Cycle counts run from the accepting clock edge to the edge after which the
 output is valid, with the vector tables ready and no backpressure. A ring
-switch costs no cycle while the descriptor queue holds the next ring.
-A survivor in a PS block therefore takes about as many cycles as the larger
-of its two units' point counts times two, plus 2 cycles for the end
-markers.
+switch costs one select cycle, in which the last compare of the ring
+decides that the ring is done and the next descriptor is loaded. Failing
+points never reach the merger, so a PS block is limited by its busier unit
+and by its number of children, not by the points it examines. A unit never
+takes more than two cycles per examined point, so the worst case of one
+point every two cycles still bounds a survivor.
 
 Assertions
 ----------

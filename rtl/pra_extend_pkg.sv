@@ -9,6 +9,9 @@ package pra_extend_pkg;
   localparam int unsigned RingW = $clog2(MaxRings);
   localparam int unsigned RingCntW = $clog2(MaxRings + 1);
   localparam int unsigned PointW = 4;  // index of a point in its quadrant or side
+  localparam int unsigned IndexW = 9;  // points of one survivor in one unit
+  localparam int unsigned SurvSlotW = 2;  // survivor slots of a PS block
+  localparam int unsigned SurvSlots = 1 << SurvSlotW;
   localparam int unsigned LttW = 23;  // l_tt, u1.22
   localparam int unsigned L2W = 23;  // l_tt^2, u2.20
   localparam int unsigned PcW = 24;  // s5.18
@@ -95,7 +98,7 @@ package pra_extend_pkg;
   typedef struct packed {
     logic                   done;         // end marker of the survivor
     logic                   eoa;
-    logic                   slot;
+    logic [SurvSlotW-1:0]   slot;
     logic                   force_pass;
     logic                   dist_ok;      // r >= Gamma
     logic [2:0]             quarter;      // points per quadrant
@@ -111,12 +114,12 @@ package pra_extend_pkg;
 
   // One examined point, or the end of a survivor, for the merger
   typedef struct packed {
-    logic               done;
-    logic               eoa;
-    logic               pass;
-    logic               slot;
-    logic [SymW-1:0]    sym;
-    logic [MetricW-1:0] metric;
+    logic                 done;
+    logic                 eoa;
+    logic [SurvSlotW-1:0] slot;
+    logic [IndexW-1:0]    index;   // point number of a child, or points of the survivor
+    logic [SymW-1:0]      sym;
+    logic [MetricW-1:0]   metric;
   } pra_ext_result_t;
 
 endpackage

@@ -37,7 +37,7 @@ module pra_ps
   logic queue_pop;
   pra_ext_token_t head;
 
-  assign token_room_o = rst_ni && queue_count_q < 2'(QueueDepth);
+  assign token_room_o = queue_count_q < 2'(QueueDepth);
   assign head = queue_q[queue_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -57,22 +57,22 @@ module pra_ps
   end
 
   // SURVIVOR SLOTS
-  logic [1:0] slot_valid_q;
-  logic [1:0] todo_a_q;
-  logic [1:0] todo_b_q;
-  logic load_slot_q;
-  pra_ext_setup_t [1:0] setup_q;
-  pra_ext_mult_t [1:0] mult_q;
-  pra_path_t [1:0] path_q;
-  logic [1:0] vid_q;
-  logic [1:0][LayerIdxW-1:0] depth_q;
-  logic [1:0][MetricW-1:0] gamma;
+  logic [SurvSlots-1:0] slot_valid_q;
+  logic [SurvSlots-1:0] todo_a_q;
+  logic [SurvSlots-1:0] todo_b_q;
+  logic [SurvSlotW-1:0] load_slot_q;
+  pra_ext_setup_t [SurvSlots-1:0] setup_q;
+  pra_ext_mult_t [SurvSlots-1:0] mult_q;
+  pra_path_t [SurvSlots-1:0] path_q;
+  logic [SurvSlots-1:0] vid_q;
+  logic [SurvSlots-1:0][LayerIdxW-1:0] depth_q;
+  logic [SurvSlots-1:0][MetricW-1:0] gamma;
   logic setup_done_a;
   logic setup_done_b;
-  logic setup_slot_a;
-  logic setup_slot_b;
+  logic [SurvSlotW-1:0] setup_slot_a;
+  logic [SurvSlotW-1:0] setup_slot_b;
   logic slot_free;
-  logic free_slot_q;
+  logic [SurvSlotW-1:0] free_slot_q;
 
   assign queue_pop = queue_count_q != 0 && !slot_valid_q[load_slot_q];
 
@@ -81,13 +81,13 @@ module pra_ps
       slot_valid_q <= '0;
       todo_a_q <= '0;
       todo_b_q <= '0;
-      load_slot_q <= 1'b0;
+      load_slot_q <= '0;
     end else begin
       if (queue_pop) begin
         slot_valid_q[load_slot_q] <= 1'b1;
         todo_a_q[load_slot_q] <= 1'b1;
         todo_b_q[load_slot_q] <= 1'b1;
-        load_slot_q <= !load_slot_q;
+        load_slot_q <= load_slot_q + 1'b1;
       end
       if (setup_done_a) todo_a_q[setup_slot_a] <= 1'b0;
       if (setup_done_b) todo_b_q[setup_slot_b] <= 1'b0;
@@ -135,7 +135,7 @@ module pra_ps
     end
   end
 
-  for (genvar s = 0; s < 2; s++) begin : gen_gamma
+  for (genvar s = 0; s < SurvSlots; s++) begin : gen_gamma
     assign gamma[s] = path_q[s].metric;
   end
 
@@ -184,12 +184,11 @@ module pra_ps
   );
 
   // MERGER
-  // Points leave in the order A1, B1, A2, B2, ... whatever the units' timing.
-  // A survivor ends in the cycle that takes its last end marker, and both
-  // markers are taken together when they head both queues.
+  // A child of A goes ahead of a child of B when its point number is not
+  // larger, which restores the order A1, B1, A2, B2, ... of the examined
+  // points. Both end markers are taken together when they head both queues.
   logic done_a_q;
   logic done_b_q;
-  logic turn_b_q;
   logic use_b;
   pra_ext_result_t result;
   logic res_valid;
@@ -201,34 +200,48 @@ module pra_ps
   logic finish;
   logic emit_child;
   logic emit_eoa;
+  logic [IndexW:0] points_taken;
   logic [CountW-1:0] examined_q;
   logic [CountW-1:0] children_q;
   child_t child_q;
   logic child_valid_q;
 
-  assign use_b = done_a_q || (turn_b_q && !done_b_q);
+  always_comb begin
+    if (done_a_q) use_b = 1'b1;
+    else if (done_b_q) use_b = 1'b0;
+    else if (result_valid_a && result_a.done) use_b = 1'b0;
+    else if (result_valid_b && result_b.done) use_b = 1'b1;
+    else use_b = result_valid_a && result_valid_b && result_b.index < result_a.index;
+  end
+
   assign result = use_b ? result_b : result_a;
-  assign res_valid = use_b ? result_valid_b : result_valid_a;
+  assign res_valid = use_b ? result_valid_b :
+      result_valid_a && (done_b_q || result_a.done || result_valid_b);
   assign other_done = use_b ? done_a_q : done_b_q;
   assign out_free = !child_valid_q || child_ready_i;
   assign both_done = !done_a_q && !done_b_q && result_valid_a && result_valid_b && result_a.done &&
       result_b.done;
   assign take_both = both_done && (!result_a.eoa || out_free);
   assign take = !both_done && res_valid &&
-      (result.done ? (!other_done || !result.eoa || out_free) : (!result.pass || out_free));
+      (result.done ? (!other_done || !result.eoa || out_free) : out_free);
   assign pop_a = take_both || (take && !use_b);
   assign pop_b = take_both || (take && use_b);
   assign finish = take_both || (take && result.done && other_done);
-  assign emit_child = take && !result.done && result.pass;
+  assign emit_child = take && !result.done;
   assign emit_eoa = finish && result.eoa;
   assign slot_free = finish;
+
+  always_comb begin
+    points_taken = '0;
+    if (take_both) points_taken = (IndexW + 1)'(result_a.index) + (IndexW + 1)'(result_b.index);
+    else if (take && result.done) points_taken = (IndexW + 1)'(result.index);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_a_q <= 1'b0;
       done_b_q <= 1'b0;
-      turn_b_q <= 1'b0;
-      free_slot_q <= 1'b0;
+      free_slot_q <= '0;
       examined_q <= '0;
       children_q <= '0;
       child_valid_q <= 1'b0;
@@ -236,19 +249,17 @@ module pra_ps
       if (finish) begin
         done_a_q <= 1'b0;
         done_b_q <= 1'b0;
-        turn_b_q <= 1'b0;
-        free_slot_q <= !free_slot_q;
-      end else if (take) begin
-        if (result.done && use_b) done_b_q <= 1'b1;
-        else if (result.done) done_a_q <= 1'b1;
-        else turn_b_q <= !use_b;
+        free_slot_q <= free_slot_q + 1'b1;
+      end else if (take && result.done) begin
+        if (use_b) done_b_q <= 1'b1;
+        else done_a_q <= 1'b1;
       end
       if (emit_eoa) begin
         examined_q <= '0;
         children_q <= '0;
-      end else if (take && !result.done) begin
-        examined_q <= examined_q + 1'b1;
-        if (result.pass) children_q <= children_q + 1'b1;
+      end else begin
+        examined_q <= examined_q + CountW'(points_taken);
+        if (emit_child) children_q <= children_q + 1'b1;
       end
       if (emit_child || emit_eoa) child_valid_q <= 1'b1;
       else if (child_ready_i) child_valid_q <= 1'b0;
@@ -333,9 +344,9 @@ module pra_ps
     end else if (slot_free) begin
       emitted_q <= '0;
       survivor_examined_q <= '0;
-    end else if (take && !result.done) begin
-      survivor_examined_q <= survivor_examined_q + 1'b1;
-      if (result.pass) emitted_q[result.sym] <= 1'b1;
+    end else begin
+      survivor_examined_q <= survivor_examined_q + 9'(points_taken);
+      if (emit_child) emitted_q[result.sym] <= 1'b1;
     end
   end
 

@@ -7,23 +7,24 @@ module pra_psk
     parameter int unsigned Block = 0,
     parameter bit Inward = 1'b0  // unit B
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic            [1:0]              slot_todo_i,
-    input  pra_ext_setup_t  [1:0]              setup_i,
-    input  pra_ext_mult_t   [1:0]              mult_i,
-    input  logic            [1:0][MetricW-1:0] gamma_i,
-    output logic                               setup_done_o,
-    output logic                               setup_slot_o,
-    output logic                               result_valid_o,
-    output pra_ext_result_t                    result_o,
-    input  logic                               result_pop_i
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic            [SurvSlots-1:0]              slot_todo_i,
+    input  pra_ext_setup_t  [SurvSlots-1:0]              setup_i,
+    input  pra_ext_mult_t   [SurvSlots-1:0]              mult_i,
+    input  logic            [SurvSlots-1:0][MetricW-1:0] gamma_i,
+    output logic                                         setup_done_o,
+    output logic            [SurvSlotW-1:0]              setup_slot_o,
+    output logic                                         result_valid_o,
+    output pra_ext_result_t                              result_o,
+    input  logic                                         result_pop_i
 );
 
   localparam int unsigned Units = 2 * Cfg.ps_blocks;
   localparam int unsigned FirstRing = 2 * Block + (Inward ? 1 : 0);
   localparam int unsigned DescDepth = 4;
-  localparam int unsigned ResultDepth = 4;
+  localparam int unsigned ResultDepth = 8;
+  localparam int unsigned ResultCountW = $clog2(ResultDepth + 1);
   localparam int unsigned SetupStages = 5;
   localparam int unsigned RingIndexW = RingCntW + 1;  // signed ring index
   localparam int unsigned ProdW = L2W + 9;
@@ -47,7 +48,7 @@ module pra_psk
 
   // RING SEQUENCE
   seq_e seq_q;
-  logic seq_slot_q;
+  logic [SurvSlotW-1:0] seq_slot_q;
   logic signed [RingIndexW-1:0] seq_ring_q;
   logic [SetupStages-1:0] stage_valid_q;
   logic [$clog2(DescDepth+1)-1:0] desc_count_q;
@@ -101,7 +102,7 @@ module pra_psk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_q <= SeqIdle;
-      seq_slot_q <= 1'b0;
+      seq_slot_q <= '0;
       seq_ring_q <= '0;
     end else begin
       unique case (seq_q)
@@ -128,7 +129,7 @@ module pra_psk
         default: begin
           if (issue && issue_kind == KindDone) begin
             seq_q <= SeqIdle;
-            seq_slot_q <= !seq_slot_q;
+            seq_slot_q <= seq_slot_q + 1'b1;
           end else if (issue || issue_skip) begin
             if (setup_i[seq_slot_q].root) seq_ring_q <= seq_ring_q + RingIndexW'(Units);
             else if (Inward) seq_ring_q <= seq_ring_q - RingIndexW'(1);
@@ -143,7 +144,7 @@ module pra_psk
   // G1 ring and slot, G2 table and start point, G3 l2 * rho2, G4 energy,
   // G5 loop bias.
   kind_e [2:1] kind_q;
-  logic [SetupStages-1:1] slot_q;
+  logic [SetupStages-1:1][SurvSlotW-1:0] slot_q;
   logic [RingW-1:0] ring_q;
   logic [2:0] quarter_q;
   logic [3:0][3:0] base_re_q;
@@ -303,20 +304,18 @@ module pra_psk
   end
 
   // WALK
-  typedef enum logic [1:0] {
-    WalkIdle,
-    WalkSelect,
-    WalkCompare
-  } walk_e;
-
+  // A point of one side is selected while the other side's point is in its
+  // compare cycle, so each side still closes its own loop in two cycles. The
+  // select waits one cycle when the next point depends on the compare.
   typedef enum logic [1:0] {
     SideStart,
     SidePlus,
     SideMinus
   } side_e;
 
-  walk_e walk_q;
   pra_ext_ring_t walk_ring_q;
+  logic ring_valid_q;
+  logic compare_valid_q;
   logic first_q;
   logic plus_next_q;
   logic plus_on_q;
@@ -334,53 +333,18 @@ module pra_psk
   logic carry_im_q;
   logic [SymW-1:0] sym_q;
   logic [2:0] result_valid_d;  // M1 to M3
-  logic [$clog2(ResultDepth+1)-1:0] result_count_q;
+  logic [ResultCountW-1:0] result_count_q;
   logic result_credit;
+  logic done_credit;
   logic load_ring;
   logic emit_done;
 
-  assign result_credit = 32'(result_count_q) + 32'($countones(result_valid_d)) < ResultDepth;
+  assign result_credit = 32'(result_count_q) + 32'($countones(
+      result_valid_d
+  )) + 32'(compare_valid_q) < ResultDepth;
+  assign done_credit = 32'(result_count_q) + 32'($countones(result_valid_d)) < ResultDepth;
 
-  // Point selection
-  side_e side;
-  logic [1:0] quad;
-  logic [1:0] index;
-  logic [3:0] coord_a;
-  logic [3:0] coord_b;
-  logic [3:0] mag_re;
-  logic [3:0] mag_im;
-  logic sign_re;
-  logic sign_im;
-
-  always_comb begin
-    if (first_q) begin
-      side  = SideStart;
-      quad  = walk_ring_q.quad0;
-      index = walk_ring_q.index0;
-    end else if ((plus_next_q && plus_on_q) || !minus_on_q) begin
-      side  = SidePlus;
-      quad  = plus_quad_q;
-      index = plus_index_q;
-    end else begin
-      side  = SideMinus;
-      quad  = minus_quad_q;
-      index = minus_index_q;
-    end
-    coord_a = walk_ring_q.base_re[index];
-    coord_b = walk_ring_q.base_im[index];
-    mag_re  = quad[0] ? coord_b : coord_a;
-    mag_im  = quad[0] ? coord_a : coord_b;
-    sign_re = quad == 2'd1 || quad == 2'd2;
-    sign_im = quad[1];
-  end
-
-  function automatic logic [3:0] sym_index(logic [3:0] magnitude, logic negative);
-    logic [4:0] biased;
-    biased = negative ? 5'd15 - {1'b0, magnitude} : 5'd15 + {1'b0, magnitude};
-    return 4'(biased >> 1);
-  endfunction
-
-  // Loop compare and next side
+  // Loop compare
   // The compare S + bias >= 0 is one carry-save level and one adder. The
   // second carry-in is handled by testing for -1, to keep it off the adder.
   logic signed [SumW-1:0] operand_re;
@@ -391,10 +355,10 @@ module pra_psk
   logic [SumW-1:0] total;
   logic signed [SumW-1:0] point_sum;
   logic pass;
-  logic [PointW-1:0] plus_count_next;
-  logic [PointW-1:0] minus_count_next;
-  logic plus_on_next;
-  logic minus_on_next;
+  logic plus_pending;
+  logic minus_pending;
+  logic plus_on_now;
+  logic minus_on_now;
   logic ring_done;
 
   assign operand_re = SumW'(term_re_q);
@@ -411,26 +375,71 @@ module pra_psk
       (walk_ring_q.dist_ok && (!total[SumW-1] || (carry_im_q && &total)));
   assign point_sum = operand_re + operand_im + SumW'(carry_re_q) + SumW'(carry_im_q);
 
+  assign plus_pending = compare_valid_q && side_q == SidePlus;
+  assign minus_pending = compare_valid_q && side_q == SideMinus;
+  assign plus_on_now = plus_on_q && !(plus_pending && !pass);
+  assign minus_on_now = minus_on_q && !(minus_pending && !pass);
+  assign ring_done = ring_valid_q && !first_q && !plus_on_now && !minus_on_now;
+
+  // Point selection
+  logic select;
+  side_e side;
+  logic [1:0] quad;
+  logic [1:0] index;
+  logic [3:0] coord_a;
+  logic [3:0] coord_b;
+  logic [3:0] mag_re;
+  logic [3:0] mag_im;
+  logic sign_re;
+  logic sign_im;
+
   always_comb begin
-    plus_count_next = plus_count_q;
-    minus_count_next = minus_count_q;
-    plus_on_next = plus_on_q;
-    minus_on_next = minus_on_q;
-    if (side_q == SidePlus) begin
-      plus_count_next = plus_count_q + 1'b1;
-      plus_on_next = pass && plus_count_next < walk_ring_q.plus_limit;
+    select = 1'b0;
+    side   = SideStart;
+    if (first_q) begin
+      select = 1'b1;
+    end else if (plus_pending) begin
+      select = minus_on_q;
+      side   = SideMinus;
+    end else if (minus_pending) begin
+      select = plus_on_q;
+      side   = SidePlus;
+    end else if ((plus_next_q && plus_on_q) || (plus_on_q && !minus_on_q)) begin
+      select = 1'b1;
+      side   = SidePlus;
+    end else begin
+      select = minus_on_q;
+      side   = SideMinus;
     end
-    if (side_q == SideMinus) begin
-      minus_count_next = minus_count_q + 1'b1;
-      minus_on_next = pass && minus_count_next < walk_ring_q.minus_limit;
-    end
-    ring_done = !plus_on_next && !minus_on_next;
+    select = select && ring_valid_q && result_credit;
+
+    unique case (side)
+      SidePlus: begin
+        quad  = plus_quad_q;
+        index = plus_index_q;
+      end
+      SideMinus: begin
+        quad  = minus_quad_q;
+        index = minus_index_q;
+      end
+      default: begin
+        quad  = walk_ring_q.quad0;
+        index = walk_ring_q.index0;
+      end
+    endcase
+    coord_a = walk_ring_q.base_re[index];
+    coord_b = walk_ring_q.base_im[index];
+    mag_re  = quad[0] ? coord_b : coord_a;
+    mag_im  = quad[0] ? coord_a : coord_b;
+    sign_re = quad == 2'd1 || quad == 2'd2;
+    sign_im = quad[1];
   end
 
-  assign load_ring = desc_count_q != 0 && !desc_head.done &&
-      (walk_q == WalkIdle || (walk_q == WalkCompare && ring_done));
-  assign emit_done = walk_q == WalkIdle && desc_count_q != 0 && desc_head.done && result_credit;
-  assign desc_pop = load_ring || emit_done;
+  function automatic logic [3:0] sym_index(logic [3:0] magnitude, logic negative);
+    logic [4:0] biased;
+    biased = negative ? 5'd15 - {1'b0, magnitude} : 5'd15 + {1'b0, magnitude};
+    return 4'(biased >> 1);
+  endfunction
 
   function automatic logic [3:0] step_index(logic [1:0] from_quad, logic [1:0] from_index,
                                             logic [2:0] points, logic up);
@@ -442,19 +451,27 @@ module pra_psk
         {from_quad, from_index - 2'd1};
   endfunction
 
+  assign load_ring = desc_count_q != 0 && !desc_head.done && (!ring_valid_q || ring_done);
+  assign emit_done = !ring_valid_q && desc_count_q != 0 && desc_head.done && done_credit;
+  assign desc_pop  = load_ring || emit_done;
+
+  // Side state
+  // The count and position of a side advance when its point is selected, and
+  // the side stops when that point fails its compare.
+  logic [PointW-1:0] plus_count_next;
+  logic [PointW-1:0] minus_count_next;
+
+  assign plus_count_next  = plus_count_q + 1'b1;
+  assign minus_count_next = minus_count_q + 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_q <= WalkIdle;
+      ring_valid_q <= 1'b0;
+      compare_valid_q <= 1'b0;
     end else begin
-      unique case (walk_q)
-        WalkIdle:   if (load_ring) walk_q <= WalkSelect;
-        WalkSelect: if (result_credit) walk_q <= WalkCompare;
-        default: begin
-          if (!ring_done) walk_q <= WalkSelect;
-          else if (!load_ring) walk_q <= WalkIdle;
-          else walk_q <= WalkSelect;
-        end
-      endcase
+      if (load_ring) ring_valid_q <= 1'b1;
+      else if (ring_done) ring_valid_q <= 1'b0;
+      compare_valid_q <= select;
     end
   end
 
@@ -473,23 +490,29 @@ module pra_psk
       {minus_quad_q, minus_index_q} <= step_index(
           desc_head.quad0, desc_head.index0, desc_head.quarter, 1'b0
       );
-    end else if (walk_q == WalkCompare) begin
-      first_q <= 1'b0;
-      plus_next_q <= side_q != SidePlus;
-      plus_on_q <= plus_on_next;
-      minus_on_q <= minus_on_next;
-      plus_count_q <= plus_count_next;
-      minus_count_q <= minus_count_next;
-      if (side_q == SidePlus) begin
-        {plus_quad_q, plus_index_q} <=
-            step_index(plus_quad_q, plus_index_q, walk_ring_q.quarter, 1'b1);
-      end
-      if (side_q == SideMinus) begin
-        {minus_quad_q, minus_index_q} <=
-            step_index(minus_quad_q, minus_index_q, walk_ring_q.quarter, 1'b0);
+    end else begin
+      if (plus_pending && !pass) plus_on_q <= 1'b0;
+      if (minus_pending && !pass) minus_on_q <= 1'b0;
+      if (select) begin
+        first_q <= 1'b0;
+        plus_next_q <= side != SidePlus;
+        if (side == SidePlus) begin
+          plus_count_q <= plus_count_next;
+          plus_on_q <= plus_count_next < walk_ring_q.plus_limit;
+          {plus_quad_q, plus_index_q} <= step_index(
+              plus_quad_q, plus_index_q, walk_ring_q.quarter, 1'b1
+          );
+        end
+        if (side == SideMinus) begin
+          minus_count_q <= minus_count_next;
+          minus_on_q <= minus_count_next < walk_ring_q.minus_limit;
+          {minus_quad_q, minus_index_q} <= step_index(
+              minus_quad_q, minus_index_q, walk_ring_q.quarter, 1'b0
+          );
+        end
       end
     end
-    if (walk_q == WalkSelect) begin
+    if (select) begin
       side_q <= side;
       term_re_q <= sign_re ? ~mult_i[walk_ring_q.slot].re[mag_re[3:1]] :
           mult_i[walk_ring_q.slot].re[mag_re[3:1]];
@@ -507,19 +530,20 @@ module pra_psk
   logic m1_done_q;
   logic m1_eoa_q;
   logic m1_pass_q;
-  logic m1_slot_q;
+  logic [SurvSlotW-1:0] m1_slot_q;
   logic [SymW-1:0] m1_sym_q;
   logic signed [SumW-1:0] m1_sum_q;
   logic [EnergyW:0] m1_twice_q;
   logic m2_done_q;
   logic m2_eoa_q;
   logic m2_pass_q;
-  logic m2_slot_q;
+  logic [SurvSlotW-1:0] m2_slot_q;
   logic [SymW-1:0] m2_sym_q;
   logic [MetricW:0] m2_delta_q;
   logic signed [SumW:0] delta;
   logic [MetricW:0] metric_sum;
   pra_ext_result_t m3_q;
+  logic m3_pass_q;
 
   // E - ((S + 1) >> 1) is formed as (2E - S) >> 1, which needs one adder.
   assign delta = ($signed({1'b0, (SumW)'(m1_twice_q)}) - (SumW + 1)'(m1_sum_q)) >>> 1;
@@ -527,7 +551,7 @@ module pra_psk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) result_valid_d <= '0;
-    else result_valid_d <= {result_valid_d[1:0], walk_q == WalkCompare || emit_done};
+    else result_valid_d <= {result_valid_d[1:0], compare_valid_q || emit_done};
   end
 
   always_ff @(posedge clk_i) begin
@@ -548,9 +572,10 @@ module pra_psk
     else m2_delta_q <= (MetricW + 1)'(delta);
     m3_q.done <= m2_done_q;
     m3_q.eoa <= m2_eoa_q;
-    m3_q.pass <= m2_pass_q;
+    m3_pass_q <= m2_pass_q;
     m3_q.slot <= m2_slot_q;
     m3_q.sym <= m2_sym_q;
+    m3_q.index <= '0;
     m3_q.metric <= metric_sum[MetricW] ? '1 : metric_sum[MetricW-1:0];
   end
 
@@ -560,7 +585,19 @@ module pra_psk
   logic [$clog2(ResultDepth)-1:0] result_rd_q;
   logic result_push;
 
-  assign result_push = result_valid_d[2];
+  // Failing points are only counted. A child carries its point number within
+  // the survivor, so the merger can restore the interleaved order.
+  logic [IndexW-1:0] point_count_q;
+
+  assign result_push = result_valid_d[2] && (m3_q.done || m3_pass_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      point_count_q <= '0;
+    end else if (result_valid_d[2]) begin
+      point_count_q <= m3_q.done ? '0 : point_count_q + 1'b1;
+    end
+  end
   assign result_valid_o = result_count_q != 0;
   assign result_o = result_mem_q[result_rd_q];
 
@@ -572,12 +609,15 @@ module pra_psk
     end else begin
       if (result_push) result_wr_q <= result_wr_q + 1'b1;
       if (result_pop_i) result_rd_q <= result_rd_q + 1'b1;
-      result_count_q <= result_count_q + {2'b0, result_push} - {2'b0, result_pop_i};
+      result_count_q <= result_count_q + ResultCountW'(result_push) - ResultCountW'(result_pop_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (result_push) result_mem_q[result_wr_q] <= m3_q;
+    if (result_push) begin
+      result_mem_q[result_wr_q] <= m3_q;
+      result_mem_q[result_wr_q].index <= m3_q.done ? point_count_q : point_count_q + 1'b1;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -589,12 +629,11 @@ module pra_psk
 
   always_ff @(posedge clk_i) begin
     if (load_ring) seen_q <= '0;
-    else if (walk_q == WalkSelect && result_credit) seen_q[point_index] <= 1'b1;
+    else if (select) seen_q[point_index] <= 1'b1;
   end
 
   a_point_once :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      walk_q == WalkSelect && result_credit |-> !seen_q[point_index]);
+  assert property (@(posedge clk_i) disable iff (sva_off) select |-> !seen_q[point_index]);
   a_desc_no_overflow :
   assert property (@(posedge clk_i) disable iff (sva_off)
       32'(desc_count_q) <= DescDepth && !(desc_pop && desc_count_q == 0));
@@ -603,10 +642,10 @@ module pra_psk
       32'(result_count_q) <= ResultDepth && !(result_pop_i && result_count_q == 0));
   a_ring_loaded :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      walk_q != WalkIdle |-> !walk_ring_q.done && !walk_ring_q.eoa);
+      ring_valid_q |-> !walk_ring_q.done && !walk_ring_q.eoa);
   a_sides_bounded :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      walk_q != WalkIdle |->
+      ring_valid_q |->
       plus_count_q <= walk_ring_q.plus_limit && minus_count_q <= walk_ring_q.minus_limit);
 `endif
 
