@@ -424,6 +424,10 @@ module pra_gram #(
   assert property (@(posedge clk_i) disable iff (in_reset) exp_done_q && !out_load |=> exp_done_q)
   else $error("pra_gram: result dropped while the output register was full");
 
+  result_enters_empty_output_a :
+  assert property (@(posedge clk_i) disable iff (in_reset) exp_done_q && !gram_valid_o |-> out_load)
+  else $error("pra_gram: result waited in front of an empty output register");
+
   drain_while_pending_a :
   assert property (@(posedge clk_i) disable iff (in_reset) exp_done_q |-> (mac_state_q == MacDrain))
   else $error("pra_gram: MAC left its drain state with a result pending");
