@@ -73,7 +73,8 @@ now).
 | `make lint` | Verilator -Wall and slang on the inline build, waivers with reasons in `syn/lint/verilator.vlt` |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make test` | all tests above |
-| `make mutants` | the drawn RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
+| `make mutants` | the 30 drawn RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
+| `make formal` | SymbiYosys proofs of the ROB, job queue, context store and arbiter (`doc/formal.rst`) |
 | `make sim` | builds the top-level harness `build/pra_sim` |
 | `make throughput` | the 4,096-vector throughput run |
 | `make ber` | the full accuracy sweep of `model/pra_ber` |
@@ -154,7 +155,15 @@ Synthesis before placement at 2.22 ns on the slow corner
 - Area: one `pra_extend` is about 350,000 cells, and an engine has four.
 - `s_axis_rx` TREADY is combinational from TVALID and TUSER through the job
   match.
-- Coverage and formal targets are not in CI yet, and `make pnr` has not been
-  run.
+- Coverage is not measured yet, and `make pnr` has not been run.
+- The ROB ordering and progress proofs are bounded (BMC depth 14); the other
+  proofs are unbounded.
+- Mutants M10 and M23 survive their tests. Both are equivalent by reading,
+  but neither has an equivalence proof (`dv/mutants/open.tsv`). M02 and M13
+  are waived with reasons (`dv/mutants/waivers.tsv`). The table has 20
+  mutants on control lines and 10 on data lines, not the even split asked
+  for, because each unit's odd share went to control.
+- `pra_llr` and `pra_fetch` have no unit testbench of their own. They are
+  checked through the engine testbench (`unit-pra_engine`) and the top.
 - CI takes well over the ten-minute aim: the harness build alone takes about
   half an hour on a loaded 8-core machine.
