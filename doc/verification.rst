@@ -266,6 +266,38 @@ The throughput measurement of the requirements is ``make throughput``. It
 runs 4,096 vectors at 20 dB with seed 11 and is kept out of ``make test`` for
 its run time.
 
+Below the top level
+-------------------
+
+Each unit test runs as ``make unit-<name>`` and is listed by the folders of
+``dv/unit``. The sorter and extension testbenches compare every child and
+every fetched path with the detection model. The engine testbench
+(``unit-pra_engine``) drives one ``pra_engine`` with contexts and whitened
+vectors from the group model, answers its context reads with random grant
+delays, and compares every LLR record and counter bit-exactly with the
+detection model. Its phases cover every QAM order noise-free, QPSK mixed with
+256-QAM (DR-02), loading (DR-05), children that fail twice with a fallback at
+the first and at the last depth in both fill modes (DR-03 and DR-18), a ring
+inside a large radius (DR-14), retries and best-survivor fallbacks (DR-15),
+eight-layer vectors at full rate up to the 7-vector limit, every layer count
+sharing the engine, K = 1 and l = 1, and resets under traffic with an offer
+in the first cycle after each reset.
+
+Planned for units not yet built
+-------------------------------
+
+* Precoder (DR-19): for a well-conditioned complex channel with small N0,
+  H^T W must be a scaled identity within the SQNR target, and the one-layer
+  case h = [1, j] must give a received amplitude of 2 (conjugated weights).
+  SQNR against double precision at condition number 100 with
+  ``--dl --tx 64 --layers 8 --cond 100 --vectors 2048``.
+* Lookaside DMA (DR-13, DR-22): a descriptor with K = 0, one with group size
+  0 and one with a reserved QAM code, each followed by good descriptors. The
+  bad descriptor must issue no data read, get an error status with its cause
+  and raise the interrupt, and the ring must go on. Bus errors injected in
+  the channel part, the sample part and an LLR write, each followed by jobs
+  that must complete.
+
 Results
 -------
 
