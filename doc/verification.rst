@@ -305,40 +305,33 @@ Every test of the plan above passed with ``SEED=3``, with zero LLR
 mismatches. The list takes about 85 seconds of one core.
 
 The throughput run (``make throughput``, 4,096 vectors, seed 11) gives these
-figures.
+figures on the design as it stands.
 
 ======================================  ===========================
 figure                                  value
 ======================================  ===========================
 LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
-cycles per vector per engine, average   57.05 against 45 (MISS)
-cycles per vector, all engines          14.26
-input beats refused (TREADY low)        47,125 cycles for 10,240 beats
-engine input queue full                 95.4 percent of the window
-ROB high-water mark                     50
-largest dispatch-to-write latency       758 cycles
+cycles per vector per engine, average   51.23 against 45 (MISS)
+cycles per vector, all engines          12.81
+input beats refused (TREADY low)        41,277 cycles for 10,240 beats
+engine input queue full                 about 88 percent of the window
+ROB high-water mark                     48
+largest dispatch-to-write latency       623 cycles
 ======================================  ===========================
 
-The input queue of every engine was full in 95 percent of the window, so the
-engines set the rate and the ingress waited on them. A vector that finds its
-engine empty takes about 425 cycles from dispatch to the ROB (group size 1
-below), against about 220 in the architecture budget. With at most 7 vectors
-in the stages of an engine that allows one vector every 61 cycles or so,
-which is close to the 57 measured.
+The input queue of every engine was full most of the time, so the engines
+set the rate and the ingress waited on them.
 
 ==========  ==================  ==================  ================================
 stage       survivors (model,   examined (model,    bank-cycles per vector
             RTL)                RTL)                (budget 90)
 ==========  ==================  ==================  ================================
-0           1.00, 1.00          14.92, 14.92        72.3
-1           4.59, 4.59          45.37, 45.37        85.2
-2           10.54, 10.54        89.39, 89.39        101.5
-3           18.48, 18.48        144.64, 144.64      73.8
+0           1.00, 1.00          14.92, 14.92        73.3
+1           4.59, 4.59          45.37, 45.37        77.3
+2           10.54, 10.54        89.39, 89.39        84.2
+3           18.48, 18.48        144.64, 144.64      56.0
 ==========  ==================  ==================  ================================
-
-Stage 2 holds its banks for 101.5 cycles per vector, over the 90-cycle
-budget of a bank pair.
 
 At smaller groups (256 vectors, seed 11) the factorization sets the rate, as
 the group-pipeline note predicts.
@@ -346,7 +339,7 @@ the group-pipeline note predicts.
 ==========  ======================  ===============================
 group size  cycles per vector       cycles per vector per engine
 ==========  ======================  ===============================
-1           126.77                  507.1
-4           33.29                   133.2
-16          14.26                   57.1
+1           148.65                  594.6
+4           38.62                   154.5
+16          14.78                   59.1
 ==========  ======================  ===============================

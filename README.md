@@ -104,17 +104,20 @@ size 16, i.i.d. Rayleigh channels.
 | figure | target | measured | make target |
 |---|---|---|---|
 | LLR mismatches against the model, 4,096 vectors at 20 dB | 0 | 0 | `make throughput` |
-| cycles per vector per engine, average | at most 45 | 57.05 (missed) | `make throughput` |
+| cycles per vector per engine, average | at most 45 | 51.23 (missed) | `make throughput` |
 | gap to double-precision strict-sort K-best at BER 1e-3 | at most 0.3 dB | 0.000 dB | `make ber` |
 | L against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 4.1e-6 | `make unit-pra_chol` |
 | A against NumPy, contexts of the top | 2^-10 | 1.9e-5 | `make test` (`test_top_factor`) |
 | factorization cycles, four layers | at most 150 | 147 | `make unit-pra_chol` |
 | factorization cycles, eight layers | stated | 291 | `make unit-pra_chol` |
 | whitening cycles per four-layer 64-antenna group | 180 | 148 | `make unit-pra_whiten` |
-| ROB high-water mark | reported | 50 | `make throughput` |
+| ROB high-water mark | reported | 48 | `make throughput` |
+| bank-pair occupancy, worst stage | at most 90 cycles | 84.2 | `make throughput` |
 
-The rate by group size (DR-08), 256 vectors, from `build/pra_sim --group N`:
-126.8, 33.3 and 14.3 cycles per vector at group sizes 1, 4 and 16.
+The rate by group size (DR-08), 256 vectors at seed 11, from
+`build/pra_sim --group N` with the options of `make throughput`: 148.7, 38.6
+and 14.8 cycles per vector at group sizes 1, 4 and 16 (the factorization
+sets the rate at the small sizes).
 Survivors, examinations and bank occupancy per stage are tabled in
 `doc/verification.rst`.
 
@@ -130,11 +133,12 @@ Synthesis before placement at 2.22 ns on the slow corner
 
 ## Known issues
 
-- Throughput misses the target: 57.05 cycles per vector per engine against
-  45 (`make throughput`). A vector takes about 425 cycles from dispatch to
-  the ROB in an empty engine, and at most 7 vectors fit in an engine's
-  stages. Stage 2 holds its bank pair 101.5 cycles per vector against the
-  90-cycle budget.
+- Throughput misses the target: 51.23 cycles per vector per engine against
+  45 (`make throughput`), after two rounds of work on it (57.05 before the
+  second). The engines set the rate: their input queues are full 88 percent
+  of the time. A vector holds one of the last stage's two vector slots for
+  about 100 cycles (survivor fetch, the 22-cycle PC block latency and the
+  hand-over), and at most 7 vectors fit in an engine's stages.
 - The ROB latency bound is loose (about 3.7 million cycles in the full
   build), so its check catches only a hang.
 - The precoder (`pra_precode`) is not built. The CSR refuses downlink jobs
