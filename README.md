@@ -163,7 +163,10 @@ Synthesis before placement at 2.22 ns on the slow corner
 - The ROB ordering and progress proofs are bounded (BMC depth 14); the other
   proofs are unbounded.
 - Mutants M10 and M23 survive their tests. Both are equivalent by reading,
-  but neither has an equivalence proof (`dv/mutants/open.tsv`). M02 and M13
+  but neither has an equivalence proof. Mutant M25 (sorter configuration
+  accept in `pra_stage_ctrl`) survives `unit-pra_engine` because no test
+  holds a sorter busy during a stage set-up. All three are listed in
+  `dv/mutants/open.tsv` and reported by `make mutants` without failing it. M02 and M13
   are waived with reasons (`dv/mutants/waivers.tsv`). The table has 20
   mutants on control lines and 10 on data lines, not the even split asked
   for, because each unit's odd share went to control.
