@@ -312,7 +312,7 @@ def run(seed, build, cases=40):
     binary = os.path.join(build, "model", "pra_ber")
     if not os.path.exists(binary):
         return 0, [f"model CLI {binary} missing"]
-    work = os.path.join(build, "v2", "exhaustive")
+    work = os.path.join(build, "py", "exhaustive")
     os.makedirs(work, exist_ok=True)
 
     rng = np.random.default_rng(seed)

@@ -111,7 +111,7 @@ OUT_WORDS = 8 + 8 + 4 + 8 + 2 * 64 + 2 * 64 + 2 + 2 * MAX_GROUP * MAX_LAYERS + 2
 
 
 def model_library(build="build"):
-    folder = os.path.join(REPO, build, "v1")
+    folder = os.path.join(REPO, build, "py")
     os.makedirs(folder, exist_ok=True)
     library = os.path.join(folder, "libpra_group_model.so")
     sources = [os.path.join(REPO, "model", name) for name in

@@ -15,7 +15,7 @@ if __name__ == "__main__":
     args = parser.parse_args()
 
     # Own build folder, so this runs beside make unit-pra_group
-    build = os.path.join(args.build, "v1", "factor_rtl")
+    build = os.path.join(args.build, "py", "factor_rtl")
     binary = os.path.join(build, "unit", "pra_group", "Vtb")
     made = subprocess.run(["make", "-s", "-C", ref.REPO, f"BUILD={build}", binary])
     if made.returncode != 0:

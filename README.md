@@ -146,8 +146,10 @@ Synthesis before placement at 2.22 ns on the slow corner
   `doc/interface.rst`.
 - The lookaside build (`pra_lookaside`, `pra_dma`) is not built. Its
   descriptor checks are specified in `doc/interface.rst`.
-- `pra_extend` fails setup by 163.5 ps before placement on a path from
-  `rst_ni` through the ready of a PS block into the CORDIC.
+- `pra_extend` failed setup by 163.5 ps before placement on a path from
+  `rst_ni` through the ready of a PS block into the CORDIC. That ready no
+  longer uses `rst_ni`, but the unit has not been synthesized again, and the
+  synthesis figures above are from the earlier revision.
 - `pra_chol` sub-blocks are over 2.22 ns in a rough timing estimate (pivot
   select, substitution, scalars), and the ORFS flow has not timed it.
   `pra_llr`, `pra_gram`, `pra_whiten`, `pra_engine` and the top have no
