@@ -86,24 +86,24 @@ package pra_pkg;
 
   typedef struct packed {
     pra_variant_e variant;
-    int unsigned  max_rx;  // antennas, multiple of stream_lanes / 2
-    int unsigned  num_engines;
-    int unsigned  max_layers;
-    int unsigned  max_k;
-    int unsigned  bank_depth;
-    int unsigned  max_segments;
-    int unsigned  ps_blocks;  // per depth stage
-    int unsigned  psk_per_ps;
-    int unsigned  mac_lanes;  // complex MACs in gram and whiten
-    int unsigned  ctx_slots;
-    int unsigned  job_queue_depth;
-    int unsigned  engine_queue_depth;
-    int unsigned  engine_max_vectors;  // in the depth stages
-    int unsigned  rob_depth;  // per engine bank
-    int unsigned  axi_data_width;
-    int unsigned  axi_addr_width;
-    int unsigned  axi_id_width;
-    int unsigned  axi_max_bursts;  // outstanding read bursts
+    int unsigned max_rx;  // antennas, multiple of stream_lanes / 2
+    int unsigned num_engines;
+    int unsigned max_layers;
+    int unsigned max_k;
+    int unsigned bank_depth;
+    int unsigned max_segments;
+    int unsigned ps_blocks;  // per depth stage
+    int unsigned psk_per_ps;
+    int unsigned mac_lanes;  // complex MACs in gram and whiten
+    int unsigned ctx_slots;
+    int unsigned job_queue_depth;
+    int unsigned engine_queue_depth;
+    int unsigned engine_max_vectors;  // in the depth stages
+    int unsigned rob_depth;  // per engine bank
+    int unsigned axi_data_width;
+    int unsigned axi_addr_width;
+    int unsigned axi_id_width;
+    int unsigned axi_max_bursts;  // outstanding read bursts
   } pra_cfg_t;
 
   localparam pra_cfg_t FullCfg = '{
@@ -128,73 +128,24 @@ package pra_pkg;
       axi_max_bursts: 32
   };
 
-  localparam pra_cfg_t ReducedCfg = '{
-      variant: VariantInline,
-      max_rx: 16,
-      num_engines: 2,
-      max_layers: 8,
-      max_k: 64,
-      bank_depth: 64,
-      max_segments: 16,
-      ps_blocks: 8,
-      psk_per_ps: 2,
-      mac_lanes: 32,
-      ctx_slots: 4,
-      job_queue_depth: 8,
-      engine_queue_depth: 4,
-      engine_max_vectors: 7,
-      rob_depth: 16,
-      axi_data_width: 512,
-      axi_addr_width: 64,
-      axi_id_width: 4,
-      axi_max_bursts: 32
-  };
+  // Variants of the full build differ in these fields only
+  function automatic pra_cfg_t derive_cfg(pra_cfg_t base, pra_variant_e variant,
+                                          int unsigned max_rx, int unsigned num_engines);
+    pra_cfg_t cfg;
+    cfg = base;
+    cfg.variant = variant;
+    cfg.max_rx = max_rx;
+    cfg.num_engines = num_engines;
+    return cfg;
+  endfunction
 
-  localparam pra_cfg_t FullLookasideCfg = '{
-      variant: VariantLookaside,
-      max_rx: 64,
-      num_engines: 4,
-      max_layers: 8,
-      max_k: 64,
-      bank_depth: 64,
-      max_segments: 16,
-      ps_blocks: 8,
-      psk_per_ps: 2,
-      mac_lanes: 32,
-      ctx_slots: 4,
-      job_queue_depth: 8,
-      engine_queue_depth: 4,
-      engine_max_vectors: 7,
-      rob_depth: 16,
-      axi_data_width: 512,
-      axi_addr_width: 64,
-      axi_id_width: 4,
-      axi_max_bursts: 32
-  };
+  localparam pra_cfg_t ReducedCfg = derive_cfg(FullCfg, VariantInline, 16, 2);
+
+  localparam pra_cfg_t FullLookasideCfg = derive_cfg(FullCfg, VariantLookaside, 64, 4);
 
   // Full build with one engine, for checks whose run time grows with the
   // engine count (elaboration of the whole top)
-  localparam pra_cfg_t OneEngineCfg = '{
-      variant: VariantInline,
-      max_rx: 64,
-      num_engines: 1,
-      max_layers: 8,
-      max_k: 64,
-      bank_depth: 64,
-      max_segments: 16,
-      ps_blocks: 8,
-      psk_per_ps: 2,
-      mac_lanes: 32,
-      ctx_slots: 4,
-      job_queue_depth: 8,
-      engine_queue_depth: 4,
-      engine_max_vectors: 7,
-      rob_depth: 16,
-      axi_data_width: 512,
-      axi_addr_width: 64,
-      axi_id_width: 4,
-      axi_max_bursts: 32
-  };
+  localparam pra_cfg_t OneEngineCfg = derive_cfg(FullCfg, VariantInline, 64, 1);
 
   // JOBS
   typedef enum logic [1:0] {
@@ -210,34 +161,34 @@ package pra_pkg;
   } pra_fill_e;
 
   typedef struct packed {
-    logic [SeqW-1:0]         seq;
-    logic                    downlink;
-    logic [RxW-1:0]          n_rx;
-    logic [LayerW-1:0]       n_layers;
-    pra_qam_e [MaxLayers-1:0] qam;  // per original layer
-    logic [KW-1:0]           k;
-    logic [SegW-1:0]         segments;
-    logic [AlphaW-1:0]       alpha;
-    logic [N0W-1:0]          n0;
-    logic [GainW-1:0]        gain;
-    logic [ReCntW-1:0]       group_size;
-    logic                    mmse;
-    pra_fill_e               fill;
+    logic [SeqW-1:0]          seq;
+    logic                     downlink;
+    logic [RxW-1:0]           n_rx;
+    logic [LayerW-1:0]        n_layers;
+    pra_qam_e [MaxLayers-1:0] qam;         // per original layer
+    logic [KW-1:0]            k;
+    logic [SegW-1:0]          segments;
+    logic [AlphaW-1:0]        alpha;
+    logic [N0W-1:0]           n0;
+    logic [GainW-1:0]         gain;
+    logic [ReCntW-1:0]        group_size;
+    logic                     mmse;
+    pra_fill_e                fill;
   } pra_job_t;
 
   // Lookaside descriptor as the DMA holds it after the fetch
   typedef struct packed {
-    pra_job_t              job;
-    logic [AxiAddrW-1:0]   h_addr;
-    logic [AxiAddrW-1:0]   y_addr;
-    logic [AxiAddrW-1:0]   llr_addr;
-    logic [AxiAddrW-1:0]   status_addr;
+    pra_job_t            job;
+    logic [AxiAddrW-1:0] h_addr;
+    logic [AxiAddrW-1:0] y_addr;
+    logic [AxiAddrW-1:0] llr_addr;
+    logic [AxiAddrW-1:0] status_addr;
   } pra_desc_t;
 
   // Job queue as the framer sees it, head at index 0
   typedef struct packed {
-    logic [JobQueueDepth-1:0]           valid;
-    pra_job_t [JobQueueDepth-1:0]       job;
+    logic [JobQueueDepth-1:0]     valid;
+    pra_job_t [JobQueueDepth-1:0] job;
   } pra_jobq_view_t;
 
   // GROUP PIPELINE PAYLOADS
@@ -257,14 +208,14 @@ package pra_pkg;
   // drop set means the group was cut in its channel part, and re_count gives
   // the complete REs received.
   typedef struct packed {
-    pra_job_t                       job;
-    pra_beat_kind_e                 kind;
-    logic [LayerIdxW-1:0]           col;
-    logic [ReIdxW-1:0]              re;
-    logic [AntBlockW-1:0]           block;
-    logic                           drop;
-    logic [ReCntW-1:0]              re_count;
-    pra_cplx16_t [StreamLanes-1:0]  data;
+    pra_job_t                      job;
+    pra_beat_kind_e                kind;
+    logic [LayerIdxW-1:0]          col;
+    logic [ReIdxW-1:0]             re;
+    logic [AntBlockW-1:0]          block;
+    logic                          drop;
+    logic [ReCntW-1:0]             re_count;
+    pra_cplx16_t [StreamLanes-1:0] data;
   } pra_beat_t;
 
   typedef struct packed {
@@ -276,7 +227,7 @@ package pra_pkg;
   typedef struct packed {
     pra_job_t                                      job;
     logic signed [ExpW-1:0]                        exp;
-    pra_cplx_gram_t [MaxLayers-1:0][MaxLayers-1:0] g;  // [row][col]
+    pra_cplx_gram_t [MaxLayers-1:0][MaxLayers-1:0] g;    // [row][col]
   } pra_gram_t;
 
   typedef struct packed {
@@ -301,65 +252,65 @@ package pra_pkg;
 
   // Per-group scalars of a context
   typedef struct packed {
-    pra_job_t                                 job;
-    logic signed [ExpW-1:0]                   exp;
-    logic                                     rank_deficient;
-    logic [MaxLayers-1:0][LayerIdxW-1:0]      perm;  // depth -> original layer
-    logic [MetricW-1:0]                       radius;
-    logic [MetricW-1:0]                       seg_step;  // radius / segments
-    pra_scale_t                               llr_scale;  // gain / N0
-    logic [MaxLayers-1:0][MetricW-1:0]        bias;  // N0 c^2 per depth
+    pra_job_t                            job;
+    logic signed [ExpW-1:0]              exp;
+    logic                                rank_deficient;
+    logic [MaxLayers-1:0][LayerIdxW-1:0] perm;            // depth -> original layer
+    logic [MetricW-1:0]                  radius;
+    logic [MetricW-1:0]                  seg_step;        // radius / segments
+    pra_scale_t                          llr_scale;       // gain / N0
+    logic [MaxLayers-1:0][MetricW-1:0]   bias;            // N0 c^2 per depth
   } pra_ctx_grp_t;
 
   // Factorization result: L by depth (with constellation scales) and M
   typedef struct packed {
     pra_ctx_grp_t                               grp;
-    pra_cplx_l_t [MaxLayers-1:0][MaxLayers-1:0] l;  // [depth][depth]
-    pra_cplx_m_t [MaxLayers-1:0][MaxLayers-1:0] m;  // [depth][depth]
+    pra_cplx_l_t [MaxLayers-1:0][MaxLayers-1:0] l;    // [depth][depth]
+    pra_cplx_m_t [MaxLayers-1:0][MaxLayers-1:0] m;    // [depth][depth]
   } pra_fact_t;
 
   // Context row as an engine stage or LLR unit reads it
   typedef struct packed {
-    logic [SlotW-1:0]        slot;
-    logic [LayerIdxW-1:0]    depth;
+    logic [SlotW-1:0]     slot;
+    logic [LayerIdxW-1:0] depth;
   } pra_ctx_req_t;
 
   typedef struct packed {
-    pra_ctx_grp_t                 grp;
-    pra_cplx_l_t [MaxLayers-1:0]  row;  // l[depth][0..depth]
-    pra_qam_e                     qam;  // of this depth
+    pra_ctx_grp_t                grp;
+    pra_cplx_l_t [MaxLayers-1:0] row;  // l[depth][0..depth]
+    pra_qam_e                    qam;  // of this depth
   } pra_ctx_rsp_t;
 
   // DETECTION PAYLOADS
   // A whitened vector handed to an engine
   typedef struct packed {
-    pra_cplx_z_t [MaxLayers-1:0]  z;  // by depth
-    logic [LayerW-1:0]            n_layers;
-    logic [SlotW-1:0]             slot;
-    logic [RobIdxW-1:0]           tag;
-    logic [ReIdxW-1:0]            re;
-    logic [SeqW-1:0]              seq;
-    logic                         last;  // last complete RE of its group
+    pra_cplx_z_t [MaxLayers-1:0] z;         // by depth
+    logic [LayerW-1:0]           n_layers;
+    logic [SlotW-1:0]            slot;
+    logic [RobIdxW-1:0]          tag;
+    logic [ReIdxW-1:0]           re;
+    logic [SeqW-1:0]             seq;
+    logic                        last;      // last complete RE of its group
   } pra_vec_t;
 
   // A stored path: metric and symbol indices by depth
   typedef struct packed {
-    logic [MetricW-1:0]                metric;
-    logic [MaxLayers-1:0][SymW-1:0]    sym;
+    logic [MetricW-1:0]             metric;
+    logic [MaxLayers-1:0][SymW-1:0] sym;
   } pra_path_t;
 
   // ENGINE STAGE PAYLOADS
   // A stage holds at most two vectors at once (the current one and the one
   // it has started to fetch), told apart by a one-bit vector id.
   typedef struct packed {
-    logic                         vid;
-    logic                         root;  // entry stage: deal the rings
-    logic                         nearest;  // nearest-point mode
-    logic [LayerIdxW-1:0]         depth;
-    pra_qam_e                     qam;
-    pra_cplx_z_t                  zt;
-    pra_cplx_l_t [MaxLayers-1:0]  row;  // l[depth][0..depth]
-    logic [MetricW-1:0]           radius;  // current radius of the attempt
+    logic                        vid;
+    logic                        root;     // entry stage: deal the rings
+    logic                        nearest;  // nearest-point mode
+    logic [LayerIdxW-1:0]        depth;
+    pra_qam_e                    qam;
+    pra_cplx_z_t                 zt;
+    pra_cplx_l_t [MaxLayers-1:0] row;      // l[depth][0..depth]
+    logic [MetricW-1:0]          radius;   // current radius of the attempt
   } pra_stage_vec_t;
 
   // Survivor from the fetch to the PC block; last closes the attempt
@@ -381,11 +332,11 @@ package pra_pkg;
   // In nearest-point mode radius is the original radius, and the sorter
   // places its one child with radius = child metric + original radius.
   typedef struct packed {
-    logic                vid;
-    logic                nearest;
-    logic [MetricW-1:0]  radius;
-    logic [MetricW-1:0]  seg_step;
-    logic [SegW-1:0]     segments;
+    logic               vid;
+    logic               nearest;
+    logic [MetricW-1:0] radius;
+    logic [MetricW-1:0] seg_step;
+    logic [SegW-1:0]    segments;
   } pra_sort_cfg_t;
 
   // One vector's LLRs in original layer and bit order
@@ -400,14 +351,14 @@ package pra_pkg;
 
   // Events counted by the CSR, one cycle each
   typedef struct packed {
-    logic                 vector_done;
-    logic [3:0]           paths_dropped;  // this cycle, summed
-    logic                 retry;
-    logic                 fallback;
-    logic                 rank_deficient;
-    logic                 framing_error;
-    logic [SeqW-1:0]      framing_seq;
-    logic                 bus_error;
+    logic            vector_done;
+    logic [3:0]      paths_dropped;   // this cycle, summed
+    logic            retry;
+    logic            fallback;
+    logic            rank_deficient;
+    logic            framing_error;
+    logic [SeqW-1:0] framing_seq;
+    logic            bus_error;
   } pra_event_t;
 
   // BUS TYPES
