@@ -53,12 +53,12 @@ Ports
      - inline
      - out / in
      - ``pra_axis_dl_req_t`` / ``pra_axis_rsp_t``
-     - ``m_axis_dl``: precoded antenna samples (idle in this release)
+     - ``m_axis_dl``: precoded antenna samples
    * - ``axi_req_o`` / ``axi_rsp_i``
      - lookaside
      - out / in
      - ``pra_axi_req_t`` / ``pra_axi_rsp_t``
-     - AXI4 master, 512-bit data (not built yet)
+     - AXI4 master, 512-bit data
 
 Struct fields follow the AMBA signal names (``tvalid``, ``tdata``, ``tuser``,
 ``tlast``, ``tkeep``, ``tready``, ``psel``, ``penable`` and so on).
@@ -167,7 +167,7 @@ numbers are outstanding and a number can always be matched unambiguously.
      -
    * - downlink
      - 1 bit
-     - refused until the precoder is built
+     - inline build only
 
 A push with a field outside its range, or into a full queue, is refused with
 PSLVERR and counted, and the queue is unchanged. Every job leaves the queue
@@ -217,10 +217,9 @@ They set status bits and count, and the group's LLRs are still produced.
 Downlink precoding
 ------------------
 
-The precoder is not built in this release, and the rules below fix what it
-will do. The channel columns of a downlink job are the uplink estimates H
-(n_rx by n_layers). By reciprocity the downlink channel is H^T, so antenna
-samples t = W x reach the users as r = H^T W x. The precoder uses
+The channel columns of a downlink job are the uplink estimates H (n_rx by
+n_layers). By reciprocity the downlink channel is H^T, so antenna samples
+t = W x reach the users as r = H^T W x. The precoder uses
 
   W = conj(H D G^-1 D), with G = D (H^H H + N0 I) D,
 
@@ -228,25 +227,151 @@ scaled so that ||W||_F^2 = n_layers. Then H^T W is close to a scaled identity
 for a well-conditioned channel with small N0, and firmware supplies the
 estimates unconjugated. A one-layer case with h = [1, j] gives W proportional
 to [1, -j] and a received amplitude of 2, where the unconjugated weights would
-cancel the signal.
+cancel the signal. A downlink job always adds the N0 loading, whatever its
+MMSE bit, and its layers are not reordered. The job's K, segment count,
+alpha, gain and fill mode are checked as for an uplink job and otherwise
+unused. The number formats and the rounding of every step are given in the
+precoder note.
+
+Each RE of a downlink group leaves on ``m_axis_dl`` as ceil(n_rx / 32)
+beats in the lane format of the receive stream (antennas 0 to 31 in the
+first beat, I in the low half of a lane, s0.15 with rounding to nearest and
+saturation). Lanes at or above n_rx are zero. ``tlast`` is set on the last
+beat of the group's last complete RE. REs leave in order, and downlink groups
+in the order of their jobs. Uplink and downlink groups share the framer, the
+Gram unit and the factorization in stream order, and after that each goes to
+its own consumer, so the LLRs of an uplink group and the samples of a later
+downlink group can leave in either order. A downlink group cut in its channel
+part produces nothing, and one cut in its symbols produces its complete REs.
 
 Lookaside descriptors
 ---------------------
 
-The lookaside build is not built in this release. Every descriptor it fetches
-will pass the same field checks as a pushed job (``pra_job_check``). A
-descriptor that fails is not run: no data read is issued, an error status with
-the refusal cause is written back for it, the interrupt is raised and the DMA
-goes on with the next descriptor. A K of 0 or a group size of 0 can therefore
-never reach an engine or a context.
+The lookaside build takes its jobs from a descriptor ring in memory instead
+of the job queue. Firmware writes descriptors at ``RING_BASE`` + 64 i for
+i = 0 to ``RING_SIZE`` - 1, then writes ``RING_TAIL`` with the index after
+the last new descriptor and sets ``RING_CTRL.ENABLE``. The DMA fetches the
+descriptor at its fetch index while that index differs from the tail and the
+ring is enabled, and it publishes in ``RING_HEAD`` the index after the last
+descriptor whose status word has been written. Indices wrap from
+``RING_SIZE`` - 1 to 0. The ring is empty when ``RING_HEAD`` equals
+``RING_TAIL``, so firmware keeps at most ``RING_SIZE`` - 1 descriptors
+outstanding. Firmware can advance the tail at any time. Clearing ``ENABLE``
+stops further fetches, and descriptors already fetched still finish.
+``RING_BASE`` and ``RING_SIZE`` may be changed only while the ring is
+disabled and empty. The head is cleared by reset only. A descriptor's job
+gets the sequence number of its ring index modulo 16.
+
+A descriptor is 64 bytes, little-endian, and ``RING_BASE`` is 64-byte
+aligned:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Encoding
+   * - 0 to 3
+     - job dimensions
+     - as ``JOB_DIM``; ``DOWNLINK`` must be 0
+   * - 4 to 7
+     - search
+     - as ``JOB_SEARCH``
+   * - 8 to 11
+     - QAM orders
+     - as ``JOB_QAM``
+   * - 12 to 15
+     - alpha
+     - as ``JOB_ALPHA``
+   * - 16 to 19
+     - N0
+     - as ``JOB_N0``
+   * - 20 to 23
+     - gain
+     - as ``JOB_GAIN``
+   * - 24 to 31
+     - reserved
+     - ignored
+   * - 32 to 39
+     - ``H_ADDR``
+     - channel part of the group
+   * - 40 to 47
+     - ``Y_ADDR``
+     - sample part of the group
+   * - 48 to 55
+     - ``LLR_ADDR``
+     - LLR records
+   * - 56 to 63
+     - ``STATUS_ADDR``
+     - status word
+
+The four addresses must be 64-byte aligned. The channel part is laid out as
+the channel beats of the receive stream, one 1024-bit beat every 128 bytes
+from ``H_ADDR``, each beat as two 512-bit words with lanes 0 to 15 at the
+lower address. The sample part is laid out in the same way from ``Y_ADDR``.
+A group of n_layers layers and g REs on n_rx antennas therefore reads
+n_layers * ceil(n_rx / 32) * 128 bytes from ``H_ADDR`` and
+g * ceil(n_rx / 32) * 128 bytes from ``Y_ADDR``.
+
+Every fetched descriptor passes the field check of a pushed job (causes 1 to
+9 of the register note, so a downlink descriptor is refused with cause 9)
+and an alignment check of its four addresses (cause 11). A descriptor that
+fails is not run: no data read is issued and only its status word is
+written. A K of 0 or a group size of 0 can therefore never reach an engine
+or a context.
+
+The DMA reads with INCR bursts of at most 256 bytes (AWSIZE and ARSIZE of 64
+bytes) that never cross a 4 KB boundary, all on ARID 0 and AWID 0. It
+reserves buffer space for every read burst before it issues it and holds
+RREADY and BREADY high outside reset, so R and B are never stalled.
+
+The LLR record of RE r is written as one 64-byte beat (a burst of length 1)
+at ``LLR_ADDR`` + 64 r, with LLR n of the record in byte n and WSTRB set on
+bytes 0 to bits - 1 only. Records are written in RE order. After the last
+record of a job has its B response, the DMA writes the 32-bit status word at
+``STATUS_ADDR`` with WSTRB 0xF, waits for its B response and then advances
+``RING_HEAD``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``CAUSE``
+     - 0 when the descriptor passed its checks, else the refusal cause
+   * - 4
+     - ``BUS_ERROR``
+     - the job was aborted by an error response
+   * - 12:8
+     - ``RECORDS``
+     - LLR records written with an OKAY response, 0 to 16
+   * - 19:16
+     - ``SEQ``
+     - the job's sequence number
+   * - 31
+     - ``DONE``
+     - always 1
+
+A SLVERR or DECERR response on R or B aborts the job it belongs to. The DMA
+issues no further read or LLR write for it, takes and drops the rest of its
+outstanding read data, and the framer closes the group as for an early
+``tlast``. REs already delivered to the core finish without their LLRs being
+written. The DMA then writes the status word with ``BUS_ERROR`` set, counts
+the error and raises the interrupt, and goes on with the next descriptor. An
+error on a descriptor read skips that descriptor without a status write
+(its status address is not known), and an error on the B response of a
+status write is counted only. Both still advance ``RING_HEAD``.
 
 Reset
 -----
 
 There is one clock domain, so reset is one event. Reset clears every control
 state and valid bit but not RAM contents. While ``rst_ni`` is low and in the
-first cycle after it rises, ``tready`` of ``s_axis_rx`` and ``pready`` of the
-APB port are low and ``tvalid`` of the output streams is low. The first
+first cycle after it rises, ``tready`` of ``s_axis_rx``, ``pready`` of the
+APB port and the AXI4 master's ``rready`` and ``bready`` are low, and
+``tvalid`` of the output streams and every AXI4 ``valid`` output are low. The first
 transfer on any port is taken in the second cycle after reset ends. Jobs,
 contexts, vectors in flight and counters are lost, and the sequence numbers
 start again at 0.

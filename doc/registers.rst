@@ -60,12 +60,18 @@ offset    name                 access   reset          fields
 0x094     ``CNT_FRAMING``      RO/WC    0              [31:0]
 0x098     ``CNT_REFUSED``      RO/WC    0              [31:0]
 0x09C     ``CNT_BUS_ERROR``    RO/WC    0              [31:0]
+0x0A0     ``CNT_PRECODED``     RO/WC    0              [31:0]
+0x0A4     ``CNT_DESC_DONE``    RO/WC    0              [31:0]
+0x0A8     ``CNT_DESC_ERROR``   RO/WC    0              [31:0]
 0x0C0     ``RING_BASE_LO``     RW       0              [31:0]
 0x0C4     ``RING_BASE_HI``     RW       0              [31:0]
 0x0C8     ``RING_SIZE``        RW       0              ``SIZE`` [15:0], descriptors
 0x0CC     ``RING_TAIL``        RW       0              ``TAIL`` [15:0]
 0x0D0     ``RING_HEAD``        RO       input          ``HEAD`` [15:0]
 0x0D4     ``RING_CTRL``        RW       0              ``ENABLE`` [0]
+0x0E0     ``DMA_RD_OUT``       RO       input          ``BURSTS`` [7:0]
+0x0E4     ``DMA_RD_HWM``       RO/WC    0              ``BURSTS`` [7:0]
+0x0E8     ``DMA_WR_OUT``       RO       input          ``BURSTS`` [7:0]
 ========  ===================  =======  =============  ============================================
 
 RC means that a read has a side effect, and RO/WC that a write of any value
@@ -74,8 +80,17 @@ full inline build reads 0x0040_8440 and the full lookaside build 0x0140_8440
 (``VARIANT`` is 0 for inline and 1 for lookaside). ``ROB_HWM`` and
 ``RING_HEAD`` show their input ports directly.
 
-The descriptor ring registers are present in both builds. The inline build
-leaves their outputs unconnected.
+The descriptor ring and DMA registers are present in both builds. The inline
+build leaves the ring outputs unconnected and reads zero from the DMA inputs.
+``DMA_RD_OUT`` gives the read bursts issued on AR whose last R beat has not
+arrived, and ``DMA_WR_OUT`` the write bursts issued on AW whose B response
+has not arrived. ``DMA_RD_HWM`` keeps the largest ``DMA_RD_OUT`` seen since
+reset or since the last write to it, which clears it.
+
+``CNT_PRECODED`` counts the REs whose last ``m_axis_dl`` beat has been taken.
+``CNT_DESC_DONE`` counts descriptors whose status word has been written, and
+``CNT_DESC_ERROR`` those among them with a nonzero ``CAUSE`` or with
+``BUS_ERROR`` set, as well as descriptors skipped after a read error.
 
 Jobs
 ----
@@ -127,11 +142,15 @@ code   name                refused when
 8      ``QAM``             a layer below ``N_LAYERS`` has a reserved code
 9      ``DOWNLINK``        ``DOWNLINK`` is 1 in a build without the precoder
 10     ``QUEUE_FULL``      the queue holds 8 jobs
+11     ``ALIGN``           a descriptor address is not 64-byte aligned
+12     ``NO_QUEUE``        a push in the lookaside build
 =====  ==================  ====================================================
 
 The same field check (codes 1 to 9) is applied by the lookaside DMA to every
-descriptor it fetches. The current builds have no precoder, so every
-downlink job is refused with code 9.
+descriptor it fetches, together with the alignment check (code 11). The
+inline build has the precoder and accepts downlink jobs. The lookaside build
+has none, so it refuses downlink descriptors with code 9. It takes jobs from
+the descriptor ring only, and refuses every push with code 12.
 
 The queue holds 8 jobs. ``QUEUE.LEVEL`` gives the jobs waiting, and
 ``QUEUE.NEXT_SEQ`` the number that the next accepted push will get. The
@@ -152,6 +171,8 @@ bit    name                 set by
 6      ``BUS_ERROR``        an AXI error response seen by the DMA
 7      ``APB_ERROR``        an access to an unmapped offset
 8      ``ROB_LATENCY``      a vector exceeding its ROB latency bound
+9      ``DESC_DONE``        a descriptor status word written
+10     ``DESC_ERROR``       a descriptor refused, aborted or skipped
 =====  ===================  ==============================================
 
 Status bits are sticky and cleared by writing one. ``irq_o`` is a level,
@@ -216,6 +237,8 @@ port                 direction  use
 ``ring_tail_o``      out        tail written by firmware, 16 bits
 ``ring_enable_o``    out        ring enable
 ``ring_head_i``      in         head published by the DMA, 16 bits
+``dma_rd_out_i``     in         read bursts outstanding, 8 bits
+``dma_wr_out_i``     in         write bursts outstanding, 8 bits
 ===================  =========  ========================================================
 
 The parameter ``HasPrecoder`` (default 0) selects whether downlink jobs are

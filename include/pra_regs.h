@@ -25,12 +25,18 @@
 #define PRA_REG_CNT_FRAMING   0x094u
 #define PRA_REG_CNT_REFUSED   0x098u
 #define PRA_REG_CNT_BUS_ERROR 0x09Cu
+#define PRA_REG_CNT_PRECODED  0x0A0u
+#define PRA_REG_CNT_DESC_DONE 0x0A4u
+#define PRA_REG_CNT_DESC_ERROR 0x0A8u
 #define PRA_REG_RING_BASE_LO  0x0C0u
 #define PRA_REG_RING_BASE_HI  0x0C4u
 #define PRA_REG_RING_SIZE     0x0C8u
 #define PRA_REG_RING_TAIL     0x0CCu
 #define PRA_REG_RING_HEAD     0x0D0u
 #define PRA_REG_RING_CTRL     0x0D4u
+#define PRA_REG_DMA_RD_OUT    0x0E0u
+#define PRA_REG_DMA_RD_HWM    0x0E4u
+#define PRA_REG_DMA_WR_OUT    0x0E8u
 
 /* ID */
 #define PRA_ID_VALUE          0x50520100u
@@ -111,6 +117,8 @@
 #define PRA_CAUSE_QAM        8u
 #define PRA_CAUSE_DOWNLINK   9u
 #define PRA_CAUSE_QUEUE_FULL 10u
+#define PRA_CAUSE_ALIGN      11u
+#define PRA_CAUSE_NO_QUEUE   12u
 
 /* QUEUE */
 #define PRA_QUEUE_LEVEL_SHIFT    0
@@ -129,7 +137,9 @@
 #define PRA_ST_BUS_ERROR      (1u << 6)
 #define PRA_ST_APB_ERROR      (1u << 7)
 #define PRA_ST_ROB_LATENCY    (1u << 8)
-#define PRA_ST_ALL            0x1FFu
+#define PRA_ST_DESC_DONE      (1u << 9)
+#define PRA_ST_DESC_ERROR     (1u << 10)
+#define PRA_ST_ALL            0x7FFu
 
 /* FRAMING_SEQ, ROB_HWM */
 #define PRA_FRAMING_SEQ_MASK 0xFu
@@ -138,5 +148,31 @@
 /* Descriptor ring */
 #define PRA_RING_PTR_MASK      0xFFFFu
 #define PRA_RING_CTRL_ENABLE   (1u << 0)
+#define PRA_DMA_BURSTS_MASK    0xFFu
+
+/* Descriptor, 64 bytes, byte offsets */
+#define PRA_DESC_BYTES         64u
+#define PRA_DESC_JOB_DIM       0u
+#define PRA_DESC_JOB_SEARCH    4u
+#define PRA_DESC_JOB_QAM       8u
+#define PRA_DESC_JOB_ALPHA     12u
+#define PRA_DESC_JOB_N0        16u
+#define PRA_DESC_JOB_GAIN      20u
+#define PRA_DESC_H_ADDR        32u
+#define PRA_DESC_Y_ADDR        40u
+#define PRA_DESC_LLR_ADDR      48u
+#define PRA_DESC_STATUS_ADDR   56u
+#define PRA_DESC_ALIGN         64u
+
+/* Descriptor status word */
+#define PRA_DSTAT_CAUSE_SHIFT     0
+#define PRA_DSTAT_CAUSE_MASK      0xFu
+#define PRA_DSTAT_BUS_ERROR       (1u << 4)
+#define PRA_DSTAT_RECORDS_SHIFT   8
+#define PRA_DSTAT_RECORDS_MASK    0x1Fu
+#define PRA_DSTAT_SEQ_SHIFT       16
+#define PRA_DSTAT_SEQ_MASK        0xFu
+#define PRA_DSTAT_DONE            (1u << 31)
+#define PRA_LLR_RECORD_STRIDE     64u
 
 #endif

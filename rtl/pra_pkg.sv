@@ -359,6 +359,9 @@ package pra_pkg;
     logic            framing_error;
     logic [SeqW-1:0] framing_seq;
     logic            bus_error;
+    logic            re_precoded;     // last beat of a precoded RE taken
+    logic            desc_done;       // descriptor status written
+    logic            desc_error;      // descriptor refused or aborted
   } pra_event_t;
 
   // BUS TYPES
