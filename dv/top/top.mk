@@ -1,32 +1,84 @@
 # TOP-LEVEL HARNESS
-TOP_OBJ := $(BUILD)/top
-TOP_RTL := $(shell sed -e 's/[[:space:]]*\#.*//' rtl/pra_inline.f)
-TOP_SRCS := $(sort $(wildcard dv/top/*.cpp)) \
+HARNESS_VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl
+
+# Generated model code is built at -O1 and its constructors at -O0, which
+# halves the compile time. The simulation still runs faster than a flat -O2
+# build because the stage code is no longer repeated per instance.
+HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+
+# STAGE LIBRARY
+# Verilator repeats the scheduled code of every concurrent assertion for each
+# instance, so a flat top carried 16 copies of pra_stage and 128 of
+# pra_asort. Each stage is therefore verilated once with --lib-create, and the
+# tops see it through the generated DPI wrapper renamed to pra_stage. The
+# --hierarchical flow of Verilator 5.052 cannot be used instead because it
+# stops with an internal error on struct type parameters.
+STAGE_OBJ := $(BUILD)/stage_lib
+STAGE_FILELIST := rtl/pra_inline.f
+STAGE_RTL := $(shell sed -e 's/[[:space:]]*\#.*//' $(STAGE_FILELIST))
+
+$(STAGE_OBJ)/Vpra_stage_lib.mk: $(STAGE_RTL) $(STAGE_FILELIST)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --lib-create pra_stage_lib $(HARNESS_VFLAGS) -f $(STAGE_FILELIST) \
+	  --top-module pra_stage --prefix Vpra_stage_lib -Mdir $(STAGE_OBJ) > $(STAGE_OBJ)/verilate.log 2>&1 \
+	  || { tail -30 $(STAGE_OBJ)/verilate.log; exit 1; }
+
+# The wrapper takes the parameter list of rtl/pra_stage.sv, so pra_engine
+# instantiates it unchanged, and it stops the run if a top gives the stage
+# another configuration than the one the library was built with.
+$(STAGE_OBJ)/pra_stage.sv: $(STAGE_OBJ)/Vpra_stage_lib.mk rtl/pra_stage.sv dv/top/stage_cfg_check.svh
+	@sed -n '/^module pra_stage #(/,/^) ($$/p' rtl/pra_stage.sv > $(@D)/stage_header.sv
+	@grep -q '^) ($$' $(@D)/stage_header.sv || { echo "no parameter list in rtl/pra_stage.sv"; exit 1; }
+	@awk -v header=$(@D)/stage_header.sv -v check=dv/top/stage_cfg_check.svh ' \
+	  /^module pra_stage_lib \(/ { while ((getline line < header) > 0) print line; next } \
+	  /^endmodule/ { while ((getline line < check) > 0) print line } \
+	  { sub(/-module "pra_stage_lib"/, "-module \"pra_stage\""); print }' \
+	  $(STAGE_OBJ)/pra_stage_lib.sv > $@
+
+$(STAGE_OBJ)/libpra_stage_lib.a: $(STAGE_OBJ)/Vpra_stage_lib.mk
+	@$(MAKE) --no-print-directory -j$(JOBS) -C $(STAGE_OBJ) -f Vpra_stage_lib.mk \
+	  $(HARNESS_OPT) libpra_stage_lib.a > $(STAGE_OBJ)/build.log 2>&1 \
+	  || { grep -m 20 -A6 'error' $(STAGE_OBJ)/build.log; exit 1; }
+
+# HARNESS BUILD
+# $(call harness,top,file list,config,main,sources,binary) verilates the top
+# module from its file list and Verilator config file, with the stage
+# library in place of rtl/pra_stage.sv, and builds the binary from the main
+# and the other harness sources. Headers are taken from the folders of the
+# sources and from include/.
+define harness
+$(1)_OBJ := $(BUILD)/$(1)
+$(1)_RTL := $$(shell sed -e 's/[[:space:]]*\#.*//' $(2))
+$(1)_DIRS := $$(sort $$(abspath $$(dir $(4) $(5))))
+$(1)_HDRS := $$(wildcard $$(addsuffix /*.h,$$($(1)_DIRS)) include/*.h)
+$(1)_CFLAGS := $$(addprefix -I,$$($(1)_DIRS)) -I$$(abspath include)
+
+# A harness change recompiles only the harness and never verilates again.
+$$($(1)_OBJ)/V$(1).mk: $$($(1)_RTL) $(2) $(3) $$(STAGE_OBJ)/pra_stage.sv
+	@mkdir -p $$(@D)
+	$$(VERILATOR) --cc --exe $$(HARNESS_VFLAGS) $(3) \
+	  $$(filter-out rtl/pra_stage.sv,$$($(1)_RTL)) $$(STAGE_OBJ)/pra_stage.sv \
+	  --top-module $(1) --prefix V$(1) -Mdir $$($(1)_OBJ) -o $$(notdir $(6)) \
+	  -CFLAGS "$$($(1)_CFLAGS)" $$(abspath $(4) $$(STAGE_OBJ)/libpra_stage_lib.a) \
+	  > $$($(1)_OBJ)/verilate.log 2>&1 || { tail -30 $$($(1)_OBJ)/verilate.log; exit 1; }
+
+$(6): $$($(1)_OBJ)/V$(1).mk $$(STAGE_OBJ)/libpra_stage_lib.a $(4) $(5) $$($(1)_HDRS)
+	@$$(MAKE) --no-print-directory -j$$(JOBS) -C $$($(1)_OBJ) -f V$(1).mk \
+	  VM_USER_CLASSES="$$(basename $$(notdir $(4) $(5)))" VM_USER_DIR="$$($(1)_DIRS)" \
+	  $$(HARNESS_OPT) $$(notdir $(6)) > $$($(1)_OBJ)/build.log 2>&1 \
+	  || { grep -m 20 -A6 'error' $$($(1)_OBJ)/build.log; exit 1; }
+	@cp $$($(1)_OBJ)/$$(notdir $(6)) $$@
+endef
+
+# INLINE HARNESS
+TOP_MAIN := dv/top/main.cpp
+TOP_SRCS := $(filter-out $(TOP_MAIN),$(sort $(wildcard dv/top/*.cpp))) \
 	model/pra_group_model.cpp model/pra_detect_model.cpp model/pra_qam.cpp
-TOP_HDRS := $(wildcard dv/top/*.h model/*.h include/*.h)
-TOP_CLASSES := $(basename $(notdir $(TOP_SRCS)))
-TOP_DIRS := $(abspath dv/top model)
-TOP_CFLAGS := -O2 -I$(abspath dv/top) -I$(abspath model) -I$(abspath include)
+
+$(eval $(call harness,pra_inline,rtl/pra_inline.f,dv/top/pra_sim.vlt,$(TOP_MAIN),$(TOP_SRCS),$(BUILD)/pra_sim))
 
 .PHONY: sim throughput
 sim: $(BUILD)/pra_sim
-
-# The harness sources are handed to the generated makefile at build time, so
-# a harness change recompiles only the harness and never verilates again.
-$(TOP_OBJ)/Vpra_inline.mk: $(TOP_RTL) rtl/pra_inline.f dv/top/pra_sim.vlt
-	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style -Irtl dv/top/pra_sim.vlt -f rtl/pra_inline.f \
-	  --top-module pra_inline --prefix Vpra_inline -Mdir $(TOP_OBJ) -o pra_sim \
-	  -CFLAGS "$(TOP_CFLAGS)" $(abspath dv/top/main.cpp) > $(TOP_OBJ)/verilate.log 2>&1 \
-	  || { tail -30 $(TOP_OBJ)/verilate.log; exit 1; }
-
-$(BUILD)/pra_sim: $(TOP_OBJ)/Vpra_inline.mk $(TOP_SRCS) $(TOP_HDRS)
-	@$(MAKE) --no-print-directory -j$(JOBS) -C $(TOP_OBJ) -f Vpra_inline.mk \
-	  VM_USER_CLASSES="$(TOP_CLASSES)" VM_USER_DIR="$(TOP_DIRS)" \
-	  OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2 pra_sim > $(TOP_OBJ)/build.log 2>&1 \
-	  || { grep -m 20 -A6 'error' $(TOP_OBJ)/build.log; exit 1; }
-	@cp $(TOP_OBJ)/pra_sim $@
 
 # Throughput run of the requirements, outside the default test list
 throughput: $(BUILD)/pra_sim
