@@ -14,9 +14,18 @@ YOSYS ?= yosys
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 PY_TESTS := $(sort $(wildcard dv/py/test_*.py))
 
-VERILATOR_SIM_FLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 --threads 1 \
-	-CFLAGS "-O1 -std=c++17" -Irtl
+VERILATOR_SIM_FLAGS := --timing --assert -Wno-fatal -Werror-USERFATAL -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 --threads 1 -CFLAGS -std=c++17 -Irtl
+# Constructors run once, so they are compiled without optimization
+UNIT_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# Every unit and mutant build compiles the same Verilator runtime, so
+# ccache keeps it once for the whole tree. Without ccache the builds still run.
+# Paths are hashed relative to the tree, so the mutant copies share entries.
+OBJCACHE := $(shell command -v ccache 2>/dev/null)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR := $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
 .PHONY: all lint test elab unit-tests py-tests model sim clean help
@@ -27,15 +36,27 @@ help:
 	@echo "make unit-<name>           one unit testbench"
 
 # UNIT TESTBENCHES
+# A testbench whose file list holds rtl/pra_stage.sv links the stage library
+# instead, built with the same flags.
+include dv/stage_lib.mk
+UNIT_STAGE_OBJ := $(BUILD)/unit_stage_lib
+$(eval $(call stage_library,$(UNIT_STAGE_OBJ),$(VERILATOR_SIM_FLAGS),$(UNIT_OPT)))
+unit_stage = $(if $(shell grep -sx 'rtl/pra_stage.sv' dv/unit/$(1)/files.f),\
+	$(UNIT_STAGE_OBJ)/pra_stage.sv $(UNIT_STAGE_OBJ)/libpra_stage_lib.a)
+
 .SECONDEXPANSION:
-$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/$$*/*) $$(wildcard model/*.h model/*.cpp)
+$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/$$*/*) \
+	$$(wildcard model/*.h model/*.cpp) $$(call unit_stage,$$*)
 	@mkdir -p $(@D)
+	@grep -vx 'rtl/pra_stage.sv' dv/unit/$*/files.f > $(@D)/files.f
 	@if [ -f dv/unit/$*/main.cpp ]; then \
-	  $(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -f dv/unit/$*/files.f \
-	    dv/unit/$*/main.cpp --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1; \
+	  $(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -f $(@D)/files.f $(abspath $(call unit_stage,$*)) \
+	    dv/unit/$*/main.cpp --top-module tb_$* -Mdir $(@D) -o Vtb --build-jobs $(JOBS) \
+	    $(addprefix -MAKEFLAGS ,$(UNIT_OPT)) > $(@D)/build.log 2>&1; \
 	else \
-	  $(VERILATOR) --binary $(VERILATOR_SIM_FLAGS) -f dv/unit/$*/files.f \
-	    --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1; \
+	  $(VERILATOR) --binary $(VERILATOR_SIM_FLAGS) -f $(@D)/files.f $(abspath $(call unit_stage,$*)) \
+	    --top-module tb_$* -Mdir $(@D) -o Vtb --build-jobs $(JOBS) \
+	    $(addprefix -MAKEFLAGS ,$(UNIT_OPT)) > $(@D)/build.log 2>&1; \
 	fi || { tail -40 $(@D)/build.log; exit 1; }
 
 unit-%: $(BUILD)/unit/%/Vtb

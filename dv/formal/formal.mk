@@ -7,8 +7,9 @@ FORMAL_DIR := $(abspath $(BUILD))/formal
 SBY ?= sby
 
 .PHONY: formal formal-clean
-formal: formal-clean $(addprefix formal-,$(FORMAL_PROOFS))
-	@failed=$$(grep -L PASS $(FORMAL_DIR)/*.status 2>/dev/null | wc -l); \
+formal: formal-clean
+	@$(MAKE) --no-print-directory -j$(JOBS) -k $(addprefix formal-,$(FORMAL_PROOFS)); \
+	  failed=$$(grep -L PASS $(FORMAL_DIR)/*.status 2>/dev/null | wc -l); \
 	  ran=$$(ls $(FORMAL_DIR)/*.status 2>/dev/null | wc -l); \
 	  echo "formal: $$ran proofs, $$failed failed"; \
 	  [ $$ran = $(words $(FORMAL_PROOFS)) ] && [ $$failed = 0 ]

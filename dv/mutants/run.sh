@@ -30,7 +30,8 @@ run_one() {
   else
     NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
       "$copy/$file" >"$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
-    if ! make -C "$copy" --no-print-directory BUILD=build "build/unit/$test/Vtb" \
+    # The mutants already run side by side, so each build uses one job.
+    if ! make -C "$copy" --no-print-directory BUILD=build JOBS=1 "build/unit/$test/Vtb" \
       >"$copy/build.log" 2>&1; then
       result=no-build
     elif make -C "$copy" --no-print-directory BUILD=build "unit-$test" SEED="${SEED:-3}" \

@@ -1,44 +1,14 @@
 # TOP-LEVEL HARNESS
-HARNESS_VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl
+HARNESS_VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal -Werror-USERFATAL \
+	-Wno-lint -Wno-style -Irtl
 
 # Generated model code is built at -O1 and its constructors at -O0, which
 # halves the compile time. The simulation still runs faster than a flat -O2
 # build because the stage code is no longer repeated per instance.
 HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
-# STAGE LIBRARY
-# Verilator repeats the scheduled code of every concurrent assertion for each
-# instance, so a flat top carried 16 copies of pra_stage and 128 of
-# pra_asort. Each stage is therefore verilated once with --lib-create, and the
-# tops see it through the generated DPI wrapper renamed to pra_stage. The
-# --hierarchical flow of Verilator 5.052 cannot be used instead because it
-# stops with an internal error on struct type parameters.
 STAGE_OBJ := $(BUILD)/stage_lib
-STAGE_FILELIST := rtl/pra_inline.f
-STAGE_RTL := $(shell sed -e 's/[[:space:]]*\#.*//' $(STAGE_FILELIST))
-
-$(STAGE_OBJ)/Vpra_stage_lib.mk: $(STAGE_RTL) $(STAGE_FILELIST)
-	@mkdir -p $(@D)
-	$(VERILATOR) --cc --lib-create pra_stage_lib $(HARNESS_VFLAGS) -f $(STAGE_FILELIST) \
-	  --top-module pra_stage --prefix Vpra_stage_lib -Mdir $(STAGE_OBJ) > $(STAGE_OBJ)/verilate.log 2>&1 \
-	  || { tail -30 $(STAGE_OBJ)/verilate.log; exit 1; }
-
-# The wrapper takes the parameter list of rtl/pra_stage.sv, so pra_engine
-# instantiates it unchanged, and it stops the run if a top gives the stage
-# another configuration than the one the library was built with.
-$(STAGE_OBJ)/pra_stage.sv: $(STAGE_OBJ)/Vpra_stage_lib.mk rtl/pra_stage.sv dv/top/stage_cfg_check.svh
-	@sed -n '/^module pra_stage #(/,/^) ($$/p' rtl/pra_stage.sv > $(@D)/stage_header.sv
-	@grep -q '^) ($$' $(@D)/stage_header.sv || { echo "no parameter list in rtl/pra_stage.sv"; exit 1; }
-	@awk -v header=$(@D)/stage_header.sv -v check=dv/top/stage_cfg_check.svh ' \
-	  /^module pra_stage_lib \(/ { while ((getline line < header) > 0) print line; next } \
-	  /^endmodule/ { while ((getline line < check) > 0) print line } \
-	  { sub(/-module "pra_stage_lib"/, "-module \"pra_stage\""); print }' \
-	  $(STAGE_OBJ)/pra_stage_lib.sv > $@
-
-$(STAGE_OBJ)/libpra_stage_lib.a: $(STAGE_OBJ)/Vpra_stage_lib.mk
-	@$(MAKE) --no-print-directory -j$(JOBS) -C $(STAGE_OBJ) -f Vpra_stage_lib.mk \
-	  $(HARNESS_OPT) libpra_stage_lib.a > $(STAGE_OBJ)/build.log 2>&1 \
-	  || { grep -m 20 -A6 'error' $(STAGE_OBJ)/build.log; exit 1; }
+$(eval $(call stage_library,$(STAGE_OBJ),$(HARNESS_VFLAGS),$(HARNESS_OPT)))
 
 # HARNESS BUILD
 # $(call harness,top,file list,config,main,sources,binary) verilates the top
