@@ -34,8 +34,52 @@ module pra_ingress #(
   localparam int unsigned OutWhiten = 1;
   localparam int unsigned OutPrecode = 2;
 
+  // RECEIVE SKID BUFFER
+  // TREADY comes from flops only, because the framer's ready depends on the
+  // job match of the beat it is offered. The spare entry takes the beat that
+  // was accepted while the framer stalled, so the port keeps full rate.
+  logic alive_q;
+  logic main_valid_q;
+  logic spare_valid_q;
+  axis_req_t main_q;
+  axis_req_t spare_q;
+  logic in_take;
+  logic main_take;
+  logic framer_ready;
+
+  assign in_take = s_axis_req_i.tvalid && s_axis_rsp_o.tready;
+  assign main_take = main_valid_q && framer_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+      main_valid_q <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+      if (main_take || !main_valid_q) begin
+        main_valid_q  <= spare_valid_q || in_take;
+        spare_valid_q <= 1'b0;
+      end else if (in_take) begin
+        spare_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (main_take || !main_valid_q) begin
+      main_q <= spare_valid_q ? spare_q : s_axis_req_i;
+    end else if (in_take) begin
+      spare_q <= s_axis_req_i;
+    end
+  end
+
+  always_comb begin
+    s_axis_rsp_o = '0;
+    s_axis_rsp_o.tready = alive_q && !spare_valid_q;
+  end
+
   // FRAMER
-  logic  framer_ready;
   logic  beat_valid;
   logic  beat_ready;
   beat_t beat;
@@ -48,12 +92,12 @@ module pra_ingress #(
   ) u_framer (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(s_axis_req_i.tvalid),
+      .in_valid_i(main_valid_q),
       .in_ready_o(framer_ready),
-      .in_start_i(s_axis_req_i.tuser[0]),
-      .in_seq_i(s_axis_req_i.tuser[SeqW:1]),
-      .in_last_i(s_axis_req_i.tlast),
-      .in_data_i(s_axis_req_i.tdata),
+      .in_start_i(main_q.tuser[0]),
+      .in_seq_i(main_q.tuser[SeqW:1]),
+      .in_last_i(main_q.tlast),
+      .in_data_i(main_q.tdata),
       .abort_i(1'b0),
       .jobq_view_i(jobq_view_i),
       .jobq_pop_o(jobq_pop_o),
@@ -62,11 +106,6 @@ module pra_ingress #(
       .out_ready_i(beat_ready),
       .out_beat_o(beat)
   );
-
-  always_comb begin
-    s_axis_rsp_o = '0;
-    s_axis_rsp_o.tready = framer_ready;
-  end
 
   // ROUTING
   logic [NumOut-1:0] target;
@@ -139,6 +178,10 @@ module pra_ingress #(
     ))
     else $error("pra_ingress: output %0d changed while stalled", o);
   end
+
+  skid_order_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) spare_valid_q |-> main_valid_q)
+  else $error("pra_ingress: spare entry held without a main entry");
 
   stream_held_a :
   assert property (@(posedge clk_i) disable iff (sva_off)

@@ -54,6 +54,15 @@ module tb_pra_ingress;
       .precode_ready_i(out_ready[OutPrecode])
   );
 
+  // The framer sees the beats that leave the receive skid buffer of the DUT
+  logic front_valid;
+  logic front_ready;
+  pra_axis_rx_req_t front;
+
+  assign front_valid = dut.main_valid_q;
+  assign front_ready = dut.framer_ready;
+  assign front = dut.main_q;
+
   // CHECKING
   int unsigned checks = 0;
   int unsigned cycle = 0;
@@ -278,25 +287,29 @@ module tb_pra_ingress;
       end
 
       // Stream beat
+      if (axis_req.tvalid && axis_rsp.tready) begin
+        if (accepted == 0) first_accept = cycle;
+        last_accept = cycle;
+        accepted++;
+        source_taken = 1'b1;
+      end
+
+      // Framer input, behind the receive skid buffer
       m_expect_pop = 0;
-      if (axis_req.tvalid) begin
-        s.data  = axis_req.tdata;
-        s.start = axis_req.tuser[0];
-        s.seq   = axis_req.tuser[4:1];
-        s.last  = axis_req.tlast;
+      if (front_valid) begin
+        s.data  = front.tdata;
+        s.start = front.tuser[0];
+        s.seq   = front.tuser[4:1];
+        s.last  = front.tlast;
         if (s.start && m_state == MIdle && hwq.size() == 0) begin
-          expect_eq("TREADY for a start beat with an empty queue", 64'(axis_rsp.tready), 0);
+          expect_eq("framer ready for a start beat with an empty queue", 64'(front_ready), 0);
         end
         // An offered start beat cuts the running group before it is taken
         if (s.start && m_state == MGroup) begin
-          expect_eq("TREADY for an early start beat", 64'(axis_rsp.tready), 0);
+          expect_eq("framer ready for an early start beat", 64'(front_ready), 0);
           model_close(1'b1);
         end
-        if (axis_rsp.tready) begin
-          if (accepted == 0) first_accept = cycle;
-          last_accept = cycle;
-          accepted++;
-          source_taken = 1'b1;
+        if (front_ready) begin
           model_beat(s);
         end
       end
@@ -637,8 +650,9 @@ module tb_pra_ingress;
     plan_job(index);
     send_group(index);
     repeat (20) @(negedge clk);
+    // The skid buffer takes the start beat and the one after it
     expect_eq("start beat held while the queue is empty", 64'(source.size()), 64'(group_beats(
-              plan[index])));
+              plan[index]) - 2));
     pusher_on = 1'b1;
     drain();
 
