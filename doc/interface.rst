@@ -100,6 +100,11 @@ n_layers for symbols) are ignored. A group of n_layers layers and g REs on
 n_rx antennas is (n_layers + g) * ceil(n_rx / 32) beats long in the uplink.
 
 Every beat is accepted at full rate while the framer's consumers have room.
+``tready`` is driven from flops and never depends on ``tvalid`` or ``tuser``
+in the same cycle. A two-beat buffer sits in front of the framer, so up to
+two beats can be accepted before the framer decides on them. For example, a
+start beat offered while the job queue is empty is taken together with the
+beat after it, and ``tready`` then stays low until a job is pushed.
 
 LLR stream
 ----------
@@ -196,7 +201,8 @@ job's sequence number.
      - the group is discarded up to the next start marker and the queue is
        unchanged
    * - start marker with an empty queue
-     - the framer holds ``tready`` low until a job is pushed, then matches
+     - the framer waits until a job is pushed, then matches, and ``tready``
+       falls once the two-beat buffer is full
    * - no ``tlast`` on the last beat of a complete group
      - error flagged, the group is complete and runs
    * - early ``tlast`` or early start marker in the channel part
@@ -375,6 +381,26 @@ APB port and the AXI4 master's ``rready`` and ``bready`` are low, and
 transfer on any port is taken in the second cycle after reset ends. Jobs,
 contexts, vectors in flight and counters are lost, and the sequence numbers
 start again at 0.
+
+Combinational paths
+-------------------
+
+Every output of ``pra_inline`` is driven from flops except the APB response
+fields below. Nothing else depends on an input in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Inputs
+     - Reason
+   * - ``prdata``
+     - ``psel``, ``penable``, ``pwrite``, ``paddr``
+     - APB4 returns read data in the access phase, with ``pready`` high
+   * - ``pslverr``
+     - ``psel``, ``penable``, ``pwrite``, ``paddr``
+     - an unmapped address or a refused job push is reported in the same
+       access phase
 
 Concurrent requests
 -------------------
