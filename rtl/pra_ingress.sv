@@ -38,16 +38,28 @@ module pra_ingress #(
   // TREADY comes from flops only, because the framer's ready depends on the
   // job match of the beat it is offered. The spare entry takes the beat that
   // was accepted while the framer stalled, so the port keeps full rate.
+  typedef struct packed {
+    logic [$bits(s_axis_req_i.tdata)-1:0] data;
+    logic [$bits(s_axis_req_i.tuser)-1:0] user;
+    logic last;
+  } rx_beat_t;
+
   logic alive_q;
   logic main_valid_q;
   logic spare_valid_q;
-  axis_req_t main_q;
-  axis_req_t spare_q;
+  rx_beat_t rx_beat;
+  rx_beat_t main_q;
+  rx_beat_t spare_q;
   logic in_take;
   logic main_take;
   logic framer_ready;
 
   assign in_take = s_axis_req_i.tvalid && s_axis_rsp_o.tready;
+  assign rx_beat = '{
+          data: s_axis_req_i.tdata,
+          user: s_axis_req_i.tuser,
+          last: s_axis_req_i.tlast
+      };
   assign main_take = main_valid_q && framer_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -68,9 +80,9 @@ module pra_ingress #(
 
   always_ff @(posedge clk_i) begin
     if (main_take || !main_valid_q) begin
-      main_q <= spare_valid_q ? spare_q : s_axis_req_i;
+      main_q <= spare_valid_q ? spare_q : rx_beat;
     end else if (in_take) begin
-      spare_q <= s_axis_req_i;
+      spare_q <= rx_beat;
     end
   end
 
@@ -94,10 +106,10 @@ module pra_ingress #(
       .rst_ni(rst_ni),
       .in_valid_i(main_valid_q),
       .in_ready_o(framer_ready),
-      .in_start_i(main_q.tuser[0]),
-      .in_seq_i(main_q.tuser[SeqW:1]),
-      .in_last_i(main_q.tlast),
-      .in_data_i(main_q.tdata),
+      .in_start_i(main_q.user[0]),
+      .in_seq_i(main_q.user[SeqW:1]),
+      .in_last_i(main_q.last),
+      .in_data_i(main_q.data),
       .abort_i(1'b0),
       .jobq_view_i(jobq_view_i),
       .jobq_pop_o(jobq_pop_o),

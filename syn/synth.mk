@@ -3,20 +3,30 @@
 # runs SYNTH_UNITS one after another. CONFIG=reduced selects the wrapper
 # syn/wrappers/<unit>_reduced.sv.
 FLOW_HOME ?= /opt/orfs/flow
-SYNTH_UNITS ?= pra_extend pra_asort pra_llr pra_chol pra_gram pra_whiten pra_engine pra_inline
+SYNTH_UNITS ?= pra_chol pra_gram pra_whiten pra_rob pra_llr pra_asort pra_extend pra_engine pra_inline
 SYNTH_CORES ?= 4
-SYNTH_MOCK_RAMS ?= 1
-SYNTH_MEMORY_MAX_BITS ?= 4096
 SYNTH_DIR := $(abspath $(BUILD))/synth
 
-# The mocking asserts inside Yosys memory_map on the two-entry metric table
-# of pra_llr (u_table.cell_q, 2 x 2432 bits), so that unit is run without
-# mocking and with the limit raised to the table. The table is flops anyway.
-SYNTH_MOCK_RAMS_pra_llr := 0
-SYNTH_MEMORY_MAX_BITS_pra_llr := 4864
+# Units whose identical instances are mapped once. Each listed module is
+# synthesized by its own run and left as a black box here, and the unit's
+# totals add the listed runs once per instance.
+SYNTH_BLACKBOXES_pra_engine := pra_extend pra_asort pra_llr
+SYNTH_BLACKBOXES_pra_inline := pra_engine pra_chol
+
+# Units reported by submodule keep their hierarchy in the netlist
+SYNTH_HIERARCHICAL_pra_extend := 1
+SYNTH_HIERARCHICAL_pra_asort := 1
+SYNTH_HIERARCHICAL_pra_engine := 1
+SYNTH_HIERARCHICAL_pra_inline := 1
 
 synth_top = $(if $(filter reduced,$(2)),$(1)_reduced,$(1))
 synth_nick = $(1)_$(2)
+
+synth_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(SYNTH_DIR) FLOW_HOME=$(FLOW_HOME) \
+	  NUM_CORES=$(SYNTH_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(SYNTH_DIR)/src/$(3) \
+	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_NICKNAME=$(3) \
+	  SYNTH_BLACKBOXES="$(SYNTH_BLACKBOXES_$(1))" SYN_HIERARCHICAL=$(or $(SYNTH_HIERARCHICAL_$(1)),0)
 
 # Each run works on a snapshot of rtl/ and the wrappers taken when it starts,
 # because the sources can change while the flow runs.
@@ -25,18 +35,29 @@ define synth_run
 	@rm -rf $(SYNTH_DIR)/src/$(3) $(foreach d,results logs reports objects,$(SYNTH_DIR)/$(d)/asap7/$(3))
 	@mkdir -p $(SYNTH_DIR)/src/$(3)/syn
 	@cp -rp rtl $(SYNTH_DIR)/src/$(3)/
-	@cp -rp syn/wrappers $(SYNTH_DIR)/src/$(3)/syn/
-	@cd $(SYNTH_DIR)/src/$(3) && ls -l --time-style=+%Y-%m-%dT%H:%M:%S rtl syn/wrappers > ../$(3).stamp
-	@TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(SYNTH_DIR) FLOW_HOME=$(FLOW_HOME) \
-	  NUM_CORES=$(SYNTH_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(SYNTH_DIR)/src/$(3) \
-	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_NICKNAME=$(3) SYN_MOCK_RAMS=$(or $(SYNTH_MOCK_RAMS_$(1)),$(SYNTH_MOCK_RAMS)) \
-	  SYN_MEMORY_MAX_BITS=$(or $(SYNTH_MEMORY_MAX_BITS_$(1)),$(SYNTH_MEMORY_MAX_BITS)) \
-	  synth-report > $(SYNTH_DIR)/$(3).log 2>&1 || { tail -30 $(SYNTH_DIR)/$(3).log; exit 1; }
+	@cp -rp syn/wrappers syn/asap7 $(SYNTH_DIR)/src/$(3)/syn/
+	@cd $(SYNTH_DIR)/src/$(3) && ls -l --time-style=+%Y-%m-%dT%H:%M:%S rtl syn/wrappers syn/asap7 > ../$(3).stamp
+	@$(call synth_flow,$(1),$(2),$(3)) synth > $(SYNTH_DIR)/$(3).log 2>&1 || { tail -30 $(SYNTH_DIR)/$(3).log; exit 1; }
+	@$(call synth_sta,$(1),$(2),$(3))
 	@grep -h -A3 "Chip area" $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_stat.txt | head -4
+	@grep -h -A1 "^TIMING" $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_timing.rpt | head -4
 endef
 
-.PHONY: synth synth-one synth-all
+# OpenSTA times the netlist at both corners. It is used instead of OpenROAD
+# because it keeps the black boxes of a hierarchical run unconnected.
+synth_libs = $$($(call synth_flow,$(1),$(2),$(3)) print-$(4) | sed -n 's/^$(4): //p')
+synth_sta = SYN_WC_LIBS="$(call synth_libs,$(1),$(2),$(3),WC_LIB_FILES)" \
+	  SYN_BC_LIBS="$(call synth_libs,$(1),$(2),$(3),BC_LIB_FILES)" \
+	  SYN_NETLIST=$(SYNTH_DIR)/results/asap7/$(3)/base/1_2_yosys.v \
+	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_SDC=$(abspath syn/orfs/constraints.sdc) \
+	  sta -no_splash -exit $(abspath syn/orfs/timing.tcl) \
+	  > $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_timing.rpt 2>&1
+
+# make synth-timing UNIT=... repeats the timing of a finished run
+synth-timing:
+	@$(call synth_sta,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG)))
+
+.PHONY: synth synth-one synth-all synth-timing
 synth: $(if $(UNIT),synth-one,synth-all)
 
 synth-one:

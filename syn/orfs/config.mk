@@ -5,23 +5,35 @@ export DESIGN_NICKNAME = $(SYN_NICKNAME)
 # SOURCES
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES = $(addprefix $(SYN_SNAPSHOT)/,$(shell cat $(SYN_SNAPSHOT)/rtl/pra_inline.f)) \
-                       $(wildcard $(SYN_SNAPSHOT)/syn/wrappers/*.sv)
+                       $(wildcard $(SYN_SNAPSHOT)/syn/wrappers/*.sv) \
+                       $(wildcard $(SYN_SNAPSHOT)/syn/asap7/*.sv)
+export VERILOG_DEFINES = -D PRA_ASAP7_MACROS
 export SDC_FILE      = $(SYN_HOME)/orfs/constraints.sdc
 
 # SYNTHESIS
 export SYNTH_ARGS    = -noabc
 export ADDER_MAP_FILE =
-export SYNTH_MEMORY_MAX_BITS = $(or $(SYN_MEMORY_MAX_BITS),4096)
 
-# The RAM wrappers are behavioral, so no array reaches a macro yet. With
-# SYN_MOCK_RAMS = 1 every array past SYNTH_MEMORY_MAX_BITS is cut to one row
-# and listed in synth_mocked_memories.txt, which keeps the logic around it
-# timed but leaves the array out of the area.
-export SYNTH_MOCK_LARGE_MEMORIES = $(SYN_MOCK_RAMS)
+# RAMs above 4096 bits reach the macros through pra_ram_1p and pra_ram_1r1w.
+# Every other unpacked array is built from flops, because slang would
+# otherwise infer a memory with one port per element for tables such as the
+# LLR metric table.
+export SYNTH_SLANG_ARGS = --no-implicit-memories
+export SYNTH_MOCK_LARGE_MEMORIES = 0
+
+# Yosys turns constant case tables into ROM cells and maps them to logic
+# later. The largest is the reciprocal square root seed table (256 x 48 bits),
+# so the memory limit is raised to it. No RAM is inferred.
+export SYNTH_MEMORY_MAX_BITS = 12288
+
+# HIERARCHY
+# SYN_HIERARCHICAL = 1 keeps every module above SYNTH_MINIMUM_KEEP_SIZE, so
+# identical instances (stages, PS blocks, sorters, engines) are mapped once.
+export SYNTH_HIERARCHICAL = $(or $(SYN_HIERARCHICAL),0)
 
 # MACROS
-export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef))
-export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib))
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 

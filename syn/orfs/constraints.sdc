@@ -15,3 +15,10 @@ set_input_delay -clock clk_i -max $port_max_delay $data_inputs
 set_input_delay -clock clk_i -min $port_min_delay $data_inputs
 set_output_delay -clock clk_i -max $port_max_delay [all_outputs]
 set_output_delay -clock clk_i -min 0 [all_outputs]
+
+# RESET
+# rst_ni is driven by a reset synchronizer flop on clk_i, so its earliest
+# change is that flop's clock-to-output delay. 32 ps is the fast-corner
+# delay of DFFHQNx1 at its lightest load, which covers the removal time of
+# the asynchronous-reset flops (about 26 ps before placement).
+set_input_delay -clock clk_i -min 32 [get_ports rst_ni]

@@ -61,7 +61,12 @@ module tb_pra_ingress;
 
   assign front_valid = dut.main_valid_q;
   assign front_ready = dut.framer_ready;
-  assign front = dut.main_q;
+  always_comb begin
+    front = '0;
+    front.tdata = dut.main_q.data;
+    front.tuser = dut.main_q.user;
+    front.tlast = dut.main_q.last;
+  end
 
   // CHECKING
   int unsigned checks = 0;
