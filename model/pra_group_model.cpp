@@ -86,10 +86,7 @@ const std::array<uint32_t, 256>& rsqrt_table() {
   return table;
 }
 
-struct Rsqrt {
-  int64_t y = 0;
-  int a = 0;
-};
+}  // namespace
 
 Rsqrt rsqrt(int64_t x) {
   Rsqrt result;
@@ -108,6 +105,8 @@ Rsqrt rsqrt(int64_t x) {
   result.y = static_cast<int64_t>(y);
   return result;
 }
+
+namespace {
 
 i128 scale(i128 value, const Rsqrt& r) { return sat_signed(round_shift(value * r.y, 16 + r.a), kWorkW); }
 

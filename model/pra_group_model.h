@@ -32,6 +32,14 @@ struct GroupResult {
   int re_count = 0;
 };
 
+// Reciprocal square root of the factorization, 1/sqrt(x 2^-30) = y 2^-30 2^(14 - a)
+struct Rsqrt {
+  int64_t y = 0;
+  int a = 0;
+};
+
+Rsqrt rsqrt(int64_t x);
+
 GramResult gram_model(const Job& job, const ChannelCols& h);
 Context chol_model(const GramResult& gram);
 WhitenResult whiten_model(const Context& ctx, const ChannelCols& h, const Samples& y);

@@ -30,6 +30,7 @@ Bench::Bench(const Options& options, Stimulus& stimulus, VerilatedContext* conte
       dut_(context, options.seed),
       firmware_(apb_),
       scoreboard_(options.show),
+      dl_scoreboard_(options.show),
       rng_(options.seed * 0xbf58476d1ce4e5b9ull + 7) {}
 
 void Bench::fail(const std::string& text) {
@@ -117,6 +118,8 @@ void Bench::step() {
   dut_.set_rx(beat);
   const bool ready = static_cast<int>(rng_() % 100) >= options_.backpressure;
   dut_.set_llr_ready(ready);
+  const bool dl_ready = static_cast<int>(rng_() % 100) >= options_.dl_backpressure;
+  dut_.set_dl_ready(dl_ready);
   dut_.settle();
 
   // OUTPUTS
@@ -132,7 +135,17 @@ void Bench::step() {
     scoreboard_.beat(out, dut_.cycle());
     progress_cycle_ = dut_.cycle();
   }
-  if (dut_.dl_valid()) fail("m_axis_dl asserted TVALID");
+  const DlBeat dl = dut_.dl();
+  if (dl_held_ && !(dl == dl_held_beat_)) fail("m_axis_dl changed or dropped TVALID while TREADY was low");
+  dl_held_ = dl.valid && !dl_ready;
+  dl_held_beat_ = dl;
+  if (dl.valid && dl_ready) {
+    dl_scoreboard_.beat(dl, dut_.cycle());
+    progress_cycle_ = dut_.cycle();
+    if (dl_scoreboard_.records() >= phase_precoded_ && dl_scoreboard_.done() && dl_done_cycle_ < 0) {
+      dl_done_cycle_ = dut_.cycle();
+    }
+  }
   const std::array<EnginePorts, kEngines> ports = dut_.engine_ports();
   if (!options_.dump.empty()) dump_.observe(ports);
   if (first_beat_cycle_ >= 0 && done_cycle_ < 0) {
@@ -165,7 +178,8 @@ void Bench::run_until(const std::function<bool()>& stop) {
     if (stopped_) return;
     if (dut_.cycle() - progress_cycle_ > options_.watchdog) {
       fail("watchdog: no progress for " + std::to_string(options_.watchdog) + " cycles (" +
-           std::to_string(scoreboard_.pending()) + " records pending)");
+           std::to_string(scoreboard_.pending()) + " records and " + std::to_string(dl_scoreboard_.pending()) +
+           " downlink REs pending)");
       stopped_ = true;
       return;
     }
@@ -184,11 +198,14 @@ void Bench::reset() {
   apb_.clear();
   firmware_.forget_staging();
   scoreboard_.drop_pending();
+  dl_scoreboard_.drop_pending();
   dump_.clear();
   held_ = false;
+  dl_held_ = false;
   dut_.set_reset(true);
   dut_.set_rx(nullptr);
   dut_.set_llr_ready(true);
+  dut_.set_dl_ready(true);
 
   ApbRequest setup;
   setup.select = true;
@@ -200,6 +217,7 @@ void Bench::reset() {
     if (dut_.rx_ready()) fail("s_axis_rx TREADY high in reset");
     if (dut_.apb().ready) fail("PREADY high in reset");
     if (dut_.llr().valid) fail("m_axis_llr TVALID high in reset");
+    if (dut_.dl().valid) fail("m_axis_dl TVALID high in reset");
     dut_.tick();
   }
 
@@ -212,6 +230,7 @@ void Bench::reset() {
   if (dut_.rx_ready()) fail("s_axis_rx TREADY high in the first cycle after reset");
   if (dut_.apb().ready) fail("PREADY high in the first cycle after reset");
   if (dut_.llr().valid) fail("m_axis_llr TVALID high in the first cycle after reset");
+  if (dut_.dl().valid) fail("m_axis_dl TVALID high in the first cycle after reset");
   dut_.tick();
 
   // Second cycle: the extended access completes
@@ -262,11 +281,15 @@ void Bench::start_phase(int phase) {
   const std::vector<ExpectedRecord> expected = stimulus_.expected(phase);
   phase_vectors_ = static_cast<long>(expected.size());
   scoreboard_.expect(expected);
+  const std::vector<ExpectedDl> expected_dl = stimulus_.expected_dl(phase);
+  phase_precoded_ = static_cast<long>(expected_dl.size()) + dl_scoreboard_.records();
+  dl_done_cycle_ = -1;
+  dl_scoreboard_.expect(expected_dl);
 }
 
 bool Bench::phase_done() const {
   return stream_plan_ >= phase_plans_.size() && next_push_ >= push_plans_.size() && !pushing_ &&
-         scoreboard_.done() && apb_.idle();
+         scoreboard_.done() && dl_scoreboard_.done() && apb_.idle();
 }
 
 void Bench::check_registers(int phase) {
@@ -300,6 +323,11 @@ void Bench::check_registers(int phase) {
   expect_count(PRA_REG_CNT_DROPPED, "CNT_DROPPED", totals.dropped);
   expect_count(PRA_REG_CNT_REFUSED, "CNT_REFUSED", 0);
   expect_count(PRA_REG_CNT_BUS_ERROR, "CNT_BUS_ERROR", 0);
+  if (options_.check_precoded) {
+    expect_count(PRA_REG_CNT_PRECODED, "CNT_PRECODED", totals.precoded);
+  } else {
+    registers_.push_back("CNT_PRECODED not read (--check-precoded not given)");
+  }
   if (framing_seq >= 0) expect_count(PRA_REG_FRAMING_SEQ, "FRAMING_SEQ", framing_seq);
 
   apb_.read(PRA_REG_QUEUE, [this](const ApbResponse& read) {
@@ -325,6 +353,7 @@ void Bench::check_registers(int phase) {
 // RESULTS
 void Bench::report(int phase) {
   const StatTotals totals = stimulus_.model_totals(phase);
+  if (totals.vectors == 0 && totals.precoded > 0) return;
   const long vectors = std::max(1L, totals.vectors);
 
   std::printf("\nLLR mismatches against the model: %ld (in %ld of %ld records)\n", scoreboard_.mismatches(),
@@ -392,9 +421,86 @@ void Bench::report(int phase) {
   }
   std::printf("model: %ld retries, %ld fallbacks, %ld dropped paths, %ld rank-deficient groups\n", totals.retries,
               totals.fallbacks, totals.dropped, totals.rank_deficient);
+}
+
+void Bench::report_downlink(int phase) {
+  const StatTotals totals = stimulus_.model_totals(phase);
+  if (totals.precoded > 0) {
+    std::printf("\ndownlink sample mismatches against the model: %ld (in %ld of %ld REs)\n",
+                dl_scoreboard_.mismatches(), dl_scoreboard_.mismatched_records(), dl_scoreboard_.records());
+    std::printf("precoder SQNR against double precision: %.2f dB (model %.2f dB), %ld samples at the rails\n",
+                dl_scoreboard_.sqnr(), dl_scoreboard_.model_sqnr(), dl_scoreboard_.saturated());
+    if (options_.min_sqnr >= 0.0) {
+      std::printf("SQNR target %.1f dB: %s\n", options_.min_sqnr,
+                  dl_scoreboard_.sqnr() >= options_.min_sqnr ? "PASS" : "MISS");
+    }
+
+    // RATE
+    int groups = 0;
+    for (const GroupPlan& plan : stimulus_.plans()) groups += plan.phase == phase && plan.job.downlink && plan.re_count > 0;
+    const long end = dl_done_cycle_ > 0 ? dl_done_cycle_ : dl_scoreboard_.last_cycle();
+    const long window = end - std::max(0L, first_beat_cycle_);
+    std::printf("downlink rate%s: %.1f cycles per group, %.2f cycles per RE (%d groups, %ld REs, window of %ld cycles "
+                "from the first input beat to the last m_axis_dl beat)\n",
+                totals.vectors > 0 ? " with uplink groups interleaved" : "",
+                static_cast<double>(window) / std::max(1, groups),
+                static_cast<double>(window) / std::max(1L, totals.precoded), groups, totals.precoded, window);
+    std::printf("model: %ld rank-deficient groups\n", totals.rank_deficient);
+  }
 
   std::printf("\nregisters:\n");
   for (const std::string& line : registers_) std::printf("  %s\n", line.c_str());
+}
+
+// Downlink groups and the samples received for them, one JSON line per
+// group whose REs all arrived
+void Bench::write_downlink_dump() {
+  std::FILE* out = std::fopen(options_.dump_dl.c_str(), "w");
+  if (out == nullptr) {
+    fail("cannot write " + options_.dump_dl);
+    return;
+  }
+  const auto& received = dl_scoreboard_.received();
+  int written = 0;
+  for (const GroupPlan& plan : stimulus_.plans()) {
+    if (!plan.job.downlink || plan.re_count == 0) continue;
+    bool complete = true;
+    for (int re = 0; re < plan.re_count; ++re) complete = complete && received.count({plan.index, re});
+    if (!complete) continue;
+
+    const pra::Job& job = plan.job;
+    auto pair = [](const pra::Cplx16& value) {
+      return "[" + std::to_string(value.re) + "," + std::to_string(value.im) + "]";
+    };
+    std::string line = "{\"name\":\"group " + std::to_string(plan.index) + "\",\"job\":{\"n_rx\":" +
+                       std::to_string(job.n_rx) + ",\"n_layers\":" + std::to_string(job.n_layers) +
+                       ",\"n0\":" + std::to_string(job.n0) + ",\"rank_case\":" + (plan.rank_case ? "true" : "false") +
+                       "},\"h\":[";
+    for (int layer = 0; layer < job.n_layers; ++layer) {
+      line += layer ? ",[" : "[";
+      for (int antenna = 0; antenna < job.n_rx; ++antenna) line += (antenna ? "," : "") + pair(plan.h[layer][antenna]);
+      line += "]";
+    }
+    line += "],\"x\":[";
+    for (int re = 0; re < plan.re_count; ++re) {
+      line += re ? ",[" : "[";
+      for (int layer = 0; layer < job.n_layers; ++layer) line += (layer ? "," : "") + pair(plan.x[re][layer]);
+      line += "]";
+    }
+    line += "],\"out\":[";
+    for (int re = 0; re < plan.re_count; ++re) {
+      const pra::OutputRe& samples = received.at({plan.index, re});
+      line += re ? ",[" : "[";
+      for (int antenna = 0; antenna < job.n_rx; ++antenna) line += (antenna ? "," : "") + pair(samples[antenna]);
+      line += "]";
+    }
+    line += "]}\n";
+    std::fputs(line.c_str(), out);
+    ++written;
+  }
+  std::fclose(out);
+  std::printf("downlink groups written to %s: %d\n", options_.dump_dl.c_str(), written);
+  if (written == 0) fail("no complete downlink group to write to " + options_.dump_dl);
 }
 
 int Bench::run() {
@@ -407,8 +513,9 @@ int Bench::run() {
       const GroupPlan& last = stimulus_.plans()[phase_plans_.back()];
       const size_t final_plan = phase_plans_.size() - 1;
       run_until([&]() { return stream_plan_ > final_plan || (stream_plan_ == final_plan && stream_beat_ >= last.beats.size() / 2); });
-      std::printf("reset in mid-traffic at cycle %ld: %ld records checked, %zu in flight dropped\n", dut_.cycle(),
-                  scoreboard_.records(), scoreboard_.pending());
+      std::printf("reset in mid-traffic at cycle %ld: %ld records and %ld downlink REs checked, %zu and %zu dropped\n",
+                  dut_.cycle(), scoreboard_.records(), dl_scoreboard_.records(), scoreboard_.pending(),
+                  dl_scoreboard_.pending());
       continue;
     }
     run_until([this]() { return phase_done(); });
@@ -425,6 +532,24 @@ int Bench::run() {
   if (firmware_.errors() > 0) fail("APB: " + firmware_.first_error());
   if (options_.noise_free && scoreboard_.bit_errors() > 0) fail("bit errors on noise-free vectors");
   if (!stopped_ && !scoreboard_.done()) fail(std::to_string(scoreboard_.pending()) + " records never arrived");
+  if (dl_scoreboard_.mismatches() > 0) fail(std::to_string(dl_scoreboard_.mismatches()) + " downlink sample mismatches");
+  if (dl_scoreboard_.protocol_errors() > 0) {
+    fail(std::to_string(dl_scoreboard_.protocol_errors()) + " m_axis_dl protocol errors");
+  }
+  if (!stopped_ && !dl_scoreboard_.done()) {
+    fail(std::to_string(dl_scoreboard_.pending()) + " downlink REs never arrived");
+  }
+  if (options_.min_sqnr >= 0.0) {
+    if (dl_scoreboard_.records() == 0) {
+      fail("no downlink RE was received, so the SQNR is undefined");
+    } else if (!(dl_scoreboard_.sqnr() >= options_.min_sqnr)) {
+      char text[96];
+      std::snprintf(text, sizeof text, "SQNR %.2f dB below the target of %.1f dB", dl_scoreboard_.sqnr(),
+                    options_.min_sqnr);
+      fail(text);
+    }
+  }
+  if (!options_.dump_dl.empty()) write_downlink_dump();
 
   if (!options_.dump.empty()) {
     std::vector<std::string> problems;
@@ -434,6 +559,7 @@ int Bench::run() {
   }
 
   report(phases - 1);
+  report_downlink(phases - 1);
   std::printf("\ncycles simulated: %ld\n", dut_.cycle());
   if (failures_.empty()) {
     std::printf("pra_sim: PASS\n");

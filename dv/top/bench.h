@@ -38,6 +38,8 @@ class Bench {
   // RESULTS
   void fail(const std::string& text);
   void report(int phase);
+  void report_downlink(int phase);
+  void write_downlink_dump();
 
   Options options_;
   Stimulus& stimulus_;
@@ -45,6 +47,7 @@ class Bench {
   ApbMaster apb_;
   Firmware firmware_;
   Scoreboard scoreboard_;
+  DlScoreboard dl_scoreboard_;
   ContextDump dump_;
   std::mt19937_64 rng_;
 
@@ -60,15 +63,19 @@ class Bench {
   int pushes_done_ = 0;
   int popped_ = 0;
 
-  // Output stream hold check
+  // Output stream hold checks
   bool held_ = false;
   LlrBeat held_beat_;
+  bool dl_held_ = false;
+  DlBeat dl_held_beat_;
 
   // Progress and throughput
   long progress_cycle_ = 0;
   long first_beat_cycle_ = -1;
   long done_cycle_ = -1;
   long phase_vectors_ = 0;
+  long phase_precoded_ = 0;
+  long dl_done_cycle_ = -1;
   long beats_taken_ = 0;
   long beats_refused_ = 0;  // cycles with a beat offered and TREADY low
   long window_cycles_ = 0;

@@ -51,12 +51,19 @@ constexpr int kLlrKeepLow = 1;
 constexpr int kLlrDataLow = 33;
 constexpr int kLlrValidLow = 289;
 
+// pra_axis_dl_req_t: tvalid, tdata, tlast
+constexpr int kDlLastLow = 0;
+constexpr int kDlDataLow = 1;
 constexpr int kDlValidLow = 1025;
 
 }  // namespace
 
 bool operator==(const LlrBeat& a, const LlrBeat& b) {
   return a.valid == b.valid && a.bytes == b.bytes && a.keep == b.keep && a.last == b.last;
+}
+
+bool operator==(const DlBeat& a, const DlBeat& b) {
+  return a.valid == b.valid && a.lanes == b.lanes && a.last == b.last;
 }
 
 Dut::Dut(VerilatedContext* context, uint64_t seed) : context_(context) {
@@ -102,6 +109,8 @@ void Dut::set_rx(const RxBeat* beat) {
 
 void Dut::set_llr_ready(bool ready) { model_->llr_rsp_i = ready; }
 
+void Dut::set_dl_ready(bool ready) { model_->dl_rsp_i = ready; }
+
 void Dut::settle() {
   model_->clk_i = 0;
   model_->eval();
@@ -140,7 +149,16 @@ LlrBeat Dut::llr() const {
   return beat;
 }
 
-bool Dut::dl_valid() const { return get_bits(model_->dl_req_o.data(), kDlValidLow, 1); }
+DlBeat Dut::dl() const {
+  const uint32_t* words = model_->dl_req_o.data();
+  DlBeat beat;
+  beat.valid = get_bits(words, kDlValidLow, 1);
+  beat.last = get_bits(words, kDlLastLow, 1);
+  for (int lane = 0; lane < kLanes; ++lane) {
+    beat.lanes[lane] = static_cast<uint32_t>(get_bits(words, kDlDataLow + 32 * lane, 32));
+  }
+  return beat;
+}
 
 bool Dut::irq() const { return model_->irq_o & 1; }
 

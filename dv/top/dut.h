@@ -38,6 +38,14 @@ struct LlrBeat {
 
 bool operator==(const LlrBeat& a, const LlrBeat& b);
 
+struct DlBeat {
+  bool valid = false;
+  std::array<uint32_t, kLanes> lanes{};  // I low, Q high
+  bool last = false;
+};
+
+bool operator==(const DlBeat& a, const DlBeat& b);
+
 // Bits low to low + width - 1 of a packed value held in 32-bit words
 uint64_t field(const uint32_t* words, int low, int width);
 
@@ -73,6 +81,7 @@ class Dut {
   void set_apb(const ApbRequest& request);
   void set_rx(const RxBeat* beat);  // nullptr for idle
   void set_llr_ready(bool ready);
+  void set_dl_ready(bool ready);
 
   void settle();
   void tick();
@@ -80,7 +89,7 @@ class Dut {
   ApbResponse apb() const;
   bool rx_ready() const;
   LlrBeat llr() const;
-  bool dl_valid() const;
+  DlBeat dl() const;
   bool irq() const;
   EngineStats stats() const;
   std::array<EnginePorts, kEngines> engine_ports() const;

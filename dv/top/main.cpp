@@ -1,5 +1,6 @@
 #include <cstdio>
 #include <memory>
+#include <string>
 
 #include "bench.h"
 #include "options.h"
@@ -32,6 +33,12 @@ int main(int argc, char** argv) {
   if (options.rank_deficient) std::printf(", rank-deficient groups");
   if (options.slow_group) std::printf(", slow groups");
   std::printf("\n");
+  if (options.dl || options.mix) {
+    std::printf("         %s groups, %d antennas, condition number %s, backpressure %d%% on m_axis_dl%s\n",
+                options.dl ? "downlink" : "uplink and downlink", options.tx,
+                options.cond > 0.0 ? std::to_string(options.cond).c_str() : "i.i.d.", options.dl_backpressure,
+                options.unit_symbols ? ", unit symbols" : "");
+  }
 
   top::Stimulus stimulus(options);
   std::printf("stream scale %.4f, n0 raw %u, alpha raw %u, %zu groups planned\n", stimulus.input_scale(),

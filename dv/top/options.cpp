@@ -16,7 +16,9 @@ namespace {
                "               [--mmse] [--fill clamped|worst] [--backpressure P] [--gap N] [--gain G]\n"
                "               [--drop-tlast] [--spurious-tlast channel|sample] [--seq-gap] [--stale-group]\n"
                "               [--reset-mid] [--rank-deficient] [--all-fail] [--agree] [--noise-free]\n"
-               "               [--slow-group] [--require-throughput] [--watchdog N] [--dump FILE]\n");
+               "               [--slow-group] [--require-throughput] [--watchdog N] [--dump FILE]\n"
+               "               [--dl | --mix] [--tx N] [--cond C] [--dl-backpressure P] [--unit-symbols]\n"
+               "               [--min-sqnr DB] [--check-precoded] [--dump-dl FILE]\n");
   std::exit(2);
 }
 
@@ -76,7 +78,23 @@ Options parse_options(int argc, char** argv) {
     if (flag == "--variant") {
       options.variant = value();
     } else if (flag == "--dl") {
-      usage("--dl needs the precoder, which is not built yet");
+      options.dl = true;
+    } else if (flag == "--mix") {
+      options.mix = true;
+    } else if (flag == "--tx") {
+      options.tx = std::atoi(value().c_str());
+    } else if (flag == "--cond") {
+      options.cond = std::atof(value().c_str());
+    } else if (flag == "--dl-backpressure") {
+      options.dl_backpressure = std::atoi(value().c_str());
+    } else if (flag == "--unit-symbols") {
+      options.unit_symbols = true;
+    } else if (flag == "--min-sqnr") {
+      options.min_sqnr = std::atof(value().c_str());
+    } else if (flag == "--check-precoded") {
+      options.check_precoded = true;
+    } else if (flag == "--dump-dl") {
+      options.dump_dl = value();
     } else if (flag == "--rx") {
       options.rx = std::atoi(value().c_str());
     } else if (flag == "--layers") {
@@ -165,8 +183,20 @@ Options parse_options(int argc, char** argv) {
     if (!k_given) options.k = 2;
   }
 
+  if (options.tx < 0) options.tx = options.rx;
+  if (options.dl_backpressure < 0) options.dl_backpressure = options.backpressure;
+  if (options.dl && options.mix) usage("--dl and --mix exclude each other");
+
   if (options.rx < 1 || options.rx > pra::kMaxRx) usage("--rx must be 1 to 64");
-  if (options.layers < 1 || options.layers > pra::kMaxLayers || options.layers > options.rx) usage("bad --layers");
+  if (options.tx < 1 || options.tx > pra::kMaxRx) usage("--tx must be 1 to 64");
+  if (options.layers < 1 || options.layers > pra::kMaxLayers) usage("bad --layers");
+  if (!options.dl && options.layers > options.rx) usage("--layers must not exceed --rx");
+  if ((options.dl || options.mix) && options.layers > options.tx) usage("--layers must not exceed --tx");
+  if (options.cond != 0.0 && options.cond < 1.0) usage("--cond must be at least 1");
+  if (options.dl_backpressure > 95) usage("--dl-backpressure must be 0 to 95");
+  if ((options.unit_symbols || options.min_sqnr >= 0.0 || !options.dump_dl.empty()) && !options.dl && !options.mix) {
+    usage("--unit-symbols, --min-sqnr and --dump-dl need --dl or --mix");
+  }
   if (options.k < 1 || options.k > pra::kMaxK) usage("--k must be 1 to 64");
   if (options.segments < 1 || options.segments > pra::kMaxSegments) usage("--segments must be 1 to 16");
   if (options.group < 1 || options.group > pra::kMaxGroupSize) usage("--group must be 1 to 16");

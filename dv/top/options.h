@@ -32,6 +32,7 @@ struct Options {
   bool mmse = false;
   pra::Fill fill = pra::Fill::kClamped;
   int backpressure = 0;  // percent of cycles with TREADY low
+  int dl_backpressure = -1;  // m_axis_dl, same as backpressure when negative
   int gap = 0;           // idle cycles between input beats, 0 to gap
   double gain = 1.0;
 
@@ -42,6 +43,16 @@ struct Options {
   bool agree = false;
   bool noise_free = false;
   bool slow_group = false;
+
+  // Downlink
+  bool dl = false;          // every group is a downlink group
+  bool mix = false;         // uplink and downlink groups by turns
+  int tx = -1;              // antennas of downlink groups, rx when negative
+  double cond = 0.0;        // condition number of downlink channels, 0 for i.i.d.
+  bool unit_symbols = false;
+  double min_sqnr = -1.0;   // dB, checked when not negative
+  bool check_precoded = false;
+  std::string dump_dl;      // JSON lines of the downlink groups and output samples
 
   bool require_throughput = false;
   long watchdog = 20000;  // cycles without progress

@@ -26,6 +26,49 @@ uint32_t pack_lane(const pra::Cplx16& sample) {
   return static_cast<uint16_t>(sample.re) | (static_cast<uint32_t>(static_cast<uint16_t>(sample.im)) << 16);
 }
 
+// Orthonormal columns by modified Gram-Schmidt, [column][row]
+std::vector<std::vector<Complex>> orthonormal(int rows, int columns, std::normal_distribution<double>& normal,
+                                              std::mt19937_64& rng) {
+  std::vector<std::vector<Complex>> basis(columns, std::vector<Complex>(rows));
+  for (int column = 0; column < columns; ++column) {
+    auto& v = basis[column];
+    for (auto& entry : v) entry = Complex(normal(rng), normal(rng));
+    for (int previous = 0; previous < column; ++previous) {
+      Complex dot = 0.0;
+      for (int row = 0; row < rows; ++row) dot += std::conj(basis[previous][row]) * v[row];
+      for (int row = 0; row < rows; ++row) v[row] -= dot * basis[previous][row];
+    }
+    double norm = 0.0;
+    for (const auto& entry : v) norm += std::norm(entry);
+    for (auto& entry : v) entry /= std::sqrt(norm);
+  }
+  return basis;
+}
+
+// H = U S V^H with singular values spread log-evenly over the condition
+// number and sum of squares n, so that a column has unit norm on average
+std::vector<std::vector<Complex>> conditioned_channel(int rx, int layers, double cond,
+                                                      std::normal_distribution<double>& normal,
+                                                      std::mt19937_64& rng) {
+  const auto u = orthonormal(rx, layers, normal, rng);
+  const auto v = orthonormal(layers, layers, normal, rng);
+  std::vector<double> singular(layers, 1.0);
+  double energy = 0.0;
+  for (int k = 0; k < layers; ++k) {
+    if (layers > 1) singular[k] = std::pow(cond, -static_cast<double>(k) / (layers - 1));
+    energy += singular[k] * singular[k];
+  }
+  for (double& value : singular) value *= std::sqrt(layers / energy);
+
+  std::vector<std::vector<Complex>> h(layers, std::vector<Complex>(rx));
+  for (int layer = 0; layer < layers; ++layer) {
+    for (int antenna = 0; antenna < rx; ++antenna) {
+      for (int k = 0; k < layers; ++k) h[layer][antenna] += u[k][antenna] * singular[k] * std::conj(v[k][layer]);
+    }
+  }
+  return h;
+}
+
 }  // namespace
 
 int stage_of_depth(int depth, int layers) {
@@ -39,6 +82,12 @@ Stimulus::Stimulus(const Options& options) : options_(options) {
   n0_raw_ = static_cast<uint32_t>(
       std::clamp(std::round(n0 * input_scale_ * input_scale_ * 4294967296.0), 1.0, 4294967295.0));
   alpha_raw_ = static_cast<uint16_t>(std::clamp(std::lround(options.alpha * 256.0), 1L, 65535L));
+
+  // Downlink symbols are scaled for an output RMS of about 1/8 of full scale
+  dl_scale_ = 0.5 * std::min(1.0, std::sqrt(static_cast<double>(options.tx) / (16.0 * options.layers)));
+  dl_n0_raw_ = static_cast<uint32_t>(
+      std::clamp(std::round(n0 * dl_scale_ * dl_scale_ * 4294967296.0), 1.0, 4294967295.0));
+  symbol_scale_ = std::min(0.5, 0.125 * std::sqrt(static_cast<double>(options.tx) / options.layers));
 
   std::mt19937_64 rng(options.seed * 0x9e3779b97f4a7c15ull + 1);
   const int groups = static_cast<int>((options.vectors + options.group - 1) / options.group);
@@ -57,7 +106,11 @@ Stimulus::Stimulus(const Options& options) : options_(options) {
       plan.job.seq = static_cast<uint8_t>(pushes % 16);
       plan.wait_pushes = pushes + 1;
       ++pushes;
-      make_group(plan, rng);
+      if (options.dl || (options.mix && index % 2 == 1)) {
+        make_downlink_group(plan, rng);
+      } else {
+        make_group(plan, rng);
+      }
       plan.slow = options.slow_group && index < kSlowGroups;
       plan.rank_case = options.rank_deficient && plan.job.n_layers >= 2 && index % 3 == 1;
       if (plan.rank_case) plan.h[1] = plan.h[0];
@@ -154,26 +207,92 @@ void Stimulus::make_group(GroupPlan& plan, std::mt19937_64& rng) {
   }
 }
 
-void Stimulus::frame(GroupPlan& plan, std::mt19937_64& rng) {
-  const int blocks = (options_.rx + kLanes - 1) / kLanes;
-  const int channel_beats = options_.layers * blocks;
-  const int total = channel_beats + options_.group * blocks;
+void Stimulus::make_downlink_group(GroupPlan& plan, std::mt19937_64& rng) {
+  std::normal_distribution<double> normal(0.0, 1.0);
+  const int layers = options_.layers;
+  const int tx = options_.tx;
+  const std::vector<pra::Qam>& set = options_.qam_sets[plan.index % options_.qam_sets.size()];
 
-  // Lanes at or above n_rx carry junk, which the block must ignore
+  // Search fields must pass the push check even though the precoder ignores them
+  pra::Job& job = plan.job;
+  job.downlink = true;
+  job.n_rx = tx;
+  job.n_layers = layers;
+  for (int layer = 0; layer < pra::kMaxLayers; ++layer) job.qam[layer] = set[std::min<size_t>(layer, set.size() - 1)];
+  job.k = options_.k;
+  job.segments = options_.segments;
+  job.alpha = alpha_raw_;
+  job.n0 = dl_n0_raw_;
+  job.gain = static_cast<uint16_t>(std::clamp(std::lround(options_.gain * 4096.0), 1L, 65535L));
+  job.group_size = options_.group;
+  job.mmse = options_.mmse;
+  job.fill = options_.fill;
+
+  std::vector<std::vector<Complex>> h;
+  if (options_.cond > 0.0) {
+    h = conditioned_channel(tx, layers, options_.cond, normal, rng);
+  } else {
+    const double h_sigma = std::sqrt(0.5 / tx);
+    h.assign(layers, std::vector<Complex>(tx));
+    for (auto& column : h) {
+      for (auto& tap : column) tap = Complex(normal(rng), normal(rng)) * h_sigma;
+    }
+  }
+  plan.h.assign(layers, std::vector<pra::Cplx16>(tx));
+  for (int layer = 0; layer < layers; ++layer) {
+    for (int antenna = 0; antenna < tx; ++antenna) {
+      plan.h[layer][antenna] = {quantize(h[layer][antenna].real() * dl_scale_),
+                                quantize(h[layer][antenna].imag() * dl_scale_)};
+    }
+  }
+
+  // Unit symbols put 1/2 on one layer per RE, in turn
+  plan.x.assign(options_.group, {});
+  for (int re = 0; re < options_.group; ++re) {
+    for (int layer = 0; layer < layers; ++layer) {
+      if (options_.unit_symbols) {
+        plan.x[re][layer] = {static_cast<int16_t>(layer == re % layers ? 16384 : 0), 0};
+        continue;
+      }
+      const pra::Qam qam = job.qam[layer];
+      const uint32_t word = static_cast<uint32_t>(rng() & ((1u << pra::qam_bits(qam)) - 1));
+      const pra::Point symbol = pra::qam_map(qam, word);
+      const double scale = pra::qam_scale(qam) * symbol_scale_;
+      plan.x[re][layer] = {quantize(symbol.i * scale), quantize(symbol.q * scale)};
+    }
+  }
+}
+
+void Stimulus::frame(GroupPlan& plan, std::mt19937_64& rng) {
+  const int n_rx = plan.job.n_rx;
+  const int blocks = (n_rx + kLanes - 1) / kLanes;
+  const int re_beats = plan.job.downlink ? 1 : blocks;
+  const int channel_beats = plan.job.n_layers * blocks;
+  const int total = channel_beats + options_.group * re_beats;
+
+  // Lanes at or above n_rx, or n_layers for symbols, carry junk that the block must ignore
   auto beat_of = [&](const std::vector<pra::Cplx16>& samples, int block) {
     RxBeat beat;
     for (int lane = 0; lane < kLanes; ++lane) {
       const int antenna = block * kLanes + lane;
-      beat.lanes[lane] = antenna < options_.rx ? pack_lane(samples[antenna]) : static_cast<uint32_t>(rng());
+      beat.lanes[lane] = antenna < n_rx ? pack_lane(samples[antenna]) : static_cast<uint32_t>(rng());
     }
     return beat;
   };
 
   std::vector<RxBeat> beats;
-  for (int layer = 0; layer < options_.layers; ++layer) {
+  for (int layer = 0; layer < plan.job.n_layers; ++layer) {
     for (int block = 0; block < blocks; ++block) beats.push_back(beat_of(plan.h[layer], block));
   }
   for (int re = 0; re < options_.group; ++re) {
+    if (plan.job.downlink) {
+      RxBeat beat;
+      for (int lane = 0; lane < kLanes; ++lane) {
+        beat.lanes[lane] = lane < plan.job.n_layers ? pack_lane(plan.x[re][lane]) : static_cast<uint32_t>(rng());
+      }
+      beats.push_back(beat);
+      continue;
+    }
     for (int block = 0; block < blocks; ++block) beats.push_back(beat_of(plan.y[re], block));
   }
   beats.front().start = true;
@@ -188,11 +307,11 @@ void Stimulus::frame(GroupPlan& plan, std::mt19937_64& rng) {
     plan.framing_errors = 1;
   } else if (plan.slow) {
     // Channel and five REs, a long pause, then an early TLAST inside RE 5
-    const int cut = channel_beats + kSlowRes * blocks;
+    const int cut = channel_beats + kSlowRes * re_beats;
     beats.resize(cut + 1);
     beats[cut].pause = kSlowPause;
     beats[cut].last = true;
-    plan.re_count = (cut - channel_beats + 1) / blocks;
+    plan.re_count = (cut - channel_beats + 1) / re_beats;
     plan.framing_errors = 1;
   } else {
     switch (plan.scenario) {
@@ -212,7 +331,7 @@ void Stimulus::frame(GroupPlan& plan, std::mt19937_64& rng) {
       case Scenario::kTlastSample: {
         const int cut = channel_beats + static_cast<int>(rng() % (total - channel_beats - 1));
         beats[cut].last = true;
-        plan.re_count = (cut - channel_beats + 1) / blocks;
+        plan.re_count = (cut - channel_beats + 1) / re_beats;
         plan.framing_errors = 2;
         break;
       }
@@ -236,6 +355,12 @@ void Stimulus::frame(GroupPlan& plan, std::mt19937_64& rng) {
 
 void Stimulus::run_model(GroupPlan& plan) {
   if (plan.re_count == 0) return;
+  if (plan.job.downlink) {
+    const pra::Symbols complete(plan.x.begin(), plan.x.begin() + plan.re_count);
+    plan.precoded = pra::precode_model(plan.job, plan.h, complete);
+    plan.reference = pra::precode_reference(plan.job, plan.h, complete);
+    return;
+  }
   pra::Samples complete(plan.y.begin(), plan.y.begin() + plan.re_count);
   pra::Job job = plan.job;
   plan.group = pra::group_model(job, plan.h, complete);
@@ -250,7 +375,7 @@ void Stimulus::run_model(GroupPlan& plan) {
 std::vector<ExpectedRecord> Stimulus::expected(int phase) const {
   std::vector<ExpectedRecord> records;
   for (const GroupPlan& plan : plans_) {
-    if (plan.phase != phase) continue;
+    if (plan.phase != phase || plan.job.downlink) continue;
     for (int re = 0; re < plan.re_count; ++re) {
       ExpectedRecord record;
       record.group = plan.index;
@@ -265,10 +390,33 @@ std::vector<ExpectedRecord> Stimulus::expected(int phase) const {
   return records;
 }
 
+std::vector<ExpectedDl> Stimulus::expected_dl(int phase) const {
+  std::vector<ExpectedDl> records;
+  for (const GroupPlan& plan : plans_) {
+    if (plan.phase != phase || !plan.job.downlink) continue;
+    for (int re = 0; re < plan.re_count; ++re) {
+      ExpectedDl record;
+      record.group = plan.index;
+      record.re = re;
+      record.n_rx = plan.job.n_rx;
+      record.last = re == plan.re_count - 1;
+      record.samples = plan.precoded.out[re];
+      record.reference = plan.reference.out[re];
+      records.push_back(std::move(record));
+    }
+  }
+  return records;
+}
+
 StatTotals Stimulus::model_totals(int phase) const {
   StatTotals totals;
   for (const GroupPlan& plan : plans_) {
     if (plan.phase != phase || plan.re_count == 0) continue;
+    if (plan.job.downlink) {
+      totals.rank_deficient += plan.precoded.ctx.rank_deficient;
+      totals.precoded += plan.re_count;
+      continue;
+    }
     totals.rank_deficient += plan.group.ctx.rank_deficient;
     for (const pra::DetectResult& result : plan.detected) {
       ++totals.vectors;

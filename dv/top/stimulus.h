@@ -8,6 +8,7 @@
 #include "options.h"
 #include "pra_detect_model.h"
 #include "pra_group_model.h"
+#include "pra_precode_model.h"
 
 namespace top {
 
@@ -30,6 +31,15 @@ struct ExpectedRecord {
   std::vector<uint8_t> model;  // model hard decisions
 };
 
+struct ExpectedDl {
+  int group = 0;
+  int re = 0;
+  int n_rx = 0;
+  bool last = false;
+  pra::OutputRe samples{};
+  std::vector<pra::CplxD> reference;  // double precision, sample units
+};
+
 // One entry of the stream: a group as sent, with the job it was pushed with
 struct GroupPlan {
   int index = 0;          // position in the plan
@@ -39,6 +49,7 @@ struct GroupPlan {
   pra::Job job;
   pra::ChannelCols h;
   pra::Samples y;
+  pra::Symbols x;  // downlink groups
   std::vector<std::vector<uint8_t>> sent;  // per RE
   Scenario scenario = Scenario::kNone;
   bool slow = false;
@@ -51,6 +62,8 @@ struct GroupPlan {
 
   pra::GroupResult group;
   std::vector<pra::DetectResult> detected;
+  pra::PrecodeResult precoded;
+  pra::PrecodeReference reference;
 };
 
 struct StatTotals {
@@ -61,6 +74,7 @@ struct StatTotals {
   long dropped = 0;
   long vectors = 0;
   long rank_deficient = 0;
+  long precoded = 0;  // downlink REs
 };
 
 class Stimulus {
@@ -71,19 +85,26 @@ class Stimulus {
   double input_scale() const { return input_scale_; }
   uint32_t n0_raw() const { return n0_raw_; }
   uint16_t alpha_raw() const { return alpha_raw_; }
+  double symbol_scale() const { return symbol_scale_; }
+  uint32_t dl_n0_raw() const { return dl_n0_raw_; }
 
   // Expected records of one phase, in stream order
   std::vector<ExpectedRecord> expected(int phase) const;
+  std::vector<ExpectedDl> expected_dl(int phase) const;
   StatTotals model_totals(int phase) const;
   int expected_framing_errors(int phase) const;
 
  private:
   void make_group(GroupPlan& plan, std::mt19937_64& rng);
+  void make_downlink_group(GroupPlan& plan, std::mt19937_64& rng);
   void frame(GroupPlan& plan, std::mt19937_64& rng);
   void run_model(GroupPlan& plan);
 
   Options options_;
   double input_scale_ = 0.5;
+  double dl_scale_ = 0.5;      // channel scale of downlink groups
+  double symbol_scale_ = 0.5;  // RMS of a downlink symbol lane
+  uint32_t dl_n0_raw_ = 0;
   uint32_t n0_raw_ = 0;
   uint16_t alpha_raw_ = 64;
   std::vector<GroupPlan> plans_;

@@ -2,13 +2,13 @@
 TOP_OBJ := $(BUILD)/top
 TOP_RTL := $(shell sed -e 's/[[:space:]]*\#.*//' rtl/pra_inline.f)
 TOP_SRCS := $(sort $(wildcard dv/top/*.cpp)) \
-	model/pra_group_model.cpp model/pra_detect_model.cpp model/pra_qam.cpp
+	model/pra_group_model.cpp model/pra_detect_model.cpp model/pra_qam.cpp model/pra_precode_model.cpp
 TOP_HDRS := $(wildcard dv/top/*.h model/*.h include/*.h)
 TOP_CLASSES := $(basename $(notdir $(TOP_SRCS)))
 TOP_DIRS := $(abspath dv/top model)
 TOP_CFLAGS := -O2 -I$(abspath dv/top) -I$(abspath model) -I$(abspath include)
 
-.PHONY: sim throughput
+.PHONY: sim throughput precode-sqnr
 sim: $(BUILD)/pra_sim
 
 # The harness sources are handed to the generated makefile at build time, so
@@ -33,5 +33,10 @@ throughput: $(BUILD)/pra_sim
 	$(BUILD)/pra_sim --variant inline --rx 64 --layers 4 --qam 64,64,64,64 --k 32 \
 	  --segments 16 --esn0 20 --vectors 4096 --seed 11
 
-# The NumPy factor check runs pra_sim, so it waits for the build
+# Precoder SQNR of the requirements, with their 45 dB as the pass mark
+precode-sqnr: $(BUILD)/pra_sim
+	$(BUILD)/pra_sim --variant inline --dl --tx 64 --layers 8 --cond 100 --vectors 2048 --min-sqnr 45
+
+# The NumPy checks run pra_sim, so they wait for the build
 run-py-test_top_factor: sim
+run-py-test_precode_weights: sim

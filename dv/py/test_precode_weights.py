@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+import pra_ref as ref
+
+# Each RE carries 1/2 on one layer, so its output is half a column of W
+UNIT_AMPLITUDE = 0.5
+
+# N0 is 40 dB below the signal, so regularization moves H^T W from the
+# identity by about 1e-4 at these condition numbers
+RUNS = [
+    ("four layers, 64 antennas", ["--tx", "64", "--layers", "4", "--cond", "2", "--vectors", "32"]),
+    ("eight layers, 32 antennas", ["--tx", "32", "--layers", "8", "--cond", "3", "--vectors", "32"]),
+    ("one layer, 16 antennas", ["--tx", "16", "--layers", "1", "--vectors", "16"]),
+]
+COMMON = ["--dl", "--unit-symbols", "--esn0", "40", "--group", "16"]
+
+IDENTITY_TOLERANCE = 1e-2
+NORM_TOLERANCE = 1e-2
+PHASE_TOLERANCE = 1e-2
+
+
+def check_group(record, messages):
+    job = record["job"]
+    name = record["name"]
+    n = job["n_layers"]
+    n_rx = job["n_rx"]
+    ok = True
+
+    def fail(text):
+        nonlocal ok
+        ok = False
+        messages.append(f"{name}: {text}")
+
+    h = ref.from_raw(np.asarray(record["h"]).reshape(n, n_rx, 2), 15).T
+    x = ref.from_raw(np.asarray(record["x"]).reshape(-1, n, 2), 15)
+    out = ref.from_raw(np.asarray(record["out"]).reshape(-1, n_rx, 2), 15)
+
+    # Columns of W from the unit-symbol REs, repeats must agree
+    w = np.full((n_rx, n), np.nan, dtype=complex)
+    for re in range(x.shape[0]):
+        layers = np.flatnonzero(np.abs(x[re]) > 0)
+        if len(layers) != 1 or not np.isclose(x[re, layers[0]], UNIT_AMPLITUDE):
+            fail(f"RE {re} does not carry a unit symbol")
+            return ok, None
+        column = out[re] / UNIT_AMPLITUDE
+        layer = layers[0]
+        if np.isnan(w[0, layer]):
+            w[:, layer] = column
+        elif not np.array_equal(w[:, layer], column):
+            fail(f"RE {re} gives another column {layer} than an earlier RE of the group")
+    if np.isnan(w).any():
+        fail("not every layer had a unit-symbol RE")
+        return ok, None
+
+    # H^T W against a positive real multiple of the identity
+    t = h.T @ w
+    c = np.trace(t) / n
+    if abs(c) == 0:
+        fail("H^T W has a zero trace")
+        return ok, None
+    off = np.linalg.norm(t - c * np.eye(n)) / (abs(c) * np.sqrt(n))
+    phase = abs(np.angle(c))
+    norm = np.linalg.norm(w) ** 2 / n
+    if not off <= IDENTITY_TOLERANCE:
+        fail(f"H^T W is {off:.3g} away from a scaled identity (relative Frobenius)")
+    if not phase <= PHASE_TOLERANCE:
+        fail(f"the scale of H^T W has a phase of {phase:.3g} rad, the weights are not conjugated")
+    if not abs(norm - 1.0) <= NORM_TOLERANCE:
+        fail(f"||W||_F^2 / n_layers is {norm:.5f}")
+    return ok, (off, phase, abs(norm - 1.0))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="NumPy check of the precoder weights that pra_inline applies.")
+    parser.add_argument("--seed", type=int, default=3)
+    parser.add_argument("--build", default="build")
+    args = parser.parse_args()
+
+    build = os.path.join(ref.REPO, args.build) if not os.path.isabs(args.build) else args.build
+    simulator = os.path.join(build, "pra_sim")
+    if not os.path.exists(simulator):
+        print(f"test_precode_weights: FAIL ({simulator} is missing, run make sim)")
+        return 1
+
+    messages = []
+    checked = 0
+    passed = 0
+    worst = [0.0, 0.0, 0.0]
+    for index, (title, options) in enumerate(RUNS):
+        dump = os.path.join(build, "top", f"precode_{args.seed}_{index}.jsonl")
+        os.makedirs(os.path.dirname(dump), exist_ok=True)
+        if os.path.exists(dump):
+            os.remove(dump)
+        command = [simulator, "--variant", "inline", "--seed", str(args.seed), "--dump-dl", dump] + COMMON + options
+        run = subprocess.run(command, capture_output=True, text=True)
+        last = run.stdout.strip().splitlines()[-1] if run.stdout.strip() else "no output"
+        print(f"{title}: {last}")
+        if run.returncode != 0:
+            messages.append(f"{title}: pra_sim exited with {run.returncode}")
+        if not os.path.exists(dump):
+            messages.append(f"{title}: no dump written")
+            continue
+        with open(dump) as stream:
+            records = [json.loads(line) for line in stream if line.strip()]
+        if not records:
+            messages.append(f"{title}: no downlink group in the dump")
+        for record in records:
+            ok, errors = check_group(record, messages)
+            checked += 1
+            passed += ok
+            if errors:
+                worst = [max(a, b) for a, b in zip(worst, errors)]
+
+    for message in messages[:20]:
+        print(message)
+    print(f"groups checked {checked}, passed {passed}, worst distance from a scaled identity {worst[0]:.3g}, "
+          f"phase {worst[1]:.3g} rad, power error {worst[2]:.3g}")
+    status = 0 if checked > 0 and not messages else 1
+    print("test_precode_weights: PASS" if status == 0 else "test_precode_weights: FAIL")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
