@@ -3,9 +3,10 @@ Top-level verification
 
 We verify the inline build end to end with ``build/pra_sim``, a C++ Verilator
 harness around ``pra_inline``. It plays firmware on the APB4 port, a source
-on ``s_axis_rx`` and a sink on ``m_axis_llr``, and it compares every LLR
-bit-exactly with the group-pipeline and detection models in RE order. The
-models and the harness are written from the interface, register and algorithm
+on ``s_axis_rx`` and sinks on ``m_axis_llr`` and ``m_axis_dl``. It compares
+every LLR bit-exactly with the group-pipeline and detection models, and every
+precoded sample with the precoder model, in RE order. The models and the
+harness are written from the interface, register, algorithm and precoder
 notes, never from the RTL. Unit testbenches cover the units on their own and
 are not described here.
 
@@ -35,7 +36,9 @@ outputs and takes the rising edge.
   cuts the stream into records by the expected bit count, checks TKEEP and
   TLAST on every beat, and checks that a beat held under backpressure does
   not change.
-* ``m_axis_dl`` must stay idle.
+* The sink of ``m_axis_dl`` drops TREADY in its own random share of cycles
+  and checks its beats as the downlink section below describes. In an
+  uplink run it must stay idle.
 
 The model starts with every flop and memory at a random value
 (``+verilator+rand+reset+2``) and with assertions on. An assertion failure,
@@ -43,20 +46,76 @@ an LLR mismatch, a protocol error, an APB error, a missing record, 20,000
 cycles without progress or the overall cycle limit each fail the run with exit
 code 1.
 
+Downlink
+~~~~~~~~
+
+With ``--dl`` every group is a downlink group, and with ``--mix`` uplink and
+downlink groups alternate, starting with an uplink group. A downlink group
+has ``--tx`` antennas, which defaults to ``--rx``.
+
+* The channel is H = U S V^H with random unitary U and V and singular values
+  spread evenly in dB from 1 down to 1/``--cond``, normalized so that a
+  column has unit norm on average. Without ``--cond`` the entries are i.i.d.
+  CN(0, 1/N_r).
+* H is quantized to s0.15 with the scale rule of the uplink, and the job
+  gets N0 = 10^(-Es/N0 / 10) in that scale squared.
+* Each RE carries a random QAM symbol per layer, times its constellation
+  scale and a symbol scale of min(0.5, 0.125 sqrt(n_tx / n_layers)). This
+  puts the output RMS near 1/8 of full scale. Symbol lanes at or above
+  ``n_layers`` carry random values.
+* The job leaves its MMSE bit clear unless ``--mmse`` is given, so the
+  tests also show that a downlink group is loaded whatever that bit says.
+
+The precoder model (``model/pra_precode_model.cpp``) follows the steps of
+the precoder note. It takes M and the exponent from the group-pipeline
+model, run with the loading on and without pivoting, and forms B, the norm,
+the scaled factor, W and every output sample. A double-precision reference
+computes W = conj(H (H^H H + N0 I)^-1), scaled to ||W||_F^2 = n_layers, and
+the outputs from the same quantized H, N0 and symbols. The model also gives
+the rank-deficient flag of a downlink group. We take the loading to apply to
+the flag as well, so a singular downlink channel is flagged whatever its MMSE
+bit.
+
+The sink cuts ``m_axis_dl`` into REs of ceil(n_tx / 32) beats and checks
+every beat:
+
+* lanes at or above ``n_tx`` are zero,
+* TLAST is set on the last beat of the last complete RE of a group and on
+  no other beat,
+* a beat held under backpressure does not change,
+* every sample equals the model's.
+
+The two output streams are checked separately, each in its own order,
+because the interface lets the LLRs of an uplink group and the samples of a
+later downlink group leave in either order. ``--dl-backpressure`` sets the
+share of cycles with TREADY low on ``m_axis_dl`` and defaults to the value
+of ``--backpressure``.
+
+A downlink run prints the sample mismatches, the SQNR of the received
+samples against the double-precision reference with the model's own SQNR
+beside it, the samples at the rails, and the downlink rate. The rate is the
+window from the first input beat to the last ``m_axis_dl`` beat, divided by
+the groups and by the REs. ``--min-sqnr`` makes the SQNR a pass criterion.
+
+``--unit-symbols`` puts 1/2 on layer r mod ``n_layers`` of RE r and zero on
+the other layers, so that each RE shows one column of W. ``--dump-dl FILE``
+writes every downlink group whose REs all arrived as a JSON line with the
+job, H, the symbols and the received samples.
+
 Reset
 ~~~~~
 
 Every run starts with a reset of 4 cycles. The harness checks that TREADY,
-PREADY and the LLR TVALID are low in every reset cycle and in the first cycle
-after it. It drives the setup phase of an ``ID`` read in the last reset cycle,
+PREADY and the TVALID of both output streams are low in every reset cycle
+and in the first cycle after it. It drives the setup phase of an ``ID`` read in the last reset cycle,
 so the access phase falls in the first cycle after reset. That access must be
 extended by one cycle and then return 0x5052_0100. A read of ``BUILD`` must
 then return 0x0040_8440.
 
 With ``--reset-mid`` the run resets the block halfway through the last group
 of a first batch, while earlier groups are still in the engines and the ROB.
-Records of the first batch that arrived before the reset are checked, and the
-rest are dropped. A second batch of fresh jobs then runs with sequence
+Records and downlink REs of the first batch that arrived before the reset
+are checked, and the rest are dropped. A second batch of fresh jobs then runs with sequence
 numbers from 0 and is checked in full, including every counter.
 
 End-of-run checks
@@ -68,22 +127,31 @@ them with values it derives from the stimulus and the models.
 =====================  ========================================================
 register               expected
 =====================  ========================================================
-``CNT_VECTORS``        records of the batch
+``CNT_VECTORS``        LLR records of the batch
 ``CNT_FRAMING``        framing errors of the injected cases, see below
 ``FRAMING_SEQ``        sequence number of the last framing case
-``CNT_RANK_DEF``       groups the model flags as rank deficient
+``CNT_RANK_DEF``       uplink and downlink groups the model flags as rank
+                       deficient
 ``CNT_RETRY``          retries in the model
 ``CNT_FALLBACK``       fallbacks in the model
 ``CNT_DROPPED``        dropped paths in the model
 ``CNT_REFUSED``        0
 ``CNT_BUS_ERROR``      0
+``CNT_PRECODED``       downlink REs of the batch, with ``--check-precoded``
 ``QUEUE.LEVEL``        0
 ``STATUS``             exactly the bits of the events above
 ``irq_o``              high exactly when ``STATUS`` is nonzero, every bit enabled
 =====================  ========================================================
 
+``CNT_PRECODED`` is specified, but the register block of this branch does
+not have it yet and answers its offset with PSLVERR. Its check is therefore
+switched off unless ``--check-precoded`` is given, and no test passes that
+option. When the counter is in the register block, the option belongs on
+every ``dl_`` and ``mix_`` test line.
+
 The framing errors of each case follow the framing table of the interface
-note:
+note. The same cases apply to downlink groups, where the sample part is the
+symbol part:
 
 =====================================  =======  ================================
 case                                   errors   LLRs expected
@@ -134,8 +202,8 @@ Options
 ==============================  ==================================================
 option                          meaning
 ==============================  ==================================================
-``--variant inline``            the only build so far, ``lookaside`` and ``--dl``
-                                exit with code 2
+``--variant inline``            the only build so far, ``lookaside`` exits with
+                                code 2
 ``--rx``, ``--layers``          antennas and layers (64 and 4)
 ``--qam``                       QAM order per layer, for example ``64,64,64,64``.
                                 Sets separated by ``/`` are used by turns, one per
@@ -147,7 +215,8 @@ option                          meaning
 ``--seed``                      stimulus and random initial state
 ``--mmse``, ``--fill``          loading, ``clamped`` or ``worst`` fill
 ``--backpressure P``            TREADY of ``m_axis_llr`` low in P percent of
-                                cycles
+                                cycles, and of ``m_axis_dl`` unless
+                                ``--dl-backpressure`` is given
 ``--gap N``                     0 to N idle cycles before each input beat
 ``--drop-tlast``                missing TLAST
 ``--spurious-tlast``            early TLAST in the ``channel`` or ``sample`` part
@@ -161,6 +230,20 @@ option                          meaning
 ``--slow-group``                the first five groups are slow groups
 ``--require-throughput``        a throughput miss fails the run
 ``--dump FILE``                 context dump for the NumPy check
+``--dl``                        every group is a downlink group
+``--mix``                       uplink and downlink groups by turns
+``--tx``                        antennas of downlink groups (``--rx``)
+``--cond C``                    condition number of downlink channels, i.i.d.
+                                when not given
+``--dl-backpressure P``         TREADY of ``m_axis_dl`` low in P percent of
+                                cycles
+``--unit-symbols``              one layer at 1/2 per downlink RE, in turn
+``--example-channel``           every downlink channel is h = [1, j] (scaled),
+                                with ``--tx 2 --layers 1``
+``--min-sqnr DB``               an SQNR below DB fails the run
+``--check-precoded``            read and check ``CNT_PRECODED``
+``--dump-dl FILE``              downlink groups and received samples for the
+                                NumPy check
 ==============================  ==================================================
 
 The framing cases are placed on every third group from the second on, and
@@ -253,6 +336,48 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
      - 512 vectors at the throughput operating point
      - rate at group size 16 (DR-08), survivors, examinations and occupancy
        per stage (DR-06, DR-07)
+   * - ``dl_sqnr_cond1``, ``dl_sqnr_cond10``, ``dl_sqnr_cond100``
+     - downlink, 64 antennas, eight layers, condition numbers 1, 10 and 100,
+       128 to 256 REs, ``--min-sqnr 45``
+     - samples bit-exact, SQNR of at least 45 dB against double precision
+   * - ``dl_one_layer``
+     - one layer on 40 antennas, 20 percent backpressure
+     - a second beat with lanes 8 to 31 zero, held beats
+   * - ``dl_four_layers``
+     - four layers on 64 antennas, condition number 10
+     - SQNR and samples at four layers
+   * - ``dl_16_antennas``
+     - four layers on 16 antennas, condition number 10
+     - one beat per RE with lanes 16 to 31 zero
+   * - ``dl_example_channel``
+     - the one-layer channel h = [1, j] on two antennas
+     - DR-19 case against the model and the double-precision reference
+   * - ``dl_group_size_1``
+     - downlink groups of one RE
+     - TLAST on every RE, rate at group size 1
+   * - ``mix_back_to_back``
+     - uplink and downlink groups of 16 by turns at full input rate
+     - a downlink group entering the Gram unit while the vectors of the
+       uplink group before it are in the engines, and the reverse, with both
+       outputs checked
+   * - ``mix_backpressure``
+     - uplink and downlink groups of 8 by turns, 30 percent backpressure on
+       both output streams, input gaps of 0 to 1
+     - one output stream stalled while the other runs
+   * - ``dl_reset_mid``
+     - uplink and downlink groups by turns, reset halfway through a downlink
+       group, 20 percent backpressure, then a fresh batch
+     - reset in mid-downlink traffic and the access in the first cycle after
+       it
+   * - ``dl_cut_channel``
+     - downlink groups of 8 with an early TLAST in the channel part
+     - the cut group produces nothing, later groups are exact
+   * - ``dl_cut_symbols``
+     - downlink groups of 8 with an early TLAST in the symbol part
+     - the complete REs leave, TLAST on the last of them
+   * - ``dl_rank_deficient``
+     - every third downlink group with two equal columns
+     - samples still exact, flag and ``CNT_RANK_DEF`` from the model
 
 ``dv/py/test_top_factor.py`` runs ``pra_sim`` three times with ``--dump``
 (mixed orders at 64 antennas, eight layers with loading at 32 antennas, and
@@ -261,6 +386,20 @@ it checks the block exponent, radius, step, MMSE bias and LLR scale, the
 V-BLAST order, L against NumPy's Cholesky within a relative Frobenius error
 of 2^-10, and A through z = A y_s within the same bound. Groups with equal
 columns must carry the rank-deficient flag.
+
+``dv/py/test_precode_weights.py`` runs ``pra_sim`` four times with
+``--dl --unit-symbols --esn0 40 --dump-dl``: four layers on 64 antennas at
+condition number 2, eight layers on 32 antennas at condition number 3, one
+layer on 16 antennas with an i.i.d. channel, and the one-layer example
+h = [1, j] of the interface note (DR-19). From the received samples
+it rebuilds W and checks with NumPy alone that H^T W is a positive real
+multiple of the identity within a relative Frobenius error of 10^-2, that the
+phase of that multiple is below 10^-2 rad, and that ||W||_F^2 is n_layers
+within 1 percent. Unconjugated weights fail the first two checks.
+
+The precoder SQNR of the requirements is ``make precode-sqnr``. It runs
+``--dl --tx 64 --layers 8 --cond 100 --vectors 2048`` with ``--min-sqnr
+45``, so the 45 dB target is its pass mark.
 
 The throughput measurement of the requirements is ``make throughput``. It
 runs 4,096 vectors at 20 dB with seed 11 and is kept out of ``make test`` for
@@ -286,11 +425,6 @@ in the first cycle after each reset.
 Planned for units not yet built
 -------------------------------
 
-* Precoder (DR-19): for a well-conditioned complex channel with small N0,
-  H^T W must be a scaled identity within the SQNR target, and the one-layer
-  case h = [1, j] must give a received amplitude of 2 (conjugated weights).
-  SQNR against double precision at condition number 100 with
-  ``--dl --tx 64 --layers 8 --cond 100 --vectors 2048``.
 * Lookaside DMA (DR-13, DR-22): a descriptor with K = 0, one with group size
   0 and one with a reserved QAM code, each followed by good descriptors. The
   bad descriptor must issue no data read, get an error status with its cause

@@ -19,6 +19,7 @@ RUNS = [
     ("four layers, 64 antennas", ["--tx", "64", "--layers", "4", "--cond", "2", "--vectors", "32"]),
     ("eight layers, 32 antennas", ["--tx", "32", "--layers", "8", "--cond", "3", "--vectors", "32"]),
     ("one layer, 16 antennas", ["--tx", "16", "--layers", "1", "--vectors", "16"]),
+    ("h = [1, j]", ["--tx", "2", "--layers", "1", "--example-channel", "--vectors", "16"]),
 ]
 COMMON = ["--dl", "--unit-symbols", "--esn0", "40", "--group", "16"]
 

@@ -18,7 +18,7 @@ namespace {
                "               [--reset-mid] [--rank-deficient] [--all-fail] [--agree] [--noise-free]\n"
                "               [--slow-group] [--require-throughput] [--watchdog N] [--dump FILE]\n"
                "               [--dl | --mix] [--tx N] [--cond C] [--dl-backpressure P] [--unit-symbols]\n"
-               "               [--min-sqnr DB] [--check-precoded] [--dump-dl FILE]\n");
+               "               [--example-channel] [--min-sqnr DB] [--check-precoded] [--dump-dl FILE]\n");
   std::exit(2);
 }
 
@@ -89,6 +89,8 @@ Options parse_options(int argc, char** argv) {
       options.dl_backpressure = std::atoi(value().c_str());
     } else if (flag == "--unit-symbols") {
       options.unit_symbols = true;
+    } else if (flag == "--example-channel") {
+      options.example_channel = true;
     } else if (flag == "--min-sqnr") {
       options.min_sqnr = std::atof(value().c_str());
     } else if (flag == "--check-precoded") {
@@ -194,8 +196,11 @@ Options parse_options(int argc, char** argv) {
   if ((options.dl || options.mix) && options.layers > options.tx) usage("--layers must not exceed --tx");
   if (options.cond != 0.0 && options.cond < 1.0) usage("--cond must be at least 1");
   if (options.dl_backpressure > 95) usage("--dl-backpressure must be 0 to 95");
-  if ((options.unit_symbols || options.min_sqnr >= 0.0 || !options.dump_dl.empty()) && !options.dl && !options.mix) {
-    usage("--unit-symbols, --min-sqnr and --dump-dl need --dl or --mix");
+  if (options.example_channel && (options.tx != 2 || options.layers != 1)) {
+    usage("--example-channel needs --tx 2 --layers 1");
+  }
+  if ((options.unit_symbols || options.example_channel || options.min_sqnr >= 0.0 || !options.dump_dl.empty()) && !options.dl && !options.mix) {
+    usage("--unit-symbols, --example-channel, --min-sqnr and --dump-dl need --dl or --mix");
   }
   if (options.k < 1 || options.k > pra::kMaxK) usage("--k must be 1 to 64");
   if (options.segments < 1 || options.segments > pra::kMaxSegments) usage("--segments must be 1 to 16");

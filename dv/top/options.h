@@ -50,6 +50,7 @@ struct Options {
   int tx = -1;              // antennas of downlink groups, rx when negative
   double cond = 0.0;        // condition number of downlink channels, 0 for i.i.d.
   bool unit_symbols = false;
+  bool example_channel = false;  // h proportional to [1, j] on every downlink group
   double min_sqnr = -1.0;   // dB, checked when not negative
   bool check_precoded = false;
   std::string dump_dl;      // JSON lines of the downlink groups and output samples

@@ -229,7 +229,9 @@ void Stimulus::make_downlink_group(GroupPlan& plan, std::mt19937_64& rng) {
   job.fill = options_.fill;
 
   std::vector<std::vector<Complex>> h;
-  if (options_.cond > 0.0) {
+  if (options_.example_channel) {
+    h = {{Complex(0.5, 0.0), Complex(0.0, 0.5)}};
+  } else if (options_.cond > 0.0) {
     h = conditioned_channel(tx, layers, options_.cond, normal, rng);
   } else {
     const double h_sigma = std::sqrt(0.5 / tx);
