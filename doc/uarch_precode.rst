@@ -1,0 +1,230 @@
+Downlink precoder
+=================
+
+``pra_precode`` turns the factor of a downlink group and the group's stored
+channel columns into a weight matrix W (n_rx by n_layers), normalizes it and
+applies it to every RE of the group. It is built from three parts:
+
+* an input store with three group slots, each holding the channel columns
+  and the symbol beats of one group,
+* a former (``pra_precode_form``) that computes W from the factor with 32
+  wide complex MACs, finds its Frobenius norm and scales it,
+* an applier (``pra_precode_apply``) with 64 complex MACs that takes one
+  layer column across all antennas per cycle and drives ``m_axis_dl``.
+
+W is double buffered, so the weights of the next group are formed while the
+REs of the current one are precoded.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock, asynchronous active-low reset
+   * - ``beat_valid_i``, ``beat_ready_o``
+     - in, out
+     - logic
+     - framed beat handshake from the ingress
+   * - ``beat_i``
+     - in
+     - ``beat_t`` (``pra_beat_t``)
+     - channel, symbol and close beats of downlink groups
+   * - ``fact_valid_i``, ``fact_ready_o``
+     - in, out
+     - logic
+     - factorization handshake
+   * - ``fact_i``
+     - in
+     - ``fact_t`` (``pra_fact_t``)
+     - M, exponent and job of a downlink group
+   * - ``dl_req_o``, ``dl_rsp_i``
+     - out, in
+     - ``axis_req_t``, ``axis_rsp_t``
+     - ``m_axis_dl``
+   * - ``event_o``
+     - out
+     - ``event_t`` (``pra_event_t``)
+     - ``re_precoded`` pulse, all other fields zero
+
+``beat_ready_o`` and ``fact_ready_o`` are low in reset and in the first cycle
+after it, and ``dl_req_o.tvalid`` is low in reset.
+
+Weights
+-------
+
+We follow the interface specification: W = conj(H D G^-1 D) with
+G = D (H^H H + N0 I) D, scaled so that ||W||_F^2 = n_layers. The
+constellation scales cancel, because D G^-1 D = (H^H H + N0 I)^-1, so the
+job's QAM orders do not affect the precoder. The Gram unit always loads a
+downlink group with ``n0``, and the factorization does not pivot it, so
+``perm`` is the identity and depth equals layer.
+
+The factorization delivers M = L'^-1, lower triangular, with
+G_s = L'^H L' and therefore G_s^-1 = M M^H, where
+G_s = 2^e (H^H H + N0 I) is the block-scaled Gram matrix of the group
+note. With the scaled channel H_s = 2^(e/2) H we have
+
+  H_s G_s^-1 = 2^(-e/2) H (H^H H + N0 I)^-1,
+
+which differs from the unnormalized weights only by a positive scalar that
+the normalization removes. We form it in two products:
+
+* B = H_s M. Its columns are nearly orthonormal, because
+  B^H B = I - N0_s M^H M, so every entry of B is below 1 in magnitude.
+* W_s = B M^H, so that W = conj(W_s) sqrt(n_layers) / ||W_s||_F.
+
+B keeps the wide dynamic range of M out of the stored intermediate, which is
+why we do not form G^-1 first.
+
+Arithmetic
+----------
+
+The notation follows the group pipeline note: rnd(v, s) rounds half up by an
+arithmetic shift of s bits, and sat_w(v) clamps to the w-bit two's complement
+range. We add ssat_w(v), which clamps to [-(2^(w-1) - 1), 2^(w-1) - 1] so
+that a negation cannot overflow. Complex values are rounded and saturated
+part by part. Every sum below is exact before its single rounding. We index
+layers by j, k, l from 0 to n - 1 (n = ``n_layers``) and antennas by a
+from 0 to 63.
+
+Inputs:
+
+* h[a][j], the raw s0.15 channel sample of layer j at antenna a, zero for
+  a >= ``n_rx``,
+* m[j][k] = ``fact.m[j][k]``, raw s8.23 (32 bits), zero for j < k,
+* e = ``fact.grp.exp``, even, in [-8, 30],
+* x[r][k], the raw s0.15 symbol of layer k in RE r (lane k of the RE's
+  symbol beat).
+
+Steps, all on raw integers:
+
+#. B. For every antenna and k < n,
+   acc = sum over j from k to n - 1 of h[a][j] m[j][k] (38 fraction bits),
+   and b[a][k] = ssat_18(rnd(acc, 22 - e/2)). B is s1.16. The shift lies in
+   [7, 26].
+#. Norm. For every antenna and k < n,
+   acc = sum over l from 0 to k of conj(b[a][l]) m[k][l] (39 fraction bits)
+   and v[a][k] = sat_18(rnd(acc, 30)), which is conj(W_s) as s8.9. Then
+   N2 = sum over a and k of (v.re^2 + v.im^2), exact, at 18 fraction bits.
+#. Reciprocal square root. x = rnd(N2 ``seg_recip(n)``, 4), clamped to
+   [1, 2^48 - 1], where ``seg_recip`` is the round(2^16 / n) table of
+   ``pra_pkg``. This is N2 / n at 30 fraction bits. The reciprocal square
+   root of the group note (seed table and two Newton steps, section
+   "Reciprocal square root") gives (y, a) with
+   1/sqrt(x 2^-30) = y 2^-30 2^(14 - a).
+#. Scaled factor. For every j <= k < n,
+   m'[k][j] = sat_32(rnd(m[k][j] y, 16 + a)), still s8.23. This is the
+   group note's scale(v) applied to M, so m' = sqrt(n) M / ||W_s||_F.
+#. Weights. For every antenna and k < n,
+   acc = sum over l from 0 to k of conj(b[a][l]) m'[k][l] (39 fraction
+   bits) and w[a][k] = sat_18(rnd(acc, 24)). W is s2.15.
+#. Precoding. For RE r and every antenna,
+   acc = sum over k < n of w[a][k] x[r][k] (30 fraction bits) and the output
+   sample is t[r][a] = sat_16(rnd(acc, 15)), s0.15.
+
+The conjugate is taken on b as ssat_18 allows, so v and w are already the
+conjugated weights. Lanes at or above ``n_rx`` come out as zero, because h
+and therefore b and w are zero there. A channel of all zeros gives N2 = 0,
+x = 1 and zero outputs.
+
+Precision
+---------
+
+The group note bounds M at s8.23 to an error of 2^-24 per part, and M has
+a norm of at most 1/sqrt(lambda_min(G_s)), about 2^7.7 at condition number
+100. The error in B M^H therefore weighs most, and we estimate it against the
+ideal H_s^H W_s = I - N0_s G_s^-1, whose Frobenius norm is about
+sqrt(n).
+
+* M. An error dM in M moves H_s^H B M^H by about ||G_s|| ||dM|| ||M||, that
+  is 8 * 6 * 2^-24 * 2^7.7 = 2^-10.7 at eight layers, or 2^-12.2 relative,
+  about 73 dB.
+* B. Rounding at 16 fraction bits gives about 2^-17.8 per entry, and
+  ||H_s^H dB M^H|| is about 2^7.7 times that over the n by n result, which
+  is 2^-8.6 absolute or about 2^-10 relative (60 dB).
+* Norm. v at 9 fraction bits moves N2 by about 2^-9.8 relative for
+  ||W_s||_F >= 1, which holds at small N0 because the eigenvalues of G_s
+  are at most n. The gain then errs by about 2^-10.8 (65 dB).
+* W. At s2.15 an entry errs by 2^-15 / sqrt(6). With ||W||_F^2 = n the
+  received signal per layer is about n sigma_min^2 / 1.4 for a channel whose
+  singular values are spread evenly in dB over a factor of 100, and the
+  error reaching a layer is n 2^-30 / 6, about 64 dB at eight layers.
+* Output. Rounding t to s0.15 adds 2^-30 / 6 per antenna and reaches a
+  layer through a unit column, about 68 dB for symbols of rms 0.5.
+
+Together these give an estimated SQNR of about 57 dB at condition number 100,
+against the 45 dB target. The estimate is analytic. The model and the
+``--dl --cond 100`` run of the harness measure it.
+
+Outputs saturate when the symbols are too large for the weights. Each
+antenna carries about n / 64 of the symbol power, so symbols up to an rms of
+about 0.5 leave at least 6 dB of headroom at eight layers.
+
+Storage and order
+-----------------
+
+The input store has three slots, each with 16 words of 1024 bits for the
+channel columns (address (col, block)) and 16 words of 256 bits for the
+symbol beats (lanes 0 to 7 of each RE). Channel lanes at or above ``n_rx``
+are written as zero. A slot is taken by the first beat of a group and held
+until its last RE has been issued to the MACs. ``beat_ready_o`` is high
+while the slot being filled is free. A close beat ends the fill:
+
+* with ``drop`` set the group was cut in its channel part, the slot is
+  reopened for the next group, and the Gram unit drops it as well, so no
+  factor comes for it;
+* otherwise the slot is closed with ``re_count`` complete REs, and only
+  those are precoded.
+
+Factors of downlink groups arrive in stream order and pair with the closed
+slots in order. The former accepts a factor when it is idle and the W
+buffer it will write is free. It then runs the steps above in this order:
+B (n(n+1)/2 cycles per antenna block), the norm pass (the same count), the
+norm sum, the reciprocal square root, the scaled factor (one entry a cycle),
+and the weight pass (the same count again). The W buffer then passes to the
+applier, and the former is free for the next factor.
+
+The applier takes groups in order. For each RE it issues one layer a cycle,
+reading one column of W for all 64 antennas and the layer's symbol, and
+after the last layer it rounds the 64 sums into the output queue. An RE is
+issued only when the queue has room for it, so backpressure on
+``m_axis_dl`` stalls the applier and never loses a sum. When the last RE of
+a group has been issued, its slot and its W buffer are released.
+
+An RE leaves as ceil(n_rx / 32) beats, antennas 0 to 31 first. ``tlast``
+is set on the last beat of RE ``re_count`` - 1. A group with no complete RE
+produces nothing on the stream. ``event_o.re_precoded`` is asserted in the
+cycle in which the last beat of an RE is taken.
+
+Sharing with the uplink
+-----------------------
+
+The ingress, the Gram unit and the factorization take uplink and downlink
+groups in stream order. After the factorization, ``pra_inline`` sends each
+factor to the whitening unit or to the precoder by ``job.downlink``, in
+order, through the factor's own handshake. A downlink factor therefore
+waits only for the precoder, and an uplink factor only for the whitening
+unit. Neither consumer holds the other's input, so a group of one kind is
+held up by the other only when both share the Gram unit or the
+factorization.
+
+Rates
+-----
+
+With n layers, b antenna blocks (1 for ``n_rx`` <= 32, else 2) and g REs:
+
+* the former takes 3 b n(n+1)/2 cycles of MAC issue plus about 60 cycles of
+  pipeline, norm and scaling per group,
+* the applier takes max(n, b) cycles per RE while the stream is ready.
+
+At four layers, 64 antennas and group size 16 the factorization (147 cycles
+a group) sets the rate, which is about 9.2 cycles per RE. At group size 1 it
+is 147 cycles per RE.
