@@ -433,7 +433,7 @@ module pra_chol #(
       .layers_i         (valid_layers),
       .n0_i             (job_q.n0),
       .exp_i            (exp_q),
-      .mmse_i           (job_q.mmse),
+      .mmse_i           (job_q.mmse || job_q.downlink),
       .square_valid_i   (square_valid_q[1] && !square_tag_q[1].scalar),
       .square_copy_i    (square_tag_q[1].copy),
       .square_transfer_i(square_tag_q[1].transfer),

@@ -311,7 +311,7 @@ module pra_gram #(
         if ((row <= col) && (col < int'(mac_job_q.n_layers))) begin
           load_q[row][col].re <= {acc_q[row][col].re, 2'b00};
           load_q[row][col].im <= {acc_q[row][col].im, 2'b00};
-          if ((row == col) && mac_job_q.mmse) begin
+          if ((row == col) && (mac_job_q.mmse || mac_job_q.downlink)) begin
             load_q[row][col].re <= {acc_q[row][col].re, 2'b00} + LoadW'(mac_job_q.n0);
           end
         end else begin

@@ -17,10 +17,7 @@ module pra_inline #(
     output llr_req_t  llr_req_o,
     input  axis_rsp_t llr_rsp_i,
     output dl_req_t   dl_req_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The precoder is not built yet, so the downlink stream never waits.
     input  axis_rsp_t dl_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic      irq_o
 );
 
@@ -30,7 +27,7 @@ module pra_inline #(
   localparam int unsigned ReqPerEngine = 5;
   localparam int unsigned NumReq = Engines * ReqPerEngine;
   localparam int unsigned QueueDepth = Cfg.job_queue_depth;
-  localparam int unsigned NumEvents = QueueDepth + 1 + Engines;
+  localparam int unsigned NumEvents = QueueDepth + 2 + Engines;
   localparam int unsigned PopW = $clog2(JobQueueDepth + 1);
   localparam int unsigned ListCountW = $clog2(Engines * Cfg.rob_depth + 1);
   localparam int unsigned RobHwmW = 8;
@@ -41,6 +38,7 @@ module pra_inline #(
   pra_event_t     [ NumEvents-1:0] events;
   pra_event_t     [QueueDepth-1:0] framer_events;
   pra_event_t                      chol_event;
+  pra_event_t                      precode_event;
   pra_event_t     [   Engines-1:0] engine_events;
   logic                            rob_late;
   logic           [ListCountW-1:0] rob_high_water;
@@ -56,6 +54,7 @@ module pra_inline #(
     for (int unsigned e = 0; e < Engines; e++) begin
       events[QueueDepth+1+e] = engine_events[e];
     end
+    events[QueueDepth+1+Engines] = precode_event;
   end
 
   pra_csr #(
@@ -63,7 +62,7 @@ module pra_inline #(
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t),
       .NumEvents(NumEvents),
-      .HasPrecoder(1'b0),
+      .HasPrecoder(1'b1),
       .RobHwmW(RobHwmW)
   ) u_csr (
       .clk_i(clk_i),
@@ -90,6 +89,9 @@ module pra_inline #(
   pra_beat_t whiten_beat;
   logic      whiten_beat_valid;
   logic      whiten_beat_ready;
+  pra_beat_t precode_beat;
+  logic      precode_beat_valid;
+  logic      precode_beat_ready;
 
   pra_ingress #(
       .Cfg(Cfg),
@@ -109,9 +111,9 @@ module pra_inline #(
       .whiten_beat_o(whiten_beat),
       .whiten_valid_o(whiten_beat_valid),
       .whiten_ready_i(whiten_beat_ready),
-      .precode_beat_o(),
-      .precode_valid_o(),
-      .precode_ready_i(1'b1)
+      .precode_beat_o(precode_beat),
+      .precode_valid_o(precode_beat_valid),
+      .precode_ready_i(precode_beat_ready)
   );
 
   // GRAM AND FACTORIZATION
@@ -121,6 +123,10 @@ module pra_inline #(
   pra_fact_t fact;
   logic      fact_valid;
   logic      fact_ready;
+  logic      whiten_fact_valid;
+  logic      whiten_fact_ready;
+  logic      precode_fact_valid;
+  logic      precode_fact_ready;
 
   pra_gram #(
       .Cfg(Cfg)
@@ -149,20 +155,27 @@ module pra_inline #(
       .event_o(chol_event)
   );
 
+  // FACTOR ROUTING
+  // Each factor goes to its own consumer in stream order, so a stalled
+  // consumer holds only the factorization output.
+  assign whiten_fact_valid = fact_valid && !fact.grp.job.downlink;
+  assign precode_fact_valid = fact_valid && fact.grp.job.downlink;
+  assign fact_ready = fact.grp.job.downlink ? precode_fact_ready : whiten_fact_ready;
+
   // WHITENING, CONTEXTS AND DISPATCH
-  logic         [   Engines-1:0]             vec_valid;
-  pra_vec_t                                  vec           [Engines];
-  logic         [   Engines-1:0]             vec_ready;
-  logic         [   Engines-1:0]             rob_free;
-  logic         [   Engines-1:0][RobIdxW-1:0] rob_tag;
-  logic         [   Engines-1:0]             rob_alloc;
-  logic         [    NumReq-1:0]             ctx_req_valid;
-  pra_ctx_req_t                              ctx_req       [NumReq];
-  logic         [    NumReq-1:0]             ctx_req_ready;
-  logic         [    NumReq-1:0]             ctx_rsp_valid;
-  pra_ctx_rsp_t                              ctx_rsp;
-  logic         [   Engines-1:0]             release_valid;
-  logic         [   Engines-1:0][  SlotW-1:0] release_slot;
+  logic         [Engines-1:0]              vec_valid;
+  pra_vec_t                                vec           [Engines];
+  logic         [Engines-1:0]              vec_ready;
+  logic         [Engines-1:0]              rob_free;
+  logic         [Engines-1:0][RobIdxW-1:0] rob_tag;
+  logic         [Engines-1:0]              rob_alloc;
+  logic         [ NumReq-1:0]              ctx_req_valid;
+  pra_ctx_req_t                            ctx_req       [ NumReq];
+  logic         [ NumReq-1:0]              ctx_req_ready;
+  logic         [ NumReq-1:0]              ctx_rsp_valid;
+  pra_ctx_rsp_t                            ctx_rsp;
+  logic         [Engines-1:0]              release_valid;
+  logic         [Engines-1:0][  SlotW-1:0] release_slot;
 
   pra_whiten #(
       .Cfg(Cfg)
@@ -172,9 +185,9 @@ module pra_inline #(
       .beat_valid_i(whiten_beat_valid),
       .beat_i(whiten_beat),
       .beat_ready_o(whiten_beat_ready),
-      .fact_valid_i(fact_valid),
+      .fact_valid_i(whiten_fact_valid),
       .fact_i(fact),
-      .fact_ready_o(fact_ready),
+      .fact_ready_o(whiten_fact_ready),
       .vec_valid_o(vec_valid),
       .vec_o(vec),
       .vec_ready_i(vec_ready),
@@ -194,14 +207,14 @@ module pra_inline #(
   // ENGINES
   // The statistics are read by the testbench only and left to synthesis
   // to remove.
-  logic [Engines-1:0][3:0][31:0] engine_survivors;
-  logic [Engines-1:0][3:0][31:0] engine_examined;
-  logic [Engines-1:0][3:0][31:0] engine_occupancy;
-  logic [Engines-1:0][31:0]      engine_vectors;
-  logic [31:0]                   rob_max_latency;
-  pra_llr_rec_t                  [Engines-1:0] llr_rec;
-  pra_engine_pkg::pra_rob_info_t [Engines-1:0] llr_info;
-  logic                          [Engines-1:0] llr_valid;
+  logic                          [Engines-1:0][ 3:0][31:0] engine_survivors;
+  logic                          [Engines-1:0][ 3:0][31:0] engine_examined;
+  logic                          [Engines-1:0][ 3:0][31:0] engine_occupancy;
+  logic                          [Engines-1:0][31:0]       engine_vectors;
+  logic                          [       31:0]             rob_max_latency;
+  pra_llr_rec_t                  [Engines-1:0]             llr_rec;
+  pra_engine_pkg::pra_rob_info_t [Engines-1:0]             llr_info;
+  logic                          [Engines-1:0]             llr_valid;
 
   for (genvar e = 0; e < Engines; e++) begin : g_engine
     logic         [ReqPerEngine-1:0] engine_req_valid;
@@ -280,6 +293,22 @@ module pra_inline #(
   );
 
   // DOWNLINK
-  assign dl_req_o = '0;
+  pra_precode #(
+      .Cfg(Cfg),
+      .axis_req_t(dl_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_precode (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .beat_valid_i(precode_beat_valid),
+      .beat_ready_o(precode_beat_ready),
+      .beat_i(precode_beat),
+      .fact_valid_i(precode_fact_valid),
+      .fact_ready_o(precode_fact_ready),
+      .fact_i(fact),
+      .dl_req_o(dl_req_o),
+      .dl_rsp_i(dl_rsp_i),
+      .event_o(precode_event)
+  );
 
 endmodule

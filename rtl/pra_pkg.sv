@@ -58,6 +58,11 @@ package pra_pkg;
   localparam int unsigned MW = 32;
   localparam int unsigned MFracW = 23;
 
+  // Precoder intermediate B (s1.16) and weights W (s2.15)
+  localparam int unsigned PrecodeW = 18;
+  localparam int unsigned PrecodeBFracW = 16;
+  localparam int unsigned PrecodeWFracW = 15;
+
   // Path metric, radius and thresholds: u8.16, saturating
   localparam int unsigned MetricW = 24;
   localparam int unsigned MetricFracW = 16;
@@ -239,6 +244,11 @@ package pra_pkg;
     logic signed [MW-1:0] im;
     logic signed [MW-1:0] re;
   } pra_cplx_m_t;
+
+  typedef struct packed {
+    logic signed [PrecodeW-1:0] im;
+    logic signed [PrecodeW-1:0] re;
+  } pra_cplx_w_t;
 
   typedef struct packed {
     logic signed [ZW-1:0] im;
