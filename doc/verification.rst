@@ -107,16 +107,18 @@ Reset
 
 Every run starts with a reset of 4 cycles. The harness checks that TREADY,
 PREADY and the TVALID of both output streams are low in every reset cycle
-and in the first cycle after it. It drives the setup phase of an ``ID`` read in the last reset cycle,
-so the access phase falls in the first cycle after reset. That access must be
-extended by one cycle and then return 0x5052_0100. A read of ``BUILD`` must
+and in the first cycle after it. It drives the setup phase of an ``ID`` read
+in the last reset cycle, so the access phase falls in the first cycle after
+reset. That access must be extended by one cycle and then return
+0x5052_0100. A read of ``BUILD`` must
 then return 0x0040_8440.
 
 With ``--reset-mid`` the run resets the block halfway through the last group
 of a first batch, while earlier groups are still in the engines and the ROB.
 Records and downlink REs of the first batch that arrived before the reset
-are checked, and the rest are dropped. A second batch of fresh jobs then runs with sequence
-numbers from 0 and is checked in full, including every counter.
+are checked, and the rest are dropped. A second batch of fresh jobs then
+runs with sequence numbers from 0 and is checked in full, including every
+counter.
 
 End-of-run checks
 ~~~~~~~~~~~~~~~~~
