@@ -68,7 +68,8 @@ module pra_precode_apply #(
 
   function automatic logic signed [SampleW-1:0] round_sat(logic signed [AccW-1:0] value);
     logic signed [AccW:0] rounded;
-    rounded = ({value[AccW-1], value} + (AccW + 1)'(1 << (PrecodeWFracW - 1))) >>> PrecodeWFracW;
+    rounded = (AccW + 1)'(value) + (AccW + 1)'(1 << (PrecodeWFracW - 1));
+    rounded = rounded >>> PrecodeWFracW;
     if (rounded > (AccW + 1)'(16'sh7fff)) begin
       return 16'sh7fff;
     end else if (rounded < -(AccW + 1)'(17'sh0_8000)) begin

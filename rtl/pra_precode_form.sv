@@ -98,7 +98,7 @@ module pra_precode_form #(
   function automatic logic signed [AccW-1:0] round_shift(logic signed [AccW-1:0] value,
                                                          logic [ShiftW-1:0] shift);
     logic signed [AccW:0] sum;
-    sum = {value[AccW-1], value} + ((AccW + 1)'(1) << (shift - 1'b1));
+    sum = (AccW + 1)'(value) + ((AccW + 1)'(1) << (shift - 1'b1));
     return AccW'(sum >>> shift);
   endfunction
 
@@ -155,7 +155,7 @@ module pra_precode_form #(
   logic [LaneSteps:1] lane_valid_q;
   pra_cplx_m_t operand_m_q[1:2];
   pra_cplx_w_t [Lanes-1:0] b_data;
-  logic signed [Lanes-1:0][1:0][AW-1:0] operand_a_q;  // [lane][im, re]
+  pra_cplx_w_t [Lanes-1:0] operand_a_q;
   parts_t [Lanes-1:0] parts_q;
   acc_t [Lanes-1:0] sum_q;
   acc_t [Lanes-1:0] acc_q;
@@ -330,11 +330,11 @@ module pra_precode_form #(
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       if (lane_ctl_q[1].pass == PassB) begin
-        operand_a_q[lane][0] <= AW'(h_data_i[lane].re);
-        operand_a_q[lane][1] <= AW'(h_data_i[lane].im);
+        operand_a_q[lane].re <= AW'(h_data_i[lane].re);
+        operand_a_q[lane].im <= AW'(h_data_i[lane].im);
       end else begin
-        operand_a_q[lane][0] <= b_data[lane].re;
-        operand_a_q[lane][1] <= -b_data[lane].im;
+        operand_a_q[lane].re <= b_data[lane].re;
+        operand_a_q[lane].im <= -b_data[lane].im;
       end
     end
   end
@@ -354,14 +354,14 @@ module pra_precode_form #(
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      parts_q[lane].rr_hi <= PartW'(operand_a_q[lane][0]) * PartW'(m_re_hi);
-      parts_q[lane].rr_lo <= PartW'(operand_a_q[lane][0]) * PartW'(m_re_lo);
-      parts_q[lane].ii_hi <= PartW'(operand_a_q[lane][1]) * PartW'(m_im_hi);
-      parts_q[lane].ii_lo <= PartW'(operand_a_q[lane][1]) * PartW'(m_im_lo);
-      parts_q[lane].ri_hi <= PartW'(operand_a_q[lane][0]) * PartW'(m_im_hi);
-      parts_q[lane].ri_lo <= PartW'(operand_a_q[lane][0]) * PartW'(m_im_lo);
-      parts_q[lane].ir_hi <= PartW'(operand_a_q[lane][1]) * PartW'(m_re_hi);
-      parts_q[lane].ir_lo <= PartW'(operand_a_q[lane][1]) * PartW'(m_re_lo);
+      parts_q[lane].rr_hi <= PartW'(operand_a_q[lane].re) * PartW'(m_re_hi);
+      parts_q[lane].rr_lo <= PartW'(operand_a_q[lane].re) * PartW'(m_re_lo);
+      parts_q[lane].ii_hi <= PartW'(operand_a_q[lane].im) * PartW'(m_im_hi);
+      parts_q[lane].ii_lo <= PartW'(operand_a_q[lane].im) * PartW'(m_im_lo);
+      parts_q[lane].ri_hi <= PartW'(operand_a_q[lane].re) * PartW'(m_im_hi);
+      parts_q[lane].ri_lo <= PartW'(operand_a_q[lane].re) * PartW'(m_im_lo);
+      parts_q[lane].ir_hi <= PartW'(operand_a_q[lane].im) * PartW'(m_re_hi);
+      parts_q[lane].ir_lo <= PartW'(operand_a_q[lane].im) * PartW'(m_re_lo);
     end
   end
 
@@ -541,17 +541,23 @@ module pra_precode_form #(
       scale_part_q[part][1] <= (2 * HiW + 2)'(m_hi) * (2 * HiW + 2)'(y_lo);
       scale_part_q[part][2] <= (2 * HiW + 2)'(m_lo) * (2 * HiW + 2)'(y_hi);
       scale_part_q[part][3] <= (2 * HiW + 2)'(m_lo) * (2 * HiW + 2)'(y_lo);
-      scale_sum_q[part] <= (ScaleW'(scale_part_q[part][0]) <<< (2 * HiW))
-          + (ScaleW'(scale_part_q[part][1]) <<< HiW) + (ScaleW'(scale_part_q[part][2]) <<< HiW)
-          + ScaleW'(scale_part_q[part][3]);
-      scale_round_q[part] <= scale_sum_q[part] + (ScaleW'(1) << (scale_shift - 1'b1));
+      scale_sum_q[part] <= (ScaleW'($signed(
+          scale_part_q[part][0]
+      )) <<< (2 * HiW)) + (ScaleW'($signed(
+          scale_part_q[part][1]
+      )) <<< HiW) + (ScaleW'($signed(
+          scale_part_q[part][2]
+      )) <<< HiW) + ScaleW'($signed(
+          scale_part_q[part][3]
+      ));
+      scale_round_q[part] <= $signed(scale_sum_q[part]) + (ScaleW'(1) << (scale_shift - 1'b1));
     end
 
     if (scale_valid_q[ScaleSteps-1]) begin
       for (int unsigned part = 0; part < 2; part++) begin
         logic signed [ScaleW-1:0] shifted;
         logic signed [MW-1:0] clamped;
-        shifted = scale_round_q[part] >>> scale_shift;
+        shifted = $signed(scale_round_q[part]) >>> scale_shift;
         if (shifted > MTop) begin
           clamped = MW'(MTop);
         end else if (shifted < -MTop - 1) begin
