@@ -76,7 +76,7 @@ lint-slang:
 # every unit below the engines' generate loop is also elaborated on its own
 # at the full configuration. A flat run of the four-engine top takes over
 # half an hour, and the engines are identical instances.
-ELAB_UNITS := pra_csr pra_ingress pra_gram pra_chol pra_whiten pra_rob pra_egress \
+ELAB_UNITS := pra_csr pra_ingress pra_gram pra_chol pra_whiten pra_rob pra_egress pra_precode \
 	pra_$(VARIANT)_one_engine
 ELAB_FILES := -f rtl/pra_$(VARIANT).f syn/wrappers/pra_$(VARIANT)_one_engine.sv
 
