@@ -213,7 +213,17 @@ module pra_precode_apply #(
   entry_t head;
 
   assign push = valid_q[Steps] && ctl_q[Steps].last;
-  assign head = queue_q[read_ptr_q];
+
+  // The queue is flops, so it is written and read through per-entry selects
+  // rather than as an inferred memory.
+  always_comb begin
+    head = queue_q[0];
+    for (int unsigned entry = 1; entry < QueueDepth; entry++) begin
+      if (read_ptr_q == QueueIdxW'(entry)) begin
+        head = queue_q[entry];
+      end
+    end
+  end
   assign take = (count_q != '0) && dl_rsp_i.tready;
   assign pop = take && (beat_q == head.last_block);
   assign re_done_o = pop;
@@ -239,13 +249,15 @@ module pra_precode_apply #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      for (int unsigned lane = 0; lane < AllLanes; lane++) begin
-        queue_q[write_ptr_q].lanes[lane].re <= round_sat(acc_q[lane].re);
-        queue_q[write_ptr_q].lanes[lane].im <= round_sat(acc_q[lane].im);
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      if (push && (write_ptr_q == QueueIdxW'(entry))) begin
+        for (int unsigned lane = 0; lane < AllLanes; lane++) begin
+          queue_q[entry].lanes[lane].re <= round_sat(acc_q[lane].re);
+          queue_q[entry].lanes[lane].im <= round_sat(acc_q[lane].im);
+        end
+        queue_q[entry].last <= ctl_q[Steps].re_last;
+        queue_q[entry].last_block <= ctl_q[Steps].last_block;
       end
-      queue_q[write_ptr_q].last <= ctl_q[Steps].re_last;
-      queue_q[write_ptr_q].last_block <= ctl_q[Steps].last_block;
     end
   end
 
