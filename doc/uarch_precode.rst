@@ -178,11 +178,11 @@ are written as zero. A slot is taken by the first beat of a group and held
 until its last RE has been issued to the MACs. ``beat_ready_o`` is high
 while the slot being filled is free. A close beat ends the fill:
 
-* with ``drop`` set the group was cut in its channel part, the slot is
-  reopened for the next group, and the Gram unit drops it as well, so no
-  factor comes for it;
-* otherwise the slot is closed with ``re_count`` complete REs, and only
-  those are precoded.
+* with ``drop`` set the group was cut in its channel part or has no
+  complete RE, the slot is reopened for the next group, and the Gram unit
+  drops it as well, so no factor comes for it;
+* otherwise the slot is closed with ``re_count`` complete REs (at least
+  one), and only those are precoded.
 
 Factors of downlink groups arrive in stream order and pair with the closed
 slots in order. The former accepts a factor when it is idle and the W
@@ -200,9 +200,8 @@ issued only when the queue has room for it, so backpressure on
 a group has been issued, its slot and its W buffer are released.
 
 An RE leaves as ceil(n_rx / 32) beats, antennas 0 to 31 first. ``tlast``
-is set on the last beat of RE ``re_count`` - 1. A group with no complete RE
-produces nothing on the stream. ``event_o.re_precoded`` is asserted in the
-cycle in which the last beat of an RE is taken.
+is set on the last beat of RE ``re_count`` - 1. ``event_o.re_precoded`` is
+asserted in the cycle in which the last beat of an RE is taken.
 
 Sharing with the uplink
 -----------------------
@@ -219,12 +218,27 @@ factorization.
 Rates
 -----
 
-With n layers, b antenna blocks (1 for ``n_rx`` <= 32, else 2) and g REs:
+With n layers, b antenna blocks (1 for ``n_rx`` <= 32, else 2) and g REs,
+the three MAC passes issue b n(n+1)/2 cycles each. With the drains between
+them, the reciprocal square root and the scaled factor, the former takes
+one factor every 3 b n(n+1)/2 + n(n+1)/2 + 47 cycles. The applier takes
+max(n, b) cycles per RE while the stream is ready.
 
-* the former takes 3 b n(n+1)/2 cycles of MAC issue plus about 60 cycles of
-  pipeline, norm and scaling per group,
-* the applier takes max(n, b) cycles per RE while the stream is ready.
+The unit testbench (``make unit-pra_precode``) measures the former with
+every factor ready at once and one RE per group:
 
-At four layers, 64 antennas and group size 16 the factorization (147 cycles
-a group) sets the rate, which is about 9.2 cycles per RE. At group size 1 it
-is 147 cycles per RE.
+.. list-table::
+   :header-rows: 1
+
+   * - layers (64 antennas)
+     - 1
+     - 4
+     - 8
+   * - cycles per factor
+     - 54
+     - 117
+     - 299
+
+At four layers the factorization (147 cycles a group) sets the downlink
+rate. At eight layers the former needs 299 cycles against its 291, so the
+former sets the rate there.

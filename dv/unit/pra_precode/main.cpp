@@ -175,7 +175,10 @@ class Bench {
     first_after_reset_ = false;
 
     if (beat_fire) accept_beat();
-    if (fact_fire) facts_.pop_front();
+    if (fact_fire) {
+      facts_.pop_front();
+      fact_cycles_.push_back(cycle_);
+    }
     if (top_->rst_ni) {
       // A beat once offered stays offered until it is taken
       offer_beat_ = !beats_.empty() && ((offer_beat_ && !beat_fire) || !rng_.chance(gap_));
@@ -200,6 +203,16 @@ class Bench {
     first_after_reset_ = true;
     progress_ = cycle_;
   }
+
+  void set_fact_delay(bool on) { fact_delay_ = on; }
+
+  // Factor handshakes of the last run, back to back once the stores are full
+  double fact_interval(size_t skip) const {
+    if (fact_cycles_.size() < skip + 2) return 0.0;
+    return static_cast<double>(fact_cycles_.back() - fact_cycles_[skip]) / static_cast<double>(fact_cycles_.size() - 1 - skip);
+  }
+
+  void clear_fact_cycles() { fact_cycles_.clear(); }
 
   bool busy() const { return !beats_.empty() || !facts_.empty() || !expected_.empty(); }
 
@@ -293,7 +306,7 @@ class Bench {
 
     // The factorization follows the close beat after the Gram unit
     const Group& g = *beat.group;
-    facts_.push_back({&g, cycle_ + rng_.range(20, 220)});
+    facts_.push_back({&g, cycle_ + (fact_delay_ ? rng_.range(20, 220) : 0)});
     const int blocks = (g.job.n_rx + kLanes - 1) / kLanes;
     const int res = static_cast<int>(g.expect.out.size());
     for (int re = 0; re < res; ++re) {
@@ -365,6 +378,8 @@ class Bench {
   bool dl_ready_ = true;
   bool first_after_reset_ = false;
   bool last_re_end_ = false;
+  bool fact_delay_ = true;
+  std::vector<long> fact_cycles_;
   double worst_sqnr_ = 1e9;
 };
 
@@ -426,6 +441,16 @@ int main(int argc, char** argv) {
   }
   bench.add(make_group(rng, "cut in the symbols", 4, 64, 8, 3, 1.0, 20.0));
   bench.run_until_drained();
+
+  // Forming rate with the factors ready at once and one RE per group
+  bench.set_fact_delay(false);
+  for (int layers : {1, 4, 8}) {
+    bench.clear_fact_cycles();
+    for (int i = 0; i < 8; ++i) bench.add(make_group(rng, "rate", layers, 64, 1, 1, 1.0, 20.0));
+    bench.run_until_drained();
+    std::printf("tb_pra_precode: %d layers, 64 antennas: one factor every %.1f cycles\n", layers, bench.fact_interval(2));
+  }
+  bench.set_fact_delay(true);
 
   // Random groups with gaps and backpressure
   bench.set_traffic(0.2, 0.3);
