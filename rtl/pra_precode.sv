@@ -46,7 +46,7 @@ module pra_precode #(
     return AntBlockW'(rx_minus_one >> $clog2(Lanes));
   endfunction
 
-  // Ports open only in the first cycle after reset
+  // Inputs stay closed in the first cycle after reset
   logic alive_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

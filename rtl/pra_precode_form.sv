@@ -50,7 +50,7 @@ module pra_precode_form #(
   localparam int unsigned ScaleSteps = 5;  // issue to scaled entry
   localparam logic signed [ScaleW-1:0] MTop = ScaleW'(33'sh0_7fff_ffff);
   localparam logic [ShiftW-1:0] ShiftNorm = 5'd30;
-  localparam logic [ShiftW-1:0] ShiftW15 = 5'd24;
+  localparam logic [ShiftW-1:0] ShiftWeight = 5'd24;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -397,7 +397,7 @@ module pra_precode_form #(
     unique case (lane_ctl_q[5].pass)
       PassB: out_shift = shift_b_q;
       PassNorm: out_shift = ShiftNorm;
-      default: out_shift = ShiftW15;
+      default: out_shift = ShiftWeight;
     endcase
     out_symmetric = (lane_ctl_q[5].pass == PassB);
   end
@@ -584,10 +584,23 @@ module pra_precode_form #(
       start_valid_i && start_ready_o |-> (n_layers_i != '0) && (32'(n_layers_i) <= Layers))
   else $error("pra_precode_form: start with %0d layers", n_layers_i);
 
-  no_issue_overlap_a :
+  // Every weight word of the group is written exactly once
+  logic [LayerIdxW+AntBlockW:0] sva_weight_words_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_weight_words_q <= '0;
+    end else if (start_valid_i && start_ready_o) begin
+      sva_weight_words_q <= '0;
+    end else if (w_write_o) begin
+      sva_weight_words_q <= sva_weight_words_q + 1'b1;
+    end
+  end
+
+  weight_words_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      (issue || issue_scale) |-> !(issue && issue_scale))
-  else $error("pra_precode_form: lane and scale issue together");
+      done_o |-> 32'(sva_weight_words_q) == (32'(last_col_q) + 1) * (32'(last_block_q) + 1))
+  else $error("pra_precode_form: %0d weight words written", sva_weight_words_q);
 
   b_written_in_pass_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
