@@ -165,8 +165,8 @@ module pra_precode #(
   logic [SlotIdxW-1:0] form_slot_q;
   h_word_t h_data;
 
-  // Lanes at or above n_rx are stored as zero, so they stay zero in B, W
-  // and the output.
+  // Lanes at or above n_rx are stored as zero and stay zero in B, W and
+  // the output.
   always_comb begin
     h_write = beat_take && (beat_i.kind == BeatChannel);
     h_write_addr = StoreAddrW'(32'(fill_ptr_q) * SlotWords + 32'({beat_i.col, beat_i.block}));
@@ -255,8 +255,8 @@ module pra_precode #(
   );
 
   // WEIGHT BUFFERS
-  // One RAM per antenna block, each holding both banks, so the apply reads
-  // a layer column for all antennas in one cycle.
+  // One RAM per antenna block holds both banks. The apply reads a layer
+  // column for all antennas in one cycle.
   w_word_t [Blocks-1:0] w_data;
 
   for (genvar block = 0; block < Blocks; block++) begin : g_weights

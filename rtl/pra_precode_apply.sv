@@ -201,8 +201,8 @@ module pra_precode_apply #(
   end
 
   // OUTPUT QUEUE
-  // An RE reserves its entry when its first layer issues, so the queue
-  // never overflows and a stalled stream only holds the issue.
+  // An RE reserves its queue entry when its first layer issues. The queue
+  // cannot overflow, and a stalled stream holds only the issue.
   entry_t queue_q[QueueDepth];
   logic [QueueIdxW-1:0] write_ptr_q;
   logic [QueueIdxW-1:0] read_ptr_q;
@@ -214,8 +214,8 @@ module pra_precode_apply #(
 
   assign push = valid_q[Steps] && ctl_q[Steps].last;
 
-  // The queue is flops, so it is written and read through per-entry selects
-  // rather than as an inferred memory.
+  // The queue is kept in flops. Per-entry selects keep synthesis from
+  // inferring a memory.
   always_comb begin
     head = queue_q[0];
     for (int unsigned entry = 1; entry < QueueDepth; entry++) begin

@@ -37,7 +37,7 @@ module pra_precode_form #(
   localparam int unsigned AW = PrecodeW;  // operand, H or conj(B)
   localparam int unsigned HiW = MW / 2;
   localparam int unsigned PartW = AW + HiW + 1;
-  localparam int unsigned AccW = 56;  // eight terms of SumW
+  localparam int unsigned AccW = 56;  // eight complex terms
   localparam int unsigned ShiftW = 5;
   localparam int unsigned SquareW = 2 * AW - 1;
   localparam int unsigned Norm2W = 45;
@@ -340,8 +340,8 @@ module pra_precode_form #(
   end
 
   // PARTIAL PRODUCTS
-  // M is split into a signed high half and an unsigned low half, so every
-  // product is at most 18 by 17 bits.
+  // M is split into a signed high half and an unsigned low half to keep
+  // every product within 18 by 17 bits.
   logic signed [HiW:0] m_re_hi;
   logic signed [HiW:0] m_re_lo;
   logic signed [HiW:0] m_im_hi;
@@ -452,7 +452,7 @@ module pra_precode_form #(
 
   // RECIPROCAL SQUARE ROOT
   // The norm is divided by the layer count through the constant reciprocal
-  // table, so x holds N2 / n at 30 fraction bits.
+  // table. x is N2 / n at 30 fraction bits.
   logic [RecipW-1:0] recip;
   logic [63:0] x_sum;
   logic root_start;
