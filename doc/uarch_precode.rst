@@ -185,8 +185,11 @@ while the slot being filled is free. A close beat ends the fill:
   one), and only those are precoded.
 
 Factors of downlink groups arrive in stream order and pair with the closed
-slots in order. The former accepts a factor when it is idle and the W
-buffer it will write is free. It then runs the steps above in this order:
+slots in order. A factor is taken as soon as its slot is closed and is
+written, with its exponent, into a factor store of one word per slot, so the
+precoder never holds the factorization output. The former starts on the
+oldest slot with a factor once it is idle and the W buffer it will write is
+free. It then runs the steps above in this order:
 B (n(n+1)/2 cycles per antenna block), the norm pass (the same count), the
 norm sum, the reciprocal square root, the scaled factor (one entry a cycle),
 and the weight pass (the same count again). The W buffer then passes to the
@@ -209,11 +212,21 @@ Sharing with the uplink
 The ingress, the Gram unit and the factorization take uplink and downlink
 groups in stream order. After the factorization, ``pra_inline`` sends each
 factor to the whitening unit or to the precoder by ``job.downlink``, in
-order, through the factor's own handshake. A downlink factor therefore
-waits only for the precoder, and an uplink factor only for the whitening
-unit. Neither consumer holds the other's input, so a group of one kind is
-held up by the other only when both share the Gram unit or the
-factorization.
+order. An uplink factor goes through a one-entry register in front of the
+whitening unit, and a downlink factor goes straight into the precoder's
+factor store. The cases are:
+
+* an uplink factor that the whitening unit cannot take (its contexts are
+  held by vectors in the engines) waits in the register, and the
+  factorization goes on with the next group;
+* a second uplink factor then waits in the factorization output, which is
+  the shared unit's own limit;
+* a downlink factor is always taken at once, so a stalled downlink stream
+  holds only the precoder's slots and, through them, the ingress.
+
+A downlink group can still wait for an uplink group ahead of it in the
+ingress, the Gram unit or the factorization, and the reverse, because those
+units take one group at a time in stream order.
 
 Rates
 -----

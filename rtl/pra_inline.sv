@@ -156,11 +156,35 @@ module pra_inline #(
   );
 
   // FACTOR ROUTING
-  // Each factor goes to its own consumer in stream order, so a stalled
-  // consumer holds only the factorization output.
-  assign whiten_fact_valid = fact_valid && !fact.grp.job.downlink;
+  // Each factor goes to its own consumer in stream order. An uplink factor
+  // waits in its own register for the whitening unit, so a later downlink
+  // factor can pass to the precoder, which takes every factor at once.
+  pra_fact_t whiten_fact_q;
+  logic      whiten_fact_valid_q;
+  logic      whiten_fact_take;
+
+  assign whiten_fact_take = fact_valid && !fact.grp.job.downlink &&
+      (!whiten_fact_valid_q || whiten_fact_ready);
   assign precode_fact_valid = fact_valid && fact.grp.job.downlink;
-  assign fact_ready = fact.grp.job.downlink ? precode_fact_ready : whiten_fact_ready;
+  assign fact_ready = fact.grp.job.downlink ? precode_fact_ready :
+      (!whiten_fact_valid_q || whiten_fact_ready);
+  assign whiten_fact_valid = whiten_fact_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whiten_fact_valid_q <= 1'b0;
+    end else if (whiten_fact_take) begin
+      whiten_fact_valid_q <= 1'b1;
+    end else if (whiten_fact_ready) begin
+      whiten_fact_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (whiten_fact_take) begin
+      whiten_fact_q <= fact;
+    end
+  end
 
   // WHITENING, CONTEXTS AND DISPATCH
   logic         [Engines-1:0]              vec_valid;
@@ -186,7 +210,7 @@ module pra_inline #(
       .beat_i(whiten_beat),
       .beat_ready_o(whiten_beat_ready),
       .fact_valid_i(whiten_fact_valid),
-      .fact_i(fact),
+      .fact_i(whiten_fact_q),
       .fact_ready_o(whiten_fact_ready),
       .vec_valid_o(vec_valid),
       .vec_o(vec),

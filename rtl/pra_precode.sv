@@ -78,27 +78,37 @@ module pra_precode #(
   assign fill_close = beat_take && (beat_i.kind == BeatClose) && !beat_i.drop;
   assign fill_drop = beat_take && (beat_i.kind == BeatClose) && beat_i.drop;
 
-  // Forming and apply pointers
+  // Factor, forming and apply pointers
+  logic [Slots-1:0] slot_factored_q;
+  logic [SlotIdxW-1:0] fact_ptr_q;
   logic [SlotIdxW-1:0] form_ptr_q;
   logic [SlotIdxW-1:0] apply_ptr_q;
   logic form_bank_q;
   logic apply_bank_q;
   logic [1:0] bank_full_q;
-  logic form_start;
+  logic fact_take;
+  logic form_launch;
+  logic form_start_q;
   logic form_ready;
   logic form_done;
   logic form_busy_bank_q;
   logic apply_done;
 
-  assign fact_ready_o = alive_q && form_ready && slot_closed_q[form_ptr_q] &&
+  // Every closed slot takes its factor at once into the factor store, so a
+  // downlink factor never holds the factorization while the former is busy.
+  assign fact_ready_o = alive_q && slot_closed_q[fact_ptr_q] && !slot_factored_q[fact_ptr_q];
+  assign fact_take = fact_valid_i && fact_ready_o;
+  assign form_launch = form_ready && !form_start_q && slot_factored_q[form_ptr_q] &&
       !slot_formed_q[form_ptr_q] && !bank_full_q[form_bank_q];
-  assign form_start = fact_valid_i && fact_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_busy_q <= '0;
       slot_closed_q <= '0;
       slot_formed_q <= '0;
+      slot_factored_q <= '0;
+      fact_ptr_q <= '0;
+      form_start_q <= 1'b0;
       fill_ptr_q <= '0;
       fill_open_q <= 1'b0;
       form_ptr_q <= '0;
@@ -123,8 +133,15 @@ module pra_precode #(
         fill_open_q <= 1'b0;
       end
 
+      // Factor
+      if (fact_take) begin
+        slot_factored_q[fact_ptr_q] <= 1'b1;
+        fact_ptr_q <= next_slot(fact_ptr_q);
+      end
+
       // Forming
-      if (form_start) begin
+      form_start_q <= form_launch;
+      if (form_launch) begin
         slot_formed_q[form_ptr_q] <= 1'b1;
         form_ptr_q <= next_slot(form_ptr_q);
         form_bank_q <= !form_bank_q;
@@ -139,6 +156,7 @@ module pra_precode #(
         slot_busy_q[apply_ptr_q] <= 1'b0;
         slot_closed_q[apply_ptr_q] <= 1'b0;
         slot_formed_q[apply_ptr_q] <= 1'b0;
+        slot_factored_q[apply_ptr_q] <= 1'b0;
         apply_ptr_q <= next_slot(apply_ptr_q);
         bank_full_q[apply_bank_q] <= 1'b0;
         apply_bank_q <= !apply_bank_q;
@@ -224,8 +242,32 @@ module pra_precode #(
   logic [AntBlockW-1:0] w_block;
   w_word_t w_write_data;
 
+  typedef struct packed {
+    logic signed [ExpW-1:0] exp;
+    pra_cplx_m_t [MaxLayers-1:0][MaxLayers-1:0] m;
+  } factor_t;
+
+  factor_t fact_word;
+  factor_t form_factor;
+
+  assign fact_word.exp = fact_i.grp.exp;
+  assign fact_word.m   = fact_i.m;
+
+  pra_ram_1r1w #(
+      .Depth (Slots),
+      .data_t(factor_t)
+  ) u_factor_store (
+      .clk_i  (clk_i),
+      .we_i   (fact_take),
+      .waddr_i(fact_ptr_q),
+      .wdata_i(fact_word),
+      .re_i   (form_launch),
+      .raddr_i(form_ptr_q),
+      .rdata_o(form_factor)
+  );
+
   always_ff @(posedge clk_i) begin
-    if (form_start) begin
+    if (form_launch) begin
       form_slot_q <= form_ptr_q;
     end
   end
@@ -235,13 +277,13 @@ module pra_precode #(
   ) u_form (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_valid_i(form_start),
+      .start_valid_i(form_start_q),
       .start_ready_o(form_ready),
-      .m_i          (fact_i.m),
-      .exp_i        (fact_i.grp.exp),
-      .n_layers_i   (slot_layers_q[form_ptr_q]),
-      .last_block_i (last_block(slot_rx_q[form_ptr_q])),
-      .bank_i       (form_bank_q),
+      .m_i          (form_factor.m),
+      .exp_i        (form_factor.exp),
+      .n_layers_i   (slot_layers_q[form_slot_q]),
+      .last_block_i (last_block(slot_rx_q[form_slot_q])),
+      .bank_i       (form_busy_bank_q),
       .h_read_o     (h_read),
       .h_col_o      (h_col),
       .h_block_o    (h_block),
@@ -325,14 +367,18 @@ module pra_precode #(
 
   factor_matches_slot_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      form_start |-> (fact_i.grp.job.seq == slot_seq_q[form_ptr_q]) &&
-      (fact_i.grp.job.n_layers == slot_layers_q[form_ptr_q]))
+      fact_take |-> (fact_i.grp.job.seq == slot_seq_q[fact_ptr_q]) &&
+      (fact_i.grp.job.n_layers == slot_layers_q[fact_ptr_q]))
   else
     $error(
         "pra_precode: factor of job %0d met slot of job %0d",
         fact_i.grp.job.seq,
-        slot_seq_q[form_ptr_q]
+        slot_seq_q[fact_ptr_q]
     );
+
+  launch_into_idle_former_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) form_start_q |-> form_ready)
+  else $error("pra_precode: former started while busy");
 
   factor_held_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
@@ -360,12 +406,13 @@ module pra_precode #(
   slot_release_owned_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
       apply_done |-> slot_busy_q[apply_ptr_q] && slot_closed_q[apply_ptr_q] &&
-      slot_formed_q[apply_ptr_q])
+      slot_factored_q[apply_ptr_q] && slot_formed_q[apply_ptr_q])
   else $error("pra_precode: slot %0d released before it was formed", apply_ptr_q);
 
   fill_slot_free_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      fill_claim |-> !slot_closed_q[fill_ptr_q] && !slot_formed_q[fill_ptr_q])
+      fill_claim |-> !slot_closed_q[fill_ptr_q] && !slot_factored_q[fill_ptr_q] &&
+      !slot_formed_q[fill_ptr_q])
   else $error("pra_precode: slot %0d refilled before its release", fill_ptr_q);
 `endif
 

@@ -159,6 +159,9 @@ class Bench {
     }
     if (!top_->rst_ni && top_->dl_valid_o) fail("TVALID in reset");
     if (top_->event_other_o) fail("event_o has a field other than re_precoded set");
+    if (top_->rst_ni && !first_after_reset_ && top_->fact_valid_i && !top_->fact_ready_o) {
+      fail("factor of a closed group refused");
+    }
     if (top_->rst_ni) {
       if (dl_fire) check_beat();
       if (top_->re_precoded_o != (dl_fire && last_re_end_)) fail("re_precoded does not match the last beat of an RE");
