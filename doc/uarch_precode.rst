@@ -138,31 +138,52 @@ x = 1 and zero outputs.
 Precision
 ---------
 
-The group note bounds M at s8.23 to an error of 2^-24 per part, and M has
-a norm of at most 1/sqrt(lambda_min(G_s)), about 2^7.7 at condition number
-100. The error in B M^H therefore weighs most, and we estimate it against the
-ideal H_s^H W_s = I - N0_s G_s^-1, whose Frobenius norm is about
-sqrt(n).
+The SQNR of a group is the energy of the double-precision output t_ref over
+the energy of t - t_ref, summed over every output sample of the group, in
+sample units. Here t_ref applies W computed in double precision from the
+same H and N0 (normalized to ||W||_F^2 = n) to the same s0.15 symbols.
 
-* M. An error dM in M moves H_s^H B M^H by about ||G_s|| ||dM|| ||M||, that
-  is 8 * 6 * 2^-24 * 2^7.7 = 2^-10.7 at eight layers, or 2^-12.2 relative,
-  about 73 dB.
+At the antennas the error comes mainly from the rounding of W to s2.15 and
+of t to s0.15. An entry of W has an rms of about 1/8, so its rounding alone
+allows about 80 dB, and the output rounding costs a few dB more for symbols
+of rms 0.3. The unit testbench measures 74 dB at condition number 100 (see
+the table below).
+
+The error seen by the users, in H^T t, is stricter, because W then meets
+the channel it inverts. We estimate it against the ideal
+H_s^H W_s = I - N0_s G_s^-1, whose Frobenius norm is about sqrt(n). M is
+exact to 2^-24 per part (group note) and has a norm of at most
+1/sqrt(lambda_min(G_s)), about 2^7.7 at condition number 100.
+
+* M. An error dM moves H_s^H B M^H by about ||G_s|| ||dM|| ||M||, which is
+  8 * 6 * 2^-24 * 2^7.7 = 2^-10.7 at eight layers, or 2^-12.2 relative
+  (73 dB).
 * B. Rounding at 16 fraction bits gives about 2^-17.8 per entry, and
-  ||H_s^H dB M^H|| is about 2^7.7 times that over the n by n result, which
-  is 2^-8.6 absolute or about 2^-10 relative (60 dB).
+  ||H_s^H dB M^H|| is about 2^7.7 times that over the n by n result, about
+  2^-10 relative (60 dB).
 * Norm. v at 9 fraction bits moves N2 by about 2^-9.8 relative for
   ||W_s||_F >= 1, which holds at small N0 because the eigenvalues of G_s
   are at most n. The gain then errs by about 2^-10.8 (65 dB).
-* W. At s2.15 an entry errs by 2^-15 / sqrt(6). With ||W||_F^2 = n the
-  received signal per layer is about n sigma_min^2 / 1.4 for a channel whose
-  singular values are spread evenly in dB over a factor of 100, and the
-  error reaching a layer is n 2^-30 / 6, about 64 dB at eight layers.
-* Output. Rounding t to s0.15 adds 2^-30 / 6 per antenna and reaches a
-  layer through a unit column, about 68 dB for symbols of rms 0.5.
+* W and t. With singular values spread evenly in dB over a factor of 100,
+  the signal per layer is about n sigma_min^2 / 1.4, and the rounding of W
+  and t reaches a layer at about 64 dB and 68 dB.
 
-Together these give an estimated SQNR of about 57 dB at condition number 100,
-against the 45 dB target. The estimate is analytic. The model and the
-``--dl --cond 100`` run of the harness measure it.
+Together these give about 57 dB at the users at condition number 100,
+against the 45 dB target. This figure is an estimate and was not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channels (64 antennas, 16 REs, symbols uniform in +-0.5)
+     - worst SQNR at the antennas
+   * - i.i.d., 4 and 8 layers, and 4 layers on 16 antennas
+     - 74.0 dB
+   * - condition number 100, 4 and 8 layers, N0 60 dB below the mean
+       column energy, 12 groups
+     - 74.4 dB
+
+Both rows come from ``make unit-pra_precode`` (seed 3), in which the RTL
+matches the bit-exact model on every sample.
 
 Outputs saturate when the symbols are too large for the weights. Each
 antenna carries about n / 64 of the symbol power, so symbols up to an rms of

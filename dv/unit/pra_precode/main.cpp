@@ -118,6 +118,46 @@ Group make_group(Random& rng, const std::string& name, int n, int n_rx, int grou
   return g;
 }
 
+// H = U diag(s) V^H with singular values spread evenly in dB over cond and
+// ||H||_F^2 = n amplitude^2, from Gram-Schmidt on Gaussian matrices
+Group make_conditioned(Random& rng, const std::string& name, int n, int n_rx, double cond, double snr_db) {
+  using Cd = std::complex<double>;
+  auto orthonormal = [&](int rows, int cols) {
+    std::vector<std::vector<Cd>> q(cols, std::vector<Cd>(rows));
+    for (int c = 0; c < cols; ++c) {
+      for (int r = 0; r < rows; ++r) q[c][r] = Cd(rng.gauss(), rng.gauss());
+      for (int p = 0; p < c; ++p) {
+        Cd dot = 0.0;
+        for (int r = 0; r < rows; ++r) dot += std::conj(q[p][r]) * q[c][r];
+        for (int r = 0; r < rows; ++r) q[c][r] -= dot * q[p][r];
+      }
+      double norm = 0.0;
+      for (int r = 0; r < rows; ++r) norm += std::norm(q[c][r]);
+      for (int r = 0; r < rows; ++r) q[c][r] /= std::sqrt(norm);
+    }
+    return q;  // [column][row]
+  };
+  const auto u = orthonormal(n_rx, n);
+  const auto v = orthonormal(n, n);
+  std::vector<double> sigma(n);
+  double power = 0.0;
+  for (int i = 0; i < n; ++i) {
+    sigma[i] = n == 1 ? 1.0 : std::pow(cond, -static_cast<double>(i) / (n - 1));
+    power += sigma[i] * sigma[i];
+  }
+  const double amplitude = 0.9;
+  for (auto& value : sigma) value *= amplitude * std::sqrt(n / power);
+  Group g = make_group(rng, name, n, n_rx, 16, 16, amplitude, snr_db);
+  for (int layer = 0; layer < n; ++layer) {
+    for (int ant = 0; ant < n_rx; ++ant) {
+      Cd tap = 0.0;
+      for (int i = 0; i < n; ++i) tap += u[i][ant] * sigma[i] * std::conj(v[i][layer]);
+      g.h[layer][ant] = {clip16(tap.real()), clip16(tap.imag())};
+    }
+  }
+  return g;
+}
+
 class Bench {
  public:
   Bench(VerilatedContext* context, uint64_t seed) : context_(context), top_(new Vtb_pra_precode(context)), rng_(seed) {}
@@ -126,6 +166,7 @@ class Bench {
   Vtb_pra_precode* top() { return top_.get(); }
   long checks() const { return checks_; }
   double worst_sqnr() const { return worst_sqnr_; }
+  double worst_cond_sqnr() const { return worst_cond_sqnr_; }
 
   void fail(const std::string& text) {
     std::printf("tb_pra_precode: FAIL at cycle %ld: %s\n", cycle_, text.c_str());
@@ -362,6 +403,7 @@ class Bench {
     }
     const double sqnr = 10.0 * std::log10(signal / std::max(noise, 1e-30));
     worst_sqnr_ = std::min(worst_sqnr_, sqnr);
+    if (g.name.find("condition 100") != std::string::npos) worst_cond_sqnr_ = std::min(worst_cond_sqnr_, sqnr);
   }
 
   VerilatedContext* context_;
@@ -384,6 +426,7 @@ class Bench {
   bool fact_delay_ = true;
   std::vector<long> fact_cycles_;
   double worst_sqnr_ = 1e9;
+  double worst_cond_sqnr_ = 1e9;
 };
 
 void add_random(Bench& bench, const std::string& name) {
@@ -424,6 +467,10 @@ int main(int argc, char** argv) {
     bench.add(std::move(one));
   }
   bench.add(make_group(rng, "sqnr 8 layers 64 antennas", 8, 64, 16, 16, 1.0, 30.0));
+  for (int i = 0; i < 6; ++i) {
+    bench.add(make_conditioned(rng, "sqnr condition 100, 8 layers", 8, 64, 100.0, 60.0));
+    bench.add(make_conditioned(rng, "sqnr condition 100, 4 layers", 4, 64, 100.0, 60.0));
+  }
   bench.add(make_group(rng, "sqnr 4 layers 64 antennas", 4, 64, 16, 16, 1.0, 30.0));
   bench.add(make_group(rng, "sqnr 4 layers 16 antennas", 4, 16, 8, 8, 1.0, 30.0));
   bench.add(make_group(rng, "32 antennas", 3, 32, 5, 5, 0.5, 20.0));
@@ -474,8 +521,8 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 10; ++i) add_random(bench, "after reset " + std::to_string(i));
   bench.run_until_drained();
 
-  std::printf("tb_pra_precode: worst SQNR of the model against double precision on the sqnr groups: %.1f dB\n",
-              bench.worst_sqnr());
+  std::printf("tb_pra_precode: worst SQNR against double precision: %.1f dB on all sqnr groups, %.1f dB at condition 100\n",
+              bench.worst_sqnr(), bench.worst_cond_sqnr());
   std::printf("tb_pra_precode: PASS (%ld beats checked)\n", bench.checks());
   bench.top()->final();
   return 0;
