@@ -1,10 +1,12 @@
 # Praia-MIMO
 
-Praia-MIMO is a massive-MIMO uplink detector IP in SystemVerilog. It turns
-frequency-domain samples and channel estimates from up to 64 antennas into
-8-bit max-log LLRs for up to 8 layers of QPSK to 256-QAM, with a relaxed
-K-best tree search (K up to 64) on four engines at one 450 MHz clock. Jobs
-are programmed over APB4. This release contains the inline streaming build.
+Praia-MIMO is a massive-MIMO uplink detector and downlink precoder IP in
+SystemVerilog. It turns frequency-domain samples and channel estimates from
+up to 64 antennas into 8-bit max-log LLRs for up to 8 layers of QPSK to
+256-QAM, with a relaxed K-best tree search (K up to 64) on four engines at
+one 450 MHz clock, and it precodes up to 8 downlink layers onto 64 antenna
+streams. Jobs are programmed over APB4. This release contains the inline
+streaming build.
 
 ```
             APB4 --> pra_csr (job queue, status, counters, irq_o)
@@ -12,7 +14,9 @@ are programmed over APB4. This release contains the inline streaming build.
  s_axis_rx --> pra_ingress --+--> pra_gram --> pra_chol --+
  (1024 bit)    (framer)      |    (H^H H)     (L, M)      |
                              +--------------------------> pra_whiten (A, z, contexts, dispatch)
-                                                          |
+                             |                            |  (uplink factors)
+                             +--------------------------> pra_precode --> m_axis_dl (1024 bit)
+                                                          |  (downlink factors)
                       +-----------------------------------+
                       v
                pra_engine x4 (4 depth stages: pra_fetch, pra_extend, 8 x pra_asort; pra_llr)
@@ -40,6 +44,9 @@ are programmed over APB4. This release contains the inline streaming build.
   fallback, recirculation for 5 to 8 layers.
 - LLR units with a metric table, MMSE bias removal, clamped or worst-metric
   fill, and a reorder buffer banked per engine.
+- Downlink precoder with regularized zero-forcing weights from the shared
+  Gram and Cholesky units, power normalization per group through the
+  reciprocal square root, double-buffered weights and 64 complex MACs.
 
 ## Layout
 
@@ -141,9 +148,9 @@ Synthesis before placement at 2.22 ns on the slow corner
   hand-over), and at most 7 vectors fit in an engine's stages.
 - The ROB latency bound is loose (about 3.7 million cycles in the full
   build), so its check catches only a hang.
-- The precoder (`pra_precode`) is not built. The CSR refuses downlink jobs
-  with PSLVERR and `m_axis_dl` stays idle. Its weights are specified in
-  `doc/interface.rst`.
+- At eight layers the precoder forms one set of weights every 299 cycles,
+  against the factorization's 291, so it sets the downlink rate there
+  (`make unit-pra_precode`).
 - The lookaside build (`pra_lookaside`, `pra_dma`) is not built. Its
   descriptor checks are specified in `doc/interface.rst`.
 - `pra_extend` failed setup by 163.5 ps before placement on a path from
