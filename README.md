@@ -11,12 +11,10 @@ streaming build.
 ```
             APB4 --> pra_csr (job queue, status, counters, irq_o)
                         |
- s_axis_rx --> pra_ingress --+--> pra_gram --> pra_chol --+
- (1024 bit)    (framer)      |    (H^H H)     (L, M)      |
+ s_axis_rx --> pra_ingress --+--> pra_gram --> pra_chol --+--> pra_precode --> m_axis_dl (1024 bit)
+ (1024 bit)    (framer)      |    (H^H H)     (L, M)      |    (downlink factors and beats)
                              +--------------------------> pra_whiten (A, z, contexts, dispatch)
-                             |                            |  (uplink factors)
-                             +--------------------------> pra_precode --> m_axis_dl (1024 bit)
-                                                          |  (downlink factors)
+                                                          |
                       +-----------------------------------+
                       v
                pra_engine x4 (4 depth stages: pra_fetch, pra_extend, 8 x pra_asort; pra_llr)
