@@ -138,31 +138,52 @@ x = 1 and zero outputs.
 Precision
 ---------
 
-The group note bounds M at s8.23 to an error of 2^-24 per part, and M has
-a norm of at most 1/sqrt(lambda_min(G_s)), about 2^7.7 at condition number
-100. The error in B M^H therefore weighs most, and we estimate it against the
-ideal H_s^H W_s = I - N0_s G_s^-1, whose Frobenius norm is about
-sqrt(n).
+The SQNR of a group is the energy of the double-precision output t_ref over
+the energy of t - t_ref, summed over every output sample of the group, in
+sample units. Here t_ref applies W computed in double precision from the
+same H and N0 (normalized to ||W||_F^2 = n) to the same s0.15 symbols.
 
-* M. An error dM in M moves H_s^H B M^H by about ||G_s|| ||dM|| ||M||, that
-  is 8 * 6 * 2^-24 * 2^7.7 = 2^-10.7 at eight layers, or 2^-12.2 relative,
-  about 73 dB.
+At the antennas the error comes mainly from the rounding of W to s2.15 and
+of t to s0.15. An entry of W has an rms of about 1/8, so its rounding alone
+allows about 80 dB, and the output rounding costs a few dB more for symbols
+of rms 0.3. The unit testbench measures 74 dB at condition number 100 (see
+the table below).
+
+The error seen by the users, in H^T t, is stricter, because W then meets
+the channel it inverts. We estimate it against the ideal
+H_s^H W_s = I - N0_s G_s^-1, whose Frobenius norm is about sqrt(n). M is
+exact to 2^-24 per part (group note) and has a norm of at most
+1/sqrt(lambda_min(G_s)), about 2^7.7 at condition number 100.
+
+* M. An error dM moves H_s^H B M^H by about ||G_s|| ||dM|| ||M||, which is
+  8 * 6 * 2^-24 * 2^7.7 = 2^-10.7 at eight layers, or 2^-12.2 relative
+  (73 dB).
 * B. Rounding at 16 fraction bits gives about 2^-17.8 per entry, and
-  ||H_s^H dB M^H|| is about 2^7.7 times that over the n by n result, which
-  is 2^-8.6 absolute or about 2^-10 relative (60 dB).
+  ||H_s^H dB M^H|| is about 2^7.7 times that over the n by n result, about
+  2^-10 relative (60 dB).
 * Norm. v at 9 fraction bits moves N2 by about 2^-9.8 relative for
   ||W_s||_F >= 1, which holds at small N0 because the eigenvalues of G_s
   are at most n. The gain then errs by about 2^-10.8 (65 dB).
-* W. At s2.15 an entry errs by 2^-15 / sqrt(6). With ||W||_F^2 = n the
-  received signal per layer is about n sigma_min^2 / 1.4 for a channel whose
-  singular values are spread evenly in dB over a factor of 100, and the
-  error reaching a layer is n 2^-30 / 6, about 64 dB at eight layers.
-* Output. Rounding t to s0.15 adds 2^-30 / 6 per antenna and reaches a
-  layer through a unit column, about 68 dB for symbols of rms 0.5.
+* W and t. With singular values spread evenly in dB over a factor of 100,
+  the signal per layer is about n sigma_min^2 / 1.4, and the rounding of W
+  and t reaches a layer at about 64 dB and 68 dB.
 
-Together these give an estimated SQNR of about 57 dB at condition number 100,
-against the 45 dB target. The estimate is analytic. The model and the
-``--dl --cond 100`` run of the harness measure it.
+Together these give about 57 dB at the users at condition number 100,
+against the 45 dB target. This figure is an estimate and was not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channels (64 antennas, 16 REs, symbols uniform in +-0.5)
+     - worst SQNR at the antennas
+   * - i.i.d., 4 and 8 layers, and 4 layers on 16 antennas
+     - 74.0 dB
+   * - condition number 100, 4 and 8 layers, N0 60 dB below the mean
+       column energy, 12 groups
+     - 74.4 dB
+
+Both rows come from ``make unit-pra_precode`` (seed 3), in which the RTL
+matches the bit-exact model on every sample.
 
 Outputs saturate when the symbols are too large for the weights. Each
 antenna carries about n / 64 of the symbol power, so symbols up to an rms of
@@ -178,15 +199,18 @@ are written as zero. A slot is taken by the first beat of a group and held
 until its last RE has been issued to the MACs. ``beat_ready_o`` is high
 while the slot being filled is free. A close beat ends the fill:
 
-* with ``drop`` set the group was cut in its channel part, the slot is
-  reopened for the next group, and the Gram unit drops it as well, so no
-  factor comes for it;
-* otherwise the slot is closed with ``re_count`` complete REs, and only
-  those are precoded.
+* with ``drop`` set the group was cut in its channel part or has no
+  complete RE, the slot is reopened for the next group, and the Gram unit
+  drops it as well, so no factor comes for it;
+* otherwise the slot is closed with ``re_count`` complete REs (at least
+  one), and only those are precoded.
 
 Factors of downlink groups arrive in stream order and pair with the closed
-slots in order. The former accepts a factor when it is idle and the W
-buffer it will write is free. It then runs the steps above in this order:
+slots in order. A factor is taken as soon as its slot is closed and is
+written, with its exponent, into a factor store of one word per slot, so the
+precoder never holds the factorization output. The former starts on the
+oldest slot with a factor once it is idle and the W buffer it will write is
+free. It then runs the steps above in this order:
 B (n(n+1)/2 cycles per antenna block), the norm pass (the same count), the
 norm sum, the reciprocal square root, the scaled factor (one entry a cycle),
 and the weight pass (the same count again). The W buffer then passes to the
@@ -200,9 +224,8 @@ issued only when the queue has room for it, so backpressure on
 a group has been issued, its slot and its W buffer are released.
 
 An RE leaves as ceil(n_rx / 32) beats, antennas 0 to 31 first. ``tlast``
-is set on the last beat of RE ``re_count`` - 1. A group with no complete RE
-produces nothing on the stream. ``event_o.re_precoded`` is asserted in the
-cycle in which the last beat of an RE is taken.
+is set on the last beat of RE ``re_count`` - 1. ``event_o.re_precoded`` is
+asserted in the cycle in which the last beat of an RE is taken.
 
 Sharing with the uplink
 -----------------------
@@ -210,21 +233,46 @@ Sharing with the uplink
 The ingress, the Gram unit and the factorization take uplink and downlink
 groups in stream order. After the factorization, ``pra_inline`` sends each
 factor to the whitening unit or to the precoder by ``job.downlink``, in
-order, through the factor's own handshake. A downlink factor therefore
-waits only for the precoder, and an uplink factor only for the whitening
-unit. Neither consumer holds the other's input, so a group of one kind is
-held up by the other only when both share the Gram unit or the
-factorization.
+order. An uplink factor goes through a one-entry register in front of the
+whitening unit, and a downlink factor goes straight into the precoder's
+factor store. The cases are:
+
+* an uplink factor that the whitening unit cannot take (its contexts are
+  held by vectors in the engines) waits in the register, and the
+  factorization goes on with the next group;
+* a second uplink factor then waits in the factorization output, which is
+  the shared unit's own limit;
+* a downlink factor is always taken at once, so a stalled downlink stream
+  holds only the precoder's slots and, through them, the ingress.
+
+A downlink group can still wait for an uplink group ahead of it in the
+ingress, the Gram unit or the factorization, and the reverse, because those
+units take one group at a time in stream order.
 
 Rates
 -----
 
-With n layers, b antenna blocks (1 for ``n_rx`` <= 32, else 2) and g REs:
+With n layers, b antenna blocks (1 for ``n_rx`` <= 32, else 2) and g REs,
+the three MAC passes issue b n(n+1)/2 cycles each. With the drains between
+them, the reciprocal square root and the scaled factor, the former takes
+one factor every 3 b n(n+1)/2 + n(n+1)/2 + 47 cycles. The applier takes
+max(n, b) cycles per RE while the stream is ready.
 
-* the former takes 3 b n(n+1)/2 cycles of MAC issue plus about 60 cycles of
-  pipeline, norm and scaling per group,
-* the applier takes max(n, b) cycles per RE while the stream is ready.
+The unit testbench (``make unit-pra_precode``) measures the former with
+every factor ready at once and one RE per group:
 
-At four layers, 64 antennas and group size 16 the factorization (147 cycles
-a group) sets the rate, which is about 9.2 cycles per RE. At group size 1 it
-is 147 cycles per RE.
+.. list-table::
+   :header-rows: 1
+
+   * - layers (64 antennas)
+     - 1
+     - 4
+     - 8
+   * - cycles per factor
+     - 54
+     - 117
+     - 299
+
+At four layers the factorization (147 cycles a group) sets the downlink
+rate. At eight layers the former needs 299 cycles against its 291, so the
+former sets the rate there.

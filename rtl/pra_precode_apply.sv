@@ -68,7 +68,8 @@ module pra_precode_apply #(
 
   function automatic logic signed [SampleW-1:0] round_sat(logic signed [AccW-1:0] value);
     logic signed [AccW:0] rounded;
-    rounded = ({value[AccW-1], value} + (AccW + 1)'(1 << (PrecodeWFracW - 1))) >>> PrecodeWFracW;
+    rounded = (AccW + 1)'(value) + (AccW + 1)'(1 << (PrecodeWFracW - 1));
+    rounded = rounded >>> PrecodeWFracW;
     if (rounded > (AccW + 1)'(16'sh7fff)) begin
       return 16'sh7fff;
     end else if (rounded < -(AccW + 1)'(17'sh0_8000)) begin
@@ -200,8 +201,8 @@ module pra_precode_apply #(
   end
 
   // OUTPUT QUEUE
-  // An RE reserves its entry when its first layer issues, so the queue
-  // never overflows and a stalled stream only holds the issue.
+  // An RE reserves its queue entry when its first layer issues. The queue
+  // cannot overflow, and a stalled stream holds only the issue.
   entry_t queue_q[QueueDepth];
   logic [QueueIdxW-1:0] write_ptr_q;
   logic [QueueIdxW-1:0] read_ptr_q;
@@ -212,7 +213,17 @@ module pra_precode_apply #(
   entry_t head;
 
   assign push = valid_q[Steps] && ctl_q[Steps].last;
-  assign head = queue_q[read_ptr_q];
+
+  // The queue is kept in flops. Per-entry selects keep synthesis from
+  // inferring a memory.
+  always_comb begin
+    head = queue_q[0];
+    for (int unsigned entry = 1; entry < QueueDepth; entry++) begin
+      if (read_ptr_q == QueueIdxW'(entry)) begin
+        head = queue_q[entry];
+      end
+    end
+  end
   assign take = (count_q != '0) && dl_rsp_i.tready;
   assign pop = take && (beat_q == head.last_block);
   assign re_done_o = pop;
@@ -238,13 +249,15 @@ module pra_precode_apply #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      for (int unsigned lane = 0; lane < AllLanes; lane++) begin
-        queue_q[write_ptr_q].lanes[lane].re <= round_sat(acc_q[lane].re);
-        queue_q[write_ptr_q].lanes[lane].im <= round_sat(acc_q[lane].im);
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      if (push && (write_ptr_q == QueueIdxW'(entry))) begin
+        for (int unsigned lane = 0; lane < AllLanes; lane++) begin
+          queue_q[entry].lanes[lane].re <= round_sat(acc_q[lane].re);
+          queue_q[entry].lanes[lane].im <= round_sat(acc_q[lane].im);
+        end
+        queue_q[entry].last <= ctl_q[Steps].re_last;
+        queue_q[entry].last_block <= ctl_q[Steps].last_block;
       end
-      queue_q[write_ptr_q].last <= ctl_q[Steps].re_last;
-      queue_q[write_ptr_q].last_block <= ctl_q[Steps].last_block;
     end
   end
 

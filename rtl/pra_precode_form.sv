@@ -37,7 +37,7 @@ module pra_precode_form #(
   localparam int unsigned AW = PrecodeW;  // operand, H or conj(B)
   localparam int unsigned HiW = MW / 2;
   localparam int unsigned PartW = AW + HiW + 1;
-  localparam int unsigned AccW = 56;  // eight terms of SumW
+  localparam int unsigned AccW = 56;  // eight complex terms
   localparam int unsigned ShiftW = 5;
   localparam int unsigned SquareW = 2 * AW - 1;
   localparam int unsigned Norm2W = 45;
@@ -50,7 +50,7 @@ module pra_precode_form #(
   localparam int unsigned ScaleSteps = 5;  // issue to scaled entry
   localparam logic signed [ScaleW-1:0] MTop = ScaleW'(33'sh0_7fff_ffff);
   localparam logic [ShiftW-1:0] ShiftNorm = 5'd30;
-  localparam logic [ShiftW-1:0] ShiftW15 = 5'd24;
+  localparam logic [ShiftW-1:0] ShiftWeight = 5'd24;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -98,7 +98,7 @@ module pra_precode_form #(
   function automatic logic signed [AccW-1:0] round_shift(logic signed [AccW-1:0] value,
                                                          logic [ShiftW-1:0] shift);
     logic signed [AccW:0] sum;
-    sum = {value[AccW-1], value} + ((AccW + 1)'(1) << (shift - 1'b1));
+    sum = (AccW + 1)'(value) + ((AccW + 1)'(1) << (shift - 1'b1));
     return AccW'(sum >>> shift);
   endfunction
 
@@ -155,7 +155,7 @@ module pra_precode_form #(
   logic [LaneSteps:1] lane_valid_q;
   pra_cplx_m_t operand_m_q[1:2];
   pra_cplx_w_t [Lanes-1:0] b_data;
-  logic signed [Lanes-1:0][1:0][AW-1:0] operand_a_q;  // [lane][im, re]
+  pra_cplx_w_t [Lanes-1:0] operand_a_q;
   parts_t [Lanes-1:0] parts_q;
   acc_t [Lanes-1:0] sum_q;
   acc_t [Lanes-1:0] acc_q;
@@ -330,18 +330,18 @@ module pra_precode_form #(
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       if (lane_ctl_q[1].pass == PassB) begin
-        operand_a_q[lane][0] <= AW'(h_data_i[lane].re);
-        operand_a_q[lane][1] <= AW'(h_data_i[lane].im);
+        operand_a_q[lane].re <= AW'(h_data_i[lane].re);
+        operand_a_q[lane].im <= AW'(h_data_i[lane].im);
       end else begin
-        operand_a_q[lane][0] <= b_data[lane].re;
-        operand_a_q[lane][1] <= -b_data[lane].im;
+        operand_a_q[lane].re <= b_data[lane].re;
+        operand_a_q[lane].im <= -b_data[lane].im;
       end
     end
   end
 
   // PARTIAL PRODUCTS
-  // M is split into a signed high half and an unsigned low half, so every
-  // product is at most 18 by 17 bits.
+  // M is split into a signed high half and an unsigned low half to keep
+  // every product within 18 by 17 bits.
   logic signed [HiW:0] m_re_hi;
   logic signed [HiW:0] m_re_lo;
   logic signed [HiW:0] m_im_hi;
@@ -354,14 +354,14 @@ module pra_precode_form #(
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      parts_q[lane].rr_hi <= PartW'(operand_a_q[lane][0]) * PartW'(m_re_hi);
-      parts_q[lane].rr_lo <= PartW'(operand_a_q[lane][0]) * PartW'(m_re_lo);
-      parts_q[lane].ii_hi <= PartW'(operand_a_q[lane][1]) * PartW'(m_im_hi);
-      parts_q[lane].ii_lo <= PartW'(operand_a_q[lane][1]) * PartW'(m_im_lo);
-      parts_q[lane].ri_hi <= PartW'(operand_a_q[lane][0]) * PartW'(m_im_hi);
-      parts_q[lane].ri_lo <= PartW'(operand_a_q[lane][0]) * PartW'(m_im_lo);
-      parts_q[lane].ir_hi <= PartW'(operand_a_q[lane][1]) * PartW'(m_re_hi);
-      parts_q[lane].ir_lo <= PartW'(operand_a_q[lane][1]) * PartW'(m_re_lo);
+      parts_q[lane].rr_hi <= PartW'(operand_a_q[lane].re) * PartW'(m_re_hi);
+      parts_q[lane].rr_lo <= PartW'(operand_a_q[lane].re) * PartW'(m_re_lo);
+      parts_q[lane].ii_hi <= PartW'(operand_a_q[lane].im) * PartW'(m_im_hi);
+      parts_q[lane].ii_lo <= PartW'(operand_a_q[lane].im) * PartW'(m_im_lo);
+      parts_q[lane].ri_hi <= PartW'(operand_a_q[lane].re) * PartW'(m_im_hi);
+      parts_q[lane].ri_lo <= PartW'(operand_a_q[lane].re) * PartW'(m_im_lo);
+      parts_q[lane].ir_hi <= PartW'(operand_a_q[lane].im) * PartW'(m_re_hi);
+      parts_q[lane].ir_lo <= PartW'(operand_a_q[lane].im) * PartW'(m_re_lo);
     end
   end
 
@@ -397,7 +397,7 @@ module pra_precode_form #(
     unique case (lane_ctl_q[5].pass)
       PassB: out_shift = shift_b_q;
       PassNorm: out_shift = ShiftNorm;
-      default: out_shift = ShiftW15;
+      default: out_shift = ShiftWeight;
     endcase
     out_symmetric = (lane_ctl_q[5].pass == PassB);
   end
@@ -452,7 +452,7 @@ module pra_precode_form #(
 
   // RECIPROCAL SQUARE ROOT
   // The norm is divided by the layer count through the constant reciprocal
-  // table, so x holds N2 / n at 30 fraction bits.
+  // table. x is N2 / n at 30 fraction bits.
   logic [RecipW-1:0] recip;
   logic [63:0] x_sum;
   logic root_start;
@@ -541,17 +541,23 @@ module pra_precode_form #(
       scale_part_q[part][1] <= (2 * HiW + 2)'(m_hi) * (2 * HiW + 2)'(y_lo);
       scale_part_q[part][2] <= (2 * HiW + 2)'(m_lo) * (2 * HiW + 2)'(y_hi);
       scale_part_q[part][3] <= (2 * HiW + 2)'(m_lo) * (2 * HiW + 2)'(y_lo);
-      scale_sum_q[part] <= (ScaleW'(scale_part_q[part][0]) <<< (2 * HiW))
-          + (ScaleW'(scale_part_q[part][1]) <<< HiW) + (ScaleW'(scale_part_q[part][2]) <<< HiW)
-          + ScaleW'(scale_part_q[part][3]);
-      scale_round_q[part] <= scale_sum_q[part] + (ScaleW'(1) << (scale_shift - 1'b1));
+      scale_sum_q[part] <= (ScaleW'($signed(
+          scale_part_q[part][0]
+      )) <<< (2 * HiW)) + (ScaleW'($signed(
+          scale_part_q[part][1]
+      )) <<< HiW) + (ScaleW'($signed(
+          scale_part_q[part][2]
+      )) <<< HiW) + ScaleW'($signed(
+          scale_part_q[part][3]
+      ));
+      scale_round_q[part] <= $signed(scale_sum_q[part]) + (ScaleW'(1) << (scale_shift - 1'b1));
     end
 
     if (scale_valid_q[ScaleSteps-1]) begin
       for (int unsigned part = 0; part < 2; part++) begin
         logic signed [ScaleW-1:0] shifted;
         logic signed [MW-1:0] clamped;
-        shifted = scale_round_q[part] >>> scale_shift;
+        shifted = $signed(scale_round_q[part]) >>> scale_shift;
         if (shifted > MTop) begin
           clamped = MW'(MTop);
         end else if (shifted < -MTop - 1) begin
@@ -578,10 +584,23 @@ module pra_precode_form #(
       start_valid_i && start_ready_o |-> (n_layers_i != '0) && (32'(n_layers_i) <= Layers))
   else $error("pra_precode_form: start with %0d layers", n_layers_i);
 
-  no_issue_overlap_a :
+  // Every weight word of the group is written exactly once
+  logic [LayerIdxW+AntBlockW:0] sva_weight_words_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_weight_words_q <= '0;
+    end else if (start_valid_i && start_ready_o) begin
+      sva_weight_words_q <= '0;
+    end else if (w_write_o) begin
+      sva_weight_words_q <= sva_weight_words_q + 1'b1;
+    end
+  end
+
+  weight_words_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      (issue || issue_scale) |-> !(issue && issue_scale))
-  else $error("pra_precode_form: lane and scale issue together");
+      done_o |-> 32'(sva_weight_words_q) == (32'(last_col_q) + 1) * (32'(last_block_q) + 1))
+  else $error("pra_precode_form: %0d weight words written", sva_weight_words_q);
 
   b_written_in_pass_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
