@@ -394,10 +394,17 @@ columns must carry the rank-deficient flag.
 condition number 2, eight layers on 32 antennas at condition number 3, one
 layer on 16 antennas with an i.i.d. channel, and the one-layer example
 h = [1, j] of the interface note (DR-19). From the received samples
-it rebuilds W and checks with NumPy alone that H^T W is a positive real
-multiple of the identity within a relative Frobenius error of 10^-2, that the
-phase of that multiple is below 10^-2 rad, and that ||W||_F^2 is n_layers
-within 1 percent. Unconjugated weights fail the first two checks.
+it rebuilds W and checks with NumPy alone that
+
+* H^T W is a multiple c of the identity within a relative Frobenius error
+  of 10^-2,
+* the phase of c is below 10^-2 rad,
+* \|c\| is sqrt(n_layers) / ||H (H^H H + N0 I)^-1||_F within 1 percent,
+  which follows from the power rule,
+* ||W||_F^2 is n_layers within 1 percent.
+
+Unconjugated weights fail the gain check by more than an order of magnitude
+on every run, including the example channel, where they cancel the signal.
 
 The precoder SQNR of the requirements is ``make precode-sqnr``. It runs
 ``--dl --tx 64 --layers 8 --cond 100 --vectors 2048`` with ``--min-sqnr

@@ -26,6 +26,7 @@ COMMON = ["--dl", "--unit-symbols", "--esn0", "40", "--group", "16"]
 IDENTITY_TOLERANCE = 1e-2
 NORM_TOLERANCE = 1e-2
 PHASE_TOLERANCE = 1e-2
+GAIN_TOLERANCE = 1e-2
 
 
 def check_group(record, messages):
@@ -61,11 +62,16 @@ def check_group(record, messages):
         fail("not every layer had a unit-symbol RE")
         return ok, None
 
-    # H^T W against a positive real multiple of the identity
+    # H^T W against a positive real multiple of the identity, whose size
+    # follows from ||W||_F^2 = n and H^T conj(H G^-1) = I - N0 conj(G^-1)
     t = h.T @ w
     c = np.trace(t) / n
-    if abs(c) == 0:
-        fail("H^T W has a zero trace")
+    n0 = job["n0"] / 2.0 ** 32
+    g = h.conj().T @ h + n0 * np.eye(n)
+    gain = np.sqrt(n) / np.linalg.norm(h @ np.linalg.inv(g))
+    gain_err = abs(abs(c) - gain) / gain
+    if gain_err > GAIN_TOLERANCE:
+        fail(f"H^T W has a gain of {abs(c):.5g}, NumPy gives {gain:.5g}")
         return ok, None
     off = np.linalg.norm(t - c * np.eye(n)) / (abs(c) * np.sqrt(n))
     phase = abs(np.angle(c))
@@ -76,7 +82,7 @@ def check_group(record, messages):
         fail(f"the scale of H^T W has a phase of {phase:.3g} rad, the weights are not conjugated")
     if not abs(norm - 1.0) <= NORM_TOLERANCE:
         fail(f"||W||_F^2 / n_layers is {norm:.5f}")
-    return ok, (off, phase, abs(norm - 1.0))
+    return ok, (off, phase, max(abs(norm - 1.0), gain_err))
 
 
 def main():
@@ -123,7 +129,7 @@ def main():
     for message in messages[:20]:
         print(message)
     print(f"groups checked {checked}, passed {passed}, worst distance from a scaled identity {worst[0]:.3g}, "
-          f"phase {worst[1]:.3g} rad, power error {worst[2]:.3g}")
+          f"phase {worst[1]:.3g} rad, power or gain error {worst[2]:.3g}")
     status = 0 if checked > 0 and not messages else 1
     print("test_precode_weights: PASS" if status == 0 else "test_precode_weights: FAIL")
     return status
