@@ -112,7 +112,7 @@ namespace {
 
 using MatrixD = std::vector<std::vector<CplxD>>;
 
-// Gauss-Jordan with partial pivoting; G is Hermitian positive definite here
+// Gauss-Jordan with partial pivoting
 MatrixD inverse(MatrixD a) {
   const int n = static_cast<int>(a.size());
   MatrixD inv(n, std::vector<CplxD>(n));
