@@ -19,6 +19,11 @@ SYNTH_HIERARCHICAL_pra_asort := 1
 SYNTH_HIERARCHICAL_pra_engine := 1
 SYNTH_HIERARCHICAL_pra_inline := 1
 
+# The mocking trips the same assertion on pra_precode, whose seed table is a
+# ROM, so its stores are synthesized as flops up to the channel store.
+SYNTH_MOCK_RAMS_pra_precode := 0
+SYNTH_MEMORY_MAX_BITS_pra_precode := 49152
+
 synth_top = $(if $(filter reduced,$(2)),$(1)_reduced,$(1))
 synth_nick = $(1)_$(2)
 

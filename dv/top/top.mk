@@ -43,11 +43,11 @@ endef
 # INLINE HARNESS
 TOP_MAIN := dv/top/main.cpp
 TOP_SRCS := $(filter-out $(TOP_MAIN),$(sort $(wildcard dv/top/*.cpp))) \
-	model/pra_group_model.cpp model/pra_detect_model.cpp model/pra_qam.cpp
+	model/pra_group_model.cpp model/pra_detect_model.cpp model/pra_qam.cpp model/pra_precode_model.cpp
 
 $(eval $(call harness,pra_inline,rtl/pra_inline.f,dv/top/pra_sim.vlt,$(TOP_MAIN),$(TOP_SRCS),$(BUILD)/pra_sim))
 
-.PHONY: sim throughput
+.PHONY: sim throughput precode-sqnr
 sim: $(BUILD)/pra_sim
 
 # Throughput run of the requirements, outside the default test list
@@ -55,5 +55,10 @@ throughput: $(BUILD)/pra_sim
 	$(BUILD)/pra_sim --variant inline --rx 64 --layers 4 --qam 64,64,64,64 --k 32 \
 	  --segments 16 --esn0 20 --vectors 4096 --seed 11
 
-# The NumPy factor check runs pra_sim, so it waits for the build
+# Precoder SQNR of the requirements, with their 45 dB as the pass mark
+precode-sqnr: $(BUILD)/pra_sim
+	$(BUILD)/pra_sim --variant inline --dl --tx 64 --layers 8 --cond 100 --vectors 2048 --min-sqnr 45
+
+# The NumPy checks run pra_sim, so they wait for the build
 run-py-test_top_factor: sim
+run-py-test_precode_weights: sim
