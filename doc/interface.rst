@@ -259,8 +259,16 @@ descriptor whose status word has been written. Indices wrap from
 outstanding. Firmware can advance the tail at any time. Clearing ``ENABLE``
 stops further fetches, and descriptors already fetched still finish.
 ``RING_BASE`` and ``RING_SIZE`` may be changed only while the ring is
-disabled and empty. The head is cleared by reset only. A descriptor's job
+disabled and empty. While the ring is enabled, ``RING_SIZE`` must be at least
+2 and ``RING_TAIL`` below ``RING_SIZE``, and the DMA behaviour is not
+specified otherwise. The head is cleared by reset only. A descriptor's job
 gets the sequence number of its ring index modulo 16.
+
+The DMA fetches descriptors ahead of the job that is running. At most 8
+descriptors are held between the read of a descriptor and the write of its
+status word, so their sequence numbers are distinct. Status words are
+written, and ``RING_HEAD`` advances, in ring order. The LLR writes of a
+descriptor can be issued before the status write of the one ahead of it.
 
 A descriptor is 64 bytes, little-endian, and ``RING_BASE`` is 64-byte
 aligned:
@@ -323,7 +331,12 @@ or a context.
 The DMA reads with INCR bursts of at most 256 bytes (AWSIZE and ARSIZE of 64
 bytes) that never cross a 4 KB boundary, all on ARID 0 and AWID 0. It
 reserves buffer space for every read burst before it issues it and holds
-RREADY and BREADY high outside reset, so R and B are never stalled.
+RREADY and BREADY high outside reset, so R and B are never stalled. A
+descriptor is read as one burst of length 1 on the same channel. A job's
+channel part is read before its sample part, each in increasing address
+order, and the data reads of a job are issued after those of the job ahead
+of it. At most ``Cfg.axi_max_bursts`` (32) data bursts and 8 descriptor reads
+are outstanding at once, so ``DMA_RD_OUT`` never exceeds 40.
 
 The LLR record of RE r is written as one 64-byte beat (a burst of length 1)
 at ``LLR_ADDR`` + 64 r, with LLR n of the record in byte n and WSTRB set on
@@ -363,6 +376,32 @@ the error and raises the interrupt, and goes on with the next descriptor. An
 error on a descriptor read skips that descriptor without a status write
 (its status address is not known), and an error on the B response of a
 status write is counted only. Both still advance ``RING_HEAD``.
+
+The outcome of an error depends only on where it falls in the job's data:
+
+* After a read error the core gets exactly the complete REs whose beats all
+  come before the first beat with an error response, in address order. A
+  first error in the channel part therefore gives no RE and no LLR write.
+  ``RECORDS`` then counts the LLR writes of those REs that had an OKAY
+  response.
+* After an error on an LLR write, no further LLR write of that job is
+  issued, and the records that the core still produces for it are dropped.
+  ``RECORDS`` counts the job's LLR writes that had an OKAY response, including
+  writes issued before the error response arrived.
+* Each aborted job, each skipped descriptor and each status write with an
+  error response counts one in ``CNT_BUS_ERROR``. Further error responses of
+  a job that is already aborted are not counted.
+* An abort never counts as a framing error.
+
+``CNT_DESC_DONE`` and ``STATUS.DESC_DONE`` count a status write when its B
+response arrives, whatever the response, in the same cycle as ``RING_HEAD``
+advances. A skipped descriptor counts in ``CNT_DESC_ERROR`` but not in
+``CNT_DESC_DONE``.
+
+A reset abandons every descriptor in flight and clears ``RING_HEAD`` with the
+ring registers, so firmware rebuilds the ring after it. The memory system
+must be reset with the block, because a response to a request issued before
+the reset cannot be matched after it.
 
 Reset
 -----

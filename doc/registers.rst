@@ -85,7 +85,8 @@ build leaves the ring outputs unconnected and reads zero from the DMA inputs.
 ``DMA_RD_OUT`` gives the read bursts issued on AR whose last R beat has not
 arrived, and ``DMA_WR_OUT`` the write bursts issued on AW whose B response
 has not arrived. ``DMA_RD_HWM`` keeps the largest ``DMA_RD_OUT`` seen since
-reset or since the last write to it, which clears it.
+reset or since the last write to it, which clears it. ``DMA_RD_OUT`` counts
+descriptor reads as well as data reads.
 
 ``CNT_PRECODED`` counts the REs whose last ``m_axis_dl`` beat has been taken.
 ``CNT_DESC_DONE`` counts descriptors whose status word has been written, and
@@ -150,7 +151,8 @@ The same field check (codes 1 to 9) is applied by the lookaside DMA to every
 descriptor it fetches, together with the alignment check (code 11). The
 inline build has the precoder and accepts downlink jobs. The lookaside build
 has none, so it refuses downlink descriptors with code 9. It takes jobs from
-the descriptor ring only, and refuses every push with code 12.
+the descriptor ring only, and refuses every push with code 12 whatever the
+staged fields hold.
 
 The queue holds 8 jobs. ``QUEUE.LEVEL`` gives the jobs waiting, and
 ``QUEUE.NEXT_SEQ`` the number that the next accepted push will get. The
@@ -213,6 +215,9 @@ Requests that meet
   queue is refused even when the framer pops in the same cycle. We chose this
   to avoid a combinational path from the stream's TUSER to PRDATA and
   PSLVERR.
+* A write to ``DMA_RD_HWM`` restarts the mark from the ``DMA_RD_OUT`` of the
+  same cycle, and a read returns the largest value of the cycles before the
+  access.
 * APB accesses are one at a time, so a refused push or an unmapped access
   never meets a write of the same status bit or counter.
 

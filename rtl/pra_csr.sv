@@ -9,6 +9,7 @@ module pra_csr #(
     parameter bit HasPrecoder = 1'b0,
     parameter int unsigned RobHwmW = 8,
     parameter int unsigned RingPtrW = 16,
+    parameter int unsigned DmaOutW = 8,
     localparam int unsigned PopW = $clog2(pra_pkg::JobQueueDepth + 1)
 ) (
     input  logic                                clk_i,
@@ -28,7 +29,9 @@ module pra_csr #(
     output logic                [ RingPtrW-1:0] ring_size_o,
     output logic                [ RingPtrW-1:0] ring_tail_o,
     output logic                                ring_enable_o,
-    input  logic                [ RingPtrW-1:0] ring_head_i
+    input  logic                [ RingPtrW-1:0] ring_head_i,
+    input  logic                [  DmaOutW-1:0] dma_rd_out_i,
+    input  logic                [  DmaOutW-1:0] dma_wr_out_i
 );
 
   import pra_pkg::*;
@@ -38,8 +41,9 @@ module pra_csr #(
   localparam int unsigned WordW = ApbAddrW - 2;
   localparam int unsigned CauseW = 4;
   localparam int unsigned QamCodeW = 3;
-  localparam int unsigned NumStatus = 9;
-  localparam int unsigned NumCounters = 8;
+  localparam int unsigned NumStatus = 11;
+  localparam int unsigned NumCounters = 11;
+  localparam int unsigned CntIdxW = $clog2(NumCounters);
   localparam int unsigned SumW = $clog2(NumEvents * 15 + 1);
 
   // REGISTER MAP (word offsets)
@@ -65,6 +69,9 @@ module pra_csr #(
   localparam logic [WordW-1:0] RegRingTail = WordW'('h0CC >> 2);
   localparam logic [WordW-1:0] RegRingHead = WordW'('h0D0 >> 2);
   localparam logic [WordW-1:0] RegRingCtrl = WordW'('h0D4 >> 2);
+  localparam logic [WordW-1:0] RegDmaRdOut = WordW'('h0E0 >> 2);
+  localparam logic [WordW-1:0] RegDmaRdHwm = WordW'('h0E4 >> 2);
+  localparam logic [WordW-1:0] RegDmaWrOut = WordW'('h0E8 >> 2);
 
   localparam logic [DataW-1:0] IdValue = 32'h5052_0100;
   localparam logic [DataW-1:0] BuildValue = {
@@ -79,6 +86,8 @@ module pra_csr #(
   localparam logic [DataW-1:0] RingPtrMask = DataW'((64'd1 << RingPtrW) - 1);
 
   localparam logic [CauseW-1:0] CauseQueueFull = 4'd10;
+  localparam logic [CauseW-1:0] CauseNoQueue = 4'd12;
+  localparam bit Lookaside = (Cfg.variant == VariantLookaside);
 
   // Status bits
   localparam int unsigned StFraming = 0;
@@ -90,6 +99,8 @@ module pra_csr #(
   localparam int unsigned StBusError = 6;
   localparam int unsigned StApbError = 7;
   localparam int unsigned StRobLatency = 8;
+  localparam int unsigned StDescDone = 9;
+  localparam int unsigned StDescError = 10;
 
   // Counter indices, in offset order
   localparam int unsigned CntVectors = 0;
@@ -100,6 +111,9 @@ module pra_csr #(
   localparam int unsigned CntFraming = 5;
   localparam int unsigned CntRefused = 6;
   localparam int unsigned CntBusError = 7;
+  localparam int unsigned CntPrecoded = 8;
+  localparam int unsigned CntDescDone = 9;
+  localparam int unsigned CntDescError = 10;
 
   function automatic logic [DataW-1:0] strobed(logic [DataW-1:0] old_value,
                                                logic [DataW-1:0] new_value, logic [StrbW-1:0] strb,
@@ -232,7 +246,19 @@ module pra_csr #(
       .cause_o(check_cause)
   );
 
-  assign push_cause = check_refused ? check_cause : (queue_full ? CauseQueueFull : '0);
+  // The lookaside build has no queue, so its refusal wins over every field cause.
+  always_comb begin
+    if (Lookaside) begin
+      push_cause = CauseNoQueue;
+    end else if (check_refused) begin
+      push_cause = check_cause;
+    end else if (queue_full) begin
+      push_cause = CauseQueueFull;
+    end else begin
+      push_cause = '0;
+    end
+  end
+
   assign push_read = read_access && (word == RegJobPush);
   assign push_refused = push_read && (push_cause != '0);
   assign push_accepted = push_read && (push_cause == '0);
@@ -285,6 +311,9 @@ module pra_csr #(
       sum_d[CntRankDeficient] += SumW'(events_i[e].rank_deficient);
       sum_d[CntFraming] += SumW'(events_i[e].framing_error);
       sum_d[CntBusError] += SumW'(events_i[e].bus_error);
+      sum_d[CntPrecoded] += SumW'(events_i[e].re_precoded);
+      sum_d[CntDescDone] += SumW'(events_i[e].desc_done);
+      sum_d[CntDescError] += SumW'(events_i[e].desc_error);
       if (events_i[e].framing_error) begin
         framing_hit_d = 1'b1;
         framing_seq_d = events_i[e].framing_seq;
@@ -326,6 +355,8 @@ module pra_csr #(
     status_set[StBusError] = (sum_q[CntBusError] != '0);
     status_set[StApbError] = access && !mapped;
     status_set[StRobLatency] = rob_late_q;
+    status_set[StDescDone] = (sum_q[CntDescDone] != '0);
+    status_set[StDescError] = (sum_q[CntDescError] != '0);
   end
 
   always_comb begin
@@ -380,6 +411,22 @@ module pra_csr #(
     end
   end
 
+  // DMA HIGH-WATER MARK
+  // A clearing write restarts the mark from the outstanding count of the
+  // same cycle, so a burst issued then is not lost.
+  logic [DmaOutW-1:0] rd_hwm_q;
+  logic rd_hwm_clear;
+
+  assign rd_hwm_clear = write_access && (word == RegDmaRdHwm);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_hwm_q <= '0;
+    end else if (rd_hwm_clear || (dma_rd_out_i > rd_hwm_q)) begin
+      rd_hwm_q <= dma_rd_out_i;
+    end
+  end
+
   // READ MUX
   always_comb begin
     mapped = 1'b1;
@@ -413,9 +460,12 @@ module pra_csr #(
       RegRingTail: read_data = ring_tail_q;
       RegRingHead: read_data[RingPtrW-1:0] = ring_head_i;
       RegRingCtrl: read_data = ring_ctrl_q;
+      RegDmaRdOut: read_data[DmaOutW-1:0] = dma_rd_out_i;
+      RegDmaRdHwm: read_data[DmaOutW-1:0] = rd_hwm_q;
+      RegDmaWrOut: read_data[DmaOutW-1:0] = dma_wr_out_i;
       default: begin
         if ((word >= RegCntBase) && (word < RegCntBase + WordW'(NumCounters))) begin
-          read_data = count_q[3'(word-RegCntBase)];
+          read_data = count_q[CntIdxW'(word-RegCntBase)];
         end else begin
           mapped = 1'b0;
         end
@@ -470,6 +520,17 @@ module pra_csr #(
   push_never_into_full_a :
   assert property (@(posedge clk_i) disable iff (sva_off) push_accepted |-> !queue_full)
   else $error("pra_csr: push accepted into a full queue");
+
+  if (Lookaside) begin : gen_no_queue_sva
+    never_pushes_a :
+    assert property (@(posedge clk_i) disable iff (sva_off) !push_accepted)
+    else $error("pra_csr: push accepted in the lookaside build");
+  end
+
+  hwm_covers_outstanding_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      alive_q && !$past(rd_hwm_clear) |-> (rd_hwm_q >= $past(dma_rd_out_i)))
+  else $error("pra_csr: DMA read high-water mark below an outstanding count");
 
   pop_within_level_a :
   assert property (@(posedge clk_i) disable iff (sva_off) jobq_pop_i <= queue_level)

@@ -80,7 +80,9 @@ module pra_inline #(
       .ring_size_o(),
       .ring_tail_o(),
       .ring_enable_o(),
-      .ring_head_i('0)
+      .ring_head_i('0),
+      .dma_rd_out_i('0),
+      .dma_wr_out_i('0)
   );
 
   // FRAMER

@@ -3,8 +3,8 @@ module tb_pra_csr;
   import pra_pkg::*;
 
   localparam int unsigned NumEvents = 3;
-  localparam int unsigned NumStatus = 9;
-  localparam int unsigned NumCounters = 8;
+  localparam int unsigned NumStatus = 11;
+  localparam int unsigned NumCounters = 11;
   localparam int unsigned PopW = $clog2(JobQueueDepth + 1);
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned WatchdogCycles = 200000;
@@ -32,6 +32,10 @@ module tb_pra_csr;
   localparam logic [11:0] AddrRingTail = 12'h0CC;
   localparam logic [11:0] AddrRingHead = 12'h0D0;
   localparam logic [11:0] AddrRingCtrl = 12'h0D4;
+  localparam logic [11:0] AddrDmaRdOut = 12'h0E0;
+  localparam logic [11:0] AddrDmaRdHwm = 12'h0E4;
+  localparam logic [11:0] AddrDmaWrOut = 12'h0E8;
+  localparam logic [11:0] CntSpan = 12'(4 * NumCounters);
 
   localparam int unsigned CntVectors = 0;
   localparam int unsigned CntDropped = 1;
@@ -41,6 +45,10 @@ module tb_pra_csr;
   localparam int unsigned CntFraming = 5;
   localparam int unsigned CntRefused = 6;
   localparam int unsigned CntBusError = 7;
+  localparam int unsigned CntPrecoded = 8;
+  localparam int unsigned CntDescDone = 9;
+  localparam int unsigned CntDescError = 10;
+  localparam logic [31:0] NoQueueResponse = 32'h0000_0C00;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
@@ -58,6 +66,13 @@ module tb_pra_csr;
   logic [15:0] ring_tail;
   logic ring_enable;
   logic [15:0] ring_head;
+  logic [7:0] dma_rd_out;
+  logic [7:0] dma_wr_out;
+
+  // Lookaside variant on the same bus, checked for its push refusal only
+  pra_apb_rsp_t la_rsp;
+  pra_jobq_view_t la_view;
+  logic la_irq;
 
   always #5 clk = ~clk;
 
@@ -79,7 +94,32 @@ module tb_pra_csr;
       .ring_size_o(ring_size),
       .ring_tail_o(ring_tail),
       .ring_enable_o(ring_enable),
-      .ring_head_i(ring_head)
+      .ring_head_i(ring_head),
+      .dma_rd_out_i(dma_rd_out),
+      .dma_wr_out_i(dma_wr_out)
+  );
+
+  pra_csr #(
+      .Cfg(FullLookasideCfg),
+      .NumEvents(1)
+  ) dut_lookaside (
+      .clk_i(clk),
+      .rst_ni(rst_ni),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(la_rsp),
+      .events_i('0),
+      .rob_late_i(1'b0),
+      .rob_hwm_i('0),
+      .jobq_view_o(la_view),
+      .jobq_pop_i('0),
+      .irq_o(la_irq),
+      .ring_base_o(),
+      .ring_size_o(),
+      .ring_tail_o(),
+      .ring_enable_o(),
+      .ring_head_i('0),
+      .dma_rd_out_i('0),
+      .dma_wr_out_i('0)
   );
 
   // CHECKING
@@ -87,7 +127,8 @@ module tb_pra_csr;
   int unsigned cycle = 0;
   int unsigned set_clear_hits = 0;
   int unsigned clear_increment_hits = 0;
-  int unsigned cause_seen[11];
+  int unsigned cause_seen[13];
+  int unsigned hwm_clear_hits = 0;
 
   task automatic fail(input string what);
     $display("tb_pra_csr: FAIL at cycle %0d: %s", cycle, what);
@@ -121,6 +162,10 @@ module tb_pra_csr;
   logic [3:0] m_framing_seq;
   logic [3:0] m_next_seq;
   model_job_t m_queue[$];
+  logic [7:0] m_rd_hwm;
+  logic [31:0] m_la_refused;
+  logic m_la_refused_any;
+  logic m_la_status;
 
   // Events latched one cycle before they count
   logic [31:0] p_sum[NumCounters];
@@ -137,6 +182,10 @@ module tb_pra_csr;
     m_framing_seq = '0;
     m_next_seq = '0;
     m_queue.delete();
+    m_rd_hwm = '0;
+    m_la_refused = '0;
+    m_la_refused_any = 1'b0;
+    m_la_status = 1'b0;
     for (int c = 0; c < NumCounters; c++) begin
       m_count[c] = '0;
       p_sum[c]   = '0;
@@ -184,8 +233,8 @@ module tb_pra_csr;
     if (a inside {AddrPush, AddrPushCause, AddrQueue, AddrStatus, AddrEnable, AddrFramingSeq})
       return 1;
     if (a inside {AddrRobHwm, AddrRingBaseLo, AddrRingBaseHi, AddrRingSize, AddrRingTail}) return 1;
-    if (a inside {AddrRingHead, AddrRingCtrl}) return 1;
-    if (a >= AddrCnt && a < AddrCnt + 12'h020) return 1;
+    if (a inside {AddrRingHead, AddrRingCtrl, AddrDmaRdOut, AddrDmaRdHwm, AddrDmaWrOut}) return 1;
+    if (a >= AddrCnt && a < AddrCnt + CntSpan) return 1;
     return 0;
   endfunction
 
@@ -193,7 +242,7 @@ module tb_pra_csr;
   function automatic logic [31:0] model_read(logic [11:0] addr);
     logic [11:0] a = {addr[11:2], 2'b00};
     logic [ 3:0] cause;
-    if (a >= AddrCnt && a < AddrCnt + 12'h020) return m_count[(a-AddrCnt)>>2];
+    if (a >= AddrCnt && a < AddrCnt + CntSpan) return m_count[(a-AddrCnt)>>2];
     case (a)
       AddrId: return 32'h5052_0100;
       AddrBuild: return 32'h0040_8440;
@@ -219,6 +268,9 @@ module tb_pra_csr;
       AddrRingTail: return m_ring_tail;
       AddrRingHead: return {16'd0, ring_head};
       AddrRingCtrl: return m_ring_ctrl;
+      AddrDmaRdOut: return {24'd0, dma_rd_out};
+      AddrDmaRdHwm: return {24'd0, m_rd_hwm};
+      AddrDmaWrOut: return {24'd0, dma_wr_out};
       default: return 32'd0;
     endcase
   endfunction
@@ -240,6 +292,7 @@ module tb_pra_csr;
     logic [3:0] cause;
     model_job_t job;
     logic [32:0] total;
+    logic hwm_clear;
 
     cycle++;
     if (!rst_ni) begin
@@ -276,6 +329,8 @@ module tb_pra_csr;
       expect_eq("ring size", 64'(ring_size), 64'(m_ring_size));
       expect_eq("ring tail", 64'(ring_tail), 64'(m_ring_tail));
       expect_eq("ring enable", 64'(ring_enable), 64'(m_ring_ctrl[0]));
+      expect_eq("lookaside queue empty", 64'(la_view.valid), 0);
+      expect_eq("lookaside PREADY", 64'(la_rsp.pready), 64'(m_alive));
 
       // Access at this edge
       access = m_alive && apb_req.psel && apb_req.penable;
@@ -285,6 +340,7 @@ module tb_pra_csr;
       push_ok = 1'b0;
       push_refused = 1'b0;
       set = '0;
+      hwm_clear = 1'b0;
       if (access) begin
         if (!mapped(apb_req.paddr)) begin
           expect_eq($sformatf("PSLVERR at 0x%0h", apb_req.paddr), 64'(apb_rsp.pslverr), 1);
@@ -295,6 +351,23 @@ module tb_pra_csr;
         end else if (!apb_req.pwrite) begin
           expect_eq($sformatf("PRDATA at 0x%0h", apb_req.paddr), 64'(apb_rsp.prdata),
                     64'(model_read(apb_req.paddr)));
+          if (a == AddrPush) begin
+            expect_eq("lookaside push data", 64'(la_rsp.prdata), 64'(NoQueueResponse));
+            expect_eq("lookaside push PSLVERR", 64'(la_rsp.pslverr), 1);
+            m_la_refused_any = 1'b1;
+            m_la_status = 1'b1;
+            if (m_la_refused != '1) m_la_refused++;
+          end else if (a == AddrBuild) begin
+            expect_eq("lookaside BUILD", 64'(la_rsp.prdata), 64'h0140_8440);
+          end else if (a == AddrPushCause) begin
+            expect_eq("lookaside PUSH_CAUSE", 64'(la_rsp.prdata), m_la_refused_any ? 12 : 0);
+          end else if (a == AddrCnt + 12'h018) begin
+            expect_eq("lookaside CNT_REFUSED", 64'(la_rsp.prdata), 64'(m_la_refused));
+          end else if (a == AddrQueue) begin
+            expect_eq("lookaside QUEUE", 64'(la_rsp.prdata), 0);
+          end else if (a == AddrStatus) begin
+            expect_eq("lookaside STATUS.PUSH_REFUSED", 64'(la_rsp.prdata[5]), 64'(m_la_status));
+          end
           if (a == AddrPush) begin
             cause = model_cause();
             cause_seen[cause]++;
@@ -316,7 +389,7 @@ module tb_pra_csr;
             AddrN0: m_n0 = strobe_merge(m_n0, apb_req.pwdata, apb_req.pstrb, 32'hFFFF_FFFF);
             AddrGain: m_gain = strobe_merge(m_gain, apb_req.pwdata, apb_req.pstrb, 32'h0000_FFFF);
             AddrEnable:
-            m_enable = strobe_merge(m_enable, apb_req.pwdata, apb_req.pstrb, 32'h0000_01FF);
+            m_enable = strobe_merge(m_enable, apb_req.pwdata, apb_req.pstrb, 32'h0000_07FF);
             AddrRingBaseLo: m_ring_lo = strobe_merge(m_ring_lo, apb_req.pwdata, apb_req.pstrb, '1);
             AddrRingBaseHi: m_ring_hi = strobe_merge(m_ring_hi, apb_req.pwdata, apb_req.pstrb, '1);
             AddrRingSize:
@@ -324,9 +397,14 @@ module tb_pra_csr;
             AddrRingTail:
             m_ring_tail = strobe_merge(m_ring_tail, apb_req.pwdata, apb_req.pstrb, 32'hFFFF);
             AddrRingCtrl: m_ring_ctrl = strobe_merge(m_ring_ctrl, apb_req.pwdata, apb_req.pstrb, 1);
-            AddrStatus: clear = strobe_merge('0, apb_req.pwdata, apb_req.pstrb, '1);
+            AddrStatus: begin
+              clear = strobe_merge('0, apb_req.pwdata, apb_req.pstrb, '1);
+              if (apb_req.pwdata[5] && apb_req.pstrb[0]) m_la_status = 1'b0;
+            end
+            AddrDmaRdHwm: hwm_clear = 1'b1;
             default: begin
-              if (a >= AddrCnt && a < AddrCnt + 12'h020) count_clear[(a-AddrCnt)>>2] = 1'b1;
+              if (a >= AddrCnt && a < AddrCnt + CntSpan) count_clear[(a-AddrCnt)>>2] = 1'b1;
+              if (a == AddrCnt + 12'h018) m_la_refused = '0;
             end
           endcase
         end
@@ -346,6 +424,8 @@ module tb_pra_csr;
       set[5] = push_refused;
       set[6] = p_sum[CntBusError] != 0;
       set[8] = p_rob_late;
+      set[9] = p_sum[CntDescDone] != 0;
+      set[10] = p_sum[CntDescError] != 0;
       if ((set & clear) != 0) set_clear_hits++;
       m_status = (m_status & ~clear) | set;
       for (int c = 0; c < NumCounters; c++) begin
@@ -357,6 +437,12 @@ module tb_pra_csr;
       end
       if (p_framing) m_framing_seq = p_framing_seq;
       if (push_refused) m_push_cause = cause;
+      if (hwm_clear) begin
+        if (dma_rd_out < m_rd_hwm) hwm_clear_hits++;
+        m_rd_hwm = dma_rd_out;
+      end else if (dma_rd_out > m_rd_hwm) begin
+        m_rd_hwm = dma_rd_out;
+      end
 
       // Queue pop, then a push judged before the edge
       for (int i = 0; i < int'(pop); i++) void'(m_queue.pop_front());
@@ -383,6 +469,9 @@ module tb_pra_csr;
         p_sum[CntRankDef] += 32'(events[e].rank_deficient);
         p_sum[CntFraming] += 32'(events[e].framing_error);
         p_sum[CntBusError] += 32'(events[e].bus_error);
+        p_sum[CntPrecoded] += 32'(events[e].re_precoded);
+        p_sum[CntDescDone] += 32'(events[e].desc_done);
+        p_sum[CntDescError] += 32'(events[e].desc_error);
         if (events[e].framing_error) begin
           p_framing = 1'b1;
           p_framing_seq = events[e].framing_seq;
@@ -416,6 +505,9 @@ module tb_pra_csr;
         events[e].framing_error <= 1'($urandom_range(3) == 0);
         events[e].framing_seq <= 4'($urandom);
         events[e].bus_error <= 1'($urandom_range(3) == 0);
+        events[e].re_precoded <= 1'($urandom_range(3) == 0);
+        events[e].desc_done <= 1'($urandom_range(3) == 0);
+        events[e].desc_error <= 1'($urandom_range(3) == 0);
       end
       rob_late <= 1'($urandom_range(3) == 0);
     end
@@ -424,6 +516,10 @@ module tb_pra_csr;
     end
     rob_hwm   <= 8'($urandom);
     ring_head <= 16'($urandom);
+    dma_wr_out <= 8'($urandom_range(32));
+    if ($urandom_range(3) == 0) begin
+      dma_rd_out <= 8'($urandom_range(40));
+    end
   end
 
   // APB DRIVER
@@ -537,6 +633,8 @@ module tb_pra_csr;
     pop = '0;
     rob_hwm = '0;
     ring_head = '0;
+    dma_rd_out = '0;
+    dma_wr_out = '0;
     #1 rst_ni = 1'b0;
 
     // Access phase in the first cycle after reset
@@ -561,7 +659,7 @@ module tb_pra_csr;
     // Every writable register with random data and strobes
     for (int n = 0; n < 200; n++) begin
       logic [11:0] a;
-      a = 12'($urandom_range(0, 16'h0DC) & 12'hFFC);
+      a = 12'($urandom_range(0, 16'h0EC) & 12'hFFC);
       if (a == AddrStatus) continue;
       if ($urandom_range(1)) begin
         apb(a | 12'($urandom_range(3)), 1'b1, $urandom, 4'($urandom), data, err);
@@ -598,17 +696,19 @@ module tb_pra_csr;
     for (int n = 0; n < 8; n++) begin
       @(negedge clk);
       fork
-        write32(AddrStatus, 32'h1FF);
+        write32(AddrStatus, 32'h7FF);
         begin
           events[0].framing_error = 1'b1;
           events[0].framing_seq = 4'(n);
           events[1].retry = 1'b1;
+          events[2].desc_error = 1'b1;
           @(negedge clk);
           events = '0;
         end
       join
       read32(AddrStatus, data, err);
       expect_eq("status kept after set and clear", 64'(data[3]), 1);
+      expect_eq("descriptor error kept after set and clear", 64'(data[10]), 1);
       read32(AddrFramingSeq, data, err);
     end
     events_manual = 1'b0;
@@ -617,8 +717,11 @@ module tb_pra_csr;
     events_on = 1'b1;
     event_rate = 90;
     for (int n = 0; n < 40; n++) begin
-      apb(AddrCnt + 12'(4 * $urandom_range(7)), 1'b1, $urandom, 4'($urandom), data, err);
-      read32(AddrCnt + 12'(4 * $urandom_range(7)), data, err);
+      apb(AddrCnt + 12'(4 * $urandom_range(NumCounters - 1)), 1'b1, $urandom, 4'($urandom), data,
+          err);
+      read32(AddrCnt + 12'(4 * $urandom_range(NumCounters - 1)), data, err);
+      apb(AddrDmaRdHwm, 1'b1, $urandom, 4'($urandom), data, err);
+      read32(AddrDmaRdHwm, data, err);
     end
 
     // Saturation, with the counter preset just below the top
@@ -656,7 +759,7 @@ module tb_pra_csr;
         end else if (pick < 7) begin
           apb(AddrStatus, 1'b1, $urandom, 4'($urandom), data, err);
         end else begin
-          a = 12'($urandom_range(0, 16'h0DC) & 12'hFFC);
+          a = 12'($urandom_range(0, 16'h0EC) & 12'hFFC);
           read32(a, data, err);
         end
       end
@@ -679,6 +782,7 @@ module tb_pra_csr;
 
     if (set_clear_hits == 0) fail("no same-cycle set and clear of a status bit");
     if (clear_increment_hits == 0) fail("no counter clear met an increment");
+    if (hwm_clear_hits == 0) fail("no clear of DMA_RD_HWM below its mark");
     for (int c = 1; c <= 10; c++) begin
       if (cause_seen[c] == 0) fail($sformatf("refusal cause %0d never seen", c));
     end
