@@ -54,7 +54,7 @@ clean:
 
 # LINT AND ELABORATION
 # Each shipped build is linted through its top; FILELIST lists its sources.
-LINT_BUILDS ?= inline
+LINT_BUILDS ?= inline lookaside
 
 .PHONY: lint lint-verilator lint-slang
 lint: lint-verilator lint-slang
@@ -76,7 +76,9 @@ lint-slang:
 # every unit below the engines' generate loop is also elaborated on its own
 # at the full configuration. A flat run of the four-engine top takes over
 # half an hour, and the engines are identical instances.
-ELAB_UNITS := pra_csr pra_ingress pra_gram pra_chol pra_whiten pra_rob pra_egress \
+ELAB_UNITS_inline := pra_ingress pra_egress
+ELAB_UNITS_lookaside := pra_dma
+ELAB_UNITS := pra_csr pra_gram pra_chol pra_whiten pra_rob $(ELAB_UNITS_$(VARIANT)) \
 	pra_$(VARIANT)_one_engine
 ELAB_FILES := -f rtl/pra_$(VARIANT).f syn/wrappers/pra_$(VARIANT)_one_engine.sv
 

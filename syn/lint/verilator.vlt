@@ -9,3 +9,8 @@ lint_off -rule PINCONNECTEMPTY
 // Statistics kept for the testbench only.
 lint_off -rule UNUSEDSIGNAL -file "*pra_inline.sv" -match "*engine_*"
 lint_off -rule UNUSEDSIGNAL -file "*pra_inline.sv" -match "*rob_max_latency*"
+lint_off -rule UNUSEDSIGNAL -file "*pra_lookaside.sv" -match "*engine_*"
+lint_off -rule UNUSEDSIGNAL -file "*pra_lookaside.sv" -match "*rob_max_latency*"
+// The DMA package helpers take whole pointers and entries.
+lint_off -rule UNUSEDSIGNAL -file "*pra_dma_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*pra_dma_pkg.sv"

@@ -1,0 +1,359 @@
+// Read issue with buffer reservation, and routing of the R channel.
+module pra_dma_read #(
+    parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullLookasideCfg,
+    parameter type entry_t = pra_dma_pkg::pra_dma_entry_t,
+    localparam int unsigned PtrW = pra_dma_pkg::PtrW,
+    localparam int unsigned Slots = pra_dma_pkg::JobSlots,
+    localparam int unsigned BufferDepth = Cfg.axi_max_bursts * pra_dma_pkg::MaxBurstBeats,
+    localparam int unsigned FreeW = $clog2(BufferDepth + 1)
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    // AR and R
+    output logic                                            ar_valid_o,
+    output logic                [   pra_pkg::AxiAddrW-1:0]  ar_addr_o,
+    output logic                [                     7:0]  ar_len_o,
+    input  logic                                            ar_ready_i,
+    output logic                                            r_ready_o,
+    input  logic                                            r_valid_i,
+    input  logic                [   pra_pkg::AxiDataW-1:0]  r_data_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bit 1 alone marks SLVERR and DECERR.
+    input  logic                [                     1:0]  r_resp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                            r_last_i,
+    // Descriptor fetch
+    input  logic                                            desc_req_valid_i,
+    input  logic                [   pra_pkg::AxiAddrW-1:0]  desc_req_addr_i,
+    output logic                                            desc_req_ready_o,
+    output logic                                            desc_beat_valid_o,
+    output logic                [   pra_pkg::AxiDataW-1:0]  desc_beat_o,
+    output logic                                            desc_beat_error_o,
+    // Jobs
+    input  entry_t              [                Slots-1:0] table_i,
+    input  logic                [                 PtrW-1:0] fill_ptr_i,
+    output logic                [                 PtrW-1:0] start_ptr_o,
+    output logic                [                Slots-1:0] aborted_o,
+    // Read buffer
+    output logic                                            buffer_write_o,
+    output logic                [   pra_pkg::AxiDataW-1:0]  buffer_data_o,
+    output logic                [pra_dma_pkg::SlotIdxW-1:0] buffer_slot_o,
+    input  logic                                            buffer_release_i,
+    output pra_pkg::pra_event_t                             event_o
+);
+
+  import pra_pkg::*;
+  import pra_dma_pkg::*;
+
+  localparam int unsigned MaxBursts = Cfg.axi_max_bursts;
+  localparam int unsigned BurstCountW = $clog2(MaxBursts + 1);
+  localparam int unsigned TagDepth = 64;  // above MaxBursts + MaxDescReads
+  localparam int unsigned TagIdxW = $clog2(TagDepth);
+  localparam int unsigned RegionBeatW = $clog2(MaxGroupSize * CoreHalves * MaxRx / StreamLanes + 1);
+
+  if (TagDepth < MaxBursts + MaxDescReads) begin : gen_tag_check
+    $error("pra_dma_read: tag FIFO below the outstanding reads");
+  end
+
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // JOB START
+  // A refused or skipped descriptor passes the start pointer without a read.
+  logic [PtrW-1:0] start_ptr_q;
+  entry_t next_entry;
+  logic next_ready;
+  logic active_q;
+  logic [SlotIdxW-1:0] slot_q;
+  logic second_region_q;  // reading the samples
+  logic [AxiAddrW-1:0] addr_q;
+  logic [RegionBeatW-1:0] remaining_q;
+  logic [RegionBeatW-1:0] sample_beats_q;
+  logic [AxiAddrW-1:0] sample_addr_q;
+  logic start;
+  logic skip;
+  logic [AntBlockW:0] blocks;
+  logic [RegionBeatW-1:0] channel_beats;
+  logic [RegionBeatW-1:0] sample_beats;
+  logic [Slots-1:0] aborted_q;
+
+  assign next_entry = table_i[slot_of(start_ptr_q)];
+  assign next_ready = alive_q && (start_ptr_q != fill_ptr_i) && !active_q;
+  assign skip = next_ready && !runnable(next_entry);
+  assign start = next_ready && runnable(next_entry);
+  assign blocks = rx_blocks(next_entry.desc.job.n_rx);
+
+  // Two 512-bit beats per antenna block
+  assign channel_beats = RegionBeatW'(next_entry.desc.job.n_layers * blocks * CoreHalves);
+  assign sample_beats = RegionBeatW'(next_entry.desc.job.group_size * blocks * CoreHalves);
+
+  // BURST SIZE
+  // A burst ends at four beats, at the end of the region or at a 4 KB
+  // boundary, whichever comes first.
+  logic [PageBeatW:0] to_page_end;
+  logic [BurstLenW-1:0] burst_len;
+  logic [BurstCountW-1:0] data_bursts_q;
+  logic [FreeW-1:0] free_q;
+  logic issue;
+  logic ar_free;
+  logic desc_grant;
+  logic region_done;
+
+  assign to_page_end = (PageBeatW + 1)'(PageBeats) - (PageBeatW + 1)'(addr_q[BeatShift+:PageBeatW]);
+
+  always_comb begin
+    burst_len = BurstLenW'(MaxBurstBeats);
+    if (32'(remaining_q) < 32'(burst_len)) begin
+      burst_len = BurstLenW'(remaining_q);
+    end
+    if (32'(to_page_end) < 32'(burst_len)) begin
+      burst_len = BurstLenW'(to_page_end);
+    end
+  end
+
+  // Descriptor fetches go first. They are few, and a data read may be
+  // waiting on buffer space that only the core can free.
+  assign ar_free = alive_q && (!ar_valid_o || ar_ready_i);
+  assign desc_grant = ar_free && desc_req_valid_i;
+  assign issue = ar_free && !desc_req_valid_i && active_q && !aborted_q[slot_q] &&
+      (32'(data_bursts_q) < MaxBursts) && (32'(free_q) >= 32'(burst_len));
+  assign region_done = (32'(remaining_q) == 32'(burst_len));
+  assign desc_req_ready_o = desc_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_ptr_q <= '0;
+      active_q <= 1'b0;
+      slot_q <= '0;
+      second_region_q <= 1'b0;
+      addr_q <= '0;
+      remaining_q <= '0;
+      sample_beats_q <= '0;
+      sample_addr_q <= '0;
+    end else begin
+      if (skip || start) begin
+        start_ptr_q <= start_ptr_q + 1'b1;
+      end
+      if (start) begin
+        active_q <= 1'b1;
+        slot_q <= slot_of(start_ptr_q);
+        second_region_q <= 1'b0;
+        addr_q <= next_entry.desc.h_addr;
+        remaining_q <= channel_beats;
+        sample_beats_q <= sample_beats;
+        sample_addr_q <= next_entry.desc.y_addr;
+      end else if (active_q && aborted_q[slot_q]) begin
+        active_q <= 1'b0;
+      end else if (issue) begin
+        addr_q <= addr_q + {{(AxiAddrW - BurstLenW - BeatShift) {1'b0}}, burst_len,
+                            {BeatShift{1'b0}}};
+        remaining_q <= remaining_q - RegionBeatW'(burst_len);
+        if (region_done) begin
+          if (second_region_q) begin
+            active_q <= 1'b0;
+          end else begin
+            second_region_q <= 1'b1;
+            addr_q <= sample_addr_q;
+            remaining_q <= sample_beats_q;
+          end
+        end
+      end
+    end
+  end
+
+  assign start_ptr_o = start_ptr_q;
+
+  // AR REGISTER
+  logic [AxiAddrW-1:0] ar_addr_q;
+  logic [7:0] ar_len_q;
+  logic ar_valid_q;
+  logic ar_desc_q;
+  logic [SlotIdxW-1:0] ar_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_addr_q <= '0;
+      ar_len_q <= '0;
+      ar_desc_q <= 1'b0;
+      ar_slot_q <= '0;
+    end else begin
+      if (ar_ready_i) begin
+        ar_valid_q <= 1'b0;
+      end
+      if (desc_grant) begin
+        ar_valid_q <= 1'b1;
+        ar_addr_q <= desc_req_addr_i;
+        ar_len_q <= '0;
+        ar_desc_q <= 1'b1;
+      end else if (issue) begin
+        ar_valid_q <= 1'b1;
+        ar_addr_q <= addr_q;
+        ar_len_q <= 8'(burst_len - 1'b1);
+        ar_desc_q <= 1'b0;
+        ar_slot_q <= slot_q;
+      end
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_addr_o  = ar_addr_q;
+  assign ar_len_o   = ar_len_q;
+
+  // TAG FIFO
+  // R returns in AR order on the one ID, so a FIFO of the issued bursts
+  // tells each beat where it goes.
+  logic [TagDepth-1:0] tag_desc_q;
+  logic [TagDepth-1:0][SlotIdxW-1:0] tag_slot_q;
+  logic [TagIdxW:0] tag_wr_q;
+  logic [TagIdxW:0] tag_rd_q;
+  logic ar_fire;
+  logic r_fire;
+  logic r_end;
+  logic head_desc;
+  logic [SlotIdxW-1:0] head_slot;
+
+  assign ar_fire = ar_valid_q && ar_ready_i;
+  assign r_fire = r_valid_i && r_ready_o;
+  assign r_end = r_fire && r_last_i;
+  assign head_desc = tag_desc_q[tag_rd_q[TagIdxW-1:0]];
+  assign head_slot = tag_slot_q[tag_rd_q[TagIdxW-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_wr_q <= '0;
+      tag_rd_q <= '0;
+    end else begin
+      if (ar_fire) begin
+        tag_wr_q <= tag_wr_q + 1'b1;
+      end
+      if (r_end) begin
+        tag_rd_q <= tag_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_fire) begin
+      tag_desc_q[tag_wr_q[TagIdxW-1:0]] <= ar_desc_q;
+      tag_slot_q[tag_wr_q[TagIdxW-1:0]] <= ar_slot_q;
+    end
+  end
+
+  assign r_ready_o = alive_q;
+
+  // R ROUTING
+  // An error response aborts the job of its burst. Its later beats are
+  // dropped here, and their space is returned at once.
+  logic r_error;
+  logic data_beat;
+  logic drop;
+
+  assign r_error = r_resp_i[1];
+  assign data_beat = r_fire && !head_desc;
+  assign drop = data_beat && (r_error || aborted_q[head_slot]);
+
+  assign desc_beat_valid_o = r_fire && head_desc;
+  assign desc_beat_o = r_data_i;
+  assign desc_beat_error_o = r_error;
+
+  assign buffer_write_o = data_beat && !drop;
+  assign buffer_data_o = r_data_i;
+  assign buffer_slot_o = head_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborted_q <= '0;
+    end else begin
+      if (start || skip) begin
+        aborted_q[slot_of(start_ptr_q)] <= 1'b0;
+      end
+      if (data_beat && r_error) begin
+        aborted_q[head_slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign aborted_o = aborted_q;
+
+  always_comb begin
+    event_o = '0;
+    event_o.bus_error = data_beat && r_error && !aborted_q[head_slot];
+  end
+
+  // RESERVATION
+  // Space and the burst count are taken when a burst enters the AR
+  // register, so a burst waiting for ARREADY is already covered.
+  logic [FreeW-1:0] returned;
+  logic [FreeW-1:0] reserved;
+
+  assign returned = FreeW'(buffer_release_i) + FreeW'(drop);
+  assign reserved = issue ? FreeW'(burst_len) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= FreeW'(BufferDepth);
+      data_bursts_q <= '0;
+    end else begin
+      free_q <= free_q - reserved + returned;
+      data_bursts_q <= data_bursts_q + BurstCountW'(issue) -
+          BurstCountW'(r_end && !head_desc);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A copy of the reset for disable iff, because Verilator reports rst_ni
+  // there as a synchronous use of an asynchronous reset.
+  logic sva_off;
+  assign sva_off = !rst_ni;
+
+  ar_held_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_addr_o
+  ) && $stable(
+      ar_len_o
+  ))
+  else $error("pra_dma_read: AR changed while stalled");
+
+  burst_in_page_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      issue |-> (burst_len != '0) && (32'(burst_len) <= 32'(to_page_end)))
+  else $error("pra_dma_read: burst of %0d beats crosses 4 KB", burst_len);
+
+  space_in_range_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) 32'(free_q) <= BufferDepth)
+  else $error("pra_dma_read: %0d free buffer entries", free_q);
+
+  bursts_in_range_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) 32'(data_bursts_q) <= MaxBursts)
+  else $error("pra_dma_read: %0d data bursts outstanding", data_bursts_q);
+
+  r_expected_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) r_valid_i |-> (tag_rd_q != tag_wr_q))
+  else $error("pra_dma_read: R beat without an outstanding burst");
+
+  tags_in_range_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      32'((TagIdxW + 1)'(tag_wr_q - tag_rd_q)) <= MaxBursts + MaxDescReads)
+  else $error("pra_dma_read: tag FIFO overrun");
+
+  r_never_stalled_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) alive_q |-> r_ready_o)
+  else $error("pra_dma_read: RREADY low outside reset");
+
+  desc_single_beat_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      r_fire && head_desc |-> r_last_i)
+  else $error("pra_dma_read: descriptor read longer than one beat");
+`endif
+
+endmodule

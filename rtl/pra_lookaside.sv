@@ -1,0 +1,389 @@
+// Lookaside top: APB4 registers, AXI4 master for descriptors, data and LLRs.
+module pra_lookaside #(
+    parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullLookasideCfg,
+    parameter type apb_req_t = pra_pkg::pra_apb_req_t,
+    parameter type apb_rsp_t = pra_pkg::pra_apb_rsp_t,
+    parameter type axi_req_t = pra_pkg::pra_axi_req_t,
+    parameter type axi_rsp_t = pra_pkg::pra_axi_rsp_t
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+    output axi_req_t axi_req_o,
+    input  axi_rsp_t axi_rsp_i,
+    output logic     irq_o
+);
+
+  import pra_pkg::*;
+
+  localparam int unsigned Engines = Cfg.num_engines;
+  localparam int unsigned ReqPerEngine = 5;
+  localparam int unsigned NumReq = Engines * ReqPerEngine;
+  localparam int unsigned QueueDepth = Cfg.job_queue_depth;
+  localparam int unsigned DmaEvents = 3;
+  localparam int unsigned NumEvents = QueueDepth + 1 + Engines + DmaEvents;
+  localparam int unsigned ListCountW = $clog2(Engines * Cfg.rob_depth + 1);
+  localparam int unsigned RobHwmW = 8;
+  localparam int unsigned RingPtrW = 16;
+  localparam int unsigned DmaOutW = pra_dma_pkg::DmaOutW;
+
+  // REGISTERS
+  pra_event_t [ NumEvents-1:0] events;
+  pra_event_t [QueueDepth-1:0] framer_events;
+  pra_event_t                  chol_event;
+  pra_event_t [   Engines-1:0] engine_events;
+  pra_event_t [ DmaEvents-1:0] dma_events;
+  logic                        rob_late;
+  logic       [ListCountW-1:0] rob_high_water;
+  logic       [   RobHwmW-1:0] rob_hwm;
+  logic       [AxiAddrW-1:0]   ring_base;
+  logic       [RingPtrW-1:0]   ring_size;
+  logic       [RingPtrW-1:0]   ring_tail;
+  logic                        ring_enable;
+  logic       [RingPtrW-1:0]   ring_head;
+  logic       [ DmaOutW-1:0]   dma_rd_out;
+  logic       [ DmaOutW-1:0]   dma_wr_out;
+
+  assign rob_hwm = RobHwmW'(rob_high_water);
+
+  always_comb begin
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      events[i] = framer_events[i];
+    end
+    events[QueueDepth] = chol_event;
+    for (int unsigned e = 0; e < Engines; e++) begin
+      events[QueueDepth+1+e] = engine_events[e];
+    end
+    for (int unsigned d = 0; d < DmaEvents; d++) begin
+      events[QueueDepth+1+Engines+d] = dma_events[d];
+    end
+  end
+
+  // The job queue is unused here, because every push is refused.
+  pra_csr #(
+      .Cfg(Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .NumEvents(NumEvents),
+      .HasPrecoder(1'b0),
+      .RobHwmW(RobHwmW),
+      .RingPtrW(RingPtrW),
+      .DmaOutW(DmaOutW)
+  ) u_csr (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .apb_req_i(apb_req_i),
+      .apb_rsp_o(apb_rsp_o),
+      .events_i(events),
+      .rob_late_i(rob_late),
+      .rob_hwm_i(rob_hwm),
+      .jobq_view_o(),
+      .jobq_pop_i('0),
+      .irq_o(irq_o),
+      .ring_base_o(ring_base),
+      .ring_size_o(ring_size),
+      .ring_tail_o(ring_tail),
+      .ring_enable_o(ring_enable),
+      .ring_head_i(ring_head),
+      .dma_rd_out_i(dma_rd_out),
+      .dma_wr_out_i(dma_wr_out)
+  );
+
+  // DMA
+  pra_jobq_view_t                        dma_view;
+  logic                                  dma_beat_valid;
+  logic                                  dma_beat_ready;
+  logic                                  dma_beat_start;
+  logic           [          SeqW-1:0]   dma_beat_seq;
+  logic                                  dma_beat_last;
+  pra_cplx16_t    [   StreamLanes-1:0]   dma_beat_data;
+  logic                                  dma_abort;
+  pra_llr_rec_t                          out_rec;
+  logic                                  out_valid;
+  logic                                  out_ready;
+
+  pra_dma #(
+      .Cfg(Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .RingPtrW(RingPtrW)
+  ) u_dma (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .axi_req_o(axi_req_o),
+      .axi_rsp_i(axi_rsp_i),
+      .ring_base_i(ring_base),
+      .ring_size_i(ring_size),
+      .ring_tail_i(ring_tail),
+      .ring_enable_i(ring_enable),
+      .ring_head_o(ring_head),
+      .rd_out_o(dma_rd_out),
+      .wr_out_o(dma_wr_out),
+      .events_o(dma_events),
+      .beat_valid_o(dma_beat_valid),
+      .beat_ready_i(dma_beat_ready),
+      .beat_start_o(dma_beat_start),
+      .beat_seq_o(dma_beat_seq),
+      .beat_last_o(dma_beat_last),
+      .beat_data_o(dma_beat_data),
+      .abort_o(dma_abort),
+      .jobq_view_o(dma_view),
+      .rec_valid_i(out_valid),
+      .rec_i(out_rec),
+      .rec_ready_o(out_ready)
+  );
+
+  // FRAMER
+  // The DMA pops its own one-job view at each start beat, so the pop count
+  // is not needed.
+  pra_beat_t framed;
+  logic      framed_valid;
+  logic      framed_ready;
+
+  pra_framer #(
+      .Cfg(Cfg)
+  ) u_framer (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(dma_beat_valid),
+      .in_ready_o(dma_beat_ready),
+      .in_start_i(dma_beat_start),
+      .in_seq_i(dma_beat_seq),
+      .in_last_i(dma_beat_last),
+      .in_data_i(dma_beat_data),
+      .abort_i(dma_abort),
+      .jobq_view_i(dma_view),
+      .jobq_pop_o(),
+      .events_o(framer_events),
+      .out_valid_o(framed_valid),
+      .out_ready_i(framed_ready),
+      .out_beat_o(framed)
+  );
+
+  // ROUTING
+  // Channel and close beats go to gram and whiten, samples to whiten only.
+  // Each consumer has its own output register, as in the ingress.
+  localparam int unsigned NumOut = 2;
+  localparam int unsigned OutGram = 0;
+  localparam int unsigned OutWhiten = 1;
+
+  pra_beat_t                gram_beat;
+  logic                     gram_beat_valid;
+  logic                     gram_beat_ready;
+  pra_beat_t                whiten_beat;
+  logic                     whiten_beat_valid;
+  logic                     whiten_beat_ready;
+  logic      [NumOut-1:0]   route;
+  logic      [NumOut-1:0]   route_ready;
+  logic      [NumOut-1:0]   route_valid_q;
+  pra_beat_t [NumOut-1:0]   route_beat_q;
+  logic                     route_take;
+
+  always_comb begin
+    route = '0;
+    route[OutWhiten] = 1'b1;
+    route[OutGram] = (framed.kind != BeatSample);
+  end
+
+  assign route_ready = {whiten_beat_ready, gram_beat_ready};
+  assign framed_ready = &((~route_valid_q | route_ready) | ~route);
+  assign route_take = framed_valid && framed_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      route_valid_q <= '0;
+    end else begin
+      for (int o = 0; o < NumOut; o++) begin
+        if (route_take && route[o]) begin
+          route_valid_q[o] <= 1'b1;
+        end else if (route_ready[o]) begin
+          route_valid_q[o] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int o = 0; o < NumOut; o++) begin
+      if (route_take && route[o]) begin
+        route_beat_q[o] <= framed;
+      end
+    end
+  end
+
+  assign gram_beat_valid = route_valid_q[OutGram];
+  assign gram_beat = route_beat_q[OutGram];
+  assign whiten_beat_valid = route_valid_q[OutWhiten];
+  assign whiten_beat = route_beat_q[OutWhiten];
+
+  // GRAM AND FACTORIZATION
+  pra_gram_t gram;
+  logic      gram_valid;
+  logic      gram_ready;
+  pra_fact_t fact;
+  logic      fact_valid;
+  logic      fact_ready;
+
+  pra_gram #(
+      .Cfg(Cfg)
+  ) u_gram (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .beat_valid_i(gram_beat_valid),
+      .beat_ready_o(gram_beat_ready),
+      .beat_i(gram_beat),
+      .gram_valid_o(gram_valid),
+      .gram_ready_i(gram_ready),
+      .gram_o(gram)
+  );
+
+  pra_chol #(
+      .Cfg(Cfg)
+  ) u_chol (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .gram_valid_i(gram_valid),
+      .gram_ready_o(gram_ready),
+      .gram_i(gram),
+      .fact_valid_o(fact_valid),
+      .fact_ready_i(fact_ready),
+      .fact_o(fact),
+      .event_o(chol_event)
+  );
+
+  // WHITENING, CONTEXTS AND DISPATCH
+  logic         [   Engines-1:0]             vec_valid;
+  pra_vec_t                                  vec           [Engines];
+  logic         [   Engines-1:0]             vec_ready;
+  logic         [   Engines-1:0]             rob_free;
+  logic         [   Engines-1:0][RobIdxW-1:0] rob_tag;
+  logic         [   Engines-1:0]             rob_alloc;
+  logic         [    NumReq-1:0]             ctx_req_valid;
+  pra_ctx_req_t                              ctx_req       [NumReq];
+  logic         [    NumReq-1:0]             ctx_req_ready;
+  logic         [    NumReq-1:0]             ctx_rsp_valid;
+  pra_ctx_rsp_t                              ctx_rsp;
+  logic         [   Engines-1:0]             release_valid;
+  logic         [   Engines-1:0][  SlotW-1:0] release_slot;
+
+  pra_whiten #(
+      .Cfg(Cfg)
+  ) u_whiten (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .beat_valid_i(whiten_beat_valid),
+      .beat_i(whiten_beat),
+      .beat_ready_o(whiten_beat_ready),
+      .fact_valid_i(fact_valid),
+      .fact_i(fact),
+      .fact_ready_o(fact_ready),
+      .vec_valid_o(vec_valid),
+      .vec_o(vec),
+      .vec_ready_i(vec_ready),
+      .rob_free_i(rob_free),
+      .rob_tag_i(rob_tag),
+      .rob_alloc_o(rob_alloc),
+      .ctx_req_valid_i(ctx_req_valid),
+      .ctx_req_i(ctx_req),
+      .ctx_req_ready_o(ctx_req_ready),
+      .ctx_rsp_valid_o(ctx_rsp_valid),
+      .ctx_rsp_o(ctx_rsp),
+      .ctx_release_valid_i(release_valid),
+      .ctx_release_slot_i(release_slot),
+      .stall_cycles_o()
+  );
+
+  // ENGINES
+  // The statistics are read by the testbench only and left to synthesis
+  // to remove.
+  logic [Engines-1:0][3:0][31:0] engine_survivors;
+  logic [Engines-1:0][3:0][31:0] engine_examined;
+  logic [Engines-1:0][3:0][31:0] engine_occupancy;
+  logic [Engines-1:0][31:0]      engine_vectors;
+  logic [31:0]                   rob_max_latency;
+  pra_llr_rec_t                  [Engines-1:0] llr_rec;
+  pra_engine_pkg::pra_rob_info_t [Engines-1:0] llr_info;
+  logic                          [Engines-1:0] llr_valid;
+
+  for (genvar e = 0; e < Engines; e++) begin : g_engine
+    logic         [ReqPerEngine-1:0] engine_req_valid;
+    pra_ctx_req_t [ReqPerEngine-1:0] engine_req;
+
+    for (genvar r = 0; r < ReqPerEngine; r++) begin : g_request
+      assign ctx_req_valid[e*ReqPerEngine+r] = engine_req_valid[r];
+      assign ctx_req[e*ReqPerEngine+r] = engine_req[r];
+    end
+
+    pra_engine #(
+        .Cfg(Cfg)
+    ) u_engine (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .vec_valid_i(vec_valid[e]),
+        .vec_i(vec[e]),
+        .vec_ready_o(vec_ready[e]),
+        .ctx_req_valid_o(engine_req_valid),
+        .ctx_req_o(engine_req),
+        .ctx_req_ready_i(ctx_req_ready[e*ReqPerEngine+:ReqPerEngine]),
+        .ctx_rsp_valid_i(ctx_rsp_valid[e*ReqPerEngine+:ReqPerEngine]),
+        .ctx_rsp_i(ctx_rsp),
+        .ctx_release_valid_o(release_valid[e]),
+        .ctx_release_slot_o(release_slot[e]),
+        .llr_valid_o(llr_valid[e]),
+        .llr_rec_o(llr_rec[e]),
+        .llr_info_o(llr_info[e]),
+        .event_o(engine_events[e]),
+        .retries_o(),
+        .fallbacks_o(),
+        .dropped_o(),
+        .vectors_o(engine_vectors[e]),
+        .survivors_o(engine_survivors[e]),
+        .examined_o(engine_examined[e]),
+        .occupancy_o(engine_occupancy[e]),
+        .in_stages_o()
+    );
+  end
+
+  // REORDER BUFFER
+  pra_rob #(
+      .Cfg(Cfg)
+  ) u_rob (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .rob_free_o(rob_free),
+      .rob_tag_o(rob_tag),
+      .rob_alloc_i(rob_alloc),
+      .wr_valid_i(llr_valid),
+      .wr_rec_i(llr_rec),
+      .wr_info_i(llr_info),
+      .out_valid_o(out_valid),
+      .out_rec_o(out_rec),
+      .out_ready_i(out_ready),
+      .high_water_o(rob_high_water),
+      .max_latency_o(rob_max_latency),
+      .late_o(rob_late)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A copy of the reset for disable iff, because Verilator reports rst_ni
+  // there as a synchronous use of an asynchronous reset.
+  logic sva_off;
+  assign sva_off = !rst_ni;
+
+  for (genvar o = 0; o < NumOut; o++) begin : gen_route_sva
+    route_stable_a :
+    assert property (@(posedge clk_i) disable iff (sva_off)
+        route_valid_q[o] && !route_ready[o] |=> route_valid_q[o] && $stable(
+        route_beat_q[o]
+    ))
+    else $error("pra_lookaside: routed beat %0d changed while stalled", o);
+  end
+
+  no_downlink_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) framed_valid |-> !framed.job.downlink)
+  else $error("pra_lookaside: downlink job reached the framer");
+`endif
+
+endmodule
