@@ -381,9 +381,8 @@ The outcome of an error depends only on where it falls in the job's data:
 
 * After a read error the core gets exactly the complete REs whose beats all
   come before the first beat with an error response, in address order. A
-  first error in the channel part therefore gives no RE and no LLR write.
-  ``RECORDS`` then counts the LLR writes of those REs that had an OKAY
-  response.
+  first error in the channel part therefore gives no RE. The records of
+  these REs are dropped, so the job has no LLR write and ``RECORDS`` is 0.
 * After an error on an LLR write, no further LLR write of that job is
   issued, and the records that the core still produces for it are dropped.
   ``RECORDS`` counts the job's LLR writes that had an OKAY response, including

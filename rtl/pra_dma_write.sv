@@ -97,11 +97,14 @@ module pra_dma_write #(
   assign llr_job = alive_q && (llr_ptr_q != deliver_ptr_i);
   assign llr_skip = llr_job && (llr_expected == '0);
 
-  // After an LLR write error the job's remaining records are taken and
-  // dropped.
-  assign rec_ready_o = llr_job && !llr_skip && (llr_error_q[llr_slot] || (write_free && !status_load));
+  // The records of a job aborted on a read, and those left after an LLR
+  // write error, are taken and dropped.
+  logic rec_drop;
+
+  assign rec_drop = aborted_i[llr_slot] || llr_error_q[llr_slot];
+  assign rec_ready_o = llr_job && !llr_skip && (rec_drop || (write_free && !status_load));
   assign rec_take = rec_valid_i && rec_ready_o;
-  assign rec_write = rec_take && !llr_error_q[llr_slot];
+  assign rec_write = rec_take && !rec_drop;
   assign rec_final = rec_take && (ReCntW'(rec_index_q) == llr_expected - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -312,6 +315,10 @@ module pra_dma_write #(
       w_strb_o
   ))
   else $error("pra_dma_write: W changed while stalled");
+
+  no_llr_write_after_read_error_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) rec_write |-> !aborted_i[llr_slot])
+  else $error("pra_dma_write: LLR write of a job aborted on a read");
 
   status_after_llr_responses_a :
   assert property (@(posedge clk_i) disable iff (sva_off)

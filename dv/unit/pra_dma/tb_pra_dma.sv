@@ -392,6 +392,7 @@ module tb_pra_dma;
           for (int b = 0; b < 64; b++) want[b] = (b < jobs[i].bits);
           expect_eq($sformatf("job %0d RE %0d WSTRB", i, re), w.strb, want);
           if (jobs[i].status_written) fail($sformatf("job %0d LLR write after its status", i));
+          if (jobs[i].read_error_addr != 0) fail($sformatf("job %0d LLR write after a read error", i));
           if (error) jobs[i].llr_error++;
           else jobs[i].llr_ok++;
         end else begin
@@ -556,7 +557,7 @@ module tb_pra_dma;
       end
       if (!j.status_written) fail($sformatf("job %0d has no status", i));
       records_ok = (j.cause != 0) ? 0 : j.llr_ok;
-      if (j.cause == 0 && j.llr_error_re < 0) begin
+      if (j.cause == 0 && j.llr_error_re < 0 && j.read_error_addr == 0) begin
         expect_eq($sformatf("job %0d LLR writes", i), 64'(j.llr_ok), 64'(j.expected_res));
       end
       if (j.llr_error_re >= 0 && j.cause == 0) begin
@@ -565,7 +566,7 @@ module tb_pra_dma;
       want = {1'b1, 11'd0, 4'(j.seq), 3'd0, 5'(records_ok), 3'd0,
               1'((j.cause == 0) && (j.read_error_addr != 0 || j.llr_error_re >= 0)), 4'(j.cause)};
       expect_eq($sformatf("job %0d status word", i), 64'(j.status), 64'(want));
-      for (int re = 0; re < j.expected_res && j.cause == 0; re++) begin
+      for (int re = 0; re < j.expected_res && j.cause == 0 && j.read_error_addr == 0; re++) begin
         automatic logic [511:0] beat = read_beat(j.llr_addr + 64'(64 * re));
         automatic logic [511:0] blank = pattern(j.llr_addr + 64'(64 * re));
         if (j.llr_error_re >= 0 && re >= j.llr_error_re) continue;
