@@ -63,22 +63,27 @@ void Firmware::fail(const std::string& text) {
   std::printf("APB ERROR: %s\n", text.c_str());
 }
 
-void Firmware::push(const pra::Job& job, int expected_seq, std::function<void()> accepted) {
-  Staging next;
-  next.dim = (static_cast<uint32_t>(job.n_rx) << PRA_JOB_DIM_N_RX_SHIFT) |
-             (static_cast<uint32_t>(job.n_layers) << PRA_JOB_DIM_N_LAYERS_SHIFT) |
-             (static_cast<uint32_t>(job.group_size) << PRA_JOB_DIM_GROUP_SIZE_SHIFT) |
-             (static_cast<uint32_t>(job.downlink) << PRA_JOB_DIM_DOWNLINK_SHIFT);
-  next.search = (static_cast<uint32_t>(job.k) << PRA_JOB_SEARCH_K_SHIFT) |
-                (static_cast<uint32_t>(job.segments) << PRA_JOB_SEARCH_SEGMENTS_SHIFT) |
-                (static_cast<uint32_t>(job.fill) << PRA_JOB_SEARCH_FILL_SHIFT) |
-                (static_cast<uint32_t>(job.mmse) << PRA_JOB_SEARCH_MMSE_SHIFT);
+JobWords job_words(const pra::Job& job) {
+  JobWords words;
+  words.dim = (static_cast<uint32_t>(job.n_rx) << PRA_JOB_DIM_N_RX_SHIFT) |
+              (static_cast<uint32_t>(job.n_layers) << PRA_JOB_DIM_N_LAYERS_SHIFT) |
+              (static_cast<uint32_t>(job.group_size) << PRA_JOB_DIM_GROUP_SIZE_SHIFT) |
+              (static_cast<uint32_t>(job.downlink) << PRA_JOB_DIM_DOWNLINK_SHIFT);
+  words.search = (static_cast<uint32_t>(job.k) << PRA_JOB_SEARCH_K_SHIFT) |
+                 (static_cast<uint32_t>(job.segments) << PRA_JOB_SEARCH_SEGMENTS_SHIFT) |
+                 (static_cast<uint32_t>(job.fill) << PRA_JOB_SEARCH_FILL_SHIFT) |
+                 (static_cast<uint32_t>(job.mmse) << PRA_JOB_SEARCH_MMSE_SHIFT);
   for (int layer = 0; layer < pra::kMaxLayers; ++layer) {
-    next.qam |= static_cast<uint32_t>(job.qam[layer]) << PRA_JOB_QAM_SHIFT(layer);
+    words.qam |= static_cast<uint32_t>(job.qam[layer]) << PRA_JOB_QAM_SHIFT(layer);
   }
-  next.alpha = job.alpha;
-  next.n0 = job.n0;
-  next.gain = job.gain;
+  words.alpha = job.alpha;
+  words.n0 = job.n0;
+  words.gain = job.gain;
+  return words;
+}
+
+void Firmware::push(const pra::Job& job, int expected_seq, std::function<void()> accepted) {
+  const JobWords next = job_words(job);
 
   // STAGING
   auto stage = [&](uint32_t address, uint32_t value, uint32_t old, bool known) {
@@ -88,7 +93,7 @@ void Firmware::push(const pra::Job& job, int expected_seq, std::function<void()>
     });
   };
   const bool known = staged_.has_value();
-  const Staging old = known ? *staged_ : Staging{};
+  const JobWords old = known ? *staged_ : JobWords{};
   stage(PRA_REG_JOB_DIM, next.dim, old.dim, known);
   stage(PRA_REG_JOB_SEARCH, next.search, old.search, known);
   stage(PRA_REG_JOB_QAM, next.qam, old.qam, known);

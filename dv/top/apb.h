@@ -6,7 +6,7 @@
 #include <optional>
 #include <string>
 
-#include "dut.h"
+#include "bus.h"
 #include "pra_types.h"
 
 namespace top {
@@ -18,6 +18,18 @@ struct ApbOp {
   uint32_t strobe = 0xF;
   std::function<void(const ApbResponse&)> done;
 };
+
+// Staging register values of a job, also the first words of a lookaside descriptor
+struct JobWords {
+  uint32_t dim = 0;
+  uint32_t search = 0;
+  uint32_t qam = 0;
+  uint32_t alpha = 0;
+  uint32_t n0 = 0;
+  uint32_t gain = 0;
+};
+
+JobWords job_words(const pra::Job& job);
 
 // APB4 master, one transfer at a time, setup and access phases
 class ApbMaster {
@@ -56,18 +68,10 @@ class Firmware {
   const std::string& first_error() const { return first_error_; }
 
  private:
-  struct Staging {
-    uint32_t dim = 0;
-    uint32_t search = 0;
-    uint32_t qam = 0;
-    uint32_t alpha = 0;
-    uint32_t n0 = 0;
-    uint32_t gain = 0;
-  };
   void fail(const std::string& text);
 
   ApbMaster& apb_;
-  std::optional<Staging> staged_;
+  std::optional<JobWords> staged_;
   long errors_ = 0;
   std::string first_error_;
 };

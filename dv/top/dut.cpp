@@ -7,38 +7,6 @@ namespace top {
 
 namespace {
 
-// BIT PACKING
-// Struct ports are packed with the first field at the top, so each field is
-// placed by its low bit.
-void put_bits(uint32_t* words, int low, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    const int position = low + bit;
-    const uint32_t mask = 1u << (position % 32);
-    if ((value >> bit) & 1) {
-      words[position / 32] |= mask;
-    } else {
-      words[position / 32] &= ~mask;
-    }
-  }
-}
-
-uint64_t get_bits(const uint32_t* words, int low, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    const int position = low + bit;
-    value |= static_cast<uint64_t>((words[position / 32] >> (position % 32)) & 1) << bit;
-  }
-  return value;
-}
-
-// pra_apb_req_t: paddr, pprot, psel, penable, pwrite, pwdata, pstrb
-constexpr int kStrobeLow = 0;
-constexpr int kWdataLow = 4;
-constexpr int kWriteLow = 36;
-constexpr int kEnableLow = 37;
-constexpr int kSelectLow = 38;
-constexpr int kAddressLow = 42;
-
 // pra_axis_rx_req_t: tvalid, tdata, tuser, tlast
 constexpr int kRxLastLow = 0;
 constexpr int kRxUserLow = 1;
@@ -54,10 +22,6 @@ constexpr int kLlrValidLow = 289;
 constexpr int kDlValidLow = 1025;
 
 }  // namespace
-
-bool operator==(const LlrBeat& a, const LlrBeat& b) {
-  return a.valid == b.valid && a.bytes == b.bytes && a.keep == b.keep && a.last == b.last;
-}
 
 Dut::Dut(VerilatedContext* context, uint64_t seed) : context_(context) {
   context_->randReset(2);
@@ -77,27 +41,20 @@ Dut::~Dut() { model_->final(); }
 void Dut::set_reset(bool active) { model_->rst_ni = active ? 0 : 1; }
 
 void Dut::set_apb(const ApbRequest& request) {
-  uint64_t value = 0;
-  value |= static_cast<uint64_t>(request.strobe & 0xF) << kStrobeLow;
-  value |= static_cast<uint64_t>(request.data) << kWdataLow;
-  value |= static_cast<uint64_t>(request.write) << kWriteLow;
-  value |= static_cast<uint64_t>(request.enable) << kEnableLow;
-  value |= static_cast<uint64_t>(request.select) << kSelectLow;
-  value |= static_cast<uint64_t>(request.address & 0xFFF) << kAddressLow;
-  model_->apb_req_i = value;
+  model_->apb_req_i = pack_apb(request);
 }
 
 void Dut::set_rx(const RxBeat* beat) {
   uint32_t* words = model_->rx_req_i.data();
   if (beat == nullptr) {
-    put_bits(words, kRxValidLow, 1, 0);
+    set_field(words, kRxValidLow, 1, 0);
     return;
   }
-  for (int lane = 0; lane < kLanes; ++lane) put_bits(words, kRxDataLow + 32 * lane, 32, beat->lanes[lane]);
+  for (int lane = 0; lane < kLanes; ++lane) set_field(words, kRxDataLow + 32 * lane, 32, beat->lanes[lane]);
   const uint32_t user = (beat->start ? 1u : 0u) | (static_cast<uint32_t>(beat->seq & 0xF) << 1);
-  put_bits(words, kRxUserLow, 5, user);
-  put_bits(words, kRxLastLow, 1, beat->last);
-  put_bits(words, kRxValidLow, 1, 1);
+  set_field(words, kRxUserLow, 5, user);
+  set_field(words, kRxLastLow, 1, beat->last);
+  set_field(words, kRxValidLow, 1, 1);
 }
 
 void Dut::set_llr_ready(bool ready) { model_->llr_rsp_i = ready; }
@@ -118,12 +75,7 @@ void Dut::tick() {
 }
 
 ApbResponse Dut::apb() const {
-  const uint64_t value = model_->apb_rsp_o;
-  ApbResponse response;
-  response.error = value & 1;
-  response.data = static_cast<uint32_t>(value >> 1);
-  response.ready = (value >> 33) & 1;
-  return response;
+  return unpack_apb(model_->apb_rsp_o);
 }
 
 bool Dut::rx_ready() const { return model_->rx_rsp_o & 1; }
@@ -131,16 +83,16 @@ bool Dut::rx_ready() const { return model_->rx_rsp_o & 1; }
 LlrBeat Dut::llr() const {
   const uint32_t* words = model_->llr_req_o.data();
   LlrBeat beat;
-  beat.valid = get_bits(words, kLlrValidLow, 1);
-  beat.last = get_bits(words, kLlrLastLow, 1);
-  beat.keep = static_cast<uint32_t>(get_bits(words, kLlrKeepLow, 32));
+  beat.valid = field(words, kLlrValidLow, 1);
+  beat.last = field(words, kLlrLastLow, 1);
+  beat.keep = static_cast<uint32_t>(field(words, kLlrKeepLow, 32));
   for (int byte = 0; byte < kLlrBytes; ++byte) {
-    beat.bytes[byte] = static_cast<uint8_t>(get_bits(words, kLlrDataLow + 8 * byte, 8));
+    beat.bytes[byte] = static_cast<uint8_t>(field(words, kLlrDataLow + 8 * byte, 8));
   }
   return beat;
 }
 
-bool Dut::dl_valid() const { return get_bits(model_->dl_req_o.data(), kDlValidLow, 1); }
+bool Dut::dl_valid() const { return field(model_->dl_req_o.data(), kDlValidLow, 1); }
 
 bool Dut::irq() const { return model_->irq_o & 1; }
 
@@ -183,7 +135,5 @@ std::array<EnginePorts, kEngines> Dut::engine_ports() const {
   read(syms->TOP__pra_inline__DOT__g_engine__BRA__3__KET____DOT__u_engine, ports[3]);
   return ports;
 }
-
-uint64_t field(const uint32_t* words, int low, int width) { return get_bits(words, low, width); }
 
 }  // namespace top

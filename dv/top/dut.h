@@ -5,6 +5,7 @@
 #include <memory>
 
 #include "Vpra_inline.h"
+#include "bus.h"
 #include "stimulus.h"
 #include "verilated.h"
 
@@ -12,34 +13,6 @@ namespace top {
 
 constexpr int kEngines = 4;
 constexpr int kStages = 4;
-constexpr int kLlrBytes = 32;
-
-struct ApbRequest {
-  bool select = false;
-  bool enable = false;
-  bool write = false;
-  uint32_t address = 0;
-  uint32_t data = 0;
-  uint32_t strobe = 0xF;
-};
-
-struct ApbResponse {
-  bool ready = false;
-  uint32_t data = 0;
-  bool error = false;
-};
-
-struct LlrBeat {
-  bool valid = false;
-  std::array<uint8_t, kLlrBytes> bytes{};
-  uint32_t keep = 0;
-  bool last = false;
-};
-
-bool operator==(const LlrBeat& a, const LlrBeat& b);
-
-// Bits low to low + width - 1 of a packed value held in 32-bit words
-uint64_t field(const uint32_t* words, int low, int width);
 
 // Statistic signals of the top, one sample
 struct EngineStats {

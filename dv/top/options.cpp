@@ -6,8 +6,6 @@
 
 namespace top {
 
-namespace {
-
 [[noreturn]] void usage(const std::string& message) {
   std::fprintf(stderr, "pra_sim: %s\n", message.c_str());
   std::fprintf(stderr,
@@ -19,6 +17,8 @@ namespace {
                "               [--slow-group] [--require-throughput] [--watchdog N] [--dump FILE]\n");
   std::exit(2);
 }
+
+namespace {
 
 pra::Qam parse_qam(const std::string& text) {
   const int order = std::atoi(text.c_str());
@@ -61,108 +61,96 @@ const char* scenario_name(Scenario scenario) {
   return "?";
 }
 
-Options parse_options(int argc, char** argv) {
-  Options options;
-  bool k_given = false;
-  bool esn0_given = false;
-  bool alpha_given = false;
-  for (int index = 1; index < argc; ++index) {
-    const std::string flag = argv[index];
-    if (flag.rfind("+", 0) == 0) continue;  // Verilator plusargs
-    auto value = [&]() -> std::string {
-      if (index + 1 >= argc) usage("missing value for " + flag);
-      return argv[++index];
-    };
-    if (flag == "--variant") {
-      options.variant = value();
-    } else if (flag == "--dl") {
-      usage("--dl needs the precoder, which is not built yet");
-    } else if (flag == "--rx") {
-      options.rx = std::atoi(value().c_str());
-    } else if (flag == "--layers") {
-      options.layers = std::atoi(value().c_str());
-    } else if (flag == "--qam") {
-      options.qam_sets = parse_qam_sets(value());
-    } else if (flag == "--k") {
-      options.k = std::atoi(value().c_str());
-      k_given = true;
-    } else if (flag == "--segments") {
-      options.segments = std::atoi(value().c_str());
-    } else if (flag == "--alpha") {
-      options.alpha = std::atof(value().c_str());
-      alpha_given = true;
-    } else if (flag == "--esn0") {
-      options.esn0 = std::atof(value().c_str());
-      esn0_given = true;
-    } else if (flag == "--vectors") {
-      options.vectors = std::atol(value().c_str());
-    } else if (flag == "--group") {
-      options.group = std::atoi(value().c_str());
-    } else if (flag == "--seed") {
-      options.seed = std::strtoull(value().c_str(), nullptr, 10);
-    } else if (flag == "--mmse") {
-      options.mmse = true;
-    } else if (flag == "--fill") {
-      const std::string mode = value();
-      if (mode == "clamped") {
-        options.fill = pra::Fill::kClamped;
-      } else if (mode == "worst") {
-        options.fill = pra::Fill::kWorst;
-      } else {
-        usage("--fill takes clamped or worst");
-      }
-    } else if (flag == "--backpressure") {
-      options.backpressure = std::atoi(value().c_str());
-    } else if (flag == "--gap") {
-      options.gap = std::atoi(value().c_str());
-    } else if (flag == "--gain") {
-      options.gain = std::atof(value().c_str());
-    } else if (flag == "--drop-tlast") {
-      options.scenarios.push_back(Scenario::kDropTlast);
-    } else if (flag == "--spurious-tlast") {
-      const std::string part = value();
-      if (part == "channel") {
-        options.scenarios.push_back(Scenario::kTlastChannel);
-      } else if (part == "sample") {
-        options.scenarios.push_back(Scenario::kTlastSample);
-      } else {
-        usage("--spurious-tlast takes channel or sample");
-      }
-    } else if (flag == "--seq-gap") {
-      options.scenarios.push_back(Scenario::kSeqGap);
-    } else if (flag == "--stale-group") {
-      options.scenarios.push_back(Scenario::kStaleGroup);
-    } else if (flag == "--reset-mid") {
-      options.reset_mid = true;
-    } else if (flag == "--rank-deficient") {
-      options.rank_deficient = true;
-    } else if (flag == "--all-fail") {
-      options.all_fail = true;
-    } else if (flag == "--agree") {
-      options.agree = true;
-    } else if (flag == "--noise-free") {
-      options.noise_free = true;
-    } else if (flag == "--slow-group") {
-      options.slow_group = true;
-    } else if (flag == "--require-throughput") {
-      options.require_throughput = true;
-    } else if (flag == "--watchdog") {
-      options.watchdog = std::atol(value().c_str());
-    } else if (flag == "--dump") {
-      options.dump = value();
+bool parse_flag(Options& options, const std::string& flag, const std::function<std::string()>& value) {
+  if (flag == "--variant") {
+    options.variant = value();
+  } else if (flag == "--dl") {
+    usage("--dl needs the precoder, which is not built yet");
+  } else if (flag == "--rx") {
+    options.rx = std::atoi(value().c_str());
+  } else if (flag == "--layers") {
+    options.layers = std::atoi(value().c_str());
+  } else if (flag == "--qam") {
+    options.qam_sets = parse_qam_sets(value());
+  } else if (flag == "--k") {
+    options.k = std::atoi(value().c_str());
+    options.k_given = true;
+  } else if (flag == "--segments") {
+    options.segments = std::atoi(value().c_str());
+  } else if (flag == "--alpha") {
+    options.alpha = std::atof(value().c_str());
+    options.alpha_given = true;
+  } else if (flag == "--esn0") {
+    options.esn0 = std::atof(value().c_str());
+    options.esn0_given = true;
+  } else if (flag == "--vectors") {
+    options.vectors = std::atol(value().c_str());
+  } else if (flag == "--group") {
+    options.group = std::atoi(value().c_str());
+  } else if (flag == "--seed") {
+    options.seed = std::strtoull(value().c_str(), nullptr, 10);
+  } else if (flag == "--mmse") {
+    options.mmse = true;
+  } else if (flag == "--fill") {
+    const std::string mode = value();
+    if (mode == "clamped") {
+      options.fill = pra::Fill::kClamped;
+    } else if (mode == "worst") {
+      options.fill = pra::Fill::kWorst;
     } else {
-      usage("unknown option " + flag);
+      usage("--fill takes clamped or worst");
     }
+  } else if (flag == "--backpressure") {
+    options.backpressure = std::atoi(value().c_str());
+  } else if (flag == "--gap") {
+    options.gap = std::atoi(value().c_str());
+  } else if (flag == "--gain") {
+    options.gain = std::atof(value().c_str());
+  } else if (flag == "--drop-tlast") {
+    options.scenarios.push_back(Scenario::kDropTlast);
+  } else if (flag == "--spurious-tlast") {
+    const std::string part = value();
+    if (part == "channel") {
+      options.scenarios.push_back(Scenario::kTlastChannel);
+    } else if (part == "sample") {
+      options.scenarios.push_back(Scenario::kTlastSample);
+    } else {
+      usage("--spurious-tlast takes channel or sample");
+    }
+  } else if (flag == "--seq-gap") {
+    options.scenarios.push_back(Scenario::kSeqGap);
+  } else if (flag == "--stale-group") {
+    options.scenarios.push_back(Scenario::kStaleGroup);
+  } else if (flag == "--reset-mid") {
+    options.reset_mid = true;
+  } else if (flag == "--rank-deficient") {
+    options.rank_deficient = true;
+  } else if (flag == "--all-fail") {
+    options.all_fail = true;
+  } else if (flag == "--agree") {
+    options.agree = true;
+  } else if (flag == "--noise-free") {
+    options.noise_free = true;
+  } else if (flag == "--slow-group") {
+    options.slow_group = true;
+  } else if (flag == "--require-throughput") {
+    options.require_throughput = true;
+  } else if (flag == "--watchdog") {
+    options.watchdog = std::atol(value().c_str());
+  } else if (flag == "--dump") {
+    options.dump = value();
+  } else {
+    return false;
   }
+  return true;
+}
 
-  if (options.variant == "lookaside") usage("the lookaside build is not built yet");
-  if (options.variant != "inline") usage("--variant must be inline");
-
+void check_options(Options& options) {
   // Directed cases pick their own operating point unless it is given
-  if (options.all_fail && !alpha_given) options.alpha = 1.0 / 256.0;
+  if (options.all_fail && !options.alpha_given) options.alpha = 1.0 / 256.0;
   if (options.agree) {
-    if (!esn0_given) options.esn0 = 35.0;
-    if (!k_given) options.k = 2;
+    if (!options.esn0_given) options.esn0 = 35.0;
+    if (!options.k_given) options.k = 2;
   }
 
   if (options.rx < 1 || options.rx > pra::kMaxRx) usage("--rx must be 1 to 64");
@@ -176,6 +164,22 @@ Options parse_options(int argc, char** argv) {
   if (options.gap < 0) usage("--gap must not be negative");
   if (options.gain <= 0.0 || options.gain >= 16.0) usage("--gain must lie in (0, 16)");
   if (options.slow_group && options.group < 7) usage("--slow-group needs a group size of at least 7");
+}
+
+Options parse_options(int argc, char** argv) {
+  Options options;
+  for (int index = 1; index < argc; ++index) {
+    const std::string flag = argv[index];
+    if (flag.rfind("+", 0) == 0) continue;  // Verilator plusargs
+    auto value = [&]() -> std::string {
+      if (index + 1 >= argc) usage("missing value for " + flag);
+      return argv[++index];
+    };
+    if (!parse_flag(options, flag, value)) usage("unknown option " + flag);
+  }
+
+  if (options.variant != "inline") usage("--variant must be inline or lookaside");
+  check_options(options);
   return options;
 }
 

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -47,10 +48,24 @@ struct Options {
   long watchdog = 20000;  // cycles without progress
   int show = 5;           // mismatches printed as cases
   std::string dump;       // JSON lines of the contexts seen at the engines
+
+  // Operating point options given on the command line
+  bool k_given = false;
+  bool esn0_given = false;
+  bool alpha_given = false;
 };
 
 // Exits with status 2 on a bad option or an unbuilt variant
 Options parse_options(int argc, char** argv);
+
+// Takes one stimulus or bench option, with value() fetching its argument.
+// Returns false for a flag it does not know.
+bool parse_flag(Options& options, const std::string& flag, const std::function<std::string()>& value);
+
+// Applies the defaults of the directed cases and checks the ranges
+void check_options(Options& options);
+
+[[noreturn]] void usage(const std::string& message);
 
 const char* scenario_name(Scenario scenario);
 

@@ -4,7 +4,7 @@
 #include <string>
 #include <vector>
 
-#include "dut.h"
+#include "bus.h"
 #include "stimulus.h"
 
 namespace top {
@@ -17,6 +17,9 @@ class Scoreboard {
   void expect(const std::vector<ExpectedRecord>& records);
   void beat(const LlrBeat& beat, long cycle);
   void drop_pending();  // a reset ends every record in flight
+
+  // Compares one whole record, for benches that see records rather than beats
+  void compare(const ExpectedRecord& expected, const std::vector<int8_t>& seen);
 
   bool done() const { return pending_.empty() && beats_.empty(); }
   size_t pending() const { return pending_.size(); }
@@ -32,7 +35,6 @@ class Scoreboard {
 
  private:
   void protocol(const std::string& text, long cycle);
-  void compare(const ExpectedRecord& expected, const std::vector<int8_t>& seen);
 
   int show_;
   std::deque<ExpectedRecord> pending_;

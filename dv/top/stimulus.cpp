@@ -265,23 +265,28 @@ std::vector<ExpectedRecord> Stimulus::expected(int phase) const {
   return records;
 }
 
+void add_totals(StatTotals& totals, const GroupPlan& plan, int res) {
+  if (res == 0) return;
+  totals.rank_deficient += plan.group.ctx.rank_deficient;
+  for (int re = 0; re < res; ++re) {
+    const pra::DetectResult& result = plan.detected[re];
+    ++totals.vectors;
+    for (int depth = 0; depth < plan.job.n_layers; ++depth) {
+      const pra::StageStats& stage = result.stages[depth];
+      const int index = stage_of_depth(depth, plan.job.n_layers);
+      totals.survivors[index] += stage.fetched;
+      totals.examined[index] += stage.examined;
+      totals.retries += stage.retries;
+      totals.fallbacks += stage.fallbacks;
+      totals.dropped += stage.dropped;
+    }
+  }
+}
+
 StatTotals Stimulus::model_totals(int phase) const {
   StatTotals totals;
   for (const GroupPlan& plan : plans_) {
-    if (plan.phase != phase || plan.re_count == 0) continue;
-    totals.rank_deficient += plan.group.ctx.rank_deficient;
-    for (const pra::DetectResult& result : plan.detected) {
-      ++totals.vectors;
-      for (int depth = 0; depth < plan.job.n_layers; ++depth) {
-        const pra::StageStats& stage = result.stages[depth];
-        const int index = stage_of_depth(depth, plan.job.n_layers);
-        totals.survivors[index] += stage.fetched;
-        totals.examined[index] += stage.examined;
-        totals.retries += stage.retries;
-        totals.fallbacks += stage.fallbacks;
-        totals.dropped += stage.dropped;
-      }
-    }
+    if (plan.phase == phase) add_totals(totals, plan, plan.re_count);
   }
   return totals;
 }

@@ -63,6 +63,9 @@ struct StatTotals {
   long rank_deficient = 0;
 };
 
+// Adds the model statistics of the first res REs of a group
+void add_totals(StatTotals& totals, const GroupPlan& plan, int res);
+
 class Stimulus {
  public:
   explicit Stimulus(const Options& options);
