@@ -1,12 +1,43 @@
+#include <unistd.h>
+
 #include <cstdio>
+#include <cstdlib>
 #include <memory>
+#include <string>
 
 #include "bench.h"
 #include "options.h"
 #include "stimulus.h"
 #include "verilated.h"
 
+namespace {
+
+// A lookaside run is handed, with the same arguments, to the lookaside
+// harness in the folder of this binary.
+void run_lookaside(char** argv) {
+  char self[4096];
+  const ssize_t length = readlink("/proc/self/exe", self, sizeof self - 1);
+  std::string folder = length > 0 ? std::string(self, length) : std::string(argv[0]);
+  const size_t slash = folder.rfind('/');
+  folder = slash == std::string::npos ? "." : folder.substr(0, slash);
+  const std::string binary = folder + "/pra_sim_lookaside";
+  if (access(binary.c_str(), X_OK) != 0) {
+    std::fprintf(stderr, "pra_sim: %s is missing, build it with make sim-lookaside\n", binary.c_str());
+    std::exit(2);
+  }
+  argv[0] = const_cast<char*>(binary.c_str());
+  execv(binary.c_str(), argv);
+  std::perror("pra_sim: cannot run pra_sim_lookaside");
+  std::exit(2);
+}
+
+}  // namespace
+
 int main(int argc, char** argv) {
+  for (int index = 1; index + 1 < argc; ++index) {
+    if (std::string(argv[index]) == "--variant" && std::string(argv[index + 1]) == "lookaside") run_lookaside(argv);
+  }
+
   const top::Options options = top::parse_options(argc, argv);
 
   auto context = std::make_unique<VerilatedContext>();

@@ -1,0 +1,865 @@
+#include "lookaside_bench.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "pra_qam.h"
+#include "pra_regs.h"
+
+namespace lookaside {
+
+namespace {
+
+constexpr int kResetCycles = 4;
+constexpr int kDrainCycles = 300;
+constexpr int kPollGap = 8;
+constexpr double kTargetCycles = 45.0;
+constexpr uint32_t kBuildValue = 0x01408440u;
+constexpr uint64_t kRingBase = 0x80000000ull;
+constexpr uint64_t kBufferBase = 0x100000000ull;
+constexpr uint64_t kBufferStride = 0x10000;
+constexpr int kWordsPerBeat = 2;  // 512-bit words per 1024-bit stream beat
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+uint32_t status_word(int cause, bool bus_error, int records, int seq) {
+  return (static_cast<uint32_t>(cause) << PRA_DSTAT_CAUSE_SHIFT) | (bus_error ? PRA_DSTAT_BUS_ERROR : 0u) |
+         (static_cast<uint32_t>(records) << PRA_DSTAT_RECORDS_SHIFT) |
+         (static_cast<uint32_t>(seq) << PRA_DSTAT_SEQ_SHIFT) | PRA_DSTAT_DONE;
+}
+
+}  // namespace
+
+Bench::Bench(const Options& options, top::Stimulus& stimulus, VerilatedContext* context)
+    : options_(options),
+      stimulus_(stimulus),
+      dut_(context, options.stimulus.seed),
+      memory_({options.stimulus.backpressure, options.mem_latency, 256, 0}, options.stimulus.seed, *this,
+              [this](const std::string& text) { fail("AXI: " + text); }),
+      scoreboard_(options.stimulus.show),
+      rng_(options.stimulus.seed * 0xd1b54a32d192ed03ull + 5) {
+  plan_descriptors();
+}
+
+void Bench::fail(const std::string& text) {
+  if (failures_.size() < 20) std::printf("FAIL: cycle %ld: %s\n", dut_.cycle(), text.c_str());
+  failures_.push_back(text);
+}
+
+// LAYOUT
+// Good descriptors follow the stimulus plans of each phase. Refused ones are
+// placed after the first, third and fifth good one of the last phase, and
+// the bus error goes to the good descriptor in the middle of that phase.
+void Bench::plan_descriptors() {
+  const top::Options& stimulus = options_.stimulus;
+  const int blocks = (stimulus.rx + top::kLanes - 1) / top::kLanes;
+  const int phases = stimulus.reset_mid ? 2 : 1;
+  int field_cases = 0;
+  int align_cases = 0;
+
+  for (int phase = 0; phase < phases; ++phase) {
+    std::vector<int> plans;
+    for (const top::GroupPlan& plan : stimulus_.plans()) {
+      if (plan.phase == phase) plans.push_back(plan.index);
+    }
+    const bool last = phase == phases - 1;
+    std::vector<int> order;  // plan index, or -1 - k for bad descriptor k
+    for (size_t position = 0; position < plans.size(); ++position) {
+      order.push_back(plans[position]);
+      const size_t bad = position / 2;
+      if (last && position % 2 == 0 && bad < options_.bad.size()) order.push_back(-1 - static_cast<int>(bad));
+    }
+    const int error_plan = last && options_.bus_error != BusError::kNone ? plans[plans.size() / 2] : -1;
+
+    int slot = 0;
+    for (int entry : order) {
+      Descriptor descriptor;
+      descriptor.index = static_cast<int>(descriptors_.size());
+      descriptor.phase = phase;
+      descriptor.slot = slot;
+      descriptor.seq = slot % 16;
+      slot = (slot + 1) % options_.ring;
+
+      // A refused descriptor copies the fields of a good one and breaks one rule
+      const top::GroupPlan& model = stimulus_.plans()[entry >= 0 ? entry : plans.front()];
+      descriptor.plan = entry >= 0 ? entry : -1;
+      descriptor.words = top::job_words(model.job);
+      descriptor.h_words = model.job.n_layers * blocks * kWordsPerBeat;
+      descriptor.y_words = model.job.group_size * blocks * kWordsPerBeat;
+      descriptor.records = model.job.group_size;
+      for (int layer = 0; layer < model.job.n_layers; ++layer) descriptor.bits += pra::qam_bits(model.job.qam[layer]);
+
+      // Buffers in a 64 KB window of their own, each at a random 64-byte
+      // offset or just below a 4 KB boundary
+      const uint64_t window = kBufferBase + kBufferStride * descriptor.index;
+      auto offset = [&](int lines) { return 64ull * (rng_() % lines); };
+      if (options_.near_4k) {
+        descriptor.h_addr = window + 0x1000 - 64ull * (1 + rng_() % 3);
+        descriptor.y_addr = window + 0x3000 - 64ull * (1 + rng_() % 3);
+      } else {
+        descriptor.h_addr = window + offset(64);
+        descriptor.y_addr = window + 0x2000 + offset(64);
+      }
+      descriptor.llr_addr = window + 0x8000 + offset(32);
+      descriptor.status_addr = window + 0xC000 + offset(8);
+
+      if (entry < 0) {
+        const BadDescriptor bad = options_.bad[-1 - entry];
+        switch (bad) {
+          case BadDescriptor::kField: {
+            // K of 0, group size of 0, a reserved QAM code, then K and group size together
+            const int variant = field_cases++ % 4;
+            const uint32_t k_mask = PRA_JOB_SEARCH_K_MASK << PRA_JOB_SEARCH_K_SHIFT;
+            const uint32_t group_mask = PRA_JOB_DIM_GROUP_SIZE_MASK << PRA_JOB_DIM_GROUP_SIZE_SHIFT;
+            if (variant == 0 || variant == 3) descriptor.words.search &= ~k_mask;
+            if (variant == 1 || variant == 3) descriptor.words.dim &= ~group_mask;
+            if (variant == 2) descriptor.words.qam |= 5u << PRA_JOB_QAM_SHIFT(0);
+            const char* names[] = {"K of 0", "group size of 0", "reserved QAM code 5", "K and group size of 0"};
+            const int causes[] = {PRA_CAUSE_K, PRA_CAUSE_GROUP_SIZE, PRA_CAUSE_QAM, PRA_CAUSE_K};
+            descriptor.fault = names[variant];
+            descriptor.cause = causes[variant];
+            break;
+          }
+          case BadDescriptor::kAlign: {
+            const int variant = align_cases++ % 3;
+            const char* names[] = {"H_ADDR + 32", "Y_ADDR + 16", "LLR_ADDR + 8"};
+            uint64_t* addresses[] = {&descriptor.h_addr, &descriptor.y_addr, &descriptor.llr_addr};
+            *addresses[variant] += 32 >> variant;
+            descriptor.fault = names[variant];
+            descriptor.cause = PRA_CAUSE_ALIGN;
+            break;
+          }
+          case BadDescriptor::kDownlink:
+            descriptor.words.dim |= 1u << PRA_JOB_DIM_DOWNLINK_SHIFT;
+            descriptor.fault = "downlink";
+            descriptor.cause = PRA_CAUSE_DOWNLINK;
+            break;
+        }
+      }
+
+      if (entry >= 0 && entry == error_plan) {
+        descriptor.error = options_.bus_error;
+        switch (options_.bus_error) {
+          case BusError::kColumns:
+            descriptor.error_address = descriptor.h_addr + 64ull * (rng_() % descriptor.h_words);
+            break;
+          case BusError::kSamples: {
+            const int word = static_cast<int>(rng_() % descriptor.y_words);
+            descriptor.error_address = descriptor.y_addr + 64ull * word;
+            descriptor.max_delivered = word / (blocks * kWordsPerBeat);
+            break;
+          }
+          case BusError::kWrite:
+            descriptor.error_address = descriptor.llr_addr + 64ull * (rng_() % descriptor.records);
+            break;
+          case BusError::kNone:
+            break;
+        }
+      }
+
+      descriptor.record_writes.assign(descriptor.records, 0);
+      descriptor.h_reads.assign(descriptor.h_words, 0);
+      descriptor.y_reads.assign(descriptor.y_words, 0);
+      const uint64_t align = ~63ull;
+      add_region(descriptor.h_addr & align, 64ull * descriptor.h_words + 64, Kind::kChannel, descriptor.index);
+      add_region(descriptor.y_addr & align, 64ull * descriptor.y_words + 64, Kind::kSamples, descriptor.index);
+      add_region(descriptor.llr_addr & align, 64ull * descriptor.records + 64, Kind::kLlr, descriptor.index);
+      add_region(descriptor.status_addr, 64, Kind::kStatus, descriptor.index);
+      descriptors_.push_back(descriptor);
+      fill_buffers(descriptors_.back());
+    }
+  }
+
+  ring_base_ = kRingBase + 64ull * (rng_() % 64);
+  add_region(ring_base_, 64ull * options_.ring, Kind::kRing, -1);
+}
+
+void Bench::add_region(uint64_t start, uint64_t bytes, Kind kind, int descriptor) {
+  regions_[start] = {start + bytes, kind, descriptor};
+}
+
+const Bench::Region* Bench::find(uint64_t address, uint64_t* start) const {
+  auto region = regions_.upper_bound(address);
+  if (region == regions_.begin()) return nullptr;
+  --region;
+  if (address >= region->second.end) return nullptr;
+  if (start != nullptr) *start = region->first;
+  return &region->second;
+}
+
+// Channel and sample beats as on the receive stream, lanes 0 to 15 at the
+// lower address of each 128-byte beat. Refused descriptors get random data.
+void Bench::fill_buffers(const Descriptor& descriptor) {
+  std::vector<uint8_t> bytes;
+  if (descriptor.plan >= 0) {
+    for (const top::RxBeat& beat : stimulus_.plans()[descriptor.plan].beats) {
+      for (uint32_t lane : beat.lanes) {
+        for (int byte = 0; byte < 4; ++byte) bytes.push_back(static_cast<uint8_t>(lane >> (8 * byte)));
+      }
+    }
+  } else {
+    bytes.resize(64ull * (descriptor.h_words + descriptor.y_words));
+    for (uint8_t& byte : bytes) byte = static_cast<uint8_t>(rng_());
+  }
+  const size_t channel = 64ull * descriptor.h_words;
+  memory_.write(descriptor.h_addr, bytes.data(), channel);
+  memory_.write(descriptor.y_addr, bytes.data() + channel, bytes.size() - channel);
+
+  // Old contents in the LLR and status buffers
+  std::vector<uint8_t> junk(64ull * descriptor.records);
+  for (uint8_t& byte : junk) byte = static_cast<uint8_t>(rng_());
+  memory_.write(descriptor.llr_addr, junk.data(), junk.size());
+  memory_.write(descriptor.status_addr, junk.data(), 4);
+}
+
+void Bench::write_descriptor(const Descriptor& descriptor) {
+  uint8_t bytes[PRA_DESC_BYTES] = {};
+  auto put = [&](int offset, uint64_t value, int count) {
+    for (int byte = 0; byte < count; ++byte) bytes[offset + byte] = static_cast<uint8_t>(value >> (8 * byte));
+  };
+  put(PRA_DESC_JOB_DIM, descriptor.words.dim, 4);
+  put(PRA_DESC_JOB_SEARCH, descriptor.words.search, 4);
+  put(PRA_DESC_JOB_QAM, descriptor.words.qam, 4);
+  put(PRA_DESC_JOB_ALPHA, descriptor.words.alpha, 4);
+  put(PRA_DESC_JOB_N0, descriptor.words.n0, 4);
+  put(PRA_DESC_JOB_GAIN, descriptor.words.gain, 4);
+  put(24, rng_(), 8);  // reserved, must be ignored
+  put(PRA_DESC_H_ADDR, descriptor.h_addr, 8);
+  put(PRA_DESC_Y_ADDR, descriptor.y_addr, 8);
+  put(PRA_DESC_LLR_ADDR, descriptor.llr_addr, 8);
+  put(PRA_DESC_STATUS_ADDR, descriptor.status_addr, 8);
+  memory_.write(ring_base_ + 64ull * descriptor.slot, bytes, sizeof bytes);
+}
+
+// MEMORY OBSERVER
+void Bench::read_burst(uint64_t address, int beats, long first_valid) {
+  progress_cycle_ = dut_.cycle();
+  if (first_read_cycle_ < 0) first_read_cycle_ = dut_.cycle();
+  for (int beat = 0; beat < beats; ++beat) {
+    const uint64_t word = address + 64ull * beat;
+    uint64_t start = 0;
+    const Region* region = find(word, &start);
+    if (region == nullptr) {
+      fail("read outside every buffer at " + hex(word));
+      continue;
+    }
+    if (region->kind == Kind::kRing) {
+      const int slot = static_cast<int>((word - start) / 64);
+      if (slot_owner_[slot] < 0) {
+        fail("descriptor read of ring slot " + std::to_string(slot) + ", which firmware has not handed over");
+      } else {
+        descriptors_[slot_owner_[slot]].fetched = true;
+      }
+      continue;
+    }
+    Descriptor& descriptor = descriptors_[region->descriptor];
+    const std::string name = "descriptor " + std::to_string(descriptor.index);
+    if (region->kind != Kind::kChannel && region->kind != Kind::kSamples) {
+      fail("read of the LLR or status buffer of " + name);
+    } else if (descriptor.dead) {
+      fail("read for " + name + " after the reset");
+    } else if (descriptor.plan < 0) {
+      fail("data read for refused " + name + " (" + descriptor.fault + ")");
+    } else if (!descriptor.fetched) {
+      fail("data read for " + name + " before its descriptor was read");
+    } else if (descriptor.error_cycle >= 0 && first_valid > descriptor.error_cycle) {
+      fail("read issued for " + name + " after its bus error");
+    }
+  }
+}
+
+int Bench::read_response(uint64_t address) {
+  uint64_t start = 0;
+  const Region* region = find(address, &start);
+  if (region == nullptr || region->descriptor < 0) return kOkay;
+  Descriptor& descriptor = descriptors_[region->descriptor];
+  if (descriptor.injected || descriptor.error_address != address) return kOkay;
+  if (descriptor.error != BusError::kColumns && descriptor.error != BusError::kSamples) return kOkay;
+  descriptor.injected = true;
+  return options_.stimulus.seed % 2 ? kSlvErr : kDecErr;
+}
+
+void Bench::read_beat(uint64_t address, int response, bool) {
+  progress_cycle_ = dut_.cycle();
+  uint64_t start = 0;
+  const Region* region = find(address, &start);
+  if (region == nullptr || region->descriptor < 0) return;
+  Descriptor& descriptor = descriptors_[region->descriptor];
+  const int word = static_cast<int>((address - start) / 64);
+  if (region->kind == Kind::kChannel && word < descriptor.h_words) ++descriptor.h_reads[word];
+  if (region->kind == Kind::kSamples && word < descriptor.y_words) ++descriptor.y_reads[word];
+  if (response != kOkay && descriptor.error_cycle < 0) descriptor.error_cycle = dut_.cycle();
+}
+
+void Bench::write_burst(uint64_t address, int beats, long first_valid) {
+  progress_cycle_ = dut_.cycle();
+  uint64_t start = 0;
+  const Region* region = find(address, &start);
+  if (region == nullptr || region->kind == Kind::kRing || region->kind == Kind::kChannel ||
+      region->kind == Kind::kSamples) {
+    fail("write outside the LLR and status buffers at " + hex(address));
+    return;
+  }
+  Descriptor& descriptor = descriptors_[region->descriptor];
+  const std::string name = "descriptor " + std::to_string(descriptor.index);
+  if (beats != 1) fail("write burst of " + std::to_string(beats) + " beats for " + name);
+  if (descriptor.dead) fail("write for " + name + " after the reset");
+
+  if (region->kind == Kind::kLlr) {
+    const int record = static_cast<int>((address - descriptor.llr_addr) / 64);
+    if (descriptor.plan < 0) fail("LLR write for refused " + name);
+    if (record != descriptor.next_record) {
+      fail("LLR record " + std::to_string(record) + " of " + name + " written where record " +
+           std::to_string(descriptor.next_record) + " was due");
+    }
+    if (descriptor.error_cycle >= 0 && first_valid > descriptor.error_cycle) {
+      fail("LLR write issued for " + name + " after its bus error");
+    }
+    descriptor.next_record = record + 1;
+    ++descriptor.llr_outstanding;
+    return;
+  }
+
+  // Status word
+  if (address != descriptor.status_addr) fail("status write at " + hex(address) + " for " + name);
+  if (descriptor.llr_outstanding > 0) {
+    fail("status of " + name + " written with " + std::to_string(descriptor.llr_outstanding) +
+         " LLR writes still without a response");
+  }
+  if (descriptor.plan >= 0 && descriptor.error_cycle < 0 && descriptor.next_record != descriptor.records) {
+    fail("status of " + name + " written after " + std::to_string(descriptor.next_record) + " of " +
+         std::to_string(descriptor.records) + " records");
+  }
+}
+
+void Bench::write_beat(uint64_t address, const Beat& data, uint64_t strobe) {
+  progress_cycle_ = dut_.cycle();
+  uint64_t start = 0;
+  const Region* region = find(address, &start);
+  if (region == nullptr || region->descriptor < 0) return;
+  Descriptor& descriptor = descriptors_[region->descriptor];
+  const std::string name = "descriptor " + std::to_string(descriptor.index);
+
+  if (region->kind == Kind::kLlr) {
+    const int record = static_cast<int>((address - descriptor.llr_addr) / 64);
+    if (descriptor.plan < 0 || record < 0 || record >= descriptor.records) {
+      fail("LLR write outside the records of " + name + " at " + hex(address));
+      return;
+    }
+    const uint64_t mask = descriptor.bits >= 64 ? ~0ull : (1ull << descriptor.bits) - 1;
+    if (strobe != mask) fail("WSTRB " + hex(strobe) + " on record " + std::to_string(record) + " of " + name);
+    if (descriptor.record_writes[record]++ > 0) fail("record " + std::to_string(record) + " of " + name + " written twice");
+    if (descriptor.error == BusError::kColumns && descriptor.injected) fail("LLR record written for " + name + ", whose channel read failed");
+    if (descriptor.error == BusError::kSamples && descriptor.injected && record >= descriptor.max_delivered) {
+      fail("LLR record " + std::to_string(record) + " written for " + name + ", whose samples never arrived whole");
+    }
+
+    const top::GroupPlan& plan = stimulus_.plans()[descriptor.plan];
+    top::ExpectedRecord expected;
+    expected.group = descriptor.index;
+    expected.re = record;
+    expected.llr = plan.detected[record].llr.record.llr;
+    expected.sent = plan.sent[record];
+    expected.model = plan.detected[record].llr.hard_bits;
+    std::vector<int8_t> seen(expected.llr.size());
+    for (size_t bit = 0; bit < seen.size(); ++bit) seen[bit] = static_cast<int8_t>(data[bit]);
+    scoreboard_.compare(expected, seen);
+    return;
+  }
+
+  if (region->kind != Kind::kStatus) return;
+  if (strobe != 0xF) fail("status WSTRB " + hex(strobe) + " for " + name);
+  const uint32_t value = data[0] | (data[1] << 8) | (data[2] << 16) | (static_cast<uint32_t>(data[3]) << 24);
+  const bool bus_error = descriptor.injected;
+  const int records = descriptor.plan >= 0 ? descriptor.records_okay : 0;
+  const uint32_t expected = status_word(descriptor.cause, bus_error, records, descriptor.seq);
+  if (value != expected) {
+    fail("status of " + name + " is " + hex(value) + ", expected " + hex(expected) + " (cause " +
+         std::to_string(descriptor.cause) + ", bus error " + std::to_string(bus_error) + ", " +
+         std::to_string(records) + " records, seq " + std::to_string(descriptor.seq) + ")");
+  }
+  if (++descriptor.status_writes > 1) fail("status of " + name + " written twice");
+}
+
+int Bench::write_response(uint64_t address) {
+  uint64_t start = 0;
+  const Region* region = find(address, &start);
+  if (region == nullptr || region->descriptor < 0 || region->kind != Kind::kLlr) return kOkay;
+  Descriptor& descriptor = descriptors_[region->descriptor];
+  if (descriptor.error != BusError::kWrite || descriptor.injected || descriptor.error_address != address) return kOkay;
+  descriptor.injected = true;
+  return options_.stimulus.seed % 2 ? kSlvErr : kDecErr;
+}
+
+void Bench::write_done(uint64_t address, int response) {
+  progress_cycle_ = dut_.cycle();
+  uint64_t start = 0;
+  const Region* region = find(address, &start);
+  if (region == nullptr || region->descriptor < 0) return;
+  Descriptor& descriptor = descriptors_[region->descriptor];
+  if (region->kind == Kind::kLlr) {
+    --descriptor.llr_outstanding;
+    if (response == kOkay) ++descriptor.records_okay;
+    if (response != kOkay && descriptor.error_cycle < 0) descriptor.error_cycle = dut_.cycle();
+  } else if (region->kind == Kind::kStatus) {
+    descriptor.status_done = true;
+    last_status_cycle_ = dut_.cycle();
+  }
+}
+
+// CYCLE
+void Bench::step() {
+  firmware();
+
+  // INPUTS
+  dut_.set_apb(apb_.drive());
+  const AxiResponse response = memory_.drive(dut_.cycle());
+  dut_.set_axi(response);
+  dut_.settle();
+
+  // OUTPUTS
+  const top::ApbResponse apb = dut_.apb();
+  const AxiRequest request = dut_.axi();
+  if (drain_ && (request.ar_valid || request.aw_valid || request.w_valid)) {
+    fail("AXI request after the ring went idle");
+    drain_ = false;
+  }
+
+  // EDGE
+  const long apb_before = apb_.completed();
+  dut_.tick();
+  apb_.edge(apb);
+  memory_.edge(request, response, dut_.cycle() - 1);
+  if (apb_.completed() != apb_before && !setup_done_) progress_cycle_ = dut_.cycle();
+  if (dut_.has_engine_counts()) engine_end_ = dut_.engine_counts();
+
+  if (dut_.context()->gotError()) {
+    fail("assertion or $error in the RTL");
+    dut_.context()->gotError(false);
+    stopped_ = true;
+  }
+}
+
+// Firmware hands descriptors over in batches, polls the head and refills
+// slots as they come back. With --starve it lets the ring run empty and
+// idle before each refill.
+void Bench::firmware() {
+  if (!setup_done_ || !apb_.idle()) return;
+  const long cycle = dut_.cycle();
+  const int outstanding = (tail_ - head_ + options_.ring) % options_.ring;
+
+  if (starving_) {
+    if (outstanding > 0 || cycle < next_poll_) {
+      if (cycle >= next_poll_) apb_.read(PRA_REG_RING_HEAD, [this](const top::ApbResponse& read) { poll_head(read.data); });
+      return;
+    }
+    if (refill_cycle_ == 0) refill_cycle_ = cycle + options_.starve;
+    if (cycle < refill_cycle_) return;
+    starving_ = false;
+    refill_cycle_ = 0;
+  }
+
+  const int room = options_.ring - 1 - outstanding;
+  const int limit = options_.batch > 0 ? std::min(room, options_.batch) : room;
+  int added = 0;
+  while (added < limit && next_ < phase_descriptors_.size()) {
+    const Descriptor& descriptor = descriptors_[phase_descriptors_[next_]];
+    write_descriptor(descriptor);
+    ++next_;
+    ++added;
+  }
+  if (added > 0) {
+    const int first = tail_;
+    tail_ = (tail_ + added) % options_.ring;
+    const size_t handed = next_;
+    apb_.write(PRA_REG_RING_TAIL, static_cast<uint32_t>(tail_), [this, first, added, handed](const top::ApbResponse& write) {
+      if (write.error) fail("PSLVERR on the RING_TAIL write");
+      for (int count = 0; count < added; ++count) {
+        slot_owner_[(first + count) % options_.ring] = phase_descriptors_[handed - added + count];
+      }
+    });
+    if (options_.starve > 0) starving_ = true;
+    next_poll_ = cycle + kPollGap;
+    return;
+  }
+
+  if (cycle >= next_poll_ && outstanding > 0) {
+    apb_.read(PRA_REG_RING_HEAD, [this](const top::ApbResponse& read) { poll_head(read.data); });
+    next_poll_ = cycle + kPollGap;
+  }
+}
+
+void Bench::poll_head(uint32_t value) {
+  next_poll_ = dut_.cycle() + kPollGap;
+  const int head = static_cast<int>(value & PRA_RING_PTR_MASK);
+  const int outstanding = (tail_ - head_ + options_.ring) % options_.ring;
+  const int advance = (head - head_ + options_.ring) % options_.ring;
+  if (head >= options_.ring || advance > outstanding) {
+    fail("RING_HEAD read " + std::to_string(head) + " with head " + std::to_string(head_) + " and tail " +
+         std::to_string(tail_));
+    return;
+  }
+  for (int count = 0; count < advance; ++count) {
+    const int slot = (head_ + count) % options_.ring;
+    const int owner = slot_owner_[slot];
+    if (owner >= 0 && !descriptors_[owner].status_done) {
+      fail("RING_HEAD passed descriptor " + std::to_string(owner) + " before its status write had a response");
+    }
+    slot_owner_[slot] = -1;
+  }
+  head_ = head;
+}
+
+void Bench::run_until(const std::function<bool()>& stop) {
+  const long limit = 400000 + 1000 * options_.stimulus.vectors + 50L * options_.mem_latency * options_.jobs;
+  while (!stop()) {
+    step();
+    if (stopped_) return;
+    if (dut_.cycle() - progress_cycle_ > options_.stimulus.watchdog) {
+      fail("watchdog: no AXI progress for " + std::to_string(options_.stimulus.watchdog) + " cycles (head " +
+           std::to_string(head_) + ", tail " + std::to_string(tail_) + ")");
+      stopped_ = true;
+      return;
+    }
+    if (dut_.cycle() > limit) {
+      fail("cycle limit of " + std::to_string(limit) + " reached");
+      stopped_ = true;
+      return;
+    }
+  }
+}
+
+// PHASES
+// Reset, with an APB read whose access phase falls in the first cycle after
+// reset. Its setup phase is driven in the last reset cycle.
+void Bench::reset() {
+  apb_.clear();
+  memory_.reset();
+  memory_.set_reset(true);
+  dut_.set_reset(true);
+
+  top::ApbRequest setup;
+  setup.select = true;
+  setup.address = PRA_REG_ID;
+  setup.strobe = 0;
+  for (int cycle = 0; cycle < kResetCycles; ++cycle) {
+    dut_.set_apb(cycle == kResetCycles - 1 ? setup : top::ApbRequest{});
+    const AxiResponse response = memory_.drive(dut_.cycle());
+    dut_.set_axi(response);
+    dut_.settle();
+    if (dut_.apb().ready) fail("PREADY high in reset");
+    const AxiRequest request = dut_.axi();
+    dut_.tick();
+    memory_.edge(request, response, dut_.cycle() - 1);
+  }
+
+  // First cycle after reset: nothing may be taken
+  dut_.set_reset(false);
+  memory_.set_reset(false);
+  top::ApbRequest access = setup;
+  access.enable = true;
+  dut_.set_apb(access);
+  AxiResponse response = memory_.drive(dut_.cycle());
+  dut_.set_axi(response);
+  dut_.settle();
+  if (dut_.apb().ready) fail("PREADY high in the first cycle after reset");
+  AxiRequest request = dut_.axi();
+  dut_.tick();
+  memory_.edge(request, response, dut_.cycle() - 1);
+
+  // Second cycle: the extended access completes
+  response = memory_.drive(dut_.cycle());
+  dut_.set_axi(response);
+  dut_.settle();
+  const top::ApbResponse read = dut_.apb();
+  if (!read.ready) {
+    fail("PREADY low in the second cycle after reset");
+  } else if (read.data != PRA_ID_VALUE || read.error) {
+    fail("ID read after reset returned " + hex(read.data));
+  }
+  request = dut_.axi();
+  dut_.tick();
+  memory_.edge(request, response, dut_.cycle() - 1);
+  dut_.set_apb(top::ApbRequest{});
+  progress_cycle_ = dut_.cycle();
+}
+
+void Bench::start_phase(int phase) {
+  phase_ = phase;
+  phase_descriptors_.clear();
+  for (const Descriptor& descriptor : descriptors_) {
+    if (descriptor.phase == phase) phase_descriptors_.push_back(descriptor.index);
+  }
+  next_ = 0;
+  tail_ = 0;
+  head_ = 0;
+  slot_owner_.assign(options_.ring, -1);
+  setup_done_ = false;
+  starving_ = false;
+  refill_cycle_ = 0;
+  first_read_cycle_ = -1;
+  last_status_cycle_ = -1;
+  engine_start_ = dut_.engine_counts();
+
+  // SETUP
+  apb_.read(PRA_REG_BUILD, [this](const top::ApbResponse& read) {
+    if (read.data != kBuildValue || read.error) fail("BUILD read " + hex(read.data) + ", expected " + hex(kBuildValue));
+  });
+  apb_.write(PRA_REG_IRQ_ENABLE, PRA_ST_ALL);
+
+  // The lookaside build has no job queue, so a push is refused with cause 12
+  apb_.read(PRA_REG_JOB_PUSH, [this](const top::ApbResponse& read) {
+    const uint32_t cause = (read.data >> PRA_JOB_PUSH_CAUSE_SHIFT) & PRA_JOB_PUSH_CAUSE_MASK;
+    const bool accepted = (read.data >> PRA_JOB_PUSH_ACCEPTED_SHIFT) & PRA_JOB_PUSH_ACCEPTED_MASK;
+    if (!read.error || accepted || cause != PRA_CAUSE_NO_QUEUE) {
+      fail("JOB_PUSH read " + hex(read.data) + " with PSLVERR " + std::to_string(read.error) +
+           ", expected a refusal with cause 12");
+    }
+  });
+  apb_.write(PRA_REG_RING_BASE_LO, static_cast<uint32_t>(ring_base_));
+  apb_.write(PRA_REG_RING_BASE_HI, static_cast<uint32_t>(ring_base_ >> 32));
+  apb_.write(PRA_REG_RING_SIZE, static_cast<uint32_t>(options_.ring));
+  apb_.write(PRA_REG_RING_TAIL, 0);
+  apb_.read(PRA_REG_RING_HEAD, [this](const top::ApbResponse& read) {
+    if (read.data != 0) fail("RING_HEAD read " + std::to_string(read.data) + " after reset");
+  });
+  apb_.write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE, [this](const top::ApbResponse&) { setup_done_ = true; });
+}
+
+bool Bench::phase_done() const {
+  if (next_ < phase_descriptors_.size() || head_ != tail_ || !apb_.idle()) return false;
+  for (int index : phase_descriptors_) {
+    if (!descriptors_[index].status_done) return false;
+  }
+  return true;
+}
+
+void Bench::check_registers() {
+  // Expected ranges: a sample error leaves open how many REs reached the core
+  top::StatTotals low;
+  top::StatTotals high;
+  int refused = 0;
+  int errors = 0;
+  bool read_error = false;
+  for (int index : phase_descriptors_) {
+    const Descriptor& descriptor = descriptors_[index];
+    if (descriptor.plan < 0) {
+      ++refused;
+      continue;
+    }
+    const top::GroupPlan& plan = stimulus_.plans()[descriptor.plan];
+    if (descriptor.injected) {
+      ++errors;
+      read_error |= descriptor.error != BusError::kWrite;
+    }
+    if (!descriptor.injected || descriptor.error == BusError::kWrite) {
+      top::add_totals(low, plan, plan.re_count);
+      top::add_totals(high, plan, plan.re_count);
+    } else if (descriptor.error == BusError::kSamples) {
+      top::add_totals(high, plan, descriptor.max_delivered);
+    }
+  }
+  if (options_.bus_error != BusError::kNone && errors == 0) fail("the bus error was never injected");
+
+  auto expect_range = [this](uint32_t address, const char* name, long minimum, long maximum) {
+    apb_.read(address, [this, name, minimum, maximum](const top::ApbResponse& read) {
+      const std::string range =
+          minimum == maximum ? std::to_string(minimum) : std::to_string(minimum) + " to " + std::to_string(maximum);
+      registers_.push_back(std::string(name) + " " + std::to_string(read.data) + " (expected " + range + ")");
+      if (read.error || static_cast<long>(read.data) < minimum || static_cast<long>(read.data) > maximum) {
+        fail(std::string(name) + " read " + std::to_string(read.data) + ", expected " + range);
+      }
+    });
+  };
+  const long descriptors = static_cast<long>(phase_descriptors_.size());
+  expect_range(PRA_REG_CNT_VECTORS, "CNT_VECTORS", low.vectors, high.vectors);
+  expect_range(PRA_REG_CNT_RETRY, "CNT_RETRY", low.retries, high.retries);
+  expect_range(PRA_REG_CNT_FALLBACK, "CNT_FALLBACK", low.fallbacks, high.fallbacks);
+  expect_range(PRA_REG_CNT_DROPPED, "CNT_DROPPED", low.dropped, high.dropped);
+  expect_range(PRA_REG_CNT_RANK_DEF, "CNT_RANK_DEF", low.rank_deficient, high.rank_deficient);
+  expect_range(PRA_REG_CNT_FRAMING, "CNT_FRAMING", read_error, read_error);
+  expect_range(PRA_REG_CNT_REFUSED, "CNT_REFUSED", 1, 1);
+  expect_range(PRA_REG_CNT_BUS_ERROR, "CNT_BUS_ERROR", errors, errors);
+  expect_range(PRA_REG_CNT_DESC_DONE, "CNT_DESC_DONE", descriptors, descriptors);
+  expect_range(PRA_REG_CNT_DESC_ERROR, "CNT_DESC_ERROR", refused + errors, refused + errors);
+  expect_range(PRA_REG_PUSH_CAUSE, "PUSH_CAUSE", PRA_CAUSE_NO_QUEUE, PRA_CAUSE_NO_QUEUE);
+  expect_range(PRA_REG_QUEUE, "QUEUE", 0, 0);
+  expect_range(PRA_REG_RING_HEAD, "RING_HEAD", tail_, tail_);
+  expect_range(PRA_REG_DMA_RD_OUT, "DMA_RD_OUT", 0, 0);
+  expect_range(PRA_REG_DMA_WR_OUT, "DMA_WR_OUT", 0, 0);
+  const long high_water = memory_.read_high_water();
+  expect_range(PRA_REG_DMA_RD_HWM, "DMA_RD_HWM", high_water, high_water);
+  apb_.read(PRA_REG_DMA_RD_HWM, [this](const top::ApbResponse& read) { rd_hwm_register_ = read.data; });
+  if (read_error) {
+    int seq = 0;
+    for (int index : phase_descriptors_) {
+      if (descriptors_[index].injected) seq = descriptors_[index].seq;
+    }
+    expect_range(PRA_REG_FRAMING_SEQ, "FRAMING_SEQ", seq, seq);
+  }
+
+  // STATUS against the events, and irq_o against STATUS
+  uint32_t required = PRA_ST_DESC_DONE | PRA_ST_PUSH_REFUSED;
+  uint32_t allowed = required;
+  if (refused + errors > 0) required |= PRA_ST_DESC_ERROR;
+  if (errors > 0) required |= PRA_ST_BUS_ERROR;
+  if (read_error) required |= PRA_ST_FRAMING_ERROR;
+  auto event = [&](uint32_t bit, long minimum, long maximum) {
+    if (minimum > 0) required |= bit;
+    if (maximum > 0) allowed |= bit;
+  };
+  event(PRA_ST_RETRY, low.retries, high.retries);
+  event(PRA_ST_FALLBACK, low.fallbacks, high.fallbacks);
+  event(PRA_ST_PATHS_DROPPED, low.dropped, high.dropped);
+  event(PRA_ST_RANK_DEFICIENT, low.rank_deficient, high.rank_deficient);
+  allowed |= required;
+  apb_.read(PRA_REG_STATUS, [this, required, allowed](const top::ApbResponse& read) {
+    registers_.push_back("STATUS " + hex(read.data) + " (required " + hex(required) + ", allowed " + hex(allowed) + ")");
+    if ((read.data & required) != required || (read.data & ~allowed) != 0) {
+      fail("STATUS read " + hex(read.data) + ", required " + hex(required) + ", allowed " + hex(allowed));
+    }
+    if (dut_.irq() != (read.data != 0)) fail("irq_o does not follow STATUS with every bit enabled");
+  });
+}
+
+// Every good descriptor has its status and records, and each data word was
+// read once. The memory holds what the DMA wrote.
+void Bench::check_buffers() {
+  for (int index : phase_descriptors_) {
+    const Descriptor& descriptor = descriptors_[index];
+    const std::string name = "descriptor " + std::to_string(index);
+    if (descriptor.status_writes != 1) fail(name + " has " + std::to_string(descriptor.status_writes) + " status writes");
+    if (descriptor.plan < 0) continue;
+
+    const bool complete = !descriptor.injected;
+    for (int word = 0; word < descriptor.h_words; ++word) {
+      const int reads = descriptor.h_reads[word];
+      if (reads > 1 || (complete && reads != 1)) {
+        fail(name + " channel word " + std::to_string(word) + " read " + std::to_string(reads) + " times");
+        break;
+      }
+    }
+    for (int word = 0; word < descriptor.y_words; ++word) {
+      const int reads = descriptor.y_reads[word];
+      if (reads > 1 || (complete && reads != 1)) {
+        fail(name + " sample word " + std::to_string(word) + " read " + std::to_string(reads) + " times");
+        break;
+      }
+    }
+    if (complete && descriptor.records_okay != descriptor.records) {
+      fail(name + " has " + std::to_string(descriptor.records_okay) + " of " + std::to_string(descriptor.records) +
+           " records");
+    }
+
+    const uint32_t stored = memory_.read32(descriptor.status_addr);
+    if (!(stored & PRA_DSTAT_DONE)) fail(name + " status in memory lacks DONE: " + hex(stored));
+  }
+}
+
+// RESULTS
+void Bench::report() {
+  std::printf("\nLLR mismatches against the model: %ld (in %ld of %ld records)\n", scoreboard_.mismatches(),
+              scoreboard_.mismatched_records(), scoreboard_.records());
+  const double bits = std::max(1L, scoreboard_.bits());
+  std::printf("hard-decision BER: %.4e (%ld errors in %ld bits), model best leaf %.4e\n",
+              scoreboard_.bit_errors() / bits, scoreboard_.bit_errors(), scoreboard_.bits(),
+              scoreboard_.model_bit_errors() / bits);
+
+  // Descriptors of the last phase
+  int done = 0;
+  int refused = 0;
+  int aborted = 0;
+  long vectors = 0;
+  for (int index : phase_descriptors_) {
+    const Descriptor& descriptor = descriptors_[index];
+    done += descriptor.status_done;
+    refused += descriptor.plan < 0;
+    aborted += descriptor.injected;
+    if (descriptor.plan >= 0 && !descriptor.injected) vectors += descriptor.records;
+    if (descriptor.injected) {
+      std::printf("bus error on %s at %s, descriptor %d (seq %d), %d records written\n",
+                  bus_error_name(descriptor.error), hex(descriptor.error_address).c_str(), index, descriptor.seq,
+                  descriptor.records_okay);
+    }
+  }
+  std::printf("descriptors: %zu, status written %d, refused %d, aborted %d\n", phase_descriptors_.size(), done,
+              refused, aborted);
+
+  // THROUGHPUT
+  const long window = last_status_cycle_ > first_read_cycle_ ? last_status_cycle_ - first_read_cycle_ : 0;
+  std::printf("\ncycles per vector per engine (window of %ld cycles from the first AR to the last status write)\n",
+              window);
+  if (dut_.has_engine_counts()) {
+    std::printf("  engine  vectors  cycles per vector\n");
+    for (int engine = 0; engine < kEngines; ++engine) {
+      const uint64_t count = engine_end_[engine] - engine_start_[engine];
+      std::printf("  %6d  %7llu  %17.2f\n", engine, static_cast<unsigned long long>(count),
+                  count ? static_cast<double>(window) / count : 0.0);
+    }
+  }
+  const double per_engine = vectors ? static_cast<double>(window) * kEngines / vectors : 0.0;
+  std::printf("throughput: %.2f cycles per vector per engine over %ld vectors against the target of %.0f: %s\n",
+              per_engine, vectors, kTargetCycles, per_engine > 0.0 && per_engine <= kTargetCycles ? "PASS" : "MISS");
+
+  std::printf("\nread bursts in flight: high-water mark %d in the harness, DMA_RD_HWM %u\n",
+              memory_.read_high_water(), rd_hwm_register_);
+  std::printf("bursts: %ld reads, %ld writes, memory latency %d cycles, stalls %d%%\n", memory_.read_bursts(),
+              memory_.write_bursts(), options_.mem_latency, options_.stimulus.backpressure);
+  if (options_.min_in_flight > 0 && memory_.read_high_water() < options_.min_in_flight) {
+    fail("read bursts in flight peaked at " + std::to_string(memory_.read_high_water()) + ", below " +
+         std::to_string(options_.min_in_flight));
+  }
+
+  std::printf("\nregisters:\n");
+  for (const std::string& line : registers_) std::printf("  %s\n", line.c_str());
+}
+
+int Bench::run() {
+  const int phases = options_.stimulus.reset_mid ? 2 : 1;
+  for (int phase = 0; phase < phases && !stopped_; ++phase) {
+    // Nothing of an earlier batch may be touched after the reset
+    for (Descriptor& descriptor : descriptors_) descriptor.dead = descriptor.phase < phase;
+    reset();
+    start_phase(phase);
+    if (phase + 1 < phases) {
+      // Reset in mid-job: once half the samples of the last descriptor are in
+      const Descriptor& last = descriptors_[phase_descriptors_.back()];
+      run_until([&]() {
+        int words = 0;
+        for (int reads : last.y_reads) words += reads > 0;
+        return words >= last.y_words / 2;
+      });
+      int finished = 0;
+      for (int index : phase_descriptors_) finished += descriptors_[index].status_done;
+      std::printf("reset in mid-job at cycle %ld: %d of %zu descriptors finished, %ld records checked\n", dut_.cycle(),
+                  finished, phase_descriptors_.size(), scoreboard_.records());
+      continue;
+    }
+    run_until([this]() { return phase_done(); });
+    if (stopped_) break;
+
+    check_registers();
+    run_until([this]() { return apb_.idle(); });
+    check_buffers();
+    drain_ = true;
+    const long drain_end = dut_.cycle() + kDrainCycles;
+    progress_cycle_ = dut_.cycle();
+    run_until([&]() { return dut_.cycle() >= drain_end; });
+  }
+
+  if (scoreboard_.mismatches() > 0) fail(std::to_string(scoreboard_.mismatches()) + " LLR mismatches");
+  report();
+  std::printf("\ncycles simulated: %ld\n", dut_.cycle());
+  if (failures_.empty()) {
+    std::printf("pra_sim: PASS\n");
+    return 0;
+  }
+  std::printf("pra_sim: FAIL (%zu failures, first: %s)\n", failures_.size(), failures_.front().c_str());
+  return 1;
+}
+
+}  // namespace lookaside

@@ -1,0 +1,139 @@
+#pragma once
+
+#include <array>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "apb.h"
+#include "axi_memory.h"
+#include "lookaside_dut.h"
+#include "lookaside_options.h"
+#include "scoreboard.h"
+#include "stimulus.h"
+
+namespace lookaside {
+
+// One ring entry as firmware writes it, with what the bench has seen of it
+struct Descriptor {
+  int index = 0;
+  int phase = 0;
+  int plan = -1;  // stimulus plan, -1 for a refused descriptor
+  int slot = 0;
+  int seq = 0;
+  int cause = 0;  // expected refusal cause
+  std::string fault;
+  top::JobWords words;
+  uint64_t h_addr = 0;
+  uint64_t y_addr = 0;
+  uint64_t llr_addr = 0;
+  uint64_t status_addr = 0;
+  int h_words = 0;
+  int y_words = 0;
+  int records = 0;  // group size
+  int bits = 0;     // LLRs per record
+
+  BusError error = BusError::kNone;
+  uint64_t error_address = 0;
+  int max_delivered = 0;  // REs that can reach the core before a sample error
+
+  bool fetched = false;
+  bool dead = false;  // lost to a reset
+  bool injected = false;
+  long error_cycle = -1;
+  int next_record = 0;
+  int llr_outstanding = 0;
+  int records_okay = 0;
+  std::vector<int> record_writes;
+  std::vector<int> h_reads;
+  std::vector<int> y_reads;
+  int status_writes = 0;
+  bool status_done = false;
+};
+
+class Bench : public MemoryObserver {
+ public:
+  Bench(const Options& options, top::Stimulus& stimulus, VerilatedContext* context);
+  int run();
+
+  // MemoryObserver
+  void read_burst(uint64_t address, int beats, long first_valid) override;
+  int read_response(uint64_t address) override;
+  void read_beat(uint64_t address, int response, bool last) override;
+  void write_burst(uint64_t address, int beats, long first_valid) override;
+  void write_beat(uint64_t address, const Beat& data, uint64_t strobe) override;
+  int write_response(uint64_t address) override;
+  void write_done(uint64_t address, int response) override;
+
+ private:
+  enum class Kind { kRing, kChannel, kSamples, kLlr, kStatus };
+  struct Region {
+    uint64_t end = 0;
+    Kind kind = Kind::kRing;
+    int descriptor = -1;
+  };
+
+  // LAYOUT
+  void plan_descriptors();
+  void add_region(uint64_t start, uint64_t bytes, Kind kind, int descriptor);
+  const Region* find(uint64_t address, uint64_t* start) const;
+  void fill_buffers(const Descriptor& descriptor);
+  void write_descriptor(const Descriptor& descriptor);
+
+  // CYCLE
+  void step();
+  void firmware();
+  void poll_head(uint32_t head);
+  void run_until(const std::function<bool()>& stop);
+
+  // PHASES
+  void reset();
+  void start_phase(int phase);
+  bool phase_done() const;
+  void check_registers();
+  void check_buffers();
+
+  // RESULTS
+  void fail(const std::string& text);
+  void report();
+
+  Options options_;
+  top::Stimulus& stimulus_;
+  Dut dut_;
+  AxiMemory memory_;
+  top::ApbMaster apb_;
+  top::Scoreboard scoreboard_;
+  std::mt19937_64 rng_;
+
+  std::vector<Descriptor> descriptors_;
+  std::map<uint64_t, Region> regions_;
+  uint64_t ring_base_ = 0;
+
+  // Firmware
+  int phase_ = 0;
+  std::vector<int> phase_descriptors_;
+  size_t next_ = 0;  // next descriptor of the phase to hand over
+  int tail_ = 0;
+  int head_ = 0;
+  std::vector<int> slot_owner_;  // descriptor handed to the DMA, -1 when firmware owns the slot
+  bool setup_done_ = false;
+  bool starving_ = false;
+  long refill_cycle_ = 0;
+  long next_poll_ = 0;
+
+  // Progress and figures
+  long progress_cycle_ = 0;
+  long first_read_cycle_ = -1;
+  long last_status_cycle_ = -1;
+  bool stopped_ = false;
+  bool drain_ = false;
+  std::array<uint64_t, kEngines> engine_start_{};
+  std::array<uint64_t, kEngines> engine_end_{};
+  uint32_t rd_hwm_register_ = 0;
+  std::vector<std::string> registers_;
+  std::vector<std::string> failures_;
+};
+
+}  // namespace lookaside

@@ -1,0 +1,118 @@
+#include "lookaside_options.h"
+
+#include <cstdio>
+#include <cstdlib>
+
+namespace lookaside {
+
+namespace {
+
+[[noreturn]] void usage(const std::string& message) {
+  std::fprintf(stderr, "pra_sim: %s\n", message.c_str());
+  std::fprintf(stderr,
+               "usage: pra_sim --variant lookaside [--ring N] [--jobs N] [--backpressure P] [--mem-latency N]\n"
+               "               [--bus-error columns|samples|write|none] [--bad-descriptor field|align|downlink]\n"
+               "               [--batch N] [--starve N] [--near-4k] [--min-in-flight N] [--reset-mid]\n"
+               "               [--rx N] [--layers N] [--qam q0,q1,..] [--k K] [--segments L] [--alpha A]\n"
+               "               [--esn0 dB] [--group G] [--seed S] [--mmse] [--fill clamped|worst] [--gain G]\n"
+               "               [--watchdog N]\n");
+  std::exit(2);
+}
+
+}  // namespace
+
+const char* bus_error_name(BusError error) {
+  switch (error) {
+    case BusError::kNone: return "none";
+    case BusError::kColumns: return "R in the channel columns";
+    case BusError::kSamples: return "R in the samples";
+    case BusError::kWrite: return "B of an LLR write";
+  }
+  return "?";
+}
+
+const char* bad_descriptor_name(BadDescriptor bad) {
+  switch (bad) {
+    case BadDescriptor::kField: return "field";
+    case BadDescriptor::kAlign: return "alignment";
+    case BadDescriptor::kDownlink: return "downlink";
+  }
+  return "?";
+}
+
+Options parse_options(int argc, char** argv) {
+  Options options;
+  for (int index = 1; index < argc; ++index) {
+    const std::string flag = argv[index];
+    if (flag.rfind("+", 0) == 0) continue;  // Verilator plusargs
+    auto value = [&]() -> std::string {
+      if (index + 1 >= argc) usage("missing value for " + flag);
+      return argv[++index];
+    };
+    if (flag == "--ring") {
+      options.ring = std::atoi(value().c_str());
+    } else if (flag == "--jobs") {
+      options.jobs = std::atoi(value().c_str());
+    } else if (flag == "--mem-latency") {
+      options.mem_latency = std::atoi(value().c_str());
+    } else if (flag == "--bus-error") {
+      const std::string kind = value();
+      options.bus_error_given = true;
+      if (kind == "columns") {
+        options.bus_error = BusError::kColumns;
+      } else if (kind == "samples") {
+        options.bus_error = BusError::kSamples;
+      } else if (kind == "write") {
+        options.bus_error = BusError::kWrite;
+      } else if (kind == "none") {
+        options.bus_error = BusError::kNone;
+      } else {
+        usage("--bus-error takes columns, samples, write or none");
+      }
+    } else if (flag == "--bad-descriptor") {
+      const std::string kind = value();
+      if (kind == "field") {
+        options.bad.push_back(BadDescriptor::kField);
+      } else if (kind == "align") {
+        options.bad.push_back(BadDescriptor::kAlign);
+      } else if (kind == "downlink") {
+        options.bad.push_back(BadDescriptor::kDownlink);
+      } else {
+        usage("--bad-descriptor takes field, align or downlink");
+      }
+    } else if (flag == "--batch") {
+      options.batch = std::atoi(value().c_str());
+    } else if (flag == "--starve") {
+      options.starve = std::atoi(value().c_str());
+    } else if (flag == "--near-4k") {
+      options.near_4k = true;
+    } else if (flag == "--min-in-flight") {
+      options.min_in_flight = std::atoi(value().c_str());
+    } else if (flag == "--vectors") {
+      usage("--vectors follows from --jobs and --group in the lookaside build");
+    } else if (!top::parse_flag(options.stimulus, flag, value)) {
+      usage("unknown option " + flag);
+    }
+  }
+
+  if (options.stimulus.variant != "lookaside") usage("this binary runs --variant lookaside only");
+  if (!options.stimulus.scenarios.empty() || options.stimulus.slow_group || !options.stimulus.dump.empty()) {
+    usage("framing cases, slow groups and the context dump belong to the inline build");
+  }
+  if (options.ring < 2 || options.ring > 65535) usage("--ring must be 2 to 65535");
+  if (options.mem_latency < 1 || options.mem_latency > 5000) usage("--mem-latency must be 1 to 5000");
+  if (options.batch < 0 || options.starve < 0) usage("--batch and --starve must not be negative");
+
+  // One bus error per run unless told otherwise, its kind drawn from the seed
+  if (!options.bus_error_given) {
+    options.bus_error = static_cast<BusError>(1 + options.stimulus.seed % 3);
+  }
+  const int good = options.jobs - static_cast<int>(options.bad.size());
+  const int needed = options.bus_error == BusError::kNone ? 1 : 2;
+  if (good < needed) usage("--jobs leaves too few good descriptors");
+  options.stimulus.vectors = static_cast<long>(good) * options.stimulus.group;
+  top::check_options(options.stimulus);
+  return options;
+}
+
+}  // namespace lookaside

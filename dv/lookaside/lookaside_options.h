@@ -1,0 +1,32 @@
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "options.h"
+
+namespace lookaside {
+
+enum class BusError { kNone, kColumns, kSamples, kWrite };
+enum class BadDescriptor { kField, kAlign, kDownlink };
+
+struct Options {
+  top::Options stimulus;  // operating point, seed, --backpressure as AXI stall percent
+  int ring = 16;          // descriptors
+  int jobs = 8;           // descriptors per batch of the run, bad ones included
+  int mem_latency = 20;   // cycles from AR to the first R beat
+  BusError bus_error = BusError::kNone;
+  bool bus_error_given = false;
+  std::vector<BadDescriptor> bad;
+  int batch = 0;   // descriptors per tail write, 0 for as many as fit
+  int starve = 0;  // idle cycles with the ring empty before each refill
+  bool near_4k = false;
+  int min_in_flight = 0;  // DMA_RD_HWM must reach it
+};
+
+Options parse_options(int argc, char** argv);
+
+const char* bus_error_name(BusError error);
+const char* bad_descriptor_name(BadDescriptor bad);
+
+}  // namespace lookaside
