@@ -45,6 +45,7 @@ unit-%: $(BUILD)/unit/%/Vtb
 
 include model/model.mk
 -include dv/top/top.mk
+-include dv/lookaside/lookaside.mk
 include syn/synth.mk
 include dv/formal/formal.mk
 include dv/test.mk

@@ -2,13 +2,24 @@
 RESULTS_DIR := $(BUILD)/results
 export RESULTS_DIR
 
-TOP_TESTS := $(sort $(notdir $(wildcard dv/top/tests/*.args)))
+# The lookaside tests run through pra_sim, which hands them to its own build
+ifeq ($(VARIANT),lookaside)
+TOP_TEST_DIR := dv/lookaside/tests
+TOP_SIMS := sim sim-lookaside
+LOOKASIDE_RUNS := run-lookaside-memory-test
+else
+TOP_TEST_DIR := dv/top/tests
+TOP_SIMS := sim
+LOOKASIDE_RUNS :=
+endif
+
+TOP_TESTS := $(sort $(notdir $(wildcard $(TOP_TEST_DIR)/*.args)))
 TOP_TESTS := $(TOP_TESTS:.args=)
 PY_NAMES := $(patsubst dv/py/%.py,%,$(PY_TESTS))
 
 RUN_TARGETS := run-ber-quick $(addprefix run-unit-,$(UNIT_TESTS)) \
 	$(addprefix run-py-,$(PY_NAMES)) \
-	$(addprefix run-top-,$(TOP_TESTS))
+	$(addprefix run-top-,$(TOP_TESTS)) $(LOOKASIDE_RUNS)
 
 .PHONY: test run-tests
 test:
@@ -24,9 +35,12 @@ run-unit-%:
 run-py-%: model-tools
 	@dv/run_one.sh $* $(PYTHON) dv/py/$*.py --seed $(SEED) --build $(BUILD)
 
-run-top-%: sim
+run-top-%: $(TOP_SIMS)
 	@dv/run_one.sh top-$* $(BUILD)/pra_sim --variant $(VARIANT) --seed $(SEED) \
-	  $$(cat dv/top/tests/$*.args)
+	  $$(cat $(TOP_TEST_DIR)/$*.args)
+
+run-lookaside-memory-test:
+	@dv/run_one.sh lookaside-memory-test $(MAKE) --no-print-directory lookaside-memory-test
 
 run-ber-quick: model-tools
 	@dv/run_one.sh ber-quick $(MAKE) --no-print-directory ber-quick
