@@ -239,22 +239,34 @@ void Bench::write_descriptor(const Descriptor& descriptor) {
 void Bench::read_burst(uint64_t address, int beats, long first_valid) {
   progress_cycle_ = dut_.cycle();
   if (first_read_cycle_ < 0) first_read_cycle_ = dut_.cycle();
+  uint64_t start = 0;
+  const Region* first = find(address, &start);
+
+  // DESCRIPTOR READS
+  if (first != nullptr && first->kind == Kind::kRing) {
+    ++descriptor_reads_;
+    if (beats != 1) fail("descriptor read of " + std::to_string(beats) + " beats at " + hex(address));
+    const int slot = static_cast<int>((address - start) / 64);
+    if (slot_owner_[slot] < 0) {
+      fail("descriptor read of ring slot " + std::to_string(slot) + ", which firmware has not handed over");
+      return;
+    }
+    descriptors_[slot_owner_[slot]].fetched = true;
+    int held = 0;
+    for (int index : phase_descriptors_) held += descriptors_[index].fetched && !descriptors_[index].status_done;
+    if (held > 8) fail(std::to_string(held) + " descriptors held between their read and their status write");
+    return;
+  }
+
+  // DATA READS
+  ++data_reads_;
+  if (data_reads_ > 32) fail(std::to_string(data_reads_) + " data read bursts in flight");
   for (int beat = 0; beat < beats; ++beat) {
     const uint64_t word = address + 64ull * beat;
-    uint64_t start = 0;
     const Region* region = find(word, &start);
-    if (region == nullptr) {
+    if (region == nullptr || region->kind == Kind::kRing) {
       fail("read outside every buffer at " + hex(word));
-      continue;
-    }
-    if (region->kind == Kind::kRing) {
-      const int slot = static_cast<int>((word - start) / 64);
-      if (slot_owner_[slot] < 0) {
-        fail("descriptor read of ring slot " + std::to_string(slot) + ", which firmware has not handed over");
-      } else {
-        descriptors_[slot_owner_[slot]].fetched = true;
-      }
-      continue;
+      return;
     }
     Descriptor& descriptor = descriptors_[region->descriptor];
     const std::string name = "descriptor " + std::to_string(descriptor.index);
@@ -269,6 +281,22 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
     } else if (descriptor.error_cycle >= 0 && first_valid > descriptor.error_cycle) {
       fail("read issued for " + name + " after its bus error");
     }
+    if (beat > 0 || descriptor.plan < 0 || descriptor.dead || region->kind == Kind::kLlr ||
+        region->kind == Kind::kStatus) {
+      continue;
+    }
+
+    // Channel part, then sample part, each in address order, job after job
+    if (descriptor.index < last_data_descriptor_) fail("data read for " + name + " after reads of a later job");
+    last_data_descriptor_ = std::max(last_data_descriptor_, descriptor.index);
+    if (descriptor.next_read == 0) descriptor.next_read = descriptor.h_addr;
+    if (word == descriptor.y_addr && descriptor.next_read == descriptor.h_addr + 64ull * descriptor.h_words) {
+      descriptor.next_read = descriptor.y_addr;
+    }
+    if (word != descriptor.next_read) {
+      fail("read at " + hex(word) + " for " + name + ", where " + hex(descriptor.next_read) + " was due");
+    }
+    descriptor.next_read = word + 64ull * beats;
   }
 }
 
@@ -283,10 +311,12 @@ int Bench::read_response(uint64_t address) {
   return options_.stimulus.seed % 2 ? kSlvErr : kDecErr;
 }
 
-void Bench::read_beat(uint64_t address, int response, bool) {
+void Bench::read_beat(uint64_t address, int response, bool last) {
   progress_cycle_ = dut_.cycle();
   uint64_t start = 0;
   const Region* region = find(address, &start);
+  if (last && region != nullptr && region->kind == Kind::kRing) --descriptor_reads_;
+  if (last && (region == nullptr || region->kind != Kind::kRing)) --data_reads_;
   if (region == nullptr || region->descriptor < 0) return;
   Descriptor& descriptor = descriptors_[region->descriptor];
   const int word = static_cast<int>((address - start) / 64);
@@ -324,8 +354,13 @@ void Bench::write_burst(uint64_t address, int beats, long first_valid) {
     return;
   }
 
-  // Status word
+  // Status word, in ring order
   if (address != descriptor.status_addr) fail("status write at " + hex(address) + " for " + name);
+  for (int index : phase_descriptors_) {
+    if (index >= descriptor.index) break;
+    if (!descriptors_[index].status_issued) fail("status of " + name + " written before that of descriptor " + std::to_string(index));
+  }
+  descriptor.status_issued = true;
   if (descriptor.llr_outstanding > 0) {
     fail("status of " + name + " written with " + std::to_string(descriptor.llr_outstanding) +
          " LLR writes still without a response");
@@ -539,6 +574,8 @@ void Bench::run_until(const std::function<bool()>& stop) {
 void Bench::reset() {
   apb_.clear();
   memory_.reset();
+  data_reads_ = 0;
+  descriptor_reads_ = 0;
   memory_.set_reset(true);
   dut_.set_reset(true);
 
@@ -639,12 +676,10 @@ bool Bench::phase_done() const {
 }
 
 void Bench::check_registers() {
-  // Expected ranges: a sample error leaves open how many REs reached the core
-  top::StatTotals low;
-  top::StatTotals high;
+  // A sample error delivers the REs whose beats all came before it
+  top::StatTotals expected;
   int refused = 0;
   int errors = 0;
-  bool read_error = false;
   for (int index : phase_descriptors_) {
     const Descriptor& descriptor = descriptors_[index];
     if (descriptor.plan < 0) {
@@ -652,76 +687,54 @@ void Bench::check_registers() {
       continue;
     }
     const top::GroupPlan& plan = stimulus_.plans()[descriptor.plan];
-    if (descriptor.injected) {
-      ++errors;
-      read_error |= descriptor.error != BusError::kWrite;
-    }
+    errors += descriptor.injected;
     if (!descriptor.injected || descriptor.error == BusError::kWrite) {
-      top::add_totals(low, plan, plan.re_count);
-      top::add_totals(high, plan, plan.re_count);
+      top::add_totals(expected, plan, plan.re_count);
     } else if (descriptor.error == BusError::kSamples) {
-      top::add_totals(high, plan, descriptor.max_delivered);
+      top::add_totals(expected, plan, descriptor.max_delivered);
     }
   }
   if (options_.bus_error != BusError::kNone && errors == 0) fail("the bus error was never injected");
 
-  auto expect_range = [this](uint32_t address, const char* name, long minimum, long maximum) {
-    apb_.read(address, [this, name, minimum, maximum](const top::ApbResponse& read) {
-      const std::string range =
-          minimum == maximum ? std::to_string(minimum) : std::to_string(minimum) + " to " + std::to_string(maximum);
-      registers_.push_back(std::string(name) + " " + std::to_string(read.data) + " (expected " + range + ")");
-      if (read.error || static_cast<long>(read.data) < minimum || static_cast<long>(read.data) > maximum) {
-        fail(std::string(name) + " read " + std::to_string(read.data) + ", expected " + range);
+  auto expect_value = [this](uint32_t address, const char* name, long value) {
+    apb_.read(address, [this, name, value](const top::ApbResponse& read) {
+      registers_.push_back(std::string(name) + " " + std::to_string(read.data) + " (expected " + std::to_string(value) + ")");
+      if (read.error || static_cast<long>(read.data) != value) {
+        fail(std::string(name) + " read " + std::to_string(read.data) + ", expected " + std::to_string(value));
       }
     });
   };
   const long descriptors = static_cast<long>(phase_descriptors_.size());
-  expect_range(PRA_REG_CNT_VECTORS, "CNT_VECTORS", low.vectors, high.vectors);
-  expect_range(PRA_REG_CNT_RETRY, "CNT_RETRY", low.retries, high.retries);
-  expect_range(PRA_REG_CNT_FALLBACK, "CNT_FALLBACK", low.fallbacks, high.fallbacks);
-  expect_range(PRA_REG_CNT_DROPPED, "CNT_DROPPED", low.dropped, high.dropped);
-  expect_range(PRA_REG_CNT_RANK_DEF, "CNT_RANK_DEF", low.rank_deficient, high.rank_deficient);
-  expect_range(PRA_REG_CNT_FRAMING, "CNT_FRAMING", read_error, read_error);
-  expect_range(PRA_REG_CNT_REFUSED, "CNT_REFUSED", 1, 1);
-  expect_range(PRA_REG_CNT_BUS_ERROR, "CNT_BUS_ERROR", errors, errors);
-  expect_range(PRA_REG_CNT_DESC_DONE, "CNT_DESC_DONE", descriptors, descriptors);
-  expect_range(PRA_REG_CNT_DESC_ERROR, "CNT_DESC_ERROR", refused + errors, refused + errors);
-  expect_range(PRA_REG_PUSH_CAUSE, "PUSH_CAUSE", PRA_CAUSE_NO_QUEUE, PRA_CAUSE_NO_QUEUE);
-  expect_range(PRA_REG_QUEUE, "QUEUE", 0, 0);
-  expect_range(PRA_REG_RING_HEAD, "RING_HEAD", tail_, tail_);
-  expect_range(PRA_REG_DMA_RD_OUT, "DMA_RD_OUT", 0, 0);
-  expect_range(PRA_REG_DMA_WR_OUT, "DMA_WR_OUT", 0, 0);
+  expect_value(PRA_REG_CNT_VECTORS, "CNT_VECTORS", expected.vectors);
+  expect_value(PRA_REG_CNT_RETRY, "CNT_RETRY", expected.retries);
+  expect_value(PRA_REG_CNT_FALLBACK, "CNT_FALLBACK", expected.fallbacks);
+  expect_value(PRA_REG_CNT_DROPPED, "CNT_DROPPED", expected.dropped);
+  expect_value(PRA_REG_CNT_RANK_DEF, "CNT_RANK_DEF", expected.rank_deficient);
+  expect_value(PRA_REG_CNT_FRAMING, "CNT_FRAMING", 0);
+  expect_value(PRA_REG_CNT_REFUSED, "CNT_REFUSED", 1);
+  expect_value(PRA_REG_CNT_BUS_ERROR, "CNT_BUS_ERROR", errors);
+  expect_value(PRA_REG_CNT_DESC_DONE, "CNT_DESC_DONE", descriptors);
+  expect_value(PRA_REG_CNT_DESC_ERROR, "CNT_DESC_ERROR", refused + errors);
+  expect_value(PRA_REG_PUSH_CAUSE, "PUSH_CAUSE", PRA_CAUSE_NO_QUEUE);
+  expect_value(PRA_REG_QUEUE, "QUEUE", 0);
+  expect_value(PRA_REG_RING_HEAD, "RING_HEAD", tail_);
+  expect_value(PRA_REG_DMA_RD_OUT, "DMA_RD_OUT", 0);
+  expect_value(PRA_REG_DMA_WR_OUT, "DMA_WR_OUT", 0);
   const long high_water = memory_.read_high_water();
-  expect_range(PRA_REG_DMA_RD_HWM, "DMA_RD_HWM", high_water, high_water);
+  expect_value(PRA_REG_DMA_RD_HWM, "DMA_RD_HWM", high_water);
   apb_.read(PRA_REG_DMA_RD_HWM, [this](const top::ApbResponse& read) { rd_hwm_register_ = read.data; });
-  if (read_error) {
-    int seq = 0;
-    for (int index : phase_descriptors_) {
-      if (descriptors_[index].injected) seq = descriptors_[index].seq;
-    }
-    expect_range(PRA_REG_FRAMING_SEQ, "FRAMING_SEQ", seq, seq);
-  }
 
   // STATUS against the events, and irq_o against STATUS
-  uint32_t required = PRA_ST_DESC_DONE | PRA_ST_PUSH_REFUSED;
-  uint32_t allowed = required;
-  if (refused + errors > 0) required |= PRA_ST_DESC_ERROR;
-  if (errors > 0) required |= PRA_ST_BUS_ERROR;
-  if (read_error) required |= PRA_ST_FRAMING_ERROR;
-  auto event = [&](uint32_t bit, long minimum, long maximum) {
-    if (minimum > 0) required |= bit;
-    if (maximum > 0) allowed |= bit;
-  };
-  event(PRA_ST_RETRY, low.retries, high.retries);
-  event(PRA_ST_FALLBACK, low.fallbacks, high.fallbacks);
-  event(PRA_ST_PATHS_DROPPED, low.dropped, high.dropped);
-  event(PRA_ST_RANK_DEFICIENT, low.rank_deficient, high.rank_deficient);
-  allowed |= required;
-  apb_.read(PRA_REG_STATUS, [this, required, allowed](const top::ApbResponse& read) {
-    registers_.push_back("STATUS " + hex(read.data) + " (required " + hex(required) + ", allowed " + hex(allowed) + ")");
-    if ((read.data & required) != required || (read.data & ~allowed) != 0) {
-      fail("STATUS read " + hex(read.data) + ", required " + hex(required) + ", allowed " + hex(allowed));
-    }
+  uint32_t status = PRA_ST_DESC_DONE | PRA_ST_PUSH_REFUSED;
+  if (refused + errors > 0) status |= PRA_ST_DESC_ERROR;
+  if (errors > 0) status |= PRA_ST_BUS_ERROR;
+  if (expected.retries > 0) status |= PRA_ST_RETRY;
+  if (expected.fallbacks > 0) status |= PRA_ST_FALLBACK;
+  if (expected.dropped > 0) status |= PRA_ST_PATHS_DROPPED;
+  if (expected.rank_deficient > 0) status |= PRA_ST_RANK_DEFICIENT;
+  apb_.read(PRA_REG_STATUS, [this, status](const top::ApbResponse& read) {
+    registers_.push_back("STATUS " + hex(read.data) + " (expected " + hex(status) + ")");
+    if (read.data != status) fail("STATUS read " + hex(read.data) + ", expected " + hex(status));
     if (dut_.irq() != (read.data != 0)) fail("irq_o does not follow STATUS with every bit enabled");
   });
 }

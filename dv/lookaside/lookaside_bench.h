@@ -43,6 +43,8 @@ struct Descriptor {
   bool dead = false;  // lost to a reset
   bool injected = false;
   long error_cycle = -1;
+  uint64_t next_read = 0;  // address the next data read must start at
+  bool status_issued = false;
   int next_record = 0;
   int llr_outstanding = 0;
   int records_okay = 0;
@@ -132,6 +134,9 @@ class Bench : public MemoryObserver {
   std::array<uint64_t, kEngines> engine_start_{};
   std::array<uint64_t, kEngines> engine_end_{};
   uint32_t rd_hwm_register_ = 0;
+  int data_reads_ = 0;  // data and descriptor bursts in flight
+  int descriptor_reads_ = 0;
+  int last_data_descriptor_ = -1;
   std::vector<std::string> registers_;
   std::vector<std::string> failures_;
 };
