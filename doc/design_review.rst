@@ -125,8 +125,9 @@ been run on the design as it stands.
      - high
      - On abort the shared framer closes the group, the DMA suppresses the
        delivered REs and goes on after they drain.
-     - Lookaside bus-error tests (lookaside build not built yet).
-     - not built
+     - ``top-bus_error_columns``, ``top-bus_error_samples`` and
+       ``top-bus_error_write`` with ``VARIANT=lookaside``.
+     - not run, the lookaside top is not built yet
    * - DR-14
      - A ring wholly inside the radius makes the PSK walk cycle or store
        duplicate children.
@@ -201,5 +202,7 @@ been run on the design as it stands.
      - high
      - The job checker is shared, and every fetched descriptor is checked
        before any data read.
-     - Lookaside descriptor with bad fields (lookaside build not built yet).
-     - not built; rule in the interface specification
+     - ``top-bad_descriptors`` and ``top-bad_fields`` with
+       ``VARIANT=lookaside``.
+     - not run, the lookaside top is not built yet; rule in the interface
+       specification

@@ -134,8 +134,9 @@ Options
 ==============================  ==================================================
 option                          meaning
 ==============================  ==================================================
-``--variant inline``            the only build so far, ``lookaside`` and ``--dl``
-                                exit with code 2
+``--variant inline``            the streaming build. ``lookaside`` is handed to
+                                ``pra_sim_lookaside``, see below, and ``--dl``
+                                exits with code 2
 ``--rx``, ``--layers``          antennas and layers (64 and 4)
 ``--qam``                       QAM order per layer, for example ``64,64,64,64``.
                                 Sets separated by ``/`` are used by turns, one per
@@ -291,12 +292,6 @@ Planned for units not yet built
   case h = [1, j] must give a received amplitude of 2 (conjugated weights).
   SQNR against double precision at condition number 100 with
   ``--dl --tx 64 --layers 8 --cond 100 --vectors 2048``.
-* Lookaside DMA (DR-13, DR-22): a descriptor with K = 0, one with group size
-  0 and one with a reserved QAM code, each followed by good descriptors. The
-  bad descriptor must issue no data read, get an error status with its cause
-  and raise the interrupt, and the ring must go on. Bus errors injected in
-  the channel part, the sample part and an LLR write, each followed by jobs
-  that must complete.
 
 Results
 -------
@@ -343,3 +338,260 @@ group size  cycles per vector       cycles per vector per engine
 4           38.62                   154.5
 16          14.78                   59.1
 ==========  ======================  ===============================
+
+Lookaside harness
+-----------------
+
+The lookaside build is verified with ``build/pra_sim_lookaside``, a second
+Verilator harness around ``pra_lookaside`` in ``dv/lookaside``. The client's
+command ``build/pra_sim --variant lookaside ...`` runs it: ``pra_sim`` execs
+``pra_sim_lookaside`` from its own folder with the same arguments, and exits
+with code 2 and a message naming ``make sim-lookaside`` when it is missing.
+The harness draws its groups with the stimulus of the inline harness, so the
+same options give the same channels, samples, jobs and model results. It
+shares the APB master, the job encoding and the record comparison as well.
+
+Memory and layout
+~~~~~~~~~~~~~~~~~
+
+The AXI4 port is answered by a sparse memory model. Each of the five channels
+stalls in P percent of cycles (``--backpressure P``): AWREADY, WREADY and
+ARREADY drop at random, and RVALID and BVALID are held back. A response once
+shown stays until it is taken. The first R beat of a burst is returned
+``--mem-latency`` cycles after its AR, bursts return in order, W may arrive
+ahead of its AW, and a write answered with an error leaves the memory
+unchanged. The model is reset with the block and forgets every transaction
+in flight, as the interface note requires of the memory system.
+
+The ring is placed at a random 64-byte offset. Every descriptor gets a 64 KB
+window of its own, with its channel and sample parts, LLR records and status
+word each at a random 64-byte offset. With ``--near-4k`` the channel and
+sample parts start one to three beats below a 4 KB boundary instead, so
+their reads must be split there. The channel and sample parts hold the beats
+that the inline harness would stream, with random values in the lanes at or
+above ``n_rx``. The LLR and status buffers and the reserved descriptor bytes
+start with random values.
+
+Firmware
+~~~~~~~~
+
+After reset the harness reads ``BUILD`` (0x0140_8440), enables every
+interrupt, reads ``JOB_PUSH`` once (it must be refused with PSLVERR and cause
+12), programs ``RING_BASE`` and ``RING_SIZE``, writes a tail of 0, checks
+that ``RING_HEAD`` reads 0 and sets ``RING_CTRL.ENABLE``. It then writes
+descriptors into memory through the backdoor and advances ``RING_TAIL`` by
+the batch (``--batch``, by default as many as the ring takes, at most
+``RING_SIZE`` - 1 outstanding). ``RING_HEAD`` is polled every 8 cycles, and
+freed slots are refilled, so the ring wraps while the DMA runs. With
+``--starve N`` firmware waits for the ring to run empty and then for N idle
+cycles before every refill.
+
+Injected faults
+~~~~~~~~~~~~~~~
+
+One bus error is injected per run unless ``--bus-error none`` is given. It
+hits the good descriptor in the middle of the last batch, and its kind is
+drawn from the seed unless ``--bus-error`` names it.
+
+=============  ===================================================  ==================================
+kind           injection                                            expected
+=============  ===================================================  ==================================
+``columns``    error response on a random R beat of the channel     no RE, no LLR write, status with
+               part                                                 ``BUS_ERROR`` and 0 records
+``samples``    error response on a random R beat of the sample      exactly the REs whose beats all
+               part                                                 precede it reach the core, no LLR
+                                                                    write, status with ``BUS_ERROR``
+``write``      error response on the B of a random LLR record       no LLR write issued after it,
+                                                                    ``RECORDS`` counts the OKAY writes
+=============  ===================================================  ==================================
+
+The response is SLVERR on odd seeds and DECERR on even ones. Every
+``--bad-descriptor`` option adds one refused descriptor after the first,
+third, fifth and later good descriptors of the last batch. A refused
+descriptor must issue no data read and no LLR write, and only its status
+word is written.
+
+=============  ==================================================  =======
+option         variants, by turns                                  cause
+=============  ==================================================  =======
+``field``      K of 0, group size of 0, QAM code 5 on layer 0,     3, 5,
+               K and group size both 0 (lowest cause wins)         8, 3
+``align``      ``H_ADDR`` + 32, ``Y_ADDR`` + 16, ``LLR_ADDR`` + 8  11
+``downlink``   ``DOWNLINK`` set                                    9
+=============  ==================================================  =======
+
+With ``--reset-mid`` the block and the memory are reset once half of the
+sample words of the last descriptor of a first batch have been read. Firmware
+then rebuilds the ring from index 0 for a second batch, which is checked in
+full. Any read or write that touches a buffer of the first batch after the
+reset fails the run.
+
+Checks
+~~~~~~
+
+On every cycle the harness checks the AXI4 master:
+
+* ARVALID, AWVALID and WVALID low, and RREADY and BREADY low, in reset and in
+  the first cycle after it, and PREADY low in the same cycles. The ``ID``
+  read whose access phase falls in the first cycle after reset must be
+  extended by one cycle.
+* RREADY and BREADY high in every other cycle.
+* A valid held until its ready, with a stable payload on AR, AW and W.
+* Every burst INCR with a size of 64 bytes, ID 0, a 64-byte aligned address,
+  at most 256 bytes, and no 4 KB crossing. Writes and descriptor reads are
+  one beat long, and WLAST marks the last beat.
+* No read outside the ring and the channel and sample parts, and no write
+  outside the LLR records and status words.
+* A descriptor read only for a slot that firmware has handed over, and at
+  most 8 descriptors held between their read and their status write.
+* At most 32 data bursts in flight. Data of a job read after its descriptor,
+  channel part before sample part, each in address order, and never before
+  the data of an earlier job. Every word of a good job read exactly once.
+* LLR records written in RE order, each once, with WSTRB on bytes 0 to
+  bits - 1, and compared bit-exactly with the model.
+* No read or LLR write raised for a job after its error response.
+* The status word written once per descriptor, in ring order, with WSTRB 0xF,
+  only after every LLR write of the job has its B response, and equal to the
+  expected ``CAUSE``, ``BUS_ERROR``, ``RECORDS``, ``SEQ`` (ring index modulo
+  16) and ``DONE``.
+* ``RING_HEAD`` never passes a descriptor whose status write lacks its B
+  response, and never passes the tail.
+* No AXI request in the 300 cycles after the ring has drained.
+
+A run fails on an assertion in the RTL, any check above, an LLR mismatch,
+20,000 cycles without an AXI handshake (``--watchdog``) or the overall cycle
+limit. After the last status write the harness reads the registers below.
+
+=====================  ========================================================
+register               expected
+=====================  ========================================================
+``CNT_VECTORS``        REs that reached the core, from the injected faults
+``CNT_RETRY``,         totals of the model over the same REs
+``CNT_FALLBACK``,
+``CNT_DROPPED``,
+``CNT_RANK_DEF``
+``CNT_FRAMING``        0, because an abort is never a framing error
+``CNT_REFUSED``        1, the push that firmware tries after reset
+``CNT_BUS_ERROR``      1 with a bus error, else 0
+``CNT_DESC_DONE``      descriptors of the batch
+``CNT_DESC_ERROR``     refused descriptors plus the aborted one
+``PUSH_CAUSE``         12
+``RING_HEAD``          the tail
+``DMA_RD_OUT``,        0
+``DMA_WR_OUT``
+``DMA_RD_HWM``         the high-water mark of read bursts in flight seen by the
+                       harness, descriptor reads included
+``STATUS``             exactly the bits of the events above, with
+                       ``DESC_DONE`` and ``PUSH_REFUSED`` always set
+``irq_o``              high exactly when ``STATUS`` is nonzero
+=====================  ========================================================
+
+Each run prints the LLR mismatch count, the hard-decision BER against the
+model's, the descriptors written, refused and aborted, the read bursts in
+flight (harness mark and ``DMA_RD_HWM``), and the cycles per vector per
+engine. That figure is the window from the first AR to the last status write,
+times 4 engines, over the vectors of good jobs. When the top exposes
+``engine_vectors``, the harness also prints each engine's own count and rate.
+
+The memory model and its checks are also tested on their own, without the
+RTL, by ``make lookaside-memory-test``. It covers in-order data under stalls,
+the latency, 40 bursts in flight, write strobes, W ahead of AW, an error
+response, and that the hold, ready, reset, burst length and 4 KB checks fire.
+
+Options
+~~~~~~~
+
+The operating-point options of the inline harness (``--rx`` to ``--gain``,
+``--seed``, ``--mmse``, ``--fill``, ``--watchdog``) keep their meaning.
+``--vectors`` is replaced by ``--jobs`` times ``--group``.
+
+==========================  ===================================================
+option                      meaning
+==========================  ===================================================
+``--ring N``                ring size in descriptors (16)
+``--jobs N``                descriptors per batch, refused ones included (8)
+``--backpressure P``        stalls on every AXI channel, percent of cycles
+``--mem-latency N``         cycles from AR to the first R beat (20)
+``--bus-error KIND``        ``columns``, ``samples``, ``write`` or ``none``
+``--bad-descriptor KIND``   ``field``, ``align`` or ``downlink``, repeatable
+``--batch N``               descriptors per tail write
+``--starve N``              let the ring run empty, then idle N cycles
+``--near-4k``               data parts just below 4 KB boundaries
+``--min-in-flight N``       fail when fewer read bursts were ever in flight
+``--reset-mid``             reset in mid-job, then a fresh batch
+==========================  ===================================================
+
+Test plan
+~~~~~~~~~
+
+``make test VARIANT=lookaside`` runs the tests below as ``build/pra_sim
+--variant lookaside --seed $(SEED)`` followed by the line in
+``dv/lookaside/tests/<name>.args``, together with the unit tests, the Python
+checks and the memory model test. Unless a line says otherwise they use 64
+antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25, 20 dB, groups
+of 16 and a memory latency of 20 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Test
+     - Stimulus
+     - Shows
+   * - ``bus_error_columns``
+     - 6 descriptors, error on R in the channel part, 10 percent stalls
+     - DR-13, group dropped whole, later jobs run
+   * - ``bus_error_samples``
+     - the same with the error in the sample part
+     - DR-13, exact RE count after an abort
+   * - ``bus_error_write``
+     - the same with the error on the B of an LLR write
+     - ``RECORDS`` after a write error
+   * - ``bad_descriptors``
+     - 6 good descriptors and one each of a field error, an alignment error
+       and a downlink descriptor
+     - DR-22, causes 3, 11 and 9, no data read, the ring goes on
+   * - ``bad_fields``
+     - 14 good descriptors in groups of 4, four field errors and three
+       alignment errors
+     - DR-22, causes 3, 5 and 8, lowest cause, every misaligned address
+   * - ``ring_wrap``
+     - a ring of 4 slots and 12 descriptors in groups of 8
+     - wrap and refill with at most 3 outstanding
+   * - ``ring_empty_refill``
+     - 8 descriptors in batches of 2, 300 idle cycles with the ring empty
+     - a DMA that idles on an empty ring and resumes on a tail write
+   * - ``near_4k``
+     - channel and sample parts just below 4 KB boundaries, 20 percent stalls
+     - bursts split at 4 KB, read order across the split
+   * - ``bursts_in_flight``
+     - a memory latency of 400 cycles, 8 descriptors
+     - at least 32 read bursts in flight, ``DMA_RD_HWM`` against the harness
+   * - ``reset_mid``
+     - reset while the last job of a first batch reads its samples,
+       20 percent stalls, then a fresh batch
+     - reset under traffic, first-cycle access, ring rebuilt from 0
+   * - ``random_backpressure``
+     - 10 descriptors in groups of 8, 50 percent stalls, latency 5, one
+       bus error of a kind drawn from the seed
+     - random traffic, holds under stalls
+   * - ``eight_layers``
+     - eight 64-QAM layers, 4 descriptors
+     - longer channel parts, recirculation behind the DMA
+   * - ``rx16_mixed``
+     - 16 antennas, QPSK, 256, 16 and 64-QAM layers at 24 dB
+     - one beat per column with lanes 16 to 31 ignored, a 20-LLR record
+       and its WSTRB
+   * - ``client_command``
+     - ``--ring 256 --jobs 40 --backpressure 30``
+     - the client's command, with one bus error
+
+The throughput case of the requirements runs through the DMA as ``make
+throughput-lookaside``: 4,096 vectors in 256 descriptors of 16 REs at 20 dB,
+seed 11, a ring of 256 and a memory latency of 100 cycles (222 ns at 450
+MHz), without a bus error. It prints the cycles per vector per engine against
+the target of 45 and is kept out of ``make test`` for its run time.
+
+No test of this plan has run against ``pra_lookaside`` yet, because the top
+was not in the tree when the harness was written. Only ``make
+lookaside-memory-test`` has run, and it passes.
