@@ -68,7 +68,8 @@ void Dut::set_reset(bool active) { model_->rst_ni = active ? 0 : 1; }
 void Dut::set_apb(const top::ApbRequest& request) { model_->apb_req_i = top::pack_apb(request); }
 
 void Dut::set_axi(const AxiResponse& response) {
-  const auto& low = response_layout();
+  static const std::map<std::string, int>& low = response_layout();
+  static const int data_low = low.at("rdata");
   uint32_t* words = model_->axi_rsp_i.data();
   top::set_field(words, low.at("awready"), 1, response.aw_ready);
   top::set_field(words, low.at("wready"), 1, response.w_ready);
@@ -78,7 +79,7 @@ void Dut::set_axi(const AxiResponse& response) {
   top::set_field(words, low.at("arready"), 1, response.ar_ready);
   top::set_field(words, low.at("rid"), 4, response.r_id);
   for (int byte = 0; byte < kBeatBytes; ++byte) {
-    top::set_field(words, low.at("rdata") + 8 * byte, 8, response.r_data[byte]);
+    top::set_field(words, data_low + 8 * byte, 8, response.r_data[byte]);
   }
   top::set_field(words, low.at("rresp"), 2, response.r_resp);
   top::set_field(words, low.at("rlast"), 1, response.r_last);
@@ -103,7 +104,8 @@ void Dut::tick() {
 top::ApbResponse Dut::apb() const { return top::unpack_apb(model_->apb_rsp_o); }
 
 AxiRequest Dut::axi() const {
-  const auto& low = request_layout();
+  static const std::map<std::string, int>& low = request_layout();
+  static const int data_low = low.at("wdata");
   const uint32_t* words = model_->axi_req_o.data();
   auto get = [&](const char* name, int width) { return top::field(words, low.at(name), width); };
   AxiRequest request;
@@ -114,7 +116,7 @@ AxiRequest Dut::axi() const {
   request.aw_burst = static_cast<int>(get("awburst", 2));
   request.aw_valid = get("awvalid", 1);
   for (int byte = 0; byte < kBeatBytes; ++byte) {
-    request.w_data[byte] = static_cast<uint8_t>(top::field(words, low.at("wdata") + 8 * byte, 8));
+    request.w_data[byte] = static_cast<uint8_t>(top::field(words, data_low + 8 * byte, 8));
   }
   request.w_strb = get("wstrb", 64);
   request.w_last = get("wlast", 1);
