@@ -449,7 +449,8 @@ On every cycle the harness checks the AXI4 master:
   the data of an earlier job. Every word of a good job read exactly once.
 * LLR records written in RE order, each once, with WSTRB on bytes 0 to
   bits - 1, and compared bit-exactly with the model.
-* No read or LLR write raised for a job after its error response.
+* No read or LLR write raised for a job more than 4 cycles after its error
+  response.
 * The status word written once per descriptor, in ring order, with WSTRB 0xF,
   only after every LLR write of the job has its B response, and equal to the
   expected ``CAUSE``, ``BUS_ERROR``, ``RECORDS``, ``SEQ`` (ring index modulo

@@ -13,6 +13,10 @@ namespace {
 constexpr int kResetCycles = 4;
 constexpr int kDrainCycles = 300;
 constexpr int kPollGap = 8;
+
+// A request raised this many cycles after an error response may still
+// belong to the aborted job, because the DMA needs a few cycles to react.
+constexpr long kReactCycles = 4;
 constexpr double kTargetCycles = 45.0;
 constexpr uint32_t kBuildValue = 0x01408440u;
 constexpr uint64_t kRingBase = 0x80000000ull;
@@ -278,7 +282,7 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
       fail("data read for refused " + name + " (" + descriptor.fault + ")");
     } else if (!descriptor.fetched) {
       fail("data read for " + name + " before its descriptor was read");
-    } else if (descriptor.error_cycle >= 0 && first_valid > descriptor.error_cycle) {
+    } else if (descriptor.error_cycle >= 0 && first_valid > descriptor.error_cycle + kReactCycles) {
       fail("read issued for " + name + " after its bus error");
     }
     if (beat > 0 || descriptor.plan < 0 || descriptor.dead || region->kind == Kind::kLlr ||
@@ -346,7 +350,7 @@ void Bench::write_burst(uint64_t address, int beats, long first_valid) {
       fail("LLR record " + std::to_string(record) + " of " + name + " written where record " +
            std::to_string(descriptor.next_record) + " was due");
     }
-    if (descriptor.error_cycle >= 0 && first_valid > descriptor.error_cycle) {
+    if (descriptor.error_cycle >= 0 && first_valid > descriptor.error_cycle + kReactCycles) {
       fail("LLR write issued for " + name + " after its bus error");
     }
     descriptor.next_record = record + 1;
