@@ -568,11 +568,11 @@ of 16 and a memory latency of 20 cycles.
    * - ``bursts_in_flight``
      - a memory latency of 400 cycles, 8 descriptors
      - at least 32 read bursts in flight, ``DMA_RD_HWM`` against the harness
-   * - ``reset_mid``
+   * - ``reset_mid_job``
      - reset while the last job of a first batch reads its samples,
        20 percent stalls, then a fresh batch
      - reset under traffic, first-cycle access, ring rebuilt from 0
-   * - ``random_backpressure``
+   * - ``random_stalls``
      - 10 descriptors in groups of 8, 50 percent stalls, latency 5, one
        bus error of a kind drawn from the seed
      - random traffic, holds under stalls
