@@ -576,7 +576,7 @@ of 16 and a memory latency of 20 cycles.
      - 10 descriptors in groups of 8, 50 percent stalls, latency 5, one
        bus error of a kind drawn from the seed
      - random traffic, holds under stalls
-   * - ``eight_layers``
+   * - ``eight_layer_jobs``
      - eight 64-QAM layers, 4 descriptors
      - longer channel parts, recirculation behind the DMA
    * - ``rx16_mixed``
