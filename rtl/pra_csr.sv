@@ -528,8 +528,11 @@ module pra_csr #(
   end
 
   hwm_covers_outstanding_a :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      alive_q && !$past(rd_hwm_clear) |-> (rd_hwm_q >= $past(dma_rd_out_i)))
+  assert property (@(posedge clk_i) disable iff (sva_off) alive_q && !$past(
+      rd_hwm_clear
+  ) |-> (rd_hwm_q >= $past(
+      dma_rd_out_i
+  )))
   else $error("pra_csr: DMA read high-water mark below an outstanding count");
 
   pop_within_level_a :

@@ -9,35 +9,35 @@ module pra_dma #(
     localparam int unsigned NumEvents = 3,
     localparam int unsigned OutW = pra_dma_pkg::DmaOutW
 ) (
-    input  logic                                                  clk_i,
-    input  logic                                                  rst_ni,
-    output axi_req_t                                              axi_req_o,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    output axi_req_t                                        axi_req_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // IDs are all zero, and RLAST alone closes a burst.
-    input  axi_rsp_t                                              axi_rsp_i,
+    input  axi_rsp_t                                        axi_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Ring registers
-    input  logic                [      pra_pkg::AxiAddrW-1:0]     ring_base_i,
-    input  logic                [               RingPtrW-1:0]     ring_size_i,
-    input  logic                [               RingPtrW-1:0]     ring_tail_i,
-    input  logic                                                  ring_enable_i,
-    output logic                [               RingPtrW-1:0]     ring_head_o,
-    output logic                [                   OutW-1:0]     rd_out_o,
-    output logic                [                   OutW-1:0]     wr_out_o,
-    output pra_pkg::pra_event_t [              NumEvents-1:0]     events_o,
+    input  logic                 [   pra_pkg::AxiAddrW-1:0] ring_base_i,
+    input  logic                 [            RingPtrW-1:0] ring_size_i,
+    input  logic                 [            RingPtrW-1:0] ring_tail_i,
+    input  logic                                            ring_enable_i,
+    output logic                 [            RingPtrW-1:0] ring_head_o,
+    output logic                 [                OutW-1:0] rd_out_o,
+    output logic                 [                OutW-1:0] wr_out_o,
+    output pra_pkg::pra_event_t  [           NumEvents-1:0] events_o,
     // Framer
-    output logic                                                  beat_valid_o,
-    input  logic                                                  beat_ready_i,
-    output logic                                                  beat_start_o,
-    output logic                [          pra_pkg::SeqW-1:0]     beat_seq_o,
-    output logic                                                  beat_last_o,
-    output pra_pkg::pra_cplx16_t [pra_pkg::StreamLanes-1:0]       beat_data_o,
-    output logic                                                  abort_o,
-    output jobq_view_t                                            jobq_view_o,
+    output logic                                            beat_valid_o,
+    input  logic                                            beat_ready_i,
+    output logic                                            beat_start_o,
+    output logic                 [       pra_pkg::SeqW-1:0] beat_seq_o,
+    output logic                                            beat_last_o,
+    output pra_pkg::pra_cplx16_t [pra_pkg::StreamLanes-1:0] beat_data_o,
+    output logic                                            abort_o,
+    output jobq_view_t                                      jobq_view_o,
     // LLR records
-    input  logic                                                  rec_valid_i,
-    input  rec_t                                                  rec_i,
-    output logic                                                  rec_ready_o
+    input  logic                                            rec_valid_i,
+    input  rec_t                                            rec_i,
+    output logic                                            rec_ready_o
 );
 
   import pra_pkg::*;
@@ -288,8 +288,12 @@ module pra_dma #(
       axi_req_o.arvalid |-> (32'(axi_req_o.arlen) < MaxBurstBeats) &&
       (axi_req_o.araddr[BeatShift-1:0] == '0) &&
       (32'(axi_req_o.araddr[11:0]) + (32'(axi_req_o.arlen) + 1) * BeatBytes <= 4096))
-  else $error("pra_dma: read burst at 0x%0h of %0d beats breaks the limits", axi_req_o.araddr,
-              axi_req_o.arlen + 1);
+  else
+    $error(
+        "pra_dma: read burst at 0x%0h of %0d beats breaks the limits",
+        axi_req_o.araddr,
+        axi_req_o.arlen + 1
+    );
 
   aw_single_beat_a :
   assert property (@(posedge clk_i) disable iff (sva_off)

@@ -6,22 +6,22 @@ module pra_dma_fetch #(
     localparam int unsigned PtrW = pra_dma_pkg::PtrW,
     localparam int unsigned Slots = pra_dma_pkg::JobSlots
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                [pra_pkg::AxiAddrW-1:0]  ring_base_i,
-    input  logic                [        RingPtrW-1:0]   ring_size_i,
-    input  logic                [        RingPtrW-1:0]   ring_tail_i,
-    input  logic                                         ring_enable_i,
-    output logic                                         desc_req_valid_o,
-    output logic                [pra_pkg::AxiAddrW-1:0]  desc_req_addr_o,
-    input  logic                                         desc_req_ready_i,
-    input  logic                                         desc_beat_valid_i,
-    input  logic                [pra_pkg::AxiDataW-1:0]  desc_beat_i,
-    input  logic                                         desc_beat_error_i,
-    input  logic                [            PtrW-1:0]   retire_ptr_i,
-    output logic                [            PtrW-1:0]   fill_ptr_o,
-    output entry_t              [           Slots-1:0]   table_o,
-    output pra_pkg::pra_event_t                          event_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                [pra_pkg::AxiAddrW-1:0] ring_base_i,
+    input  logic                [         RingPtrW-1:0] ring_size_i,
+    input  logic                [         RingPtrW-1:0] ring_tail_i,
+    input  logic                                        ring_enable_i,
+    output logic                                        desc_req_valid_o,
+    output logic                [pra_pkg::AxiAddrW-1:0] desc_req_addr_o,
+    input  logic                                        desc_req_ready_i,
+    input  logic                                        desc_beat_valid_i,
+    input  logic                [pra_pkg::AxiDataW-1:0] desc_beat_i,
+    input  logic                                        desc_beat_error_i,
+    input  logic                [             PtrW-1:0] retire_ptr_i,
+    output logic                [             PtrW-1:0] fill_ptr_o,
+    output entry_t              [            Slots-1:0] table_o,
+    output pra_pkg::pra_event_t                         event_o
 );
 
   import pra_pkg::*;

@@ -7,28 +7,28 @@ module pra_dma_pair #(
     localparam int unsigned Slots = pra_dma_pkg::JobSlots,
     localparam int unsigned SlotIdxW = pra_dma_pkg::SlotIdxW
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
+    input  logic                                                                 clk_i,
+    input  logic                                                                 rst_ni,
     // Read buffer
-    input  logic                                               buffer_write_i,
-    input  logic                 [  pra_pkg::AxiDataW-1:0]     buffer_data_i,
-    input  logic                 [           SlotIdxW-1:0]     buffer_slot_i,
-    output logic                                               buffer_release_o,
+    input  logic                                                                 buffer_write_i,
+    input  logic                 [   pra_pkg::AxiDataW-1:0]                      buffer_data_i,
+    input  logic                 [            SlotIdxW-1:0]                      buffer_slot_i,
+    output logic                                                                 buffer_release_o,
     // Jobs
-    input  entry_t               [              Slots-1:0]     table_i,
-    input  logic                 [               PtrW-1:0]     start_ptr_i,
-    input  logic                 [              Slots-1:0]     aborted_i,
-    output logic                 [               PtrW-1:0]     deliver_ptr_o,
-    output logic                 [              Slots-1:0][pra_pkg::ReCntW-1:0] records_o,
+    input  entry_t               [               Slots-1:0]                      table_i,
+    input  logic                 [                PtrW-1:0]                      start_ptr_i,
+    input  logic                 [               Slots-1:0]                      aborted_i,
+    output logic                 [                PtrW-1:0]                      deliver_ptr_o,
+    output logic                 [               Slots-1:0][pra_pkg::ReCntW-1:0] records_o,
     // Framer
-    output logic                                               beat_valid_o,
-    input  logic                                               beat_ready_i,
-    output logic                                               beat_start_o,
-    output logic                 [      pra_pkg::SeqW-1:0]     beat_seq_o,
-    output logic                                               beat_last_o,
-    output pra_pkg::pra_cplx16_t [pra_pkg::StreamLanes-1:0]    beat_data_o,
-    output logic                                               abort_o,
-    output jobq_view_t                                         jobq_view_o
+    output logic                                                                 beat_valid_o,
+    input  logic                                                                 beat_ready_i,
+    output logic                                                                 beat_start_o,
+    output logic                 [       pra_pkg::SeqW-1:0]                      beat_seq_o,
+    output logic                                                                 beat_last_o,
+    output pra_pkg::pra_cplx16_t [pra_pkg::StreamLanes-1:0]                      beat_data_o,
+    output logic                                                                 abort_o,
+    output jobq_view_t                                                           jobq_view_o
 );
 
   import pra_pkg::*;
@@ -54,7 +54,7 @@ module pra_dma_pair #(
   assign head_slot = slot_tag_q[read_ptr_q[BufferIdxW-1:0]];
 
   pra_ram_1r1w #(
-      .Depth(BufferDepth),
+      .Depth (BufferDepth),
       .data_t(logic [AxiDataW-1:0])
   ) u_buffer (
       .clk_i(clk_i),
@@ -100,7 +100,7 @@ module pra_dma_pair #(
   logic [CoreBeatW-1:0] total_beats_q;
   logic [AntBlockW:0] next_blocks;
 
-  assign next_entry = table_i[slot_of(deliver_ptr_q)];
+  assign next_entry  = table_i[slot_of(deliver_ptr_q)];
   assign job_waiting = (deliver_ptr_q != start_ptr_i) && !active_q;
   assign next_blocks = rx_blocks(next_entry.desc.job.n_rx);
 
@@ -320,8 +320,7 @@ module pra_dma_pair #(
   else $error("pra_dma_pair: %0d REs counted", re_done_q);
 
   abort_only_between_groups_a :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      abort_q |-> !(take && !out_first_q))
+  assert property (@(posedge clk_i) disable iff (sva_off) abort_q |-> !(take && !out_first_q))
   else $error("pra_dma_pair: beat taken while the abort is held");
 `endif
 

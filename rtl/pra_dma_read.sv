@@ -11,23 +11,23 @@ module pra_dma_read #(
     input  logic                                            rst_ni,
     // AR and R
     output logic                                            ar_valid_o,
-    output logic                [   pra_pkg::AxiAddrW-1:0]  ar_addr_o,
-    output logic                [                     7:0]  ar_len_o,
+    output logic                [    pra_pkg::AxiAddrW-1:0] ar_addr_o,
+    output logic                [                      7:0] ar_len_o,
     input  logic                                            ar_ready_i,
     output logic                                            r_ready_o,
     input  logic                                            r_valid_i,
-    input  logic                [   pra_pkg::AxiDataW-1:0]  r_data_i,
+    input  logic                [    pra_pkg::AxiDataW-1:0] r_data_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Bit 1 alone marks SLVERR and DECERR.
-    input  logic                [                     1:0]  r_resp_i,
+    input  logic                [                      1:0] r_resp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                            r_last_i,
     // Descriptor fetch
     input  logic                                            desc_req_valid_i,
-    input  logic                [   pra_pkg::AxiAddrW-1:0]  desc_req_addr_i,
+    input  logic                [    pra_pkg::AxiAddrW-1:0] desc_req_addr_i,
     output logic                                            desc_req_ready_o,
     output logic                                            desc_beat_valid_o,
-    output logic                [   pra_pkg::AxiDataW-1:0]  desc_beat_o,
+    output logic                [    pra_pkg::AxiDataW-1:0] desc_beat_o,
     output logic                                            desc_beat_error_o,
     // Jobs
     input  entry_t              [                Slots-1:0] table_i,
@@ -36,7 +36,7 @@ module pra_dma_read #(
     output logic                [                Slots-1:0] aborted_o,
     // Read buffer
     output logic                                            buffer_write_o,
-    output logic                [   pra_pkg::AxiDataW-1:0]  buffer_data_o,
+    output logic                [    pra_pkg::AxiDataW-1:0] buffer_data_o,
     output logic                [pra_dma_pkg::SlotIdxW-1:0] buffer_slot_o,
     input  logic                                            buffer_release_i,
     output pra_pkg::pra_event_t                             event_o
@@ -180,25 +180,25 @@ module pra_dma_read #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-      ar_addr_q <= '0;
-      ar_len_q <= '0;
-      ar_desc_q <= 1'b0;
-      ar_slot_q <= '0;
+      ar_addr_q  <= '0;
+      ar_len_q   <= '0;
+      ar_desc_q  <= 1'b0;
+      ar_slot_q  <= '0;
     end else begin
       if (ar_ready_i) begin
         ar_valid_q <= 1'b0;
       end
       if (desc_grant) begin
         ar_valid_q <= 1'b1;
-        ar_addr_q <= desc_req_addr_i;
-        ar_len_q <= '0;
-        ar_desc_q <= 1'b1;
+        ar_addr_q  <= desc_req_addr_i;
+        ar_len_q   <= '0;
+        ar_desc_q  <= 1'b1;
       end else if (issue) begin
         ar_valid_q <= 1'b1;
-        ar_addr_q <= addr_q;
-        ar_len_q <= 8'(burst_len - 1'b1);
-        ar_desc_q <= 1'b0;
-        ar_slot_q <= slot_q;
+        ar_addr_q  <= addr_q;
+        ar_len_q   <= 8'(burst_len - 1'b1);
+        ar_desc_q  <= 1'b0;
+        ar_slot_q  <= slot_q;
       end
     end
   end
@@ -303,8 +303,7 @@ module pra_dma_read #(
       data_bursts_q <= '0;
     end else begin
       free_q <= free_q - reserved + returned;
-      data_bursts_q <= data_bursts_q + BurstCountW'(issue) -
-          BurstCountW'(r_end && !head_desc);
+      data_bursts_q <= data_bursts_q + BurstCountW'(issue) - BurstCountW'(r_end && !head_desc);
     end
   end
 
@@ -351,8 +350,7 @@ module pra_dma_read #(
   else $error("pra_dma_read: RREADY low outside reset");
 
   desc_single_beat_a :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      r_fire && head_desc |-> r_last_i)
+  assert property (@(posedge clk_i) disable iff (sva_off) r_fire && head_desc |-> r_last_i)
   else $error("pra_dma_read: descriptor read longer than one beat");
 `endif
 

@@ -6,35 +6,35 @@ module pra_dma_write #(
     localparam int unsigned PtrW = pra_dma_pkg::PtrW,
     localparam int unsigned Slots = pra_dma_pkg::JobSlots
 ) (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
+    input  logic                                                               clk_i,
+    input  logic                                                               rst_ni,
     // AW, W and B
-    output logic                                                      aw_valid_o,
-    output logic                [pra_pkg::AxiAddrW-1:0]               aw_addr_o,
-    input  logic                                                      aw_ready_i,
-    output logic                                                      w_valid_o,
-    output logic                [pra_pkg::AxiDataW-1:0]               w_data_o,
-    output logic                [pra_pkg::AxiDataW/8-1:0]             w_strb_o,
-    input  logic                                                      w_ready_i,
-    output logic                                                      b_ready_o,
-    input  logic                                                      b_valid_i,
+    output logic                                                               aw_valid_o,
+    output logic                [  pra_pkg::AxiAddrW-1:0]                      aw_addr_o,
+    input  logic                                                               aw_ready_i,
+    output logic                                                               w_valid_o,
+    output logic                [  pra_pkg::AxiDataW-1:0]                      w_data_o,
+    output logic                [pra_pkg::AxiDataW/8-1:0]                      w_strb_o,
+    input  logic                                                               w_ready_i,
+    output logic                                                               b_ready_o,
+    input  logic                                                               b_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Bit 1 alone marks SLVERR and DECERR, and the record's ROB tag has no
     // use past the reorder buffer.
-    input  logic                [                  1:0]               b_resp_i,
-    input  logic                                                      rec_valid_i,
-    input  rec_t                                                      rec_i,
+    input  logic                [                    1:0]                      b_resp_i,
+    input  logic                                                               rec_valid_i,
+    input  rec_t                                                               rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                                      rec_ready_o,
+    output logic                                                               rec_ready_o,
     // Jobs
-    input  entry_t              [            Slots-1:0]               table_i,
-    input  logic                [             PtrW-1:0]               deliver_ptr_i,
-    input  logic                [            Slots-1:0][pra_pkg::ReCntW-1:0] records_i,
-    input  logic                [            Slots-1:0]               aborted_i,
-    input  logic                [         RingPtrW-1:0]               ring_size_i,
-    output logic                [             PtrW-1:0]               retire_ptr_o,
-    output logic                [         RingPtrW-1:0]               ring_head_o,
-    output pra_pkg::pra_event_t                                       event_o
+    input  entry_t              [              Slots-1:0]                      table_i,
+    input  logic                [               PtrW-1:0]                      deliver_ptr_i,
+    input  logic                [              Slots-1:0][pra_pkg::ReCntW-1:0] records_i,
+    input  logic                [              Slots-1:0]                      aborted_i,
+    input  logic                [           RingPtrW-1:0]                      ring_size_i,
+    output logic                [               PtrW-1:0]                      retire_ptr_o,
+    output logic                [           RingPtrW-1:0]                      ring_head_o,
+    output pra_pkg::pra_event_t                                                event_o
 );
 
   import pra_pkg::*;
@@ -161,9 +161,9 @@ module pra_dma_write #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
-      w_valid_q <= 1'b0;
-      aw_addr_q <= '0;
-      w_strb_q <= '0;
+      w_valid_q  <= 1'b0;
+      aw_addr_q  <= '0;
+      w_strb_q   <= '0;
     end else begin
       if (aw_ready_i) begin
         aw_valid_q <= 1'b0;
@@ -173,9 +173,9 @@ module pra_dma_write #(
       end
       if (status_load) begin
         aw_valid_q <= 1'b1;
-        w_valid_q <= 1'b1;
-        aw_addr_q <= status_entry.desc.status_addr;
-        w_strb_q <= StrbW'(4'hF);
+        w_valid_q  <= 1'b1;
+        aw_addr_q  <= status_entry.desc.status_addr;
+        w_strb_q   <= StrbW'(4'hF);
       end else if (rec_write) begin
         aw_valid_q <= 1'b1;
         w_valid_q <= 1'b1;
@@ -222,7 +222,7 @@ module pra_dma_write #(
   always_ff @(posedge clk_i) begin
     if (write_load) begin
       b_status_q[b_wr_q[WriteIdxW-1:0]] <= status_load;
-      b_slot_q[b_wr_q[WriteIdxW-1:0]] <= status_load ? status_slot : llr_slot;
+      b_slot_q[b_wr_q[WriteIdxW-1:0]]   <= status_load ? status_slot : llr_slot;
     end
   end
 
@@ -345,7 +345,9 @@ module pra_dma_write #(
 
   retire_in_order_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      b_fire && head_status |-> (head_slot == slot_of(retire_ptr_q)))
+      b_fire && head_status |-> (head_slot == slot_of(
+      retire_ptr_q
+  )))
   else $error("pra_dma_write: status response out of ring order");
 
   one_retire_a :

@@ -37,13 +37,13 @@ module pra_lookaside #(
   logic                        rob_late;
   logic       [ListCountW-1:0] rob_high_water;
   logic       [   RobHwmW-1:0] rob_hwm;
-  logic       [AxiAddrW-1:0]   ring_base;
-  logic       [RingPtrW-1:0]   ring_size;
-  logic       [RingPtrW-1:0]   ring_tail;
+  logic       [  AxiAddrW-1:0] ring_base;
+  logic       [  RingPtrW-1:0] ring_size;
+  logic       [  RingPtrW-1:0] ring_tail;
   logic                        ring_enable;
-  logic       [RingPtrW-1:0]   ring_head;
-  logic       [ DmaOutW-1:0]   dma_rd_out;
-  logic       [ DmaOutW-1:0]   dma_wr_out;
+  logic       [  RingPtrW-1:0] ring_head;
+  logic       [   DmaOutW-1:0] dma_rd_out;
+  logic       [   DmaOutW-1:0] dma_wr_out;
 
   assign rob_hwm = RobHwmW'(rob_high_water);
 
@@ -91,17 +91,17 @@ module pra_lookaside #(
   );
 
   // DMA
-  pra_jobq_view_t                        dma_view;
-  logic                                  dma_beat_valid;
-  logic                                  dma_beat_ready;
-  logic                                  dma_beat_start;
-  logic           [          SeqW-1:0]   dma_beat_seq;
-  logic                                  dma_beat_last;
-  pra_cplx16_t    [   StreamLanes-1:0]   dma_beat_data;
-  logic                                  dma_abort;
-  pra_llr_rec_t                          out_rec;
-  logic                                  out_valid;
-  logic                                  out_ready;
+  pra_jobq_view_t                   dma_view;
+  logic                             dma_beat_valid;
+  logic                             dma_beat_ready;
+  logic                             dma_beat_start;
+  logic           [       SeqW-1:0] dma_beat_seq;
+  logic                             dma_beat_last;
+  pra_cplx16_t    [StreamLanes-1:0] dma_beat_data;
+  logic                             dma_abort;
+  pra_llr_rec_t                     out_rec;
+  logic                             out_valid;
+  logic                             out_ready;
 
   pra_dma #(
       .Cfg(Cfg),
@@ -168,17 +168,17 @@ module pra_lookaside #(
   localparam int unsigned OutGram = 0;
   localparam int unsigned OutWhiten = 1;
 
-  pra_beat_t                gram_beat;
-  logic                     gram_beat_valid;
-  logic                     gram_beat_ready;
-  pra_beat_t                whiten_beat;
-  logic                     whiten_beat_valid;
-  logic                     whiten_beat_ready;
-  logic      [NumOut-1:0]   route;
-  logic      [NumOut-1:0]   route_ready;
-  logic      [NumOut-1:0]   route_valid_q;
-  pra_beat_t [NumOut-1:0]   route_beat_q;
-  logic                     route_take;
+  pra_beat_t              gram_beat;
+  logic                   gram_beat_valid;
+  logic                   gram_beat_ready;
+  pra_beat_t              whiten_beat;
+  logic                   whiten_beat_valid;
+  logic                   whiten_beat_ready;
+  logic      [NumOut-1:0] route;
+  logic      [NumOut-1:0] route_ready;
+  logic      [NumOut-1:0] route_valid_q;
+  pra_beat_t [NumOut-1:0] route_beat_q;
+  logic                   route_take;
 
   always_comb begin
     route = '0;
@@ -186,9 +186,9 @@ module pra_lookaside #(
     route[OutGram] = (framed.kind != BeatSample);
   end
 
-  assign route_ready = {whiten_beat_ready, gram_beat_ready};
+  assign route_ready  = {whiten_beat_ready, gram_beat_ready};
   assign framed_ready = &((~route_valid_q | route_ready) | ~route);
-  assign route_take = framed_valid && framed_ready;
+  assign route_take   = framed_valid && framed_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,19 +253,19 @@ module pra_lookaside #(
   );
 
   // WHITENING, CONTEXTS AND DISPATCH
-  logic         [   Engines-1:0]             vec_valid;
-  pra_vec_t                                  vec           [Engines];
-  logic         [   Engines-1:0]             vec_ready;
-  logic         [   Engines-1:0]             rob_free;
-  logic         [   Engines-1:0][RobIdxW-1:0] rob_tag;
-  logic         [   Engines-1:0]             rob_alloc;
-  logic         [    NumReq-1:0]             ctx_req_valid;
-  pra_ctx_req_t                              ctx_req       [NumReq];
-  logic         [    NumReq-1:0]             ctx_req_ready;
-  logic         [    NumReq-1:0]             ctx_rsp_valid;
-  pra_ctx_rsp_t                              ctx_rsp;
-  logic         [   Engines-1:0]             release_valid;
-  logic         [   Engines-1:0][  SlotW-1:0] release_slot;
+  logic         [Engines-1:0]              vec_valid;
+  pra_vec_t                                vec           [Engines];
+  logic         [Engines-1:0]              vec_ready;
+  logic         [Engines-1:0]              rob_free;
+  logic         [Engines-1:0][RobIdxW-1:0] rob_tag;
+  logic         [Engines-1:0]              rob_alloc;
+  logic         [ NumReq-1:0]              ctx_req_valid;
+  pra_ctx_req_t                            ctx_req       [ NumReq];
+  logic         [ NumReq-1:0]              ctx_req_ready;
+  logic         [ NumReq-1:0]              ctx_rsp_valid;
+  pra_ctx_rsp_t                            ctx_rsp;
+  logic         [Engines-1:0]              release_valid;
+  logic         [Engines-1:0][  SlotW-1:0] release_slot;
 
   pra_whiten #(
       .Cfg(Cfg)
@@ -297,14 +297,14 @@ module pra_lookaside #(
   // ENGINES
   // The statistics are read by the testbench only and left to synthesis
   // to remove.
-  logic [Engines-1:0][3:0][31:0] engine_survivors;
-  logic [Engines-1:0][3:0][31:0] engine_examined;
-  logic [Engines-1:0][3:0][31:0] engine_occupancy;
-  logic [Engines-1:0][31:0]      engine_vectors;
-  logic [31:0]                   rob_max_latency;
-  pra_llr_rec_t                  [Engines-1:0] llr_rec;
-  pra_engine_pkg::pra_rob_info_t [Engines-1:0] llr_info;
-  logic                          [Engines-1:0] llr_valid;
+  logic                          [Engines-1:0][ 3:0][31:0] engine_survivors;
+  logic                          [Engines-1:0][ 3:0][31:0] engine_examined;
+  logic                          [Engines-1:0][ 3:0][31:0] engine_occupancy;
+  logic                          [Engines-1:0][31:0]       engine_vectors;
+  logic                          [       31:0]             rob_max_latency;
+  pra_llr_rec_t                  [Engines-1:0]             llr_rec;
+  pra_engine_pkg::pra_rob_info_t [Engines-1:0]             llr_info;
+  logic                          [Engines-1:0]             llr_valid;
 
   for (genvar e = 0; e < Engines; e++) begin : g_engine
     logic         [ReqPerEngine-1:0] engine_req_valid;

@@ -514,7 +514,7 @@ module tb_pra_csr;
     if (pops_on && rst_ni && (m_queue.size() > 0) && ($urandom_range(3) == 0)) begin
       pop <= PopW'($urandom_range(m_queue.size()));
     end
-    rob_hwm   <= 8'($urandom);
+    rob_hwm <= 8'($urandom);
     ring_head <= 16'($urandom);
     dma_wr_out <= 8'($urandom_range(32));
     if ($urandom_range(3) == 0) begin

@@ -175,14 +175,15 @@ module tb_pra_dma;
       if (l < j.n_layers) j.bits += qam_bits(int'(j.qam[3*l+:3]));
     end
     j.dim = {7'd0, 1'b0, 3'd0, 5'(j.group_size), 4'd0, 4'(j.n_layers), 1'b0, 7'(j.n_rx)};
-    j.search = {14'd0, 2'($urandom), 3'd0, 5'($urandom_range(1, 16)), 1'b0,
-                7'($urandom_range(1, 64))};
+    j.search = {
+      14'd0, 2'($urandom), 3'd0, 5'($urandom_range(1, 16)), 1'b0, 7'($urandom_range(1, 64))
+    };
     j.alpha = 32'($urandom_range(1, 65535));
     j.n0 = $urandom_range(1, 32'hFFFF_FFF0);
     j.gain = 32'($urandom);
     // Start the channel part a few beats before a 4 KB boundary now and then
-    j.h_addr = base + 64'(($urandom_range(1) ? 32'h1000 - 64 * $urandom_range(1, 6) :
-                           64 * $urandom_range(0, 40)));
+    j.h_addr = base + 64
+        '(($urandom_range(1) ? 32'h1000 - 64 * $urandom_range(1, 6) : 64 * $urandom_range(0, 40)));
     j.y_addr = base + 64'h4000 + 64'(64 * $urandom_range(0, 70));
     j.llr_addr = base + 64'h8000;
     j.status_addr = base + 64'hC000 + 64'(64 * $urandom_range(0, 3));
@@ -203,7 +204,7 @@ module tb_pra_dma;
       j.cause = 5;
     end else if (pick < 13) begin
       j.dim[24] = 1'b1;
-      j.cause = 9;
+      j.cause   = 9;
     end else if (pick < 17) begin
       j.y_addr += 64'd32;
       j.cause = 11;
@@ -309,12 +310,13 @@ module tb_pra_dma;
     axi_rsp.rlast <= 1'b0;
     axi_rsp.rresp <= 2'b00;
     axi_rsp.rid <= '0;
-    if (rst_n && bursts.size() > 0 && cycle >= bursts[0].ready_at &&
-        ($urandom_range(99) >= rd_stall / 2)) begin
+    if (rst_n && bursts.size() > 0 && cycle >= bursts[0].ready_at && ($urandom_range(
+            99
+        ) >= rd_stall / 2)) begin
       automatic longint unsigned a = bursts[0].addr;
       axi_rsp.rvalid <= 1'b1;
-      axi_rsp.rdata <= read_beat(a);
-      axi_rsp.rlast <= (bursts[0].beats == 1);
+      axi_rsp.rdata  <= read_beat(a);
+      axi_rsp.rlast  <= (bursts[0].beats == 1);
       if (read_error_at.exists(a)) begin
         axi_rsp.rresp <= $urandom_range(1) ? 2'b10 : 2'b11;
         read_error_at.delete(a);
@@ -392,7 +394,8 @@ module tb_pra_dma;
           for (int b = 0; b < 64; b++) want[b] = (b < jobs[i].bits);
           expect_eq($sformatf("job %0d RE %0d WSTRB", i, re), w.strb, want);
           if (jobs[i].status_written) fail($sformatf("job %0d LLR write after its status", i));
-          if (jobs[i].read_error_addr != 0) fail($sformatf("job %0d LLR write after a read error", i));
+          if (jobs[i].read_error_addr != 0)
+            fail($sformatf("job %0d LLR write after a read error", i));
           if (error) jobs[i].llr_error++;
           else jobs[i].llr_ok++;
         end else begin
@@ -539,7 +542,7 @@ module tb_pra_dma;
       advance_tail($urandom_range(1, 4));
       repeat ($urandom_range(1, 300)) @(negedge clk);
       if (next_job == NumJobs / 2) begin
-        rd_stall = 0;
+        rd_stall   = 0;
         core_stall = 0;
       end
     end
@@ -563,8 +566,16 @@ module tb_pra_dma;
       if (j.llr_error_re >= 0 && j.cause == 0) begin
         if (j.llr_ok < j.llr_error_re) fail($sformatf("job %0d lost records before its error", i));
       end
-      want = {1'b1, 11'd0, 4'(j.seq), 3'd0, 5'(records_ok), 3'd0,
-              1'((j.cause == 0) && (j.read_error_addr != 0 || j.llr_error_re >= 0)), 4'(j.cause)};
+      want = {
+        1'b1,
+        11'd0,
+        4'(j.seq),
+        3'd0,
+        5'(records_ok),
+        3'd0,
+        1'((j.cause == 0) && (j.read_error_addr != 0 || j.llr_error_re >= 0)),
+        4'(j.cause)
+      };
       expect_eq($sformatf("job %0d status word", i), 64'(j.status), 64'(want));
       for (int re = 0; re < j.expected_res && j.cause == 0 && j.read_error_addr == 0; re++) begin
         automatic logic [511:0] beat = read_beat(j.llr_addr + 64'(64 * re));
@@ -606,8 +617,8 @@ module tb_pra_dma;
 
   initial begin
     repeat (Watchdog) @(posedge clk);
-    fail($sformatf("watchdog expired, head %0d tail %0d, job %0d written", ring_head, ring_tail,
-                   next_job));
+    fail($sformatf(
+         "watchdog expired, head %0d tail %0d, job %0d written", ring_head, ring_tail, next_job));
   end
 
 endmodule
