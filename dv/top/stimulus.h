@@ -77,6 +77,9 @@ struct StatTotals {
   long precoded = 0;  // downlink REs
 };
 
+// Adds the model statistics of the first res REs of a group
+void add_totals(StatTotals& totals, const GroupPlan& plan, int res);
+
 class Stimulus {
  public:
   explicit Stimulus(const Options& options);
