@@ -220,7 +220,8 @@ to the next younger vector, which may have started after the older one's
 last survivor. It can never be the vector after that, because the start rule
 keeps it waiting until the older vector has passed a point. So at most one
 younger attempt lies between two attempts of a vector in the PS blocks, and
-its children go to the other bank.
+its children go to the other bank. Retries and fallbacks of different
+vectors start in stage order.
 
 The fetch's best path is overwritten by every normal attempt, so the
 sequencer copies it into the context when the context's normal attempt sends
@@ -240,7 +241,8 @@ A stage can stop a vector for one of these reasons:
 * its children wait for its output bank, whose earlier owner waits to be
   released by the next stage,
 * the start rule holds its attempt behind an older vector of the same stage,
-  or behind the one younger attempt that waits for its bank,
+* the survivors of its retry or fallback wait in the PS blocks behind the
+  one younger attempt whose children wait for their bank,
 * its token waits for an older token of the same stage.
 
 A wait inside a stage is on an older vector or on the one waiting attempt,
@@ -350,29 +352,41 @@ one block. Then
 * A(j) = f_j + max over p of E(j, p) + 64 is the attempt,
 * T(v) = sum of A(j) over every attempt of v at every depth, plus K + n + 48
   for the LLR unit, is the vector's own time,
-* B(v) = T(v) + sum of T(u) over Ahead(v), plus a(v) times the largest A of
-  the next vector w of the same engine, is the bound.
+* B(v) = T(v) + sum of T(u) over every u in C(v) is the bound.
 
-Ahead(v) is the set of vectors of v's engine whose ROB slots were reserved
-before v's and not yet written when v's slot was reserved (at most 14, 4 in
-the queue and 11 in the stages, with v among them). a(v) is the number of
-extra attempts of v. The 64 cycles cover the fetch start, the PC block and
-PS pipelines, placement, close, hand-over and ownership hand-over. A PSK
-unit never takes more than two cycles per examined point, and one select
-cycle per ring.
+C(v) holds the other vectors of v's engine that can hold v up:
 
-Every wait of v ends, through the chain of waits of the deadlock section, at
-a vector that is working on an attempt or in the LLR unit. That vector is v,
-a vector of Ahead(v), or the one younger attempt of w that can lie ahead of
-a retry or fallback of v. Each cycle of v's latency is thus charged to one
-working cycle of one of them, which gives B(v).
+* every vector whose ROB slot was reserved before v's and was not yet
+  written when v's slot was reserved (at most 14, because the engine holds
+  at most 15 vectors, 4 queued and 11 in the stages),
+* every vector whose slot was reserved after v's and was written before v's
+  record,
+* when v has more than four layers or made an extra attempt, every vector
+  whose slot was reserved after v's and before v's record was written.
+
+The 64 cycles of A cover the fetch start, the PC block and PS pipelines,
+placement, close, hand-over and ownership hand-over. The 48 cycles of the
+LLR unit cover its context read behind the three other engines. A PSK unit
+never takes more than two cycles per examined point and one select cycle per
+ring.
+
+In every cycle in which v does not work it waits, and the chain of waits of
+the deadlock section ends at a vector that works. That vector is ahead of v
+in the order of a stage, of the queue or of the LLR unit. Without
+recirculation that order never changes between stages, so a vector reserved
+after v that is ahead of it is written before it. With a retry or fallback
+of v the one younger attempt that can lie ahead of it is charged as well,
+and with recirculation every later vector is. Each cycle of v's latency is
+thus charged to one working cycle of v or of a vector of C(v), which gives
+B(v).
 
 The harness computes B(v) for every record of every top-level run from the
 model's per-survivor examination counts, fetch counts and attempts, and from
 the allocations (``rob_alloc_i``) and writes (``wr_valid_i``) it sees at
-``pra_rob``. A latency above B(v) fails the run. In the throughput case T is
-about 570 cycles and B about 8,500, against a largest latency of about 620
-measured on the current design.
+``pra_rob``. A latency above B(v) fails the run. In the throughput case all
+vectors have four layers and few retry, so C(v) holds at most 14 vectors, T
+is about 570 cycles and B about 8,500, against a largest latency of about
+620 cycles measured on the current design.
 
 The ROB keeps its own coarse check as a hang detector. For a vector with K
 survivors, l segments, n layers and a extra attempts,
@@ -646,3 +660,9 @@ These are not settled and must be before the RTL is written.
   is built.
 * The row memories add about 50 kbit of flops over four engines, and the PC
   tables grow from two to four sets (about 2.4 kbit per stage).
+* The sort note still describes banks tied to two vids, and its fetch and
+  LLR sections a start without an owner context. They must follow the
+  output banks section above when the RTL is written.
+* The harness check of the latency bound needs the model to give, per
+  vector, the survivors fetched in each attempt and the points examined per
+  survivor. The model counts only totals per stage today.
