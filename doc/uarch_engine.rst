@@ -162,6 +162,9 @@ rule never sends a third one.
 * The release of a readable bank clears its counts and hands the bank to the
   next owner in the same cycle, so a waiting child is written two cycles
   later.
+* A nearest-point child forms its radius and step into its context's
+  configuration as soon as it reaches S1, also while it waits for the bank,
+  and ``nearest_context_o`` names the context in the report.
 * ``bank_owner_o[2]`` gives the owner context of each bank. The next stage's
   fetch, and the LLR unit, read a bank only when it is readable and its owner
   is the ``context`` of their token, in all eight sorters. A bank that is
@@ -177,7 +180,8 @@ Context rows
 
 Every stage has its own row memory, so no stage waits on the shared context
 port. ``pra_ctx_store`` sends every row it loads (slot, depth, layer count,
-row of L and QAM order) to all engines, registered twice on the way. A row of
+row of L and QAM order) to all engines on ``row_valid_o`` and ``row_o``,
+registered twice on the way. A row of
 depth d of an n-layer group goes to the stage s = (d - n) mod 4, which is the
 stage that extends depth d of that group. Stage s keeps it at address
 (slot, d div 4), so a row memory has ``Cfg.ctx_slots`` x 2 rows (8 rows of
@@ -648,9 +652,10 @@ These are not settled and must be before the RTL is written.
 
 * The deadlock count of eight vectors should be worked through for the case
   in which a stage is full of vectors that all wait for their banks.
-* The 67-survivor capacity assumes that every PC pipeline stage holds its
-  survivor under backpressure and that the fetch FIFO adds nothing. This is
-  to be checked against ``pra_pc`` and the dealer.
+* The 67-survivor capacity counts the PC block as full. ``pra_pc`` stalls
+  as a whole, so a bubble stays in it, and the count holds only because the
+  fetch sends the survivors of one attempt back to back. The eoa tokens of
+  older attempts in the PS queues must be counted too.
 * With 11 vectors in the stages and 4 in each queue, up to 60 vectors can be
   in flight, which spans about four groups at group size 16. The four context
   slots may then stall the whitening unit, and the slot count should be

@@ -64,9 +64,9 @@ Survivors of one attempt arrive in fetch order and end with ``last``. The
 root of an entry stage is one survivor with ``last`` set. Children leave with
 the parent symbols, the new symbol at index ``depth`` and the new metric.
 Each PS block ends every attempt with one eoa beat (``eoa`` set, the
-context, a zero path), after its last child of that attempt. The report follows the
-last eoa beat of the attempt to be accepted by two cycles (an eoa beat taken
-at edge e gives ``report_valid_o`` high after edge e + 2).
+context, a zero path), after its last child of that attempt. The report
+follows the last eoa beat of the attempt to be accepted by two cycles (an
+eoa beat taken at edge e gives ``report_valid_o`` high after edge e + 2).
 
 Formats
 -------
@@ -231,7 +231,9 @@ S2, where the partial remainder is only a few bits wide, and one bit a stage
 from S3 to S16. The arithmetic of every value is unchanged, so the children
 and their order are the same as before. The timing of S5, S16 and S17 is
 estimated at 1.4 to 1.8 ns against the 2.22 ns clock and must be confirmed
-by ``make synth UNIT=pra_extend`` before the RTL lands. The dealer sends survivor n of an attempt to the input queue (two
+by ``make synth UNIT=pra_extend`` before the RTL lands.
+
+The dealer sends survivor n of an attempt to the input queue (two
 entries) of block n mod P and waits while that queue is full, so stalls never
 change the dealing.
 After the last survivor it places an eoa token in every queue, in a cycle
