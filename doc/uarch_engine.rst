@@ -129,17 +129,19 @@ when all of these hold:
 * no retry or fallback of an older vector is waiting to start.
 
 The second rule keeps at most one attempt in the PS blocks whose children can
-wait for a bank, and it is always the youngest one there. Every older attempt
-drains, so the waiting attempt has all of the PS queues, slots and the PC
-pipeline to itself. They hold at least 67 survivors (19 in the PC block and
+wait for a bank, and no first attempt enters behind it. Only a retry or
+fallback of an older vector can follow it, and that vector already owns its
+bank, because it was not waiting when the younger one started. Every older
+attempt drains, so the waiting attempt has all of the PS queues, slots and
+the PC pipeline to itself. They hold at least 67 survivors (19 in the PC block and
 the dealer, six per PS block), which is more than K, so its fetch always
 ends and its input bank is released even while its children wait. The third
 rule keeps every attempt of a bank's earlier owner ahead of the children of
 its next owner in every PS block.
 
-Tokens leave a stage in the order they entered it. A vector whose report
-comes after that of a younger one waits for it, and the younger one keeps its
-closed bank meanwhile.
+Tokens leave a stage in the order they entered it. A younger vector whose
+report comes first waits for the older one and keeps its closed bank
+meanwhile.
 
 Output banks
 ------------
@@ -181,11 +183,11 @@ Context rows
 Every stage has its own row memory, so no stage waits on the shared context
 port. ``pra_ctx_store`` sends every row it loads (slot, depth, layer count,
 row of L and QAM order) to all engines on ``row_valid_o`` and ``row_o``,
-registered twice on the way. A row of
-depth d of an n-layer group goes to the stage s = (d - n) mod 4, which is the
-stage that extends depth d of that group. Stage s keeps it at address
-(slot, d div 4), so a row memory has ``Cfg.ctx_slots`` x 2 rows (8 rows of
-387 bits) in a ``pra_ram_1r1w``. The group scalars of a slot (radius0, step,
+registered twice on the way. A row of depth d of an n-layer group goes to the
+stage s = (d - n) mod 4, which is the stage that extends depth d of that
+group. Stage s keeps it at address (slot, d div 4), so a row memory has
+``Cfg.ctx_slots`` x 2 rows (8 rows of about 390 bits) in a
+``pra_ram_1r1w``. The group scalars of a slot (radius0, step,
 K, segment count), which come with the last row, go to every stage, because
 any stage can be an entry stage.
 
