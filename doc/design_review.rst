@@ -203,3 +203,63 @@ been run on the design as it stands.
        before any data read.
      - Lookaside descriptor with bad fields (lookaside build not built yet).
      - not built; rule in the interface specification
+
+Engine redesign review
+----------------------
+
+The engine redesign (four vector contexts per stage, bank owners, stage row
+memories and the shorter PC block) was reviewed in the same way, against the
+requirements and the engine, extend and sort notes. The three faults that
+could be shown with a case are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 24 16 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - ER-01
+     - The latency bound is not a bound. On an idle engine, v (last RE of a
+       group of four QPSK layers, K = 1, l = 1) is followed by u1 to u6
+       (first REs of a group of five 256-QAM layers, K = 64, large alpha).
+       They enter at stage 3, ahead of v, u1 to u4 hold stage 0 for hundreds
+       of cycles and u5 and u6 take stage 3 ahead of v. All six are written
+       after v, so none of them is in C(v), and v runs hundreds of cycles
+       over B(v) = 357.
+     - high
+     - Every vector reserved after v and before v's record is charged to v
+       whenever one of them has more than four layers, as well as when v
+       has more than four layers or an extra attempt. The harness checks
+       B(v) for every vector of every top-level run.
+     - ``top-overtake_five_layers`` (this dispatch sequence, bound check on)
+       and the bound check in every top-level run.
+     - see the verification note
+   * - ER-02
+     - A fallback is not a nearest-point attempt. Nearest-point mode was
+       selected by the stage vector, which is sent once per vector, so a
+       fallback survivor is walked as a normal survivor against the
+       original radius, can come out empty again and leaves the vector with
+       no next step.
+     - medium
+     - ``pra_extend`` selects nearest-point mode per attempt from the
+       attempt word (dealing to block 0, the nearest search, the single
+       child and ``pass_o``), and asserts that such an attempt reports
+       exactly one child.
+     - Fallback cases of ``top-all_fail_clamped`` and
+       ``top-all_fail_worst`` with the assertion on.
+     - not built; the built design sends a stage vector per attempt, which
+       carries the mode
+   * - ER-03
+     - The stage 3 line of the cycle budget charged the LLR walk as
+       ceil(K / 2) = 10 rows. A row holds at most two paths of one segment,
+       so the walk is longer, and the line understated stage 3 by 6 cycles
+       or more.
+     - low
+     - The line charges ceil(c / 2) rows per segment of c paths, and it is
+       replaced by the measured stage 3 occupancy.
+     - ``make throughput`` occupancy per stage.
+     - see the verification note

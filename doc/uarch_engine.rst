@@ -212,9 +212,11 @@ An attempt whose report shows no child is empty.
   bank with the new attempt word and sorter configuration. The doubled values
   stay with the token for the rest of the vector.
 * After an empty second attempt the stage counts a fallback, sets
-  ``nearest`` and sends the best path of its first two attempts to
-  ``pra_extend`` as the one survivor, with the sorter configuration radius
-  set to ``radius0``.
+  ``nearest`` in the token and in the attempt word, and sends the best path
+  of its first two attempts to ``pra_extend`` as the one survivor, with the
+  sorter configuration radius set to ``radius0``. ``pra_extend`` takes the
+  mode from the attempt word, so the fallback always stores exactly one
+  child and a third attempt never occurs.
 * Whenever a vector in nearest-point mode stores its child, at any depth
   including the last, the sorter reports the child's radius (metric +
   ``radius0``, saturating) and step, and the stage writes both into the
@@ -232,8 +234,8 @@ vectors start in stage order.
 The fetch's best path is overwritten by every normal attempt, so the
 sequencer copies it into the context when the context's normal attempt sends
 its last survivor. The fallback survivor comes from that copy and needs no
-fetch. A vector that arrives with ``nearest`` set makes one attempt, fetching
-its single path in normal mode. In both nearest-point cases the token leaves
+fetch. A vector that arrives with ``nearest`` set makes one attempt, with
+``nearest`` in its attempt word, and fetches its single path in normal mode. In both nearest-point cases the token leaves
 only after the sorter has reported the new radius. A root that fails twice
 falls back on itself (metric 0). Each retry and each fallback adds one to
 ``attempts``.
@@ -319,14 +321,18 @@ stage  survivors    W           fetch busy   wait for the      bank-cycles
 0      1.0          8           2 (root)     2                 58
 1      4.6          15          11           3                 66
 2      10.5         23          17           8                 79
-3      18.5         33          25           see below         56
+3      18.5         33          25           see below         64
 =====  ===========  ==========  ===========  ================  ============
 
-Stage 3's banks are read by the LLR unit, which walks ceil(K / 2) rows and
-releases in the cycle after its last read data, so its line is W + 7 + 1 +
-3 + 10 + 2 cycles. The worst stage is stage 2 at 79 bank-cycles, which is
-39.5 cycles per vector for two banks, a margin of 5.5 cycles (12 percent) on
-45. The fetch of stage 3 is busy 25 cycles per vector and its PS blocks
+Stage 3's banks are read by the LLR unit, which releases in the cycle after
+its last read data. Its walk takes one cycle per row of at most two paths of
+one segment, so a segment of c paths costs ceil(c / 2) rows and the walk is
+longer than K / 2. With 18.5 leaves over 16 segments it takes at most (18.5
++ 16) / 2, about 18 rows. The line is W + 7 + 1 + 3 + 18 + 2 cycles, with
+the read latency in the 3. It is an estimate until the harness's stage 3
+occupancy replaces it. The worst stage is stage 2 at 79 bank-cycles, which
+is 39.5 cycles per vector for two banks, a margin of 5.5 cycles (12 percent)
+on 45. The fetch of stage 3 is busy 25 cycles per vector and its PS blocks
 about 24 (2.3 survivors per block at 7.8 points), so neither is close. The
 table formation of ``pra_extend`` (9 cycles per vector) is not either.
 
@@ -367,8 +373,9 @@ C(v) holds the other vectors of v's engine that can hold v up:
   at most 15 vectors, 4 queued and 11 in the stages),
 * every vector whose slot was reserved after v's and was written before v's
   record,
-* when v has more than four layers or made an extra attempt, every vector
-  whose slot was reserved after v's and before v's record was written.
+* every vector whose slot was reserved after v's and before v's record was
+  written, when v has more than four layers, when v made an extra attempt,
+  or when any vector of more than four layers was reserved in that window.
 
 The 64 cycles of A cover the fetch start, the PC block and PS pipelines,
 placement, close, hand-over and ownership hand-over. The 48 cycles of the
@@ -378,13 +385,20 @@ ring.
 
 In every cycle in which v does not work it waits, and the chain of waits of
 the deadlock section ends at a vector that works. That vector is ahead of v
-in the order of a stage, of the queue or of the LLR unit. Without
-recirculation that order never changes between stages, so a vector reserved
-after v that is ahead of it is written before it. With a retry or fallback
-of v the one younger attempt that can lie ahead of it is charged as well,
-and with recirculation every later vector is. Each cycle of v's latency is
-thus charged to one working cycle of v or of a vector of C(v), which gives
-B(v).
+in the order of a stage, of the queue or of the LLR unit. A younger vector
+of up to four layers that gets ahead of v, by entering at a later stage,
+stays ahead of it in every later stage and in the LLR unit, so it is written
+before v. A younger vector of 5 to 7 layers also enters at stage 8 - n,
+ahead of older vectors still upstream, but it then recirculates and can be
+written after v while it holds a stage that v needs. Take v with four QPSK
+layers, K = 1 and l = 1, followed on its engine by six vectors of five
+256-QAM layers at K = 64. The first four hold stage 0, the next two take
+stage 3 contexts ahead of v, and v leaves stage 3 only after them, although
+all six are written after v. That is why every later vector is charged
+whenever one of more than four layers is reserved in v's window. With a
+retry or fallback of v the one younger attempt that can lie ahead of it is
+charged as well. Each cycle of v's latency is thus charged to one working
+cycle of v or of a vector of C(v), which gives B(v).
 
 The harness computes B(v) for every record of every top-level run from the
 model's per-survivor examination counts, fetch counts and attempts, and from

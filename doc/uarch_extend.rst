@@ -179,13 +179,18 @@ reached. k0 is not used.
 Nearest-point mode
 ------------------
 
-When the stage vector has ``nearest`` set, the one survivor goes to PS block
-0, whether ``root`` is set or not. Per coordinate c, with M the largest coordinate, x_c = -M + 2 n_c, where
+The mode is chosen per attempt, from ``nearest`` in the attempt word, because
+a fallback turns nearest-point mode on between two attempts of the same
+context while its stage vector stays as it was sent. The PC block keeps the
+flag per context from the attempt word and carries it with every survivor of
+the attempt to the dealer and the PS blocks. In a nearest-point attempt the
+one survivor goes to PS block 0, whether ``root`` is set or not. Per coordinate c, with M the largest coordinate, x_c = -M + 2 n_c, where
 n_c counts the even integers e in -(M - 1), ..., M - 1 with
 Pc.c * 2^4 >= l * e (exact, 22 fraction bits). The child gets the metric of
 the walk formula with rho2 = x.re^2 + x.im^2, without a radius check. The
 attempt counts one examined point and one child, and every other PS block
-sends only its eoa beat.
+sends only its eoa beat. A nearest-point attempt therefore never comes out
+empty, and an assertion checks that its report shows exactly one child.
 
 Attempt report
 --------------
@@ -238,7 +243,7 @@ entries) of block n mod P and waits while that queue is full, so stalls never
 change the dealing.
 After the last survivor it places an eoa token in every queue, in a cycle
 when all of them have room. A root survivor and the eoa token go to every
-queue at once, and a nearest-mode survivor to queue 0.
+queue at once, and the survivor of a nearest-point attempt to queue 0.
 
 In a PS block a loader moves the queue head into one of four survivor slots
 and forms the odd multiples 1q to 15q of each part of q. A slot is freed when
@@ -316,3 +321,4 @@ Assertions
 * A survivor never reaches S17 before the ring radii of its context are
   written, and ``pass_o`` is never high for an attempt that reports no
   children.
+* A nearest-point attempt reports exactly one child and one examined point.
