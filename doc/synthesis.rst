@@ -136,6 +136,12 @@ the removal time of ``DFFASRHQNx1``.
 Not run
 -------
 
+The ``pra_extend`` figures above are from the PC block of 22 stages. The
+block now has 19 stages (the CORDIC takes iterations 0 and 1 in one stage,
+mag leaves the gain product in the same stage, and the square root forms
+two bits in its first stage), and it has not been synthesized since. S5,
+S16 and S17 carry the most logic and must be checked first.
+
 Place and route was not started. ``pra_llr`` passed the memory check and
 the Yosys passes, but ABC had not finished mapping its 272,000 generic gates
 after 20 minutes, so it has no result yet. ``pra_chol``, ``pra_gram`` and

@@ -24,11 +24,9 @@ port                   dir  type                meaning
 =====================  ===  ==================  ===================================
 ``clk_i``              in   logic               clock
 ``rst_ni``             in   logic               asynchronous reset, active low
-``vec_valid_i``        in   logic               stage vector of one context
+``vec_valid_i``        in   logic               stage vector of one attempt
 ``vec_i``              in   ``vec_t``
 ``vec_ready_o``        out  logic
-``att_valid_i``        in   logic               attempt word, one cycle, no ready
-``att_i``              in   ``att_t``           context, radius, nearest
 ``surv_valid_i``       in   logic               survivor, ``last`` on the final one
 ``surv_i``             in   ``surv_t``
 ``surv_ready_o``       out  logic
@@ -36,37 +34,27 @@ port                   dir  type                meaning
 ``child_o``            out  child_t [P-1:0]
 ``child_ready_i``      in   logic [P-1:0]
 ``report_valid_o``     out  logic               attempt report, one cycle, no ready
-``report_context_o``   out  logic [1:0]         context of the attempt
+``report_vid_o``       out  logic               vid of the attempt
 ``report_children_o``  out  logic [CountW-1:0]  children passed in the attempt
 ``report_examined_o``  out  logic [CountW-1:0]  points examined in the attempt
-``pass_o``             out  logic [3:0]         a point passed, per context
 =====================  ===  ==================  ===================================
 
-The block keeps the tables of four contexts (``Cfg.stage_contexts``), so
-the stage can send the vectors that follow while earlier ones are still
-being extended. The stage vector (context, root, depth, QAM order, z of the
-depth, row of L) is sent once per vector and must be accepted before the
-first survivor of that context. The attempt word (context, radius, nearest)
-is taken in the cycle of each attempt's start, which comes before its first
-survivor, and is written into the context's tables. Neither may be sent for
-context c between the first survivor of an attempt of c and that attempt's
-report (an assertion checks this).
-
-``vec_ready_o`` is low for 9 cycles after each accepted vector while the
-tables are formed. l, l2, the nearest-point thresholds and the row are
-written within 4 cycles and the ring radii R_k within 9. A survivor of
-context c waits at the input until 4 cycles after the stage vector of c was
-accepted. It reaches the R_k compares in S17 at least 17 cycles later, so
-the ring radii are always in place (an assertion checks this). All ready
-outputs are low in reset and in the first cycle after it.
+The stage vector of an attempt must be accepted before its first survivor.
+It is held per vid, so the next vector can be sent while the current one is
+still being extended. A vector for vid v must not be sent between the first
+survivor of an attempt of v and that attempt's report (an assertion checks
+this). ``vec_ready_o`` is low for 9 cycles after each accepted vector while
+the per-vector tables are formed, and a survivor of v waits at the input
+until the tables of v are ready. All ready outputs are low in reset and in
+the first cycle after it.
 
 Survivors of one attempt arrive in fetch order and end with ``last``. The
 root of an entry stage is one survivor with ``last`` set. Children leave with
 the parent symbols, the new symbol at index ``depth`` and the new metric.
-Each PS block ends every attempt with one eoa beat (``eoa`` set, the
-context, a zero path), after its last child of that attempt. The report
-follows the last eoa beat of the attempt to be accepted by two cycles (an
-eoa beat taken at edge e gives ``report_valid_o`` high after edge e + 2).
+Each PS block ends every attempt with one eoa beat (``eoa`` set, the vid, a
+zero path), after its last child of that attempt. The report follows the
+last eoa beat of the attempt to be accepted by two cycles (an eoa beat taken
+at edge e gives ``report_valid_o`` high after edge e + 2).
 
 Formats
 -------
@@ -122,8 +110,7 @@ y_0 >= 0 always, so x_1 = 4 (a + b) and y_1 = 4 (b - a) are even and both
 shifts of iteration 1 are exact. When b >= a, x_2 = 2 a + 6 b,
 y_2 = 2 b - 6 a and z_2 = A_0 + A_1. Otherwise x_2 = 6 a + 2 b,
 y_2 = 6 b - 2 a and z_2 = A_0 - A_1. The stage forms both pairs from the
-signed parts (a negation is an inverted operand and a constant) in one
-carry-save level and one adder each, and the compare b >= a selects one.
+absolute values and the compare b >= a selects one.
 
 Ring reach test and k0
 ----------------------
@@ -179,18 +166,13 @@ reached. k0 is not used.
 Nearest-point mode
 ------------------
 
-The mode is chosen per attempt, from ``nearest`` in the attempt word, because
-a fallback turns nearest-point mode on between two attempts of the same
-context while its stage vector stays as it was sent. The PC block keeps the
-flag per context from the attempt word and carries it with every survivor of
-the attempt to the dealer and the PS blocks. In a nearest-point attempt the
-one survivor goes to PS block 0, whether ``root`` is set or not. Per coordinate c, with M the largest coordinate, x_c = -M + 2 n_c, where
+When the stage vector has ``nearest`` set, the one survivor goes to PS block
+0, whether ``root`` is set or not. Per coordinate c, with M the largest coordinate, x_c = -M + 2 n_c, where
 n_c counts the even integers e in -(M - 1), ..., M - 1 with
 Pc.c * 2^4 >= l * e (exact, 22 fraction bits). The child gets the metric of
 the walk formula with rho2 = x.re^2 + x.im^2, without a radius check. The
 attempt counts one examined point and one child, and every other PS block
-sends only its eoa beat. A nearest-point attempt therefore never comes out
-empty, and an assertion checks that its report shows exactly one child.
+sends only its eoa beat.
 
 Attempt report
 --------------
@@ -200,13 +182,6 @@ included) and the children it sent. A block's counts are taken when its eoa
 beat is accepted, and the report carries the sums over all P blocks.
 ``report_children_o`` is 0 exactly when the attempt is empty.
 
-``pass_o[c]`` is high in the cycle after a compare cycle in which a point of
-an attempt of context c passed, in any PSK unit, and in the cycle after a
-nearest-point child of c is formed. It is high at most once per attempt and
-never for an empty one. The stage uses it to release its input bank before
-the child reaches the sorter, because a passing point always becomes a
-stored child.
-
 Pipelines
 ---------
 
@@ -215,7 +190,7 @@ The PC block takes one survivor a cycle.
 =========  =======================================================
 stage      work
 =========  =======================================================
-S0         input register, vector tables of the context
+S0         input register, vector tables of the vid
 S1         products l_tj x_j by shift and add, D
 S2         four partial sums of up to four terms per part
 S3         Pc at 22 fraction bits
@@ -229,21 +204,21 @@ S17        mag - s, mag + s and the R_k compares
 S18        k0 and reach mask, token to the dealer
 =========  =======================================================
 
-That is 19 stages instead of 22. S16 adds 2^23 as one more partial product
-of the constant multiply, so mag leaves the product's final adder. The
-integer square root runs beside it and takes its first two result bits in
-S2, where the partial remainder is only a few bits wide, and one bit a stage
-from S3 to S16. The arithmetic of every value is unchanged, so the children
-and their order are the same as before. The timing of S5, S16 and S17 is
-estimated at 1.4 to 1.8 ns against the 2.22 ns clock and must be confirmed
-by ``make synth UNIT=pra_extend`` before the RTL lands.
+S16 adds 2^23 as one more partial product of the gain multiply, so mag
+leaves the product's final adder. The integer square root runs beside the
+CORDIC. It forms its first two result bits together in S2, where the
+partial remainder is still narrow, and one bit a stage from S3 to S16. The
+arithmetic of every value is the one defined above, so the children and
+their order do not depend on the pipeline depth. S5, S16 and S17 carry the
+most logic. We estimate them at 1.4 to 1.8 ns against the 2.22 ns clock, and
+they have not been synthesized yet (``make synth UNIT=pra_extend``).
 
 The dealer sends survivor n of an attempt to the input queue (two
 entries) of block n mod P and waits while that queue is full, so stalls never
 change the dealing.
 After the last survivor it places an eoa token in every queue, in a cycle
 when all of them have room. A root survivor and the eoa token go to every
-queue at once, and the survivor of a nearest-point attempt to queue 0.
+queue at once, and a nearest-mode survivor to queue 0.
 
 In a PS block a loader moves the queue head into one of four survivor slots
 and forms the odd multiples 1q to 15q of each part of q. A slot is freed when
@@ -288,9 +263,7 @@ item                                                   value
 survivor accepted to token dealt                       19 cycles
 token dealt to its first point selected                9 cycles
 point selected to child valid at the output            6 cycles
-point selected to ``pass_o``                           2 cycles
 survivor accepted to first child valid, idle stage     34 cycles
-survivor accepted to first ``pass_o``, idle stage      30 cycles
 survivors taken by the PC block                        1 a cycle
 points examined by one PSK unit, both sides open       up to 1 a cycle
 points examined by one PSK unit, one side open         1 every 2 cycles
@@ -316,9 +289,23 @@ Assertions
 * Child beats are stable while valid and not ready, and so must be the stage
   vector and survivor inputs.
 * Points examined per survivor never exceed the constellation size.
-* No queue overflows or underflows, and no stage vector or attempt word
-  overwrites a context in use.
-* A survivor never reaches S17 before the ring radii of its context are
-  written, and ``pass_o`` is never high for an attempt that reports no
-  children.
-* A nearest-point attempt reports exactly one child and one examined point.
+* No queue overflows or underflows, and no stage vector overwrites a vid in
+  use.
+
+Not built yet
+-------------
+
+The engine redesign gives ``pra_extend`` the tables of four contexts instead
+of two vids. These parts are specified but not in the RTL.
+
+* The stage vector is sent once per vector, and an attempt word (context,
+  radius, nearest) comes with the start of every attempt, without a ready.
+* Nearest-point mode is selected per attempt from the attempt word, because
+  a fallback turns it on between two attempts of one context. A
+  nearest-point attempt then reports exactly one child and one examined
+  point, and an assertion checks it.
+* ``pass_o[c]`` is high in the cycle after a compare in which a point of an
+  attempt of context c passed, so the stage can release its input bank
+  before the child reaches the sorter.
+* A survivor of context c waits only 4 cycles after its stage vector,
+  because the ring radii are needed no earlier than S17.

@@ -34,27 +34,43 @@ module pra_cordic
     return step;
   endfunction
 
-  logic signed [CordicW-1:0] x_q[CordicIter+1];
-  logic signed [CordicW-1:0] y_q[CordicIter+1];
-  logic signed [CordicAngleW-1:0] z_q[CordicIter+1];
-  logic [CordicIter:0] neg_re_q;
-  logic [CordicIter:0] neg_im_q;
+  logic signed [CordicW-1:0] x_q[2:CordicIter];
+  logic signed [CordicW-1:0] y_q[2:CordicIter];
+  logic signed [CordicAngleW-1:0] z_q[2:CordicIter];
+  logic [CordicIter:2] neg_re_q;
+  logic [CordicIter:2] neg_im_q;
 
-  // FOLD AND ITERATE
-  logic signed [PcW:0] abs_re;
-  logic signed [PcW:0] abs_im;
+  // ITERATIONS 0 AND 1
+  // Both shifts of iteration 1 are exact on 4a + 4b and 4b - 4a, so the pair
+  // folds into one stage with the same result bits.
+  logic signed [CordicW-1:0] abs_re;
+  logic signed [CordicW-1:0] abs_im;
+  logic im_wins;
 
-  assign abs_re = re_i < 0 ? -(PcW + 1)'(re_i) : (PcW + 1)'(re_i);
-  assign abs_im = im_i < 0 ? -(PcW + 1)'(im_i) : (PcW + 1)'(im_i);
+  assign abs_re  = re_i < 0 ? -CordicW'(re_i) : CordicW'(re_i);
+  assign abs_im  = im_i < 0 ? -CordicW'(im_i) : CordicW'(im_i);
+  assign im_wins = abs_im >= abs_re;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      x_q[0] <= CordicW'(abs_re) <<< 2;
-      y_q[0] <= CordicW'(abs_im) <<< 2;
-      z_q[0] <= '0;
-      neg_re_q[0] <= re_i < 0;
-      neg_im_q[0] <= im_i < 0;
-      for (int i = 0; i < CordicIter; i++) begin
+      if (im_wins) begin
+        x_q[2] <= (abs_re <<< 1) + (abs_im <<< 2) + (abs_im <<< 1);
+        y_q[2] <= (abs_im <<< 1) - (abs_re <<< 2) - (abs_re <<< 1);
+        z_q[2] <= atan_step(0) + atan_step(1);
+      end else begin
+        x_q[2] <= (abs_re <<< 2) + (abs_re <<< 1) + (abs_im <<< 1);
+        y_q[2] <= (abs_im <<< 2) + (abs_im <<< 1) - (abs_re <<< 1);
+        z_q[2] <= atan_step(0) - atan_step(1);
+      end
+      neg_re_q[2] <= re_i < 0;
+      neg_im_q[2] <= im_i < 0;
+    end
+  end
+
+  // ITERATIONS 2 TO 11
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      for (int i = 2; i < CordicIter; i++) begin
         if (y_q[i] >= 0) begin
           x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
           y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
@@ -72,9 +88,7 @@ module pra_cordic
 
   // QUADRANT AND GAIN
   logic signed [CordicAngleW-1:0] turn;
-  logic [AngleW-1:0] theta_d;
-  logic [ProductW-1:0] product_q;
-  logic [AngleW-1:0] theta_q;
+  logic [ProductW-1:0] product;
 
   always_comb begin
     unique case ({
@@ -85,15 +99,15 @@ module pra_cordic
       2'b11:   turn = HalfTurn + z_q[CordicIter];
       default: turn = (QuarterTurn <<< 2) - z_q[CordicIter];
     endcase
-    theta_d = AngleW'((turn + 22'sd8) >>> 4);
   end
+
+  // The rounding constant is one more partial product of the gain multiply.
+  assign product = ProductW'(x_q[CordicIter]) * ProductW'(CordicGain) + ProductW'(1 << 23);
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      product_q <= ProductW'(x_q[CordicIter]) * ProductW'(CordicGain);
-      theta_q   <= theta_d;
-      mag_o     <= MagW'((product_q + ProductW'(1 << 23)) >> 24);
-      theta_o   <= theta_q;
+      mag_o   <= MagW'(product >> 24);
+      theta_o <= AngleW'((turn + 22'sd8) >>> 4);
     end
   end
 

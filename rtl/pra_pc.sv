@@ -24,8 +24,8 @@ module pra_pc
   localparam int unsigned TermW = LW + 5;
   localparam int unsigned SetupRounds = MaxRings / 4;
   localparam int unsigned RadicandW = 32;
-  localparam int unsigned Stages = 22;  // S0 to S21
-  localparam int unsigned CordicOut = 19;
+  localparam int unsigned Stages = 19;  // S0 to S18
+  localparam int unsigned CordicOut = 16;
   localparam logic [MetricW-1:0] MetricMax = '1;
 
   // Odd symbol coordinate times a factor entry, by shift and add
@@ -331,7 +331,7 @@ module pra_pc
   end
 
   // DELAY TO THE REACH TEST
-  localparam int unsigned Carry = Stages - 1 - 7;  // S7 to S20
+  localparam int unsigned Carry = Stages - 1 - 7;  // S7 to S17
   logic signed [QW-1:0] q_re_d[Carry];
   logic signed [QW-1:0] q_im_d[Carry];
   logic [Carry-1:0][Pc2W-1:0] pc2_d;
@@ -353,60 +353,56 @@ module pra_pc
   end
 
   // INTEGER SQUARE ROOT
-  // One result bit a stage, from S2 to S17, then carried to S20.
+  // The first two result bits are formed together in S2, where the partial
+  // remainder is still narrow, then one bit a stage up to S16.
   localparam int unsigned RootSteps = RadicandW / 2;
-  localparam int unsigned RootDelay = 3;  // S18 to S20
   logic [RadicandW-1:0] radicand;
-  logic [RootSteps:1][RadicandW-1:0] rem_q;
-  logic [RootSteps:1][RadicandW-1:0] root_q;
-  logic [RootSteps:1] dist_ok_q;
-  logic signed [DW-1:0] dist_d[RootSteps+1];
-  logic [RootSteps-1:0][RadicandW-1:0] rem_in;
-  logic [RootSteps-1:0][RadicandW-1:0] root_in;
-  logic [RootSteps-1:0][RadicandW-1:0] trial;
+  logic [RootSteps:2][RadicandW-1:0] rem_q;
+  logic [RootSteps:2][RadicandW-1:0] root_q;
+  logic [RootSteps:2] dist_ok_q;
+  logic signed [DW-1:0] dist_d[2:RootSteps];
+  logic [RadicandW-1:0] pair_rem;
+  logic [RadicandW-1:0] pair_root;
 
   assign radicand = dist_q < 0 ? '0 : RadicandW'(dist_q) << 8;
 
+  // Restoring square-root step
+  function automatic logic [2*RadicandW-1:0] root_step(logic [RadicandW-1:0] remainder,
+                                                       logic [RadicandW-1:0] partial, int step);
+    logic [RadicandW-1:0] bit_value;
+    logic [RadicandW-1:0] trial;
+    bit_value = RadicandW'(1) << (RadicandW - 2 - 2 * step);
+    trial = partial | bit_value;
+    if (remainder >= trial) return {remainder - trial, (partial >> 1) | bit_value};
+    return {remainder, partial >> 1};
+  endfunction
+
   always_comb begin
-    for (int i = 0; i < RootSteps; i++) begin
-      rem_in[i]  = i == 0 ? radicand : rem_q[i];
-      root_in[i] = i == 0 ? '0 : root_q[i];
-      trial[i]   = root_in[i] | (RadicandW'(1) << (RadicandW - 2 - 2 * i));
-    end
+    {pair_rem, pair_root} = root_step(radicand, '0, 0);
+    {pair_rem, pair_root} = root_step(pair_rem, pair_root, 1);
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int i = 0; i < RootSteps; i++) begin
-        if (rem_in[i] >= trial[i]) begin
-          rem_q[i+1]  <= rem_in[i] - trial[i];
-          root_q[i+1] <= (root_in[i] >> 1) | (RadicandW'(1) << (RadicandW - 2 - 2 * i));
-        end else begin
-          rem_q[i+1]  <= rem_in[i];
-          root_q[i+1] <= root_in[i] >> 1;
-        end
-        dist_ok_q[i+1] <= i == 0 ? dist_q >= 0 : dist_ok_q[i];
-        dist_d[i+1] <= i == 0 ? dist_q : dist_d[i];
+      rem_q[2] <= pair_rem;
+      root_q[2] <= pair_root;
+      dist_ok_q[2] <= dist_q >= 0;
+      dist_d[2] <= dist_q;
+      for (int i = 2; i < RootSteps; i++) begin
+        {rem_q[i+1], root_q[i+1]} <= root_step(rem_q[i], root_q[i], i);
+        dist_ok_q[i+1] <= dist_ok_q[i];
+        dist_d[i+1] <= dist_d[i];
       end
     end
   end
 
-  logic [1:0][RootW-1:0] root_d;
-  logic [1:0] dist_ok_d;
-  logic signed [DW-1:0] dist_dd[RootDelay];
+  logic signed [DW-1:0] dist_dd;
 
   always_ff @(posedge clk_i) begin
-    if (advance) begin
-      root_d[0] <= RootW'(root_q[RootSteps]);
-      dist_ok_d[0] <= dist_ok_q[RootSteps];
-      dist_dd[0] <= dist_d[RootSteps];
-      root_d[1] <= root_d[0];
-      dist_ok_d[1] <= dist_ok_d[0];
-      for (int i = 1; i < RootDelay; i++) dist_dd[i] <= dist_dd[i-1];
-    end
+    if (advance) dist_dd <= dist_d[RootSteps];
   end
 
-  // CORDIC, S5 TO S19
+  // CORDIC, S5 TO S16
   logic [  MagW-1:0] mag;
   logic [AngleW-1:0] theta;
 
@@ -419,24 +415,24 @@ module pra_pc
       .theta_o  (theta)
   );
 
-  // S20 RING COMPARES
+  // S17 RING COMPARES
   localparam int unsigned BoundW = MagW + 2;
-  pra_qam_e qam19;
+  pra_qam_e ring_qam;
   logic signed [BoundW-1:0] low_bound;
   logic signed [BoundW-1:0] high_bound;
   logic [MaxRings-1:0] reach_q;
   logic [MaxRings-1:0] below_q;
   logic [AngleW-1:0] theta_q;
 
-  assign qam19 = table_qam_q[vid_q[CordicOut]];
-  assign low_bound = $signed(BoundW'(mag)) - $signed(BoundW'(root_d[1]));
-  assign high_bound = $signed(BoundW'(mag)) + $signed(BoundW'(root_d[1]));
+  assign ring_qam   = table_qam_q[vid_q[CordicOut]];
+  assign low_bound  = $signed(BoundW'(mag)) - $signed(BoundW'(RootW'(root_q[RootSteps])));
+  assign high_bound = $signed(BoundW'(mag)) + $signed(BoundW'(RootW'(root_q[RootSteps])));
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int k = 0; k < MaxRings; k++) begin
-        reach_q[k] <= dist_ok_d[1] && 6'(k) < ring_count(
-            qam19
+        reach_q[k] <= dist_ok_q[RootSteps] && 6'(k) < ring_count(
+            ring_qam
         ) && $signed(
             BoundW'(table_radius_q[vid_q[CordicOut]][k])
         ) >= low_bound && $signed(
@@ -448,18 +444,18 @@ module pra_pc
     end
   end
 
-  // S21 TOKEN
+  // S18 TOKEN
   localparam int unsigned Last = Stages - 1;
   pra_ext_token_t token_q;
-  logic vid20;
+  logic vid17;
   logic [RingCntW-1:0] k0;
 
-  assign vid20 = vid_q[Last-1];
+  assign vid17 = vid_q[Last-1];
 
   always_comb begin
-    k0 = ring_count(table_qam_q[vid20]);
+    k0 = ring_count(table_qam_q[vid17]);
     for (int k = MaxRings - 1; k >= 0; k--) begin
-      if (6'(k) < ring_count(table_qam_q[vid20]) && !below_q[k]) k0 = RingCntW'(k);
+      if (6'(k) < ring_count(table_qam_q[vid17]) && !below_q[k]) k0 = RingCntW'(k);
     end
   end
 
@@ -467,17 +463,17 @@ module pra_pc
     if (advance) begin
       token_q.vid <= vid_q[Last-1];
       token_q.eoa <= 1'b0;
-      token_q.root <= table_root_q[vid20];
-      token_q.nearest <= table_nearest_q[vid20];
-      token_q.force_pass <= table_rad_q[vid20] == MetricMax;
-      token_q.depth <= table_depth_q[vid20];
-      token_q.qam <= table_qam_q[vid20];
+      token_q.root <= table_root_q[vid17];
+      token_q.nearest <= table_nearest_q[vid17];
+      token_q.force_pass <= table_rad_q[vid17] == MetricMax;
+      token_q.depth <= table_depth_q[vid17];
+      token_q.qam <= table_qam_q[vid17];
       token_q.path <= path_q[Last-1];
       token_q.q_re <= q_re_d[Carry-1];
       token_q.q_im <= q_im_d[Carry-1];
       token_q.pc2 <= pc2_d[Carry-1];
       token_q.theta <= theta_q;
-      token_q.margin <= dist_dd[2];
+      token_q.margin <= dist_dd;
       token_q.l2 <= table_l2_q[vid_q[Last-1]];
       token_q.reach <= reach_q;
       token_q.k0 <= k0;
