@@ -499,6 +499,13 @@ module pra_stage_ctrl #(
   assert property (@(posedge clk_i) disable iff (sva_off)
       report_valid_i |-> (state_q[report_vid_i] == EntryRun))
   else $error("pra_stage_ctrl: attempt report for vid %0d not running", report_vid_i);
+
+  // A set-up follows the last beat of its vid through the sorters by at least
+  // one cycle, so a sorter is never busy when it is offered a configuration.
+  sort_cfg_ready_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      (sort_cfg_valid_o & ~sort_cfg_ready_i) == '0)
+  else $error("pra_stage_ctrl: sorter not ready for a configuration");
 `endif
 
 endmodule
