@@ -1,21 +1,15 @@
 Detection engine, reorder buffer and egress
 ===========================================
 
-An engine (``pra_engine``) searches the trees of its vectors in four depth
-stages (``pra_stage``) connected in a ring. It contains an input queue of
-``Cfg.engine_queue_depth`` vectors, the four stages, one LLR unit
-(``pra_llr``) and the engine counters. A stage contains a sequencer
-(``pra_stage_ctrl``) with ``Cfg.stage_contexts`` (4) vector contexts, a row
-memory holding the context rows that the stage can need, one ``pra_fetch``
-that reads the previous stage's eight sorters, one ``pra_extend`` and the
-eight ``pra_asort`` blocks that hold the stage's two output banks. The four
-engines write their LLR records into ``pra_rob``, which returns them in
-dispatch order to ``pra_egress`` and the 256-bit LLR stream.
-
-A stage can hold up to four vectors but has only two output banks, so the
-rate of a stage is set by how long a vector keeps an output bank, not by how
-long it keeps a context. A vector's children are written into a bank only
-once the vector owns it, and they wait in the PS blocks until then.
+An engine (``pra_engine``) searches the tree of one whitened vector at a time
+per depth stage. It contains an input queue of ``Cfg.engine_queue_depth``
+vectors, four identical depth stages (``pra_stage``) connected in a ring, one
+LLR unit (``pra_llr``) and the engine counters. A stage contains a sequencer
+(``pra_stage_ctrl``), one ``pra_fetch`` that reads the previous stage's eight
+sorters, one ``pra_extend`` and the eight ``pra_asort`` blocks that hold the
+stage's own output banks. The four engines write their LLR records into
+``pra_rob``, which returns them in dispatch order to ``pra_egress`` and the
+256-bit LLR stream.
 
 Stages are numbered 0 to 3 below (stage 0 is the first). Depths are numbered
 from 0, as in the detection algorithm note.
@@ -39,13 +33,12 @@ field           width       meaning
 ``segments``    5           segment count l
 ``nearest``     1           nearest-point mode
 ``bank``        1           bank of the previous stage that holds its paths
-``context``     2           context of the previous stage that owns that bank
 ``attempts``    5           extra attempts so far (retries and fallbacks)
 ==============  ==========  =============================================
 
-``radius``, ``seg_step``, ``radius0``, ``k`` and ``segments`` are filled at
-depth 0 from the group scalars in the stage's row memory. After that only
-the row of L and the QAM order of each depth are read.
+``radius``, ``seg_step``, ``radius0``, ``k`` and ``segments`` are filled from
+the context at depth 0. After that the context is read only for the row of L
+and the QAM order of each depth.
 
 Normal operation
 ----------------
@@ -61,13 +54,10 @@ The queue admits its head vector into its entry stage when all of these hold:
 * the entry stage can take a token this cycle,
 * no token from the previous stage is waiting for that stage, so a
   recirculating or passing vector always goes first,
-* fewer than ``Cfg.engine_max_vectors`` (11) vectors are in the stages,
-* fewer than ``Cfg.engine_loop_vectors`` (7) vectors are in the stages when
-  the head vector or any vector in the stages has more than four layers.
+* fewer than ``Cfg.engine_max_vectors`` (7) vectors are in the stages.
 
 A vector counts as in the stages from its admission until its LLR record is
-written, and it counts as having more than four layers for that whole time.
-Vectors are admitted in dispatch order, one per cycle at most.
+written. Vectors are admitted in dispatch order, one per cycle at most.
 
 ``vec_ready_o`` is high when the queue has room. The queue is a flop FIFO, so
 a vector can be admitted in the cycle after it was taken.
@@ -75,349 +65,214 @@ a vector can be admitted in the cycle after it was taken.
 Stage sequencer
 ---------------
 
-The sequencer keeps four contexts, used in turn, and a stage order number
-for every vector it takes. Output banks are given out in the same order, so
-the vector with stage order m writes bank m mod 2. Each vector runs this
-sequence:
+A stage holds at most two vectors, one per output bank pair slot (vid 0 and
+1). Vids alternate from vector to vector. Each vector runs this sequence:
 
-#. Take the token into the next context in turn, when that context is free.
-#. Read the row (slot, depth) from the stage's row memory, in the cycle the
-   token is taken. The data is registered at the end of the next cycle.
-#. Send the row part of the stage vector (context, root, depth, QAM order,
-   z of the depth, row of L) to ``pra_extend``, which forms the context's
-   tables. Only one context sends at a time, in stage order.
-#. Start the first attempt when the start rule below allows it. In the start
-   cycle the stage sends the attempt word (context, radius, nearest) to
-   ``pra_extend``, the sorter configuration (context, bank, nearest, radius,
-   step, segment count) to the eight sorters and the fetch start (input bank,
-   its owner context, context, K, mode) to ``pra_fetch``. A root sends its
-   one survivor (metric 0, all symbols 0, last set) instead of the fetch
-   start.
-#. Wait for the attempt report of ``pra_extend``. An attempt that passed any
-   point ends the sequence of attempts.
-#. Close the context on the eight sorters. Once its bank is readable in all
-   eight, and every older vector of the stage has left, offer the token to the
-   next stage with ``depth`` + 1, ``bank`` and ``context``. The context is
-   then free.
-
-Steps 2 and 3 do not wait for the fetch, so for a vector that arrives while
-the stage is idle the row and the tables are in place before the first
-survivor reaches the PC block. ``pra_extend`` takes a survivor when the row
-part of its context is written, and the ring tables are ready before the
-survivor needs them (see the extend note).
+#. Take the token.
+#. Request the context row (slot, depth) on the stage's own requester and
+   wait for the grant. The response is taken two cycles after the grant.
+   The vector then holds until the set-up ports are free.
+#. Send the sorter configuration (vid, nearest, radius, step, segment count)
+   to the eight sorters and the stage vector (vid, root, nearest, depth, QAM
+   order, z of the depth, row of L, radius) to ``pra_extend``. Both must be
+   accepted before the next step.
+#. Start the attempt when the overlap rule below allows it. A root sends
+   one survivor (metric 0, all symbols 0, last set) to ``pra_extend``. Any
+   other vector starts ``pra_fetch`` on its input bank with its K.
+#. Wait for the attempt report of ``pra_extend``. An attempt that stored a
+   child ends the sequence of attempts.
+#. Close the vid on the eight sorters. Once the bank is readable in all
+   eight, offer the token to the next stage with ``depth`` + 1 and ``bank``
+   = vid. Waiting for the close keeps a later vector of the same vid from
+   taking the old open bank for its own first child.
 
 The input bank is released on the previous stage's sorters in the first
-cycle in which the vector's current attempt has passed a point and its fetch
-has sent its last survivor. ``pra_extend`` reports a pass per context in the
-cycle after the compare, so the release does not wait for the child to reach
-the sorter. It is never released earlier, because a retry reads it again.
+cycle in which the vector has a stored child and its fetch has sent its last
+survivor. It is never released earlier, because a retry reads it again.
 
-Start rule
-----------
+Overlap
+-------
 
-The fetch and the PC block serve one attempt at a time, and attempts of
-different vectors follow each other without waiting for the older one to
-store a child. The first attempt of a vector with output bank b may start
-when all of these hold:
+The second vid can take a new token as soon as the first vid has its
+context. The younger vector then reads its own context and sends its sorter
+configuration and stage vector while the older one runs, but it starts its
+fetch (or its root) only when the older vector has a stored child and its
+last survivor has entered ``pra_extend``. From then on the older vector
+cannot retry, so the two attempts never interleave in the fetch or the PC
+block. A stored child is seen as the vid's bank being open in any of the
+eight sorters. Children of both vectors reach the sorters in survivor
+order, and a PS block holds a child while its target bank is still being
+read. Tokens leave a stage in the order they entered it.
 
-* the previous attempt of the stage has sent its last survivor,
-* no vector of the stage with a started attempt is still waiting for its own
-  output bank (the earlier owner of that bank has not been released),
-* the vector two places earlier in stage order, which also writes bank b, has
-  left the stage or has passed a point in an attempt whose last survivor has
-  been sent,
-* no retry or fallback of an older vector is waiting to start.
-
-The second rule keeps at most one attempt in the PS blocks whose children can
-wait for a bank, and no first attempt enters behind it. Only a retry or
-fallback of an older vector can follow it, and that vector already owns its
-bank, because it was not waiting when the younger one started. Every older
-attempt drains, so the waiting attempt has all of the PS queues, slots and
-the PC pipeline to itself. They hold at least 67 survivors (19 in the PC block and
-the dealer, six per PS block), which is more than K, so its fetch always
-ends and its input bank is released even while its children wait. The third
-rule keeps every attempt of a bank's earlier owner ahead of the children of
-its next owner in every PS block.
-
-Tokens leave a stage in the order they entered it. A younger vector whose
-report comes first waits for the older one and keeps its closed bank
-meanwhile.
-
-Output banks
-------------
-
-A sorter bank is owned by one vector at a time. Each bank of a sorter keeps
-its owner context and one next owner, in stage order. The sorter
-configuration of a vector's first attempt makes the vector the owner of its
-bank when the bank has no owner, and its next owner otherwise. The start
-rule never sends a third one.
-
-* A child carries its context, and the sorter finds its bank in the
-  context's configuration. It is written when its context owns the bank and
-  the bank is not closed, and it waits in S1 otherwise.
-* The bank's thresholds are loaded from the owner's configuration when the
-  ownership begins, and again when the owner sends a new configuration for a
-  retry or a fallback. A child waits one cycle in S1 after each load.
-* A close request is kept per context until that context owns its bank and
-  no beat of it is in S1 to S3. The bank is then readable, also when the
-  vector wrote nothing into this sorter.
-* The release of a readable bank clears its counts and hands the bank to the
-  next owner in the same cycle, so a waiting child is written two cycles
-  later.
-* A nearest-point child forms its radius and step into its context's
-  configuration as soon as it reaches S1, also while it waits for the bank,
-  and ``nearest_context_o`` names the context in the report.
-* ``bank_owner_o[2]`` gives the owner context of each bank. The next stage's
-  fetch, and the LLR unit, read a bank only when it is readable and its owner
-  is the ``context`` of their token, in all eight sorters. A bank that is
-  still readable for the vector before it is not read by mistake.
-
-The sorters keep the configuration (radius, step, segment count, nearest)
-of every context, 54 bits each, and the 16 thresholds of each bank as
-before. The occupancy counter counts a bank as claimed from its owner's
-first child write until its release.
-
-Context rows
-------------
-
-Every stage has its own row memory, so no stage waits on the shared context
-port. ``pra_ctx_store`` sends every row it loads (slot, depth, layer count,
-row of L and QAM order) to all engines on ``row_valid_o`` and ``row_o``,
-registered twice on the way. A row of depth d of an n-layer group goes to the
-stage s = (d - n) mod 4, which is the stage that extends depth d of that
-group. Stage s keeps it at address (slot, d div 4), so a row memory has
-``Cfg.ctx_slots`` x 2 rows (8 rows of about 390 bits) in a
-``pra_ram_1r1w``. The group scalars of a slot (radius0, step,
-K, segment count), which come with the last row, go to every stage, because
-any stage can be an entry stage.
-
-Only the LLR unit still reads ``pra_ctx_store``, for the job, perm, bias,
-scale and fill mode of depth 0, so the shared port has four requesters
-instead of twenty. Its front register hides that read.
-
-A slot is reloaded only when its reference count is zero, so no vector in an
-engine uses the slot while its rows are written. The first vector of a group
-reaches an engine many cycles after the last row is loaded, because its
-z is whitened after the load, so the two broadcast registers are never
-overtaken. A flag per row, cleared by the load of depth 0 of its slot and
-set by its own write, lets an assertion check every read.
+Only one vector sets up at a time. A retry of the older vector that finds
+the younger one in set-up waits for it, which costs a few cycles and at most
+the 12-cycle table time of ``pra_extend``. When both wait to start, the older
+one goes first.
 
 Retry and fallback
 ------------------
 
-An attempt whose report shows no child is empty.
+An attempt whose report shows no stored child is empty.
 
 * After an empty first attempt the stage doubles ``radius`` and ``seg_step``
-  (saturating at 2^24 - 1), counts a retry and starts again on the same input
-  bank with the new attempt word and sorter configuration. The doubled values
-  stay with the token for the rest of the vector.
+  (saturating at 2^24 - 1), counts a retry and runs steps 3 to 5 again on the
+  same input bank, without a new context read. The doubled values stay with the token for the rest of
+  the vector.
 * After an empty second attempt the stage counts a fallback, sets
-  ``nearest`` in the token and in the attempt word, and sends the best path
-  of its first two attempts to ``pra_extend`` as the one survivor, with the
-  sorter configuration radius set to ``radius0``. ``pra_extend`` takes the
-  mode from the attempt word, so the fallback always stores exactly one
-  child and a third attempt never occurs.
+  ``nearest`` and runs steps 3 to 5 once more, with the sorter configuration
+  radius set to ``radius0`` and the fetch in best-only mode, so that the one
+  survivor extended is the best one fetched.
 * Whenever a vector in nearest-point mode stores its child, at any depth
   including the last, the sorter reports the child's radius (metric +
   ``radius0``, saturating) and step, and the stage writes both into the
   token. The LLR unit therefore sees the raised radius.
 
-A retry or fallback starts as soon as the fetch has sent the last survivor
-of the attempt under way, ahead of any first attempt. That attempt can belong
-to the next younger vector, which may have started after the older one's
-last survivor. It can never be the vector after that, because the start rule
-keeps it waiting until the older vector has passed a point. So at most one
-younger attempt lies between two attempts of a vector in the PS blocks, and
-its children go to the other bank. Retries and fallbacks of different
-vectors start in stage order.
-
-The fetch's best path is overwritten by every normal attempt, so the
-sequencer copies it into the context when the context's normal attempt sends
-its last survivor. The fallback survivor comes from that copy and needs no
-fetch. A vector that arrives with ``nearest`` set makes one attempt, with
-``nearest`` in its attempt word, and fetches its single path in normal mode. In both nearest-point cases the token leaves
-only after the sorter has reported the new radius. A root that fails twice
-falls back on itself (metric 0). Each retry and each fallback adds one to
+A vector that arrives with ``nearest`` set makes one attempt, fetching its
+single path in normal mode. In both nearest-point cases the token leaves only
+after the sorter has reported the new radius. A root that fails twice falls
+back on itself (metric 0). Each retry and each fallback adds one to
 ``attempts``.
 
 Deadlock
 --------
 
-A stage can stop a vector for one of these reasons:
+The four inter-stage bank pairs form a loop of 8 slots. A vector waiting in a
+bank needs the next stage's output bank to move on, so the loop can only
+deadlock when all 8 slots hold waiting vectors. The admission limit keeps at
+most 7 vectors in the stages, so at least one slot is free and some vector can
+always advance. The LLR unit never waits on the ROB, and the output stream
+does not reach the engine, so backpressure on the output cannot close the
+loop. A stream of eight-layer vectors at full rate fills the loop to the
+limit.
 
-* the next stage has no free context,
-* its children wait for its output bank, whose earlier owner waits to be
-  released by the next stage,
-* the start rule holds its attempt behind an older vector of the same stage,
-* the survivors of its retry or fallback wait in the PS blocks behind the
-  one younger attempt whose children wait for their bank,
-* its token waits for an older token of the same stage.
+Bank-pair occupancy
+-------------------
 
-A wait inside a stage is on an older vector or on the one waiting attempt,
-whose own wait is on the next stage. Every other wait is on the next stage.
-Vectors of up to four layers never go from stage 3 back to stage 0, so for
-them every chain of waits ends at the LLR unit, which never waits on the ROB,
-and no deadlock is possible at any admission limit.
+A bank of stage s is claimed by the first child write of a vector and freed
+when stage s + 1 (or the LLR unit) has taken its last survivor from it and
+stored a child of its own. For four 64-QAM layers at K = 32 and r = 16 N0 the
+span adds up from the sort and extend notes as follows.
 
-A cycle of waits must therefore pass from stage 3 into stage 0, through a
-recirculating vector, and it must hold every stage. Take a stage k on the
-cycle. It holds a vector x that either waits for its output bank or has its
-token waiting for a context of stage k + 1.
+==================================================  ============
+item                                                cycles
+==================================================  ============
+write span, first to last child                     about 33
+placement and close until readable                  4
+token hand-over to the next stage                   2
+context read, grant to response                     3 to 22
+attempt set-up and fetch start to first survivor    5
+first survivor to first child in ``pra_extend``     34
+release after the first child                       1
+==================================================  ============
 
-* In the first case the earlier owner of x's bank is a second vector, in
-  stage k + 1 or with its token still in stage k. It is not the vector of
-  stage k + 1 that waits for its own bank there, because that vector has
-  passed a point and, having the PS blocks to itself, has sent its last
-  survivor, so it has already released x's bank.
-* In the second case stage k + 1 is full, with four vectors.
+That is about 82 cycles when the context port grants at once, against the
+budget of 90 for two banks in 45 cycles per vector. The next stage's fetch
+of 32 survivors ends before its first child, so K does not add here. A
+context grant delayed by more than 5 cycles puts the pair over the budget.
 
-Either way the cycle holds at least two vectors per stage, none of them
-counted twice, so a deadlock needs at least eight vectors in the stages. The
-loop limit of seven applies whenever a vector of more than four layers is in
-the stages or is about to be admitted. The output stream does not reach the
-engine, so backpressure on the output cannot close the loop.
+The sum leaves out the time a stage waits for its own previous vector. In a
+directed engine run with four 64-QAM layers, K = 32, l = 16, r = 0.16 and
+whitened noise of variance 0.01 on a synthetic channel (l_tt = 0.139), the
+engine took 53 cycles per vector, and the banks of stages 0 to 3 stayed
+claimed for 71, 78, 94 and 71 cycles per vector. The last stage examined
+about 250 points per vector and still sets the rate. Its PS blocks are no
+longer saturated, so the rate is now set by the time a vector holds its vid
+in the last stage, which is about 100 cycles:
 
-The limit of 11 for shorter vectors comes from the ROB. A bank of
-``Cfg.rob_depth`` (16) slots holds the 4 queued vectors, the 11 in the
-stages and the record being written.
+* fetch of about 29 survivors, about 38 cycles,
+* last survivor to the attempt report, about 49 cycles (19 in the PC block,
+  the rest in the PS blocks' backlog and tail),
+* report, close, token hand-over, context read and attempt start, about 11
+  cycles.
 
-Cycle budget
-------------
-
-The throughput case has four 64-QAM layers, K = 32, l = 16 and alpha = 0.25
-at 20 dB. Per vector, the stages fetch 1.00, 4.59, 10.54 and 18.48
-survivors and examine 14.9, 45.4, 89.4 and 144.6 points (``make
-throughput``). A stage turns a vector only as fast as the slowest of its
-fetch, its PS blocks and its two output banks. The bank is the binding one,
-so we budget the time a vector keeps a bank, from its owner's first child
-write to its release by the next stage.
-
-========================================================  ==========
-item                                                      cycles
-========================================================  ==========
-write span, first to last child (W)                       stage dependent
-last child to readable (eoa, report, close, placement)    7
-token to the next stage and taken                         1
-fetch start in the next stage                             1 + wait
-fetch start to first survivor                             5
-first survivor to the pass of its first child             30
-pass and last survivor to the release at the sorters      2
-ownership hand-over to the next owner                     2
-========================================================  ==========
-
-That is W + 48 cycles plus the wait for the next stage's fetch. The PC block
-is 19 cycles (the extend note), so the first survivor reaches its first
-compare 29 cycles after it was taken, and the pass is registered one cycle
-later.
-
-We estimate W as the survivors of the stage plus the work of its busiest PS
-block on its last survivors. The wait for the fetch of the next stage is its
-busy share times half its busy time per vector.
-
-=====  ===========  ==========  ===========  ================  ============
-stage  survivors    W           fetch busy   wait for the      bank-cycles
-       fetched                  per vector   next fetch        per vector
-=====  ===========  ==========  ===========  ================  ============
-0      1.0          8           2 (root)     2                 58
-1      4.6          15          11           3                 66
-2      10.5         23          17           8                 79
-3      18.5         33          25           see below         64
-=====  ===========  ==========  ===========  ================  ============
-
-Stage 3's banks are read by the LLR unit, which releases in the cycle after
-its last read data. Its walk takes one cycle per row of at most two paths of
-one segment, so a segment of c paths costs ceil(c / 2) rows and the walk is
-longer than K / 2. With 18.5 leaves over 16 segments it takes at most (18.5
-+ 16) / 2, about 18 rows. The line is W + 7 + 1 + 3 + 18 + 2 cycles, with
-the read latency in the 3. It is an estimate until the harness's stage 3
-occupancy replaces it. The worst stage is stage 2 at 79 bank-cycles, which
-is 39.5 cycles per vector for two banks, a margin of 5.5 cycles (12 percent)
-on 45. The fetch of stage 3 is busy 25 cycles per vector and its PS blocks
-about 24 (2.3 survivors per block at 7.8 points), so neither is close. The
-table formation of ``pra_extend`` (9 cycles per vector) is not either.
-
-These figures are derived from the documented latencies and the measured
-survivor and examination counts, and they have not been simulated. For
-comparison, the current design measures 84.2 bank-cycles in stage 2, which
-includes a context read of 3 to 22 cycles, the set-up handshakes and the
-wait for the stage's own previous vector, all of which are gone.
-
-A vector needs about 350 cycles from admission to its record (about 60, 65,
-75 and 85 cycles in stages 0 to 3, 30 in the LLR unit and some waiting for
-banks). At 39.5 cycles per vector an engine must hold about 9 vectors, so
-the limit of 11 leaves a margin. Each stage holds about two of them, well
-within its four contexts.
+Two vids share that span, so the stage gives about 50 cycles per vector,
+and stage 2 is sometimes late with the next token. This misses the 45-cycle
+target. Further gains have to shorten the fetch or the extend latency, or
+let a vid take its next token before its previous vector has left. The
+harness reports the measured occupancy per stage.
 
 Latency bound
 -------------
 
 The bound runs from dispatch (the ROB allocation) to the ROB write. The LLR
-unit never waits on the ROB, so no output stall cycle falls inside it.
+unit never waits on the ROB, so no output stall cycle falls inside it. There
+are two bounds. The harness checks the tight one, B(v), for every vector of
+every top-level run. The ROB checks a coarse one as a hang detector.
 
-For one attempt j of a vector at depth t, with QAM order q_t (P points and
-R rings, P = 4, 16, 64 or 256 and R = 1, 3, 9 or 32), let f_j be the
-survivors fetched (1 for a root and a fallback) and, for PS block p, let
-E(j, p) be the sum of 2 e + R + 2 over the survivors dealt to block p, where
-e is the points examined for that survivor. A root is charged 2 P + R + 2 in
-one block. Then
+For a vector v with K survivors, l segments and n layers, let a_t be its
+attempts at depth t (one plus its retries and fallbacks there), f_t the
+survivors sent to ``pra_extend`` over those attempts, e_t the points they
+examined, failing points included, and R_t the rings of the QAM order of
+depth t (1, 3, 9 or 32). Then
 
-* A(j) = f_j + max over p of E(j, p) + 64 is the attempt,
-* T(v) = sum of A(j) over every attempt of v at every depth, plus K + n + 48
-  for the LLR unit, is the vector's own time,
-* B(v) = T(v) + sum of T(u) over every u in C(v) is the bound.
+* D_t = a_t * (K + l + 128) + 2 * e_t + (f_t + a_t) * (R_t + 2) is depth t,
+* T(v) = D_0 + ... + D_{n-1} + K + 64 is the vector's own time,
+* B(v) = T(v) + the sum of T(u) over every u in C(v).
+
+An attempt fetches at most K paths from l segments, and a fallback reads
+them all in best-only mode. A PSK unit never takes more than two cycles per
+examined point and one select cycle per ring, and a survivor adds its end
+markers, so 2 e + R + 2 bounds one survivor in its PS block. We sum this
+over every survivor of the depth instead of taking the busiest PS block,
+because the model gives the counts per depth. The 128 cycles cover the
+context read behind all 20 requesters, the extend set-up and pipeline, the
+fetch start, placement, close and token hand-over. K + 64 is the LLR unit's
+walk at one leaf a cycle, its context read and its pipeline.
 
 C(v) holds the other vectors of v's engine that can hold v up:
 
-* every vector whose ROB slot was reserved before v's and was not yet
-  written when v's slot was reserved (at most 14, because the engine holds
-  at most 15 vectors, 4 queued and 11 in the stages),
+* every vector whose slot was reserved before v's and was not yet written
+  when v's slot was reserved (at most 10, up to 3 in the queue and 7 in the
+  stages),
 * every vector whose slot was reserved after v's and was written before v's
   record,
 * every vector whose slot was reserved after v's and before v's record was
   written, when v has more than four layers, when v made an extra attempt,
   or when any vector of more than four layers was reserved in that window.
 
-The 64 cycles of A cover the fetch start, the PC block and PS pipelines,
-placement, close, hand-over and ownership hand-over. The 48 cycles of the
-LLR unit cover its context read behind the three other engines. A PSK unit
-never takes more than two cycles per examined point and one select cycle per
-ring.
+In every cycle in which v does not work it waits, and the chain of waits
+ends at a vector that works and is ahead of v in the order of a stage, of
+the queue or of the LLR unit. A younger vector of up to four layers that
+gets ahead of v, by entering at a later stage, stays ahead of it in every
+later stage and in the LLR unit, so it is written before v. A younger vector
+of 5 to 7 layers also enters ahead of older vectors still upstream, at stage
+8 - n, but it then recirculates and can be written after v while it holds a
+stage that v needs. For example, v with four QPSK layers, K = 1 and l = 1 is
+followed on its engine by six vectors of five 256-QAM layers at K = 64. They
+enter at stage 3, the first of them hold stage 0 for hundreds of cycles, and
+the next take stage 3 ahead of v, so v leaves stage 3 only after them
+although all six are written after it. That is why the third rule charges
+every later vector when one of more than four layers is reserved in v's
+window. With a retry or fallback of v the vector set up behind it can run
+ahead, and it is charged by the same rule. Each cycle of v's latency is thus
+charged to one working cycle of v or of a vector of C(v). The argument is
+not a proof, and the check in every run is what backs it.
 
-In every cycle in which v does not work it waits, and the chain of waits of
-the deadlock section ends at a vector that works. That vector is ahead of v
-in the order of a stage, of the queue or of the LLR unit. A younger vector
-of up to four layers that gets ahead of v, by entering at a later stage,
-stays ahead of it in every later stage and in the LLR unit, so it is written
-before v. A younger vector of 5 to 7 layers also enters at stage 8 - n,
-ahead of older vectors still upstream, but it then recirculates and can be
-written after v while it holds a stage that v needs. Take v with four QPSK
-layers, K = 1 and l = 1, followed on its engine by six vectors of five
-256-QAM layers at K = 64. The first four hold stage 0, the next two take
-stage 3 contexts ahead of v, and v leaves stage 3 only after them, although
-all six are written after v. That is why every later vector is charged
-whenever one of more than four layers is reserved in v's window. With a
-retry or fallback of v the one younger attempt that can lie ahead of it is
-charged as well. Each cycle of v's latency is thus charged to one working
-cycle of v or of a vector of C(v), which gives B(v).
+The harness forms T(v) from the model's per-depth counts (fetched, examined,
+retries and fallbacks) and takes the reservations and writes from the
+engines' vector handshakes and record outputs, which are the ROB's
+``rob_alloc_i`` and ``wr_valid_i``. A latency above B(v) fails the run, and
+so does a write or a reservation that it cannot match to a vector of the
+stream. For four 64-QAM layers at K = 32 and l = 16, T is about 1,800
+cycles.
 
-The harness computes B(v) for every record of every top-level run from the
-model's per-survivor examination counts, fetch counts and attempts, and from
-the allocations (``rob_alloc_i``) and writes (``wr_valid_i``) it sees at
-``pra_rob``. A latency above B(v) fails the run. In the throughput case all
-vectors have four layers and few retry, so C(v) holds at most 14 vectors, T
-is about 570 cycles and B about 8,500, against a largest latency of about
-620 cycles measured on the current design.
-
-The ROB keeps its own coarse check as a hang detector. For a vector with K
-survivors, l segments, n layers and a extra attempts,
+The coarse bound of the ROB uses worst-case counts. For a vector with K
+survivors, l segments, n layers and a extra attempts
 
 * S(K, l) = 576 * ceil(K / 8) + K + l + 128 is one attempt at one depth,
 * L(K) = K + 64 is the LLR unit,
-* T(K, l, n, a) = (n + a) * S(K, l) + L(K),
+* T(K, l, n, a) = (n + a) * S(K, l) + L(K) is the vector's own time,
 * W = (``Cfg.rob_depth`` + 16) * T(``Cfg.max_k``, ``Cfg.max_segments``,
-  ``Cfg.max_layers``, 2 * ``Cfg.max_layers``),
-* the coarse bound is T(K, l, n, a) + W, 3,702,784 + T cycles in the full
-  build.
+  ``Cfg.max_layers``, 2 * ``Cfg.max_layers``) covers waiting behind other
+  vectors,
+* the coarse bound is T(K, l, n, a) + W.
+
+S takes 576 cycles per survivor in a PS block, because a survivor examines at
+most every point of its constellation (256) at one point every two cycles in
+one PSK unit, plus its end markers. W charges every vector that can share
+the engine with this one with a full eight-depth vector at the largest K and
+l and two extra attempts per depth, which is the most a depth can take (one
+retry and one fallback). With the full build W is 3,702,784 cycles.
 
 The ROB measures each latency with a free-running 32-bit cycle counter taken
 at the allocation and at the write. For a write in cycle t the comparison
@@ -449,7 +304,7 @@ A record written into the head slot in cycle t, with the output buffer empty,
 is therefore offered on the output from cycle t + 3. The ROB delivers one
 record per cycle at most.
 
-A bank holds every vector its engine can have (4 in the queue, 11 in the
+A bank holds every vector its engine can have (4 in the queue, 7 in the
 stages and the record being written), so dispatch waits on the ROB only when
 records wait for the output, either because the stream is stalled or because
 an older vector of another engine holds the head.
@@ -472,21 +327,10 @@ predecessor's last beat is taken, so back-to-back records leave without a gap.
 Reset
 -----
 
-Reset clears the queue, the stage sequencers with their contexts, stage
-order numbers and start state, the owner, next owner, close request and
-threshold state of every sorter bank, the row flags of the row memories,
-the counters, the ROB pointers, list and full bits, and the egress state.
-RAM contents are kept, the row memories included. During reset and in the
-first cycle after it ``vec_ready_o``, ``rob_free_o``, ``rec_ready_o``, every
-``tok_ready_o`` and the sorter ready outputs are low and ``tvalid`` is low.
-
-The engine, ``pra_ctx_store`` and the ROB share ``rst_ni``, so a reset in
-mid-traffic drops every vector in flight and frees every context slot
-together. A load that is under way when reset is asserted is lost, and its
-rows are reloaded with the group. A row broadcast still in its two registers
-is dropped with them. Because reset clears the row flags, a vector dispatched
-after reset can only read rows loaded after reset, and the assertion on the
-flags checks this.
+Reset clears the queue, the stage sequencers, the counters, the ROB pointers,
+list and full bits, and the egress state. RAM contents are kept. During reset
+and in the first cycle after it ``vec_ready_o``, ``rob_free_o`` and
+``rec_ready_o`` are low and ``tvalid`` is low.
 
 Counters and events
 -------------------
@@ -515,7 +359,8 @@ Ports
 -----
 
 ``pra_engine`` takes ``Cfg`` and the payload types as parameters with their
-``pra_pkg`` defaults. The context port serves the LLR unit only.
+``pra_pkg`` defaults. R = 5 is the requester count, 0 to 3 for the stages and
+4 for the LLR unit.
 
 ==========================  ===  ===========================================
 port                        dir  meaning
@@ -524,14 +369,12 @@ port                        dir  meaning
 ``vec_valid_i``             in   vector from dispatch
 ``vec_i``                   in   ``pra_vec_t``
 ``vec_ready_o``             out  queue has room
-``ctx_req_valid_o``         out  context read request of the LLR unit
-``ctx_req_o``               out  ``pra_ctx_req_t`` (slot, depth 0)
-``ctx_req_ready_i``         in   request granted
-``ctx_rsp_valid_i``         in   response, 2 cycles after the grant
+``ctx_req_valid_o[R]``      out  context read request
+``ctx_req_o[R]``            out  ``pra_ctx_req_t`` (slot, depth)
+``ctx_req_ready_i[R]``      in   request granted
+``ctx_rsp_valid_i[R]``      in   response for requester r, 2 cycles after
+                                 the grant
 ``ctx_rsp_i``               in   ``pra_ctx_rsp_t``, shared
-``row_valid_i``             in   row broadcast from ``pra_ctx_store``
-``row_i``                   in   ``pra_ctx_row_t`` (slot, depth, n_layers,
-                                 row of L, QAM order, group scalars)
 ``ctx_release_valid_o``     out  one context reference released
 ``ctx_release_slot_o``      out  its slot
 ``llr_valid_o``             out  LLR record, valid only
@@ -546,7 +389,7 @@ port                        dir  meaning
 ``survivors_o[4]``          out  counter per stage
 ``examined_o[4]``           out  counter per stage
 ``occupancy_o[4]``          out  counter per stage
-``in_stages_o``             out  vectors in the stages (0 to 11)
+``in_stages_o``             out  vectors in the stages (0 to 7)
 ==========================  ===  ===========================================
 
 ``pra_stage`` connects its token ports to its neighbours. Its fetch reads
@@ -564,10 +407,12 @@ port                        dir  meaning
 ``tok_valid_o``             out  token for the next stage or the LLR unit
 ``tok_o``                   out  ``pra_token_t``
 ``tok_ready_i``             in   next stage takes it
-``row_valid_i``             in   row broadcast, after the engine's registers
-``row_i``                   in   ``pra_ctx_row_t``
+``ctx_req_valid_o``         out  context read request
+``ctx_req_o``               out  ``pra_ctx_req_t``
+``ctx_req_ready_i``         in   granted
+``ctx_rsp_valid_i``         in   response for this stage
+``ctx_rsp_i``               in   ``pra_ctx_rsp_t``
 ``prev_readable_i[N][2]``   in   previous stage's banks readable
-``prev_owner_i[N][2]``      in   their owner contexts
 ``prev_seg_count_i``        in   their segment counts, [N][2][16]
 ``prev_rd_req_o[N]``        out  read request per previous sorter
 ``prev_rd_bank_o``          out  bank read
@@ -577,7 +422,6 @@ port                        dir  meaning
 ``prev_release_valid_o``    out  input bank released
 ``prev_release_bank_o``     out  bank released
 ``readable_o[N][2]``        out  own banks readable
-``owner_o[N][2]``           out  owner context of each own bank
 ``seg_count_o``             out  own segment counts, [N][2][16]
 ``rd_req_i[2][N]``          in   read request per port and sorter
 ``rd_bank_i[2]``            in   bank read per port
@@ -593,7 +437,6 @@ port                        dir  meaning
 ``examined_valid_o``        out  attempt report of ``pra_extend``
 ``examined_o``              out  points examined in that attempt
 ``claimed_o``               out  own banks claimed (0 to 2)
-``contexts_o``              out  contexts in use (0 to 4)
 ==========================  ===  ===========================================
 
 ``pra_rob`` takes ``Cfg``, ``rec_t`` (``pra_llr_rec_t``) and ``info_t``
@@ -634,56 +477,60 @@ port                        dir  meaning
 Assertions
 ----------
 
-Each rule below is checked by a concurrent assertion in the unit named.
-
-* ``pra_rob``: every reserved slot leaves once, in dispatch order, and its
-  write meets the coarse bound. An LLR write hits a reserved slot that is not
-  yet full.
-* ``pra_engine``: at most ``Cfg.engine_max_vectors`` vectors are in the
-  stages, and at most ``Cfg.engine_loop_vectors`` while one of them has more
-  than four layers.
-* ``pra_stage_ctrl``: contexts are taken in turn and tokens leave in stage
-  order. A first attempt starts only when the start rule holds, and at most
-  one started vector of the stage waits for its bank. Between two attempts
-  of a vector at most one attempt of another vector starts, and it belongs to
-  the next younger vector. The input bank is released once per vector, after
-  a pass and the last survivor of the same attempt. The fallback survivor is
-  the best path copied for its context.
-* ``pra_asort``: a bank never has more than an owner and one next owner. A
-  child is written only into a bank its context owns. A close takes effect
-  only for the owner, and a release only on a readable bank.
-* ``pra_fetch`` and ``pra_llr``: a bank is read only while it is readable and
-  owned by the context of the token, in all eight sorters.
-* ``pra_stage``: a row is read only when its flag shows a write since the
-  last load of its slot.
-* ``pra_extend``: a pass is reported only for an attempt whose report has
-  children, and a nearest-point attempt stores exactly one child.
+* Every reserved slot leaves the ROB once, in dispatch order, and its write
+  meets the coarse latency bound.
+* An LLR write hits a reserved slot that is not yet full.
+* An engine holds at most ``Cfg.engine_max_vectors`` vectors in its stages.
 * Payloads are stable while valid is high and ready is low, on the token
   ports, the ROB output and the stream.
+* A nearest-point attempt stores exactly one child.
+* Every sorter is ready whenever its stage offers it a configuration. A
+  set-up of a vid starts at least one cycle after the last beat of that vid
+  has left the sorter pipeline, and no close is pending for a vid in set-up.
 
-Open points
------------
+Not built yet
+-------------
 
-These are not settled and must be before the RTL is written.
+The engine redesign below is specified and reviewed but not in the RTL. Of
+its parts only the shorter PC block (19 stages, see the extend note) is
+built. It aims at the 45-cycle target by letting a stage hold more vectors
+than it has output banks, so that the banks set the rate.
 
-* The deadlock count of eight vectors should be worked through for the case
-  in which a stage is full of vectors that all wait for their banks.
-* The 67-survivor capacity counts the PC block as full. ``pra_pc`` stalls
-  as a whole, so a bubble stays in it, and the count holds only because the
-  fetch sends the survivors of one attempt back to back. The eoa tokens of
-  older attempts in the PS queues must be counted too.
-* With 11 vectors in the stages and 4 in each queue, up to 60 vectors can be
-  in flight, which spans about four groups at group size 16. The four context
-  slots may then stall the whitening unit, and the slot count should be
-  rechecked with the throughput run.
-* The write spans W and the fetch waits of the cycle budget are estimates.
-  They must be replaced by the harness's per-stage occupancy once the design
-  is built.
-* The row memories add about 50 kbit of flops over four engines, and the PC
-  tables grow from two to four sets (about 2.4 kbit per stage).
-* The sort note still describes banks tied to two vids, and its fetch and
-  LLR sections a start without an owner context. They must follow the
-  output banks section above when the RTL is written.
-* The harness check of the latency bound needs the model to give, per
-  vector, the survivors fetched in each attempt and the points examined per
-  survivor. The model counts only totals per stage today.
+* Each stage has ``Cfg.stage_contexts`` (4) vector contexts, taken in turn,
+  and tokens leave a stage in the order they entered it. Output banks are
+  given out in the same order, and each sorter bank keeps one owner context
+  and one next owner. A child is written only into a bank its context owns
+  and waits in S1 otherwise.
+* A first attempt starts only when the previous attempt of the stage has
+  sent its last survivor, no started vector of the stage still waits for its
+  own bank, the vector two places earlier (which writes the same bank) has
+  left or passed a point, and no retry or fallback of an older vector waits.
+  A retry or fallback goes ahead of every first attempt, so at most one
+  younger attempt lies between two attempts of a vector.
+* The input bank is released on the first passing point of the attempt
+  (``pass_o`` of ``pra_extend``) once the fetch has sent its last survivor.
+* ``pra_ctx_store`` broadcasts every row it loads, and each stage keeps the
+  rows it can need in its own row memory (8 rows of about 390 bits), so
+  only the LLR units still use the shared context port.
+* The queue admits at most 11 vectors into the stages, and at most 7 while
+  the head vector or any vector in the stages has more than four layers. A
+  cycle of waits must hold two vectors in every stage, so 7 keeps the loop
+  free of deadlock, and 11 comes from the ROB bank of 16.
+* The fallback survivor is the best path of the first two attempts, copied
+  into the context, and nearest-point mode travels in the attempt word.
+* The harness bound B(v) above covers it as well. Its fixed parts only get
+  shorter, and up to 14 older vectors can then be in C(v).
+
+From the measured survivor and examination counts we estimate stage 2 at 79
+bank-cycles per vector and stage 3 at 64, about 39.5 cycles per vector per
+engine. These points are still open:
+
+* the deadlock count of eight vectors for a stage full of vectors that all
+  wait for their banks,
+* the 67-survivor capacity of the PC block and PS queues, which must also
+  count the eoa tokens of older attempts and the bubbles of a stalled PC
+  pipeline,
+* whether four context slots suffice with up to 60 vectors in flight,
+* the area of the row memories (about 50 kbit of flops over four engines)
+  and of the four PC table sets,
+* the per-stage occupancy, which only the built design can measure.

@@ -37,11 +37,19 @@ outputs and takes the rising edge.
   not change.
 * ``m_axis_dl`` must stay idle.
 
+The harness also checks the latency bound B(v) of the engine note for every
+vector. It takes each vector's reservation from the vector handshake at its
+engine, finds the vector by its group number and RE, forms T(v) from the
+model's counts per depth, and checks the latency when the engine writes the
+record. It also counts how often an engine reaches its limit of 7 vectors in
+the stages.
+
 The model starts with every flop and memory at a random value
 (``+verilator+rand+reset+2``) and with assertions on. An assertion failure,
-an LLR mismatch, a protocol error, an APB error, a missing record, 20,000
-cycles without progress or the overall cycle limit each fail the run with exit
-code 1.
+an LLR mismatch, a protocol error, an APB error, a missing record, a vector
+over its latency bound, a reservation or write that cannot be matched to a
+vector of the stream, 20,000 cycles without progress or the overall cycle
+limit each fail the run with exit code 1.
 
 Reset
 ~~~~~
@@ -136,12 +144,15 @@ option                          meaning
 ==============================  ==================================================
 ``--variant inline``            the only build so far, ``lookaside`` and ``--dl``
                                 exit with code 2
-``--rx``, ``--layers``          antennas and layers (64 and 4)
+``--rx``                        antennas (64)
+``--layers``                    layers (4)
 ``--qam``                       QAM order per layer, for example ``64,64,64,64``.
                                 Sets separated by ``/`` are used by turns, one per
                                 group
 ``--k``, ``--segments``         K and l (32 and 16)
 ``--alpha``                     radius constant (0.25)
+``--layers``, ``--k``,          values separated by ``/`` are used by turns,
+``--segments``, ``--alpha``     one per group, for example ``--layers 8/4``
 ``--esn0``                      Es/N0 in dB (20)
 ``--vectors``, ``--group``      REs in all and per group (64 and 16)
 ``--seed``                      stimulus and random initial state
@@ -160,6 +171,8 @@ option                          meaning
 ``--noise-free``                no noise, and any bit error fails the run
 ``--slow-group``                the first five groups are slow groups
 ``--require-throughput``        a throughput miss fails the run
+``--require-full N``            fewer than N times an engine at its limit of
+                                vectors in the stages fails the run
 ``--dump FILE``                 context dump for the NumPy check
 ==============================  ==================================================
 
@@ -239,6 +252,18 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
      - eight 64-QAM layers, 64 vectors at full rate
      - recirculation and the admission limit that keeps the stage loop free
        of deadlock
+   * - ``mixed_eight_four``
+     - 768 vectors at full input rate, groups of eight and of four 64-QAM
+       layers by turns, 40 percent output backpressure, at least 20 times an
+       engine at its stage limit
+     - the admission limit filled many times with recirculating and
+       four-layer vectors mixed, no deadlock within the watchdog, the
+       latency bound under both
+   * - ``overtake_five_layers``
+     - groups of 8 REs by turns with four QPSK layers at K = 1 and l = 1,
+       and with five 256-QAM layers at K = 64, l = 16 and alpha = 2
+     - the dispatch sequence of ER-01, five-layer vectors entering at stage
+       3 ahead of older four-layer vectors, with the latency bound check
    * - ``group_size_1``
      - groups of one RE
      - DR-08, rate at group size 1

@@ -30,6 +30,7 @@ Bench::Bench(const Options& options, Stimulus& stimulus, VerilatedContext* conte
       dut_(context, options.seed),
       firmware_(apb_),
       scoreboard_(options.show),
+      bound_(stimulus.plans()),
       rng_(options.seed * 0xbf58476d1ce4e5b9ull + 7) {}
 
 void Bench::fail(const std::string& text) {
@@ -67,6 +68,7 @@ void Bench::stream_taken() {
     const auto position = std::find(push_plans_.begin(), push_plans_.end(), plan.index);
     popped_ = static_cast<int>(position - push_plans_.begin()) + 1;
     dump_.start_group(plan.job.seq, plan.index);
+    bound_.start_group(plan.job.seq, plan.index);
   }
   ++stream_beat_;
   pause_done_ = false;
@@ -135,6 +137,12 @@ void Bench::step() {
   if (dut_.dl_valid()) fail("m_axis_dl asserted TVALID");
   const std::array<EnginePorts, kEngines> ports = dut_.engine_ports();
   if (!options_.dump.empty()) dump_.observe(ports);
+  bound_.observe(ports, dut_.cycle());
+  for (int engine = 0; engine < kEngines; ++engine) {
+    if (ports[engine].in_stages > kStageLimit) fail("engine " + std::to_string(engine) + " holds more vectors than its limit");
+    stages_full_ += ports[engine].in_stages == kStageLimit && in_stages_[engine] < kStageLimit;
+    in_stages_[engine] = ports[engine].in_stages;
+  }
   if (first_beat_cycle_ >= 0 && done_cycle_ < 0) {
     ++window_cycles_;
     for (int engine = 0; engine < kEngines; ++engine) queue_full_[engine] += !ports[engine].vec_ready;
@@ -185,6 +193,7 @@ void Bench::reset() {
   firmware_.forget_staging();
   scoreboard_.drop_pending();
   dump_.clear();
+  bound_.clear();
   held_ = false;
   dut_.set_reset(true);
   dut_.set_rx(nullptr);
@@ -433,7 +442,19 @@ int Bench::run() {
     std::printf("contexts written to %s: %d groups\n", options_.dump.c_str(), written);
   }
 
+  for (const std::string& problem : bound_.problems()) fail("latency bound: " + problem);
+  if (scoreboard_.records() > 0 && bound_.checked() == 0) fail("latency bound: no ROB write was seen");
+  if (stages_full_ < options_.require_full) {
+    fail("engines reached their stage limit " + std::to_string(stages_full_) + " times, fewer than " +
+         std::to_string(options_.require_full));
+  }
+
   report(phases - 1);
+  std::printf("\nstage limit of %d vectors reached %ld times over the engines\n", kStageLimit, stages_full_);
+  std::printf("latency bound: %ld vectors checked, largest latency %ld cycles, largest latency / bound %.3f\n",
+              bound_.checked(), bound_.largest_latency(), bound_.largest_ratio());
+  std::printf("               %ld vectors of up to four layers with a longer one reserved behind them\n",
+              bound_.overtaken());
   std::printf("\ncycles simulated: %ld\n", dut_.cycle());
   if (failures_.empty()) {
     std::printf("pra_sim: PASS\n");

@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "apb.h"
+#include "bound.h"
 #include "contexts.h"
 #include "dut.h"
 #include "options.h"
@@ -46,6 +47,7 @@ class Bench {
   Firmware firmware_;
   Scoreboard scoreboard_;
   ContextDump dump_;
+  LatencyBound bound_;
   std::mt19937_64 rng_;
 
   int phase_ = 0;
@@ -73,6 +75,8 @@ class Bench {
   long beats_refused_ = 0;  // cycles with a beat offered and TREADY low
   long window_cycles_ = 0;
   std::array<long, kEngines> queue_full_{};  // cycles with the engine input queue full
+  std::array<int, kEngines> in_stages_{};
+  long stages_full_ = 0;  // times an engine reached its stage limit
   std::array<uint64_t, kEngines> completed_{};
   std::array<long, kEngines> last_completion_{};
   std::array<long, kEngines> worst_interval_{};

@@ -176,6 +176,9 @@ std::array<EnginePorts, kEngines> Dut::engine_ports() const {
     port.req = engine.ctx_req_o;
     port.rsp_valid = engine.ctx_rsp_valid_i;
     for (size_t word = 0; word < port.rsp.size(); ++word) port.rsp[word] = engine.ctx_rsp_i[word];
+    port.llr_valid = engine.llr_valid_o;
+    port.llr_low = engine.llr_rec_o[0];
+    port.in_stages = engine.in_stages_o;
   };
   read(syms->TOP__pra_inline__DOT__g_engine__BRA__0__KET____DOT__u_engine, ports[0]);
   read(syms->TOP__pra_inline__DOT__g_engine__BRA__1__KET____DOT__u_engine, ports[1]);

@@ -13,6 +13,7 @@ namespace top {
 constexpr int kEngines = 4;
 constexpr int kStages = 4;
 constexpr int kLlrBytes = 32;
+constexpr int kStageLimit = 7;  // Cfg.engine_max_vectors
 
 struct ApbRequest {
   bool select = false;
@@ -60,6 +61,9 @@ struct EnginePorts {
   uint32_t req = 0;                // pra_ctx_req_t per requester
   uint32_t rsp_valid = 0;
   std::array<uint32_t, 25> rsp{};  // pra_ctx_rsp_t
+  bool llr_valid = false;
+  uint32_t llr_low = 0;            // low word of pra_llr_rec_t
+  int in_stages = 0;
 };
 
 // Drives pra_inline one clock at a time. Inputs are set, then settle() shows

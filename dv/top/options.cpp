@@ -1,5 +1,6 @@
 #include "options.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <sstream>
@@ -11,12 +12,13 @@ namespace {
 [[noreturn]] void usage(const std::string& message) {
   std::fprintf(stderr, "pra_sim: %s\n", message.c_str());
   std::fprintf(stderr,
-               "usage: pra_sim --variant inline [--rx N] [--layers N] [--qam q0,q1,..[/q0,q1,..]] [--k K]\n"
-               "               [--segments L] [--alpha A] [--esn0 dB] [--vectors N] [--group G] [--seed S]\n"
+               "usage: pra_sim --variant inline [--rx N] [--layers N[/N..]] [--qam q0,q1,..[/q0,q1,..]]\n"
+               "               [--k K[/K..]] [--segments L[/L..]] [--alpha A[/A..]] [--esn0 dB] [--vectors N] [--group G] [--seed S]\n"
                "               [--mmse] [--fill clamped|worst] [--backpressure P] [--gap N] [--gain G]\n"
                "               [--drop-tlast] [--spurious-tlast channel|sample] [--seq-gap] [--stale-group]\n"
                "               [--reset-mid] [--rank-deficient] [--all-fail] [--agree] [--noise-free]\n"
-               "               [--slow-group] [--require-throughput] [--watchdog N] [--dump FILE]\n");
+               "               [--slow-group] [--require-throughput] [--require-full N] [--watchdog N]\n"
+               "               [--dump FILE]\n");
   std::exit(2);
 }
 
@@ -61,6 +63,17 @@ const char* scenario_name(Scenario scenario) {
   return "?";
 }
 
+// Values separated by slashes, one per group
+template <typename T>
+std::vector<T> parse_list(const std::string& text) {
+  std::vector<T> list;
+  std::stringstream items(text);
+  std::string item;
+  while (std::getline(items, item, '/')) list.push_back(static_cast<T>(std::atof(item.c_str())));
+  if (list.empty()) usage("empty list " + text);
+  return list;
+}
+
 Options parse_options(int argc, char** argv) {
   Options options;
   bool k_given = false;
@@ -80,16 +93,16 @@ Options parse_options(int argc, char** argv) {
     } else if (flag == "--rx") {
       options.rx = std::atoi(value().c_str());
     } else if (flag == "--layers") {
-      options.layers = std::atoi(value().c_str());
+      options.layer_list = parse_list<int>(value());
     } else if (flag == "--qam") {
       options.qam_sets = parse_qam_sets(value());
     } else if (flag == "--k") {
-      options.k = std::atoi(value().c_str());
+      options.k_list = parse_list<int>(value());
       k_given = true;
     } else if (flag == "--segments") {
-      options.segments = std::atoi(value().c_str());
+      options.segment_list = parse_list<int>(value());
     } else if (flag == "--alpha") {
-      options.alpha = std::atof(value().c_str());
+      options.alpha_list = parse_list<double>(value());
       alpha_given = true;
     } else if (flag == "--esn0") {
       options.esn0 = std::atof(value().c_str());
@@ -146,6 +159,8 @@ Options parse_options(int argc, char** argv) {
       options.slow_group = true;
     } else if (flag == "--require-throughput") {
       options.require_throughput = true;
+    } else if (flag == "--require-full") {
+      options.require_full = std::atoi(value().c_str());
     } else if (flag == "--watchdog") {
       options.watchdog = std::atol(value().c_str());
     } else if (flag == "--dump") {
@@ -164,13 +179,29 @@ Options parse_options(int argc, char** argv) {
     if (!esn0_given) options.esn0 = 35.0;
     if (!k_given) options.k = 2;
   }
+  if (options.layer_list.empty()) options.layer_list = {options.layers};
+  if (options.k_list.empty()) options.k_list = {options.k};
+  if (options.segment_list.empty()) options.segment_list = {options.segments};
+  if (options.alpha_list.empty()) options.alpha_list = {options.alpha};
+  options.layers = *std::max_element(options.layer_list.begin(), options.layer_list.end());
+  options.k = options.k_list.front();
+  options.segments = options.segment_list.front();
+  options.alpha = options.alpha_list.front();
 
   if (options.rx < 1 || options.rx > pra::kMaxRx) usage("--rx must be 1 to 64");
-  if (options.layers < 1 || options.layers > pra::kMaxLayers || options.layers > options.rx) usage("bad --layers");
-  if (options.k < 1 || options.k > pra::kMaxK) usage("--k must be 1 to 64");
-  if (options.segments < 1 || options.segments > pra::kMaxSegments) usage("--segments must be 1 to 16");
+  for (int layers : options.layer_list) {
+    if (layers < 1 || layers > pra::kMaxLayers || layers > options.rx) usage("bad --layers");
+  }
+  for (int k : options.k_list) {
+    if (k < 1 || k > pra::kMaxK) usage("--k must be 1 to 64");
+  }
+  for (int segments : options.segment_list) {
+    if (segments < 1 || segments > pra::kMaxSegments) usage("--segments must be 1 to 16");
+  }
+  for (double alpha : options.alpha_list) {
+    if (alpha <= 0.0 || alpha >= 256.0) usage("--alpha must lie in (0, 256)");
+  }
   if (options.group < 1 || options.group > pra::kMaxGroupSize) usage("--group must be 1 to 16");
-  if (options.alpha <= 0.0 || options.alpha >= 256.0) usage("--alpha must lie in (0, 256)");
   if (options.vectors < 1) usage("--vectors must be positive");
   if (options.backpressure < 0 || options.backpressure > 95) usage("--backpressure must be 0 to 95");
   if (options.gap < 0) usage("--gap must not be negative");

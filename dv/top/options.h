@@ -25,6 +25,13 @@ struct Options {
   int k = 32;
   int segments = 16;
   double alpha = 0.25;
+
+  // Per-group values, cycled over the groups; the scalars above hold the first
+  // (layers: the largest)
+  std::vector<int> layer_list;
+  std::vector<int> k_list;
+  std::vector<int> segment_list;
+  std::vector<double> alpha_list;
   double esn0 = 20.0;
   long vectors = 64;
   int group = 16;
@@ -44,6 +51,7 @@ struct Options {
   bool slow_group = false;
 
   bool require_throughput = false;
+  int require_full = 0;   // times the engines must reach their stage limit
   long watchdog = 20000;  // cycles without progress
   int show = 5;           // mismatches printed as cases
   std::string dump;       // JSON lines of the contexts seen at the engines

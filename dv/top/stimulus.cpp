@@ -101,7 +101,8 @@ Stimulus::Stimulus(const Options& options) : options_(options) {
 
 void Stimulus::make_group(GroupPlan& plan, std::mt19937_64& rng) {
   std::normal_distribution<double> normal(0.0, 1.0);
-  const int layers = options_.layers;
+  const size_t pick = static_cast<size_t>(plan.index);
+  const int layers = options_.layer_list[pick % options_.layer_list.size()];
   const int rx = options_.rx;
   const std::vector<pra::Qam>& set = options_.qam_sets[plan.index % options_.qam_sets.size()];
 
@@ -109,9 +110,10 @@ void Stimulus::make_group(GroupPlan& plan, std::mt19937_64& rng) {
   job.n_rx = rx;
   job.n_layers = layers;
   for (int layer = 0; layer < pra::kMaxLayers; ++layer) job.qam[layer] = set[std::min<size_t>(layer, set.size() - 1)];
-  job.k = options_.k;
-  job.segments = options_.segments;
-  job.alpha = alpha_raw_;
+  job.k = options_.k_list[pick % options_.k_list.size()];
+  job.segments = options_.segment_list[pick % options_.segment_list.size()];
+  const double alpha = options_.alpha_list[pick % options_.alpha_list.size()];
+  job.alpha = static_cast<uint16_t>(std::clamp(std::lround(alpha * 256.0), 1L, 65535L));
   job.n0 = n0_raw_;
   job.gain = static_cast<uint16_t>(std::clamp(std::lround(options_.gain * 4096.0), 1L, 65535L));
   job.group_size = options_.group;
@@ -156,7 +158,7 @@ void Stimulus::make_group(GroupPlan& plan, std::mt19937_64& rng) {
 
 void Stimulus::frame(GroupPlan& plan, std::mt19937_64& rng) {
   const int blocks = (options_.rx + kLanes - 1) / kLanes;
-  const int channel_beats = options_.layers * blocks;
+  const int channel_beats = plan.job.n_layers * blocks;
   const int total = channel_beats + options_.group * blocks;
 
   // Lanes at or above n_rx carry junk, which the block must ignore
@@ -170,7 +172,7 @@ void Stimulus::frame(GroupPlan& plan, std::mt19937_64& rng) {
   };
 
   std::vector<RxBeat> beats;
-  for (int layer = 0; layer < options_.layers; ++layer) {
+  for (int layer = 0; layer < plan.job.n_layers; ++layer) {
     for (int block = 0; block < blocks; ++block) beats.push_back(beat_of(plan.h[layer], block));
   }
   for (int re = 0; re < options_.group; ++re) {

@@ -1,0 +1,121 @@
+#include "bound.h"
+
+#include <algorithm>
+
+#include "pra_qam.h"
+
+namespace top {
+
+namespace {
+
+// pra_vec_t and pra_llr_rec_t field positions
+constexpr int kVecSeqLow = 1;
+constexpr int kVecReLow = 5;
+constexpr int kVecTagLow = 9;
+constexpr int kRecReLow = 1;
+constexpr int kRecSeqLow = 5;
+constexpr int kRecTagLow = 9;
+constexpr int kSeqW = 4;
+constexpr int kReW = 4;
+constexpr int kTagW = 4;
+
+// Fixed cycles of one attempt and of the LLR unit
+constexpr long kAttemptFixed = 128;
+constexpr long kLlrFixed = 64;
+
+}  // namespace
+
+void LatencyBound::clear() {
+  plan_of_seq_.clear();
+  for (auto& engine : entries_) engine.clear();
+}
+
+void LatencyBound::problem(const std::string& text) {
+  if (problems_.size() < 10) problems_.push_back(text);
+}
+
+long LatencyBound::own_time(const GroupPlan& plan, int re, bool& extra) const {
+  const pra::Job& job = plan.job;
+  const pra::DetectResult& result = plan.detected[re];
+  long total = job.k + kLlrFixed;
+  extra = false;
+  for (int depth = 0; depth < job.n_layers; ++depth) {
+    const pra::StageStats& stage = result.stages[depth];
+    const long attempts = 1 + stage.retries + stage.fallbacks;
+    const long rings = static_cast<long>(pra::qam_rings(job.qam[plan.group.ctx.perm[depth]]).size());
+    extra = extra || attempts > 1;
+    total += attempts * (job.k + job.segments + kAttemptFixed) + 2L * stage.examined +
+             (stage.fetched + attempts) * (rings + 2);
+  }
+  return total;
+}
+
+void LatencyBound::allocate(int engine, const EnginePorts& port, long cycle) {
+  const int seq = static_cast<int>(field(port.vec.data(), kVecSeqLow, kSeqW));
+  const int re = static_cast<int>(field(port.vec.data(), kVecReLow, kReW));
+  Entry entry;
+  entry.tag = static_cast<int>(field(port.vec.data(), kVecTagLow, kTagW));
+  entry.re = re;
+  entry.alloc = cycle;
+  const auto found = plan_of_seq_.find(seq);
+  if (found == plan_of_seq_.end() || re >= static_cast<int>(plans_[found->second].detected.size())) {
+    problem("engine " + std::to_string(engine) + " took a vector (seq " + std::to_string(seq) + ", RE " +
+            std::to_string(re) + ") that no group of the stream holds, so its bound cannot be formed");
+  } else {
+    entry.plan = found->second;
+    entry.own = own_time(plans_[entry.plan], re, entry.extra);
+    entry.long_vector = plans_[entry.plan].job.n_layers > 4;
+  }
+  for (const Entry& other : entries_[engine]) {
+    if (!other.written) entry.older += other.own;
+  }
+  entries_[engine].push_back(entry);
+}
+
+void LatencyBound::write(int engine, const EnginePorts& port, long cycle) {
+  const int tag = static_cast<int>(field(&port.llr_low, kRecTagLow, kTagW));
+  std::deque<Entry>& list = entries_[engine];
+  auto self = std::find_if(list.begin(), list.end(), [&](const Entry& e) { return !e.written && e.tag == tag; });
+  if (self == list.end()) {
+    problem("engine " + std::to_string(engine) + " wrote ROB slot " + std::to_string(tag) + " with no allocation seen");
+    return;
+  }
+  self->written = true;
+  self->write = cycle;
+
+  // Later vectors that can hold this one up
+  bool later_long = false;
+  for (auto later = self + 1; later != list.end(); ++later) later_long = later_long || later->long_vector;
+  const bool charge_all = self->long_vector || self->extra || later_long;
+  overtaken_ += !self->long_vector && later_long;
+  long bound = self->own + self->older;
+  for (auto later = self + 1; later != list.end(); ++later) {
+    if (charge_all || (later->written && later->write < cycle)) bound += later->own;
+  }
+
+  const long latency = cycle - self->alloc;
+  ++checked_;
+  largest_latency_ = std::max(largest_latency_, latency);
+  if (self->plan >= 0 && bound > 0) largest_ratio_ = std::max(largest_ratio_, static_cast<double>(latency) / bound);
+  const int seq = static_cast<int>(field(&port.llr_low, kRecSeqLow, kSeqW));
+  const int re = static_cast<int>(field(&port.llr_low, kRecReLow, kReW));
+  if (self->plan >= 0 && (seq != plans_[self->plan].job.seq || re != self->re)) {
+    problem("engine " + std::to_string(engine) + " slot " + std::to_string(tag) + " wrote seq " + std::to_string(seq) +
+            " RE " + std::to_string(re) + " into the slot of another vector");
+  }
+  if (self->plan >= 0 && latency > bound) {
+    problem("group " + std::to_string(self->plan) + " RE " + std::to_string(self->re) + " on engine " +
+            std::to_string(engine) + ": latency " + std::to_string(latency) + " cycles over its bound of " +
+            std::to_string(bound));
+  }
+  while (!list.empty() && list.front().written) list.pop_front();
+}
+
+void LatencyBound::observe(const std::array<EnginePorts, kEngines>& ports, long cycle) {
+  for (int engine = 0; engine < kEngines; ++engine) {
+    if (ports[engine].llr_valid) write(engine, ports[engine], cycle);
+    if (ports[engine].vec_taken) allocate(engine, ports[engine], cycle);
+  }
+}
+
+}  // namespace top

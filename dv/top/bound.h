@@ -1,0 +1,58 @@
+#pragma once
+
+#include <array>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "dut.h"
+#include "stimulus.h"
+
+namespace top {
+
+// Latency bound of every vector from its ROB allocation to its ROB write
+class LatencyBound {
+ public:
+  explicit LatencyBound(const std::vector<GroupPlan>& plans) : plans_(plans) {}
+
+  void start_group(int seq, int plan) { plan_of_seq_[seq] = plan; }
+  void clear();
+  void observe(const std::array<EnginePorts, kEngines>& ports, long cycle);
+
+  long checked() const { return checked_; }
+  long overtaken() const { return overtaken_; }
+  long largest_latency() const { return largest_latency_; }
+  double largest_ratio() const { return largest_ratio_; }
+  const std::vector<std::string>& problems() const { return problems_; }
+
+ private:
+  struct Entry {
+    int tag = 0;
+    int plan = -1;
+    int re = 0;
+    long alloc = 0;
+    long own = 0;      // T(v)
+    long older = 0;    // sum of T over older vectors not written at allocation
+    bool long_vector = false;
+    bool extra = false;
+    bool written = false;
+    long write = 0;
+  };
+
+  long own_time(const GroupPlan& plan, int re, bool& extra) const;
+  void allocate(int engine, const EnginePorts& port, long cycle);
+  void write(int engine, const EnginePorts& port, long cycle);
+  void problem(const std::string& text);
+
+  const std::vector<GroupPlan>& plans_;
+  std::map<int, int> plan_of_seq_;
+  std::array<std::deque<Entry>, kEngines> entries_;
+  long checked_ = 0;
+  long overtaken_ = 0;  // short vectors with a longer one reserved in their window
+  long largest_latency_ = 0;
+  double largest_ratio_ = 0.0;
+  std::vector<std::string> problems_;
+};
+
+}  // namespace top
