@@ -210,7 +210,9 @@ Engine redesign review
 The engine redesign (four vector contexts per stage, bank owners, stage row
 memories and the shorter PC block) was reviewed in the same way, against the
 requirements and the engine, extend and sort notes. The three faults that
-could be shown with a case are listed below.
+could be shown with a case are listed below. Of the redesign only the
+shorter PC block is built so far, and the latency bound with its fix is
+checked on the built design.
 
 .. list-table::
    :header-rows: 1
@@ -237,7 +239,10 @@ could be shown with a case are listed below.
        B(v) for every vector of every top-level run.
      - ``top-overtake_five_layers`` (this dispatch sequence, bound check on)
        and the bound check in every top-level run.
-     - see the verification note
+     - passed: every top-level test within B(v). The case was met by 102
+       vectors of ``top-overtake_five_layers``, and none of them exceeded
+       even the bound without the fix, so the runs do not show the fault
+       on the built design
    * - ER-02
      - A fallback is not a nearest-point attempt. Nearest-point mode was
        selected by the stage vector, which is sent once per vector, so a
@@ -262,4 +267,5 @@ could be shown with a case are listed below.
      - The line charges ceil(c / 2) rows per segment of c paths, and it is
        replaced by the measured stage 3 occupancy.
      - ``make throughput`` occupancy per stage.
-     - see the verification note
+     - not built; stage 3 measures 56.1 bank-cycles per vector on the built
+       design, whose LLR walk is unchanged

@@ -326,40 +326,94 @@ Planned for units not yet built
 Results
 -------
 
-Every test of the plan above passed with ``SEED=3``, with zero LLR
-mismatches. The list takes about 85 seconds of one core.
+Every top-level test of the plan above passed with ``SEED=3``
+(``make run-top-<name>``), with zero LLR mismatches and every vector within
+its latency bound. ``unit-pra_extend``, ``unit-pra_asort``,
+``unit-pra_engine`` and ``test_top_factor`` passed as well. The other unit
+and Python tests were not rerun after the PC block was shortened.
+
+=========================  ===============  =============  ==================
+test                       largest latency  latency over   stage limit
+                           (cycles)         bound, worst   reached (times)
+=========================  ===============  =============  ==================
+``throughput_short``       530              0.188          not printed
+``eight_layers``           1,107            0.020          40
+``mixed_eight_four``       806              0.027          205
+``overtake_five_layers``   11,676           0.026          57
+``agree``                  281              0.349          0
+=========================  ===============  =============  ==================
+
+In ``overtake_five_layers`` 102 vectors of four QPSK layers had a
+five-layer vector reserved behind them before their own record, which is the
+case of ER-01. None of them, and none of the 163 such vectors of
+``mixed_eight_four``, would have exceeded a bound that charges later vectors
+only when they are written first. The harness prints both counts.
+
+Deliberate test bug
+~~~~~~~~~~~~~~~~~~~
+
+To show that the bound check catches a starved vector, we applied one bug
+to a copy of the RTL, built ``pra_sim`` from the copy and ran it once. The
+product RTL has no such switch.
+
+==================================  ======================================
+item                                value
+==================================  ======================================
+bug                                 ``pra_stage_ctrl`` holds ``tok_valid_o``
+                                    low for 5,000 cycles for the token of
+                                    group 2, RE 5 leaving the stage of
+                                    depth 1
+run                                 ``--vectors 64 --gap 60``, seed 3
+result                              FAIL, group 2 RE 5 on engine 1 written
+                                    after 5,342 cycles against its bound of
+                                    3,767
+other checks                        0 LLR mismatches, no other failure
+==================================  ======================================
+
+The input gaps keep the engines lightly loaded, so few older vectors are in
+C(v). Under full load C(v) holds up to 10 vectors and the bound of a
+four-layer 64-QAM vector reaches about 20,000 cycles, so a starve of a few
+thousand cycles is caught only at light load.
 
 The throughput run (``make throughput``, 4,096 vectors, seed 11) gives these
-figures on the design as it stands.
+figures on the design as it stands, with the PC block of 19 stages.
 
 ======================================  ===========================
 figure                                  value
 ======================================  ===========================
 LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
-cycles per vector per engine, average   51.23 against 45 (MISS)
-cycles per vector, all engines          12.81
-input beats refused (TREADY low)        41,277 cycles for 10,240 beats
-engine input queue full                 about 88 percent of the window
+cycles per vector per engine, average   49.40 against 45 (MISS)
+cycles per vector, all engines          12.35
+input beats refused (TREADY low)        39,421 cycles for 10,240 beats
+engine input queue full                 about 70 percent of the window
 ROB high-water mark                     48
-largest dispatch-to-write latency       623 cycles
+largest dispatch-to-write latency       605 cycles
+largest latency over its bound B(v)     0.225
+engine at its limit of 7 vectors        4,072 times
 ======================================  ===========================
 
 The input queue of every engine was full most of the time, so the engines
-set the rate and the ingress waited on them.
+set the rate and the ingress waited on them. With the PC block of 22 stages
+the same run gave 51.23 cycles per vector per engine and 73.3, 77.3, 84.2
+and 56.0 bank-cycles per vector in stages 0 to 3. The three stages saved
+about 3.5 bank-cycles in each of the first three stages. The banks stay
+within the 90-cycle budget in every stage, so the rate is still set by the
+time a vector keeps one of the two vids of its stage.
 
 ==========  ==================  ==================  ================================
 stage       survivors (model,   examined (model,    bank-cycles per vector
             RTL)                RTL)                (budget 90)
 ==========  ==================  ==================  ================================
-0           1.00, 1.00          14.92, 14.92        73.3
-1           4.59, 4.59          45.37, 45.37        77.3
-2           10.54, 10.54        89.39, 89.39        84.2
-3           18.48, 18.48        144.64, 144.64      56.0
+0           1.00, 1.00          14.92, 14.92        69.7
+1           4.59, 4.59          45.37, 45.37        74.3
+2           10.54, 10.54        89.39, 89.39        81.2
+3           18.48, 18.48        144.64, 144.64      56.1
 ==========  ==================  ==================  ================================
 
-At smaller groups (256 vectors, seed 11) the factorization sets the rate, as
-the group-pipeline note predicts.
+At smaller groups (256 vectors, seed 11, measured with the PC block of 22
+stages and not rerun since) the factorization sets the rate, as the
+group-pipeline note predicts.
 
 ==========  ======================  ===============================
 group size  cycles per vector       cycles per vector per engine

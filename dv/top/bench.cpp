@@ -453,8 +453,9 @@ int Bench::run() {
   std::printf("\nstage limit of %d vectors reached %ld times over the engines\n", kStageLimit, stages_full_);
   std::printf("latency bound: %ld vectors checked, largest latency %ld cycles, largest latency / bound %.3f\n",
               bound_.checked(), bound_.largest_latency(), bound_.largest_ratio());
-  std::printf("               %ld vectors of up to four layers with a longer one reserved behind them\n",
-              bound_.overtaken());
+  std::printf("               %ld vectors of up to four layers with a longer one reserved behind them,\n"
+              "               %ld of them over the bound that charges later vectors only when written first\n",
+              bound_.overtaken(), bound_.over_without_rule());
   std::printf("\ncycles simulated: %ld\n", dut_.cycle());
   if (failures_.empty()) {
     std::printf("pra_sim: PASS\n");

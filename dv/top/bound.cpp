@@ -89,12 +89,16 @@ void LatencyBound::write(int engine, const EnginePorts& port, long cycle) {
   const bool charge_all = self->long_vector || self->extra || later_long;
   overtaken_ += !self->long_vector && later_long;
   long bound = self->own + self->older;
+  long narrow = bound;  // without charging every later vector for a longer one
   for (auto later = self + 1; later != list.end(); ++later) {
-    if (charge_all || (later->written && later->write < cycle)) bound += later->own;
+    const bool ahead = later->written && later->write < cycle;
+    if (charge_all || ahead) bound += later->own;
+    if (self->long_vector || self->extra || ahead) narrow += later->own;
   }
 
   const long latency = cycle - self->alloc;
   ++checked_;
+  over_without_rule_ += self->plan >= 0 && latency > narrow;
   largest_latency_ = std::max(largest_latency_, latency);
   if (self->plan >= 0 && bound > 0) largest_ratio_ = std::max(largest_ratio_, static_cast<double>(latency) / bound);
   const int seq = static_cast<int>(field(&port.llr_low, kRecSeqLow, kSeqW));

@@ -22,6 +22,7 @@ class LatencyBound {
 
   long checked() const { return checked_; }
   long overtaken() const { return overtaken_; }
+  long over_without_rule() const { return over_without_rule_; }
   long largest_latency() const { return largest_latency_; }
   double largest_ratio() const { return largest_ratio_; }
   const std::vector<std::string>& problems() const { return problems_; }
@@ -50,6 +51,7 @@ class LatencyBound {
   std::array<std::deque<Entry>, kEngines> entries_;
   long checked_ = 0;
   long overtaken_ = 0;  // short vectors with a longer one reserved in their window
+  long over_without_rule_ = 0;  // vectors only the longer-vector rule keeps within bound
   long largest_latency_ = 0;
   double largest_ratio_ = 0.0;
   std::vector<std::string> problems_;
