@@ -116,8 +116,8 @@ An attempt whose report shows no stored child is empty.
 
 * After an empty first attempt the stage doubles ``radius`` and ``seg_step``
   (saturating at 2^24 - 1), counts a retry and runs steps 3 to 5 again on the
-  same input bank, without a new context read. The doubled values stay with the token for the rest of
-  the vector.
+  same input bank, without a new context read. The doubled values stay with
+  the token for the rest of the vector.
 * After an empty second attempt the stage counts a fallback, sets
   ``nearest`` and runs steps 3 to 5 once more, with the sorter configuration
   radius set to ``radius0`` and the fetch in best-only mode, so that the one
@@ -170,26 +170,24 @@ budget of 90 for two banks in 45 cycles per vector. The next stage's fetch
 of 32 survivors ends before its first child, so K does not add here. A
 context grant delayed by more than 5 cycles puts the pair over the budget.
 
-The sum leaves out the time a stage waits for its own previous vector. In a
-directed engine run with four 64-QAM layers, K = 32, l = 16, r = 0.16 and
-whitened noise of variance 0.01 on a synthetic channel (l_tt = 0.139), the
-engine took 53 cycles per vector, and the banks of stages 0 to 3 stayed
-claimed for 71, 78, 94 and 71 cycles per vector. The last stage examined
-about 250 points per vector and still sets the rate. Its PS blocks are no
-longer saturated, so the rate is now set by the time a vector holds its vid
-in the last stage, which is about 100 cycles:
+The sum leaves out the time a stage waits for its own previous vector. The
+throughput run (``make throughput``, 4,096 vectors, seed 11) measures 49.40
+cycles per vector per engine, with the banks of stages 0 to 3 claimed for
+69.7, 74.3, 81.2 and 56.1 cycles per vector, all within the budget. The rate
+is therefore set by the time a vector holds its vid, which is about 100
+cycles in the busiest stage:
 
-* fetch of about 29 survivors, about 38 cycles,
+* the fetch of up to K survivors, about 38 cycles at K = 32,
 * last survivor to the attempt report, about 49 cycles (19 in the PC block,
   the rest in the PS blocks' backlog and tail),
 * report, close, token hand-over, context read and attempt start, about 11
   cycles.
 
-Two vids share that span, so the stage gives about 50 cycles per vector,
-and stage 2 is sometimes late with the next token. This misses the 45-cycle
-target. Further gains have to shorten the fetch or the extend latency, or
-let a vid take its next token before its previous vector has left. The
-harness reports the measured occupancy per stage.
+These spans come from a directed engine run on the PC block of 22 stages,
+less its three stages, and were not measured again. Two vids share the span,
+so a stage gives about 49 cycles per vector, which misses the 45-cycle
+target. The redesign described at the end of this note lets a stage hold
+more vectors than it has output banks, so that the banks set the rate.
 
 Latency bound
 -------------
