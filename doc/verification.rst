@@ -329,8 +329,9 @@ Results
 Every top-level test of the plan above passed with ``SEED=3``
 (``make run-top-<name>``), with zero LLR mismatches and every vector within
 its latency bound. ``unit-pra_extend``, ``unit-pra_asort``,
-``unit-pra_engine`` and ``test_top_factor`` passed as well. The other unit
-and Python tests were not rerun after the PC block was shortened.
+``unit-pra_engine`` and ``test_top_factor`` passed as well, and ``make
+lint`` and ``make elab`` are clean. The other unit and Python tests were not
+rerun after the PC block was shortened.
 
 =========================  ===============  =============  ==================
 test                       largest latency  latency over   stage limit
