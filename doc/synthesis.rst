@@ -139,8 +139,21 @@ Not run
 The ``pra_extend`` figures above are from the PC block of 22 stages. The
 block now has 19 stages (the CORDIC takes iterations 0 and 1 in one stage,
 mag leaves the gain product in the same stage, and the square root forms
-two bits in its first stage), and it has not been synthesized since. S5,
-S16 and S17 carry the most logic and must be checked first.
+two bits in its first stage). ``pra_extend`` has not been synthesized since.
+``make synth UNIT=pra_pc`` ran the PC block alone.
+
+================  ============  ==========  =================
+unit              cells         area        worst setup slack
+================  ============  ==========  =================
+``pra_pc``        95,060        12,403      -176.8
+================  ============  ==========  =================
+
+The worst setup path starts at the input ``token_room_i[1]`` after its 666
+ps input delay, runs through the dealer and the ``advance`` enable and then
+down a ``MAJx2`` carry chain into ``u_cordic.x_q[3]``. It is the same
+input-to-register path through ``advance`` as the worst path of
+``pra_extend`` above. The report gives only the worst path of each group, so
+the register-to-register slack of S5, S16 and S17 is still not known.
 
 Place and route was not started. ``pra_llr`` passed the memory check and
 the Yosys passes, but ABC had not finished mapping its 272,000 generic gates
