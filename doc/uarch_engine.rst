@@ -116,8 +116,8 @@ An attempt whose report shows no stored child is empty.
 
 * After an empty first attempt the stage doubles ``radius`` and ``seg_step``
   (saturating at 2^24 - 1), counts a retry and runs steps 3 to 5 again on the
-  same input bank, without a new context read. The doubled values stay with the token for the rest of
-  the vector.
+  same input bank, without a new context read. The doubled values stay with
+  the token for the rest of the vector.
 * After an empty second attempt the stage counts a fallback, sets
   ``nearest`` and runs steps 3 to 5 once more, with the sorter configuration
   radius set to ``radius0`` and the fetch in best-only mode, so that the one
@@ -161,42 +161,101 @@ placement and close until readable                  4
 token hand-over to the next stage                   2
 context read, grant to response                     3 to 22
 attempt set-up and fetch start to first survivor    5
-first survivor to first child in ``pra_extend``     37
+first survivor to first child in ``pra_extend``     34
 release after the first child                       1
 ==================================================  ============
 
-That is about 85 cycles when the context port grants at once, against the
+That is about 82 cycles when the context port grants at once, against the
 budget of 90 for two banks in 45 cycles per vector. The next stage's fetch
 of 32 survivors ends before its first child, so K does not add here. A
 context grant delayed by more than 5 cycles puts the pair over the budget.
 
-The sum leaves out the time a stage waits for its own previous vector. In a
-directed engine run with four 64-QAM layers, K = 32, l = 16, r = 0.16 and
-whitened noise of variance 0.01 on a synthetic channel (l_tt = 0.139), the
-engine took 53 cycles per vector, and the banks of stages 0 to 3 stayed
-claimed for 71, 78, 94 and 71 cycles per vector. The last stage examined
-about 250 points per vector and still sets the rate. Its PS blocks are no
-longer saturated, so the rate is now set by the time a vector holds its vid
-in the last stage, which is about 100 cycles:
+The sum leaves out the time a stage waits for its own previous vector. The
+throughput run (``make throughput``, 4,096 vectors, seed 11) measures 49.40
+cycles per vector per engine, with the banks of stages 0 to 3 claimed for
+69.7, 74.3, 81.2 and 56.1 cycles per vector, all within the budget. The rate
+is therefore set by the time a vector holds its vid, which is about 100
+cycles in the busiest stage:
 
-* fetch of about 29 survivors, about 38 cycles,
-* last survivor to the attempt report, about 52 cycles (22 in the PC block,
+* the fetch of up to K survivors, about 38 cycles at K = 32,
+* last survivor to the attempt report, about 49 cycles (19 in the PC block,
   the rest in the PS blocks' backlog and tail),
 * report, close, token hand-over, context read and attempt start, about 11
   cycles.
 
-Two vids share that span, so the stage gives about 50 cycles per vector,
-and stage 2 is sometimes late with the next token. This misses the 45-cycle
-target. Further gains have to shorten the fetch or the extend latency, or
-let a vid take its next token before its previous vector has left. The
-harness reports the measured occupancy per stage.
+These spans come from a directed engine run on the PC block of 22 stages,
+less its three stages, and were not measured again. Two vids share the span,
+so a stage gives about 49 cycles per vector, which misses the 45-cycle
+target. The redesign described at the end of this note lets a stage hold
+more vectors than it has output banks, so that the banks set the rate.
 
 Latency bound
 -------------
 
 The bound runs from dispatch (the ROB allocation) to the ROB write. The LLR
-unit never waits on the ROB, so no output stall cycle falls inside it. For a
-vector with K survivors, l segments, n layers and a extra attempts
+unit never waits on the ROB, so no output stall cycle falls inside it. There
+are two bounds. The harness checks the tight one, B(v), for every vector of
+every top-level run. The ROB checks a coarse one as a hang detector.
+
+For a vector v with K survivors, l segments and n layers, let a_t be its
+attempts at depth t (one plus its retries and fallbacks there), f_t the
+survivors sent to ``pra_extend`` over those attempts, e_t the points they
+examined, failing points included, and R_t the rings of the QAM order of
+depth t (1, 3, 9 or 32). Then
+
+* D_t = a_t * (K + l + 128) + 2 * e_t + (f_t + a_t) * (R_t + 2) is depth t,
+* T(v) = D_0 + ... + D_{n-1} + K + 64 is the vector's own time,
+* B(v) = T(v) + the sum of T(u) over every u in C(v).
+
+An attempt fetches at most K paths from l segments, and a fallback reads
+them all in best-only mode. A PSK unit never takes more than two cycles per
+examined point and one select cycle per ring, and a survivor adds its end
+markers, so 2 e + R + 2 bounds one survivor in its PS block. We sum this
+over every survivor of the depth instead of taking the busiest PS block,
+because the model gives the counts per depth. The 128 cycles cover the
+context read behind all 20 requesters, the extend set-up and pipeline, the
+fetch start, placement, close and token hand-over. K + 64 is the LLR unit's
+walk at one leaf a cycle, its context read and its pipeline.
+
+C(v) holds the other vectors of v's engine that can hold v up:
+
+* every vector whose slot was reserved before v's and was not yet written
+  when v's slot was reserved (at most 10, up to 3 in the queue and 7 in the
+  stages),
+* every vector whose slot was reserved after v's and was written before v's
+  record,
+* every vector whose slot was reserved after v's and before v's record was
+  written, when v has more than four layers, when v made an extra attempt,
+  or when any vector of more than four layers was reserved in that window.
+
+In every cycle in which v does not work it waits, and the chain of waits
+ends at a vector that works and is ahead of v in the order of a stage, of
+the queue or of the LLR unit. A younger vector of up to four layers that
+gets ahead of v, by entering at a later stage, stays ahead of it in every
+later stage and in the LLR unit, so it is written before v. A younger vector
+of 5 to 7 layers also enters ahead of older vectors still upstream, at stage
+8 - n, but it then recirculates and can be written after v while it holds a
+stage that v needs. For example, v with four QPSK layers, K = 1 and l = 1 is
+followed on its engine by six vectors of five 256-QAM layers at K = 64. They
+enter at stage 3, the first of them hold stage 0 for hundreds of cycles, and
+the next take stage 3 ahead of v, so v leaves stage 3 only after them
+although all six are written after it. That is why the third rule charges
+every later vector when one of more than four layers is reserved in v's
+window. With a retry or fallback of v the vector set up behind it can run
+ahead, and it is charged by the same rule. Each cycle of v's latency is thus
+charged to one working cycle of v or of a vector of C(v). The argument is
+not a proof, and the check in every run is what backs it.
+
+The harness forms T(v) from the model's per-depth counts (fetched, examined,
+retries and fallbacks) and takes the reservations and writes from the
+engines' vector handshakes and record outputs, which are the ROB's
+``rob_alloc_i`` and ``wr_valid_i``. A latency above B(v) fails the run, and
+so does a write or a reservation that it cannot match to a vector of the
+stream. For four 64-QAM layers at K = 32 and l = 16, T is about 1,800
+cycles.
+
+The coarse bound of the ROB uses worst-case counts. For a vector with K
+survivors, l segments, n layers and a extra attempts
 
 * S(K, l) = 576 * ceil(K / 8) + K + l + 128 is one attempt at one depth,
 * L(K) = K + 64 is the LLR unit,
@@ -204,30 +263,19 @@ vector with K survivors, l segments, n layers and a extra attempts
 * W = (``Cfg.rob_depth`` + 16) * T(``Cfg.max_k``, ``Cfg.max_segments``,
   ``Cfg.max_layers``, 2 * ``Cfg.max_layers``) covers waiting behind other
   vectors,
-* the bound is B = T(K, l, n, a) + W.
+* the coarse bound is T(K, l, n, a) + W.
 
 S takes 576 cycles per survivor in a PS block, because a survivor examines at
 most every point of its constellation (256) at one point every two cycles in
-one PSK unit, plus its end markers. The 128 fixed cycles cover the context
-read behind all 20 requesters, the extend set-up and pipeline, the fetch
-start, placement, close and token hand-over. L(K) allows one read cycle per
-leaf, the worst case of the LLR unit's two-a-cycle walk, plus its context
-read and pipeline. W charges every vector that can share the engine with
-this one (every other vector of its ROB bank, and up to two per stage pass
-that are admitted behind it and met in a stage) with a full eight-depth
-vector at the largest K and l and two extra attempts per depth, which is the
-most a depth can take (one retry and one fallback). With the full build W is
-3,702,784 cycles.
-
-T alone is the bound for a vector that finds its engine empty. For four
-64-QAM layers at K = 32 and l = 16 with no retry it is 10,016 cycles, far
-above the latency of such a vector on an idle engine (about 300 cycles),
-because S assumes the worst examination count.
+one PSK unit, plus its end markers. W charges every vector that can share
+the engine with this one with a full eight-depth vector at the largest K and
+l and two extra attempts per depth, which is the most a depth can take (one
+retry and one fallback). With the full build W is 3,702,784 cycles.
 
 The ROB measures each latency with a free-running 32-bit cycle counter taken
 at the allocation and at the write. For a write in cycle t the comparison
-with B is made in cycle t + 2, and a violation pulses ``late_o`` in cycle
-t + 3 and fires an assertion.
+with the coarse bound is made in cycle t + 2, and a violation pulses
+``late_o`` in cycle t + 3 and fires an assertion.
 
 Reorder buffer
 --------------
@@ -428,9 +476,59 @@ Assertions
 ----------
 
 * Every reserved slot leaves the ROB once, in dispatch order, and its write
-  meets the latency bound.
+  meets the coarse latency bound.
 * An LLR write hits a reserved slot that is not yet full.
 * An engine holds at most ``Cfg.engine_max_vectors`` vectors in its stages.
 * Payloads are stable while valid is high and ready is low, on the token
   ports, the ROB output and the stream.
 * A nearest-point attempt stores exactly one child.
+* Every sorter is ready whenever its stage offers it a configuration. A
+  set-up of a vid starts at least one cycle after the last beat of that vid
+  has left the sorter pipeline, and no close is pending for a vid in set-up.
+
+Not built yet
+-------------
+
+The engine redesign below is specified and reviewed but not in the RTL. Of
+its parts only the shorter PC block (19 stages, see the extend note) is
+built. It aims at the 45-cycle target by letting a stage hold more vectors
+than it has output banks, so that the banks set the rate.
+
+* Each stage has ``Cfg.stage_contexts`` (4) vector contexts, taken in turn,
+  and tokens leave a stage in the order they entered it. Output banks are
+  given out in the same order, and each sorter bank keeps one owner context
+  and one next owner. A child is written only into a bank its context owns
+  and waits in S1 otherwise.
+* A first attempt starts only when the previous attempt of the stage has
+  sent its last survivor, no started vector of the stage still waits for its
+  own bank, the vector two places earlier (which writes the same bank) has
+  left or passed a point, and no retry or fallback of an older vector waits.
+  A retry or fallback goes ahead of every first attempt, so at most one
+  younger attempt lies between two attempts of a vector.
+* The input bank is released on the first passing point of the attempt
+  (``pass_o`` of ``pra_extend``) once the fetch has sent its last survivor.
+* ``pra_ctx_store`` broadcasts every row it loads, and each stage keeps the
+  rows it can need in its own row memory (8 rows of about 390 bits), so
+  only the LLR units still use the shared context port.
+* The queue admits at most 11 vectors into the stages, and at most 7 while
+  the head vector or any vector in the stages has more than four layers. A
+  cycle of waits must hold two vectors in every stage, so 7 keeps the loop
+  free of deadlock, and 11 comes from the ROB bank of 16.
+* The fallback survivor is the best path of the first two attempts, copied
+  into the context, and nearest-point mode travels in the attempt word.
+* The harness bound B(v) above covers it as well. Its fixed parts only get
+  shorter, and up to 14 older vectors can then be in C(v).
+
+From the measured survivor and examination counts we estimate stage 2 at 79
+bank-cycles per vector and stage 3 at 64, about 39.5 cycles per vector per
+engine. These points are still open:
+
+* the deadlock count of eight vectors for a stage full of vectors that all
+  wait for their banks,
+* the 67-survivor capacity of the PC block and PS queues, which must also
+  count the eoa tokens of older attempts and the bubbles of a stalled PC
+  pipeline,
+* whether four context slots suffice with up to 60 vectors in flight,
+* the area of the row memories (about 50 kbit of flops over four engines)
+  and of the four PC table sets,
+* the per-stage occupancy, which only the built design can measure.

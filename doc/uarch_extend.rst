@@ -83,7 +83,8 @@ CORDIC
 ------
 
 The CORDIC runs in vectoring mode on the first quadrant and has 12
-iterations, one per pipeline stage.
+iterations. The pipeline takes iterations 0 and 1 together and the others
+one per stage, with the results defined by these steps.
 
 #. x_0 = abs(Pc.re) << 2 and y_0 = abs(Pc.im) << 2 (20 fraction bits, signed 30
    bits), z_0 = 0 (signed, 2^20 units per turn).
@@ -102,6 +103,14 @@ iterations, one per pipeline stage.
    iterations.
 
 Pc = 0 gives a defined angle through the same steps.
+
+Iterations 0 and 1 need no shifted remainder, so they are formed in one
+stage without changing any result. With a = abs(Pc.re) and b = abs(Pc.im),
+y_0 >= 0 always, so x_1 = 4 (a + b) and y_1 = 4 (b - a) are even and both
+shifts of iteration 1 are exact. When b >= a, x_2 = 2 a + 6 b,
+y_2 = 2 b - 6 a and z_2 = A_0 + A_1. Otherwise x_2 = 6 a + 2 b,
+y_2 = 6 b - 2 a and z_2 = A_0 - A_1. The stage forms both pairs from the
+absolute values and the compare b >= a selects one.
 
 Ring reach test and k0
 ----------------------
@@ -186,17 +195,25 @@ S1         products l_tj x_j by shift and add, D
 S2         four partial sums of up to four terms per part
 S3         Pc at 22 fraction bits
 S4         Pc rounded to s5.18
-S5         l * Pc, Pc.re^2, Pc.im^2, nearest compares, CORDIC fold
-S6         q, pc2, nearest point, CORDIC iteration 0
-S7 to S17  CORDIC iterations 1 to 11
-S18        angle, product x_12 * 39797
-S19        mag
-S20        R_k compares
-S21        k0 and reach mask, token to the dealer
+S5         l * Pc, Pc.re^2, Pc.im^2, nearest compares, CORDIC
+           iterations 0 and 1
+S6         q, pc2, nearest point, CORDIC iteration 2
+S7 to S15  CORDIC iterations 3 to 11
+S16        angle, mag as one product with the rounding term
+S17        mag - s, mag + s and the R_k compares
+S18        k0 and reach mask, token to the dealer
 =========  =======================================================
 
-The integer square root runs beside it, one result bit a stage from S2 to
-S17. The dealer sends survivor n of an attempt to the input queue (two
+S16 adds 2^23 as one more partial product of the gain multiply, so mag
+leaves the product's final adder. The integer square root runs beside the
+CORDIC. It forms its first two result bits together in S2, where the
+partial remainder is still narrow, and one bit a stage from S3 to S16. The
+arithmetic of every value is the one defined above, so the children and
+their order do not depend on the pipeline depth. S5, S16 and S17 carry the
+most logic. We estimate them at 1.4 to 1.8 ns against the 2.22 ns clock, and
+they have not been synthesized yet (``make synth UNIT=pra_extend``).
+
+The dealer sends survivor n of an attempt to the input queue (two
 entries) of block n mod P and waits while that queue is full, so stalls never
 change the dealing.
 After the last survivor it places an eoa token in every queue, in a cycle
@@ -243,10 +260,10 @@ Latency and throughput
 =====================================================  ==================
 item                                                   value
 =====================================================  ==================
-survivor accepted to token dealt                       22 cycles
+survivor accepted to token dealt                       19 cycles
 token dealt to its first point selected                9 cycles
 point selected to child valid at the output            6 cycles
-survivor accepted to first child valid, idle stage     37 cycles
+survivor accepted to first child valid, idle stage     34 cycles
 survivors taken by the PC block                        1 a cycle
 points examined by one PSK unit, both sides open       up to 1 a cycle
 points examined by one PSK unit, one side open         1 every 2 cycles
@@ -274,3 +291,21 @@ Assertions
 * Points examined per survivor never exceed the constellation size.
 * No queue overflows or underflows, and no stage vector overwrites a vid in
   use.
+
+Not built yet
+-------------
+
+The engine redesign gives ``pra_extend`` the tables of four contexts instead
+of two vids. These parts are specified but not in the RTL.
+
+* The stage vector is sent once per vector, and an attempt word (context,
+  radius, nearest) comes with the start of every attempt, without a ready.
+* Nearest-point mode is selected per attempt from the attempt word, because
+  a fallback turns it on between two attempts of one context. A
+  nearest-point attempt then reports exactly one child and one examined
+  point, and an assertion checks it.
+* ``pass_o[c]`` is high in the cycle after a compare in which a point of an
+  attempt of context c passed, so the stage can release its input bank
+  before the child reaches the sorter.
+* A survivor of context c waits only 4 cycles after its stage vector,
+  because the ring radii are needed no earlier than S17.

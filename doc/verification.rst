@@ -40,11 +40,19 @@ outputs and takes the rising edge.
   and checks its beats as the downlink section below describes. In an
   uplink run it must stay idle.
 
+The harness also checks the latency bound B(v) of the engine note for every
+vector. It takes each vector's reservation from the vector handshake at its
+engine, finds the vector by its group number and RE, forms T(v) from the
+model's counts per depth, and checks the latency when the engine writes the
+record. It also counts how often an engine reaches its limit of 7 vectors in
+the stages.
+
 The model starts with every flop and memory at a random value
 (``+verilator+rand+reset+2``) and with assertions on. An assertion failure,
-an LLR mismatch, a protocol error, an APB error, a missing record, 20,000
-cycles without progress or the overall cycle limit each fail the run with exit
-code 1.
+an LLR mismatch, a protocol error, an APB error, a missing record, a vector
+over its latency bound, a reservation or write that cannot be matched to a
+vector of the stream, 20,000 cycles without progress or the overall cycle
+limit each fail the run with exit code 1.
 
 Downlink
 ~~~~~~~~
@@ -206,12 +214,15 @@ option                          meaning
 ==============================  ==================================================
 ``--variant inline``            the streaming build. ``lookaside`` is handed to
                                 ``pra_sim_lookaside``, see below
-``--rx``, ``--layers``          antennas and layers (64 and 4)
+``--rx``                        antennas (64)
+``--layers``                    layers (4)
 ``--qam``                       QAM order per layer, for example ``64,64,64,64``.
                                 Sets separated by ``/`` are used by turns, one per
                                 group
 ``--k``, ``--segments``         K and l (32 and 16)
 ``--alpha``                     radius constant (0.25)
+``--layers``, ``--k``,          values separated by ``/`` are used by turns,
+``--segments``, ``--alpha``     one per group, for example ``--layers 8/4``
 ``--esn0``                      Es/N0 in dB (20)
 ``--vectors``, ``--group``      REs in all and per group (64 and 16)
 ``--seed``                      stimulus and random initial state
@@ -231,6 +242,8 @@ option                          meaning
 ``--noise-free``                no noise, and any bit error fails the run
 ``--slow-group``                the first five groups are slow groups
 ``--require-throughput``        a throughput miss fails the run
+``--require-full N``            fewer than N times an engine at its limit of
+                                vectors in the stages fails the run
 ``--dump FILE``                 context dump for the NumPy check
 ``--dl``                        every group is a downlink group
 ``--mix``                       uplink and downlink groups by turns
@@ -324,6 +337,18 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
      - eight 64-QAM layers, 64 vectors at full rate
      - recirculation and the admission limit that keeps the stage loop free
        of deadlock
+   * - ``mixed_eight_four``
+     - 768 vectors at full input rate, groups of eight and of four 64-QAM
+       layers by turns, 40 percent output backpressure, at least 20 times an
+       engine at its stage limit
+     - the admission limit filled many times with recirculating and
+       four-layer vectors mixed, no deadlock within the watchdog, the
+       latency bound under both
+   * - ``overtake_five_layers``
+     - groups of 8 REs by turns with four QPSK layers at K = 1 and l = 1,
+       and with five 256-QAM layers at K = 64, l = 16 and alpha = 2
+     - the dispatch sequence of ER-01, five-layer vectors entering at stage
+       3 ahead of older four-layer vectors, with the latency bound check
    * - ``group_size_1``
      - groups of one RE
      - DR-08, rate at group size 1
@@ -434,40 +459,95 @@ in the first cycle after each reset.
 Results
 -------
 
-Every test of the plan above passed with ``SEED=3``, with zero LLR
-mismatches. The list takes about 85 seconds of one core.
+Every top-level test of the plan above passed with ``SEED=3``
+(``make run-top-<name>``), with zero LLR mismatches and every vector within
+its latency bound. ``unit-pra_extend``, ``unit-pra_asort``,
+``unit-pra_engine`` and ``test_top_factor`` passed as well, and ``make
+lint`` and ``make elab`` are clean. The other unit and Python tests were not
+rerun after the PC block was shortened.
+
+=========================  ===============  =============  ==================
+test                       largest latency  latency over   stage limit
+                           (cycles)         bound, worst   reached (times)
+=========================  ===============  =============  ==================
+``throughput_short``       530              0.188          not printed
+``eight_layers``           1,107            0.020          40
+``mixed_eight_four``       806              0.027          205
+``overtake_five_layers``   11,676           0.026          57
+``agree``                  281              0.349          0
+=========================  ===============  =============  ==================
+
+In ``overtake_five_layers`` 102 vectors of four QPSK layers had a
+five-layer vector reserved behind them before their own record, which is the
+case of ER-01. None of them, and none of the 163 such vectors of
+``mixed_eight_four``, would have exceeded a bound that charges later vectors
+only when they are written first. The harness prints both counts.
+
+Deliberate test bug
+~~~~~~~~~~~~~~~~~~~
+
+To show that the bound check catches a starved vector, we applied one bug
+to a copy of the RTL, built ``pra_sim`` from the copy and ran it once. The
+product RTL has no such switch.
+
+==================================  ======================================
+item                                value
+==================================  ======================================
+bug                                 ``pra_stage_ctrl`` holds ``tok_valid_o``
+                                    low for 5,000 cycles for the token of
+                                    group 2, RE 5 leaving the stage of
+                                    depth 1
+run                                 ``--vectors 64 --gap 60``, seed 3
+result                              FAIL, group 2 RE 5 on engine 1 written
+                                    after 5,342 cycles against its bound of
+                                    3,767
+other checks                        0 LLR mismatches, no other failure
+==================================  ======================================
+
+The input gaps keep the engines lightly loaded, so few older vectors are in
+C(v). Under full load C(v) holds up to 10 vectors and the bound of a
+four-layer 64-QAM vector reaches about 20,000 cycles, so a starve of a few
+thousand cycles is caught only at light load.
 
 The throughput run (``make throughput``, 4,096 vectors, seed 11) gives these
-figures on the design as it stands.
+figures on the design as it stands, with the PC block of 19 stages.
 
 ======================================  ===========================
 figure                                  value
 ======================================  ===========================
 LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
-cycles per vector per engine, average   51.23 against 45 (MISS)
-cycles per vector, all engines          12.81
-input beats refused (TREADY low)        41,277 cycles for 10,240 beats
-engine input queue full                 about 88 percent of the window
+cycles per vector per engine, average   49.40 against 45 (MISS)
+cycles per vector, all engines          12.35
+input beats refused (TREADY low)        39,421 cycles for 10,240 beats
+engine input queue full                 about 70 percent of the window
 ROB high-water mark                     48
-largest dispatch-to-write latency       623 cycles
+largest dispatch-to-write latency       605 cycles
+largest latency over its bound B(v)     0.225
+engine at its limit of 7 vectors        4,072 times
 ======================================  ===========================
 
 The input queue of every engine was full most of the time, so the engines
-set the rate and the ingress waited on them.
+set the rate and the ingress waited on them. With the PC block of 22 stages
+the same run gave 51.23 cycles per vector per engine and 73.3, 77.3, 84.2
+and 56.0 bank-cycles per vector in stages 0 to 3. The three stages saved
+about 3.5 bank-cycles in each of the first three stages. The banks stay
+within the 90-cycle budget in every stage, so the rate is still set by the
+time a vector keeps one of the two vids of its stage.
 
 ==========  ==================  ==================  ================================
 stage       survivors (model,   examined (model,    bank-cycles per vector
             RTL)                RTL)                (budget 90)
 ==========  ==================  ==================  ================================
-0           1.00, 1.00          14.92, 14.92        73.3
-1           4.59, 4.59          45.37, 45.37        77.3
-2           10.54, 10.54        89.39, 89.39        84.2
-3           18.48, 18.48        144.64, 144.64      56.0
+0           1.00, 1.00          14.92, 14.92        69.7
+1           4.59, 4.59          45.37, 45.37        74.3
+2           10.54, 10.54        89.39, 89.39        81.2
+3           18.48, 18.48        144.64, 144.64      56.1
 ==========  ==================  ==================  ================================
 
-At smaller groups (256 vectors, seed 11) the factorization sets the rate, as
-the group-pipeline note predicts.
+At smaller groups (256 vectors, seed 11, measured with the PC block of 22
+stages and not rerun since) the factorization sets the rate, as the
+group-pipeline note predicts.
 
 ==========  ======================  ===============================
 group size  cycles per vector       cycles per vector per engine

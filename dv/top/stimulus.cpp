@@ -154,7 +154,8 @@ Stimulus::Stimulus(const Options& options) : options_(options) {
 
 void Stimulus::make_group(GroupPlan& plan, std::mt19937_64& rng) {
   std::normal_distribution<double> normal(0.0, 1.0);
-  const int layers = options_.layers;
+  const size_t pick = static_cast<size_t>(plan.index);
+  const int layers = options_.layer_list[pick % options_.layer_list.size()];
   const int rx = options_.rx;
   const std::vector<pra::Qam>& set = options_.qam_sets[plan.index % options_.qam_sets.size()];
 
@@ -162,9 +163,10 @@ void Stimulus::make_group(GroupPlan& plan, std::mt19937_64& rng) {
   job.n_rx = rx;
   job.n_layers = layers;
   for (int layer = 0; layer < pra::kMaxLayers; ++layer) job.qam[layer] = set[std::min<size_t>(layer, set.size() - 1)];
-  job.k = options_.k;
-  job.segments = options_.segments;
-  job.alpha = alpha_raw_;
+  job.k = options_.k_list[pick % options_.k_list.size()];
+  job.segments = options_.segment_list[pick % options_.segment_list.size()];
+  const double alpha = options_.alpha_list[pick % options_.alpha_list.size()];
+  job.alpha = static_cast<uint16_t>(std::clamp(std::lround(alpha * 256.0), 1L, 65535L));
   job.n0 = n0_raw_;
   job.gain = static_cast<uint16_t>(std::clamp(std::lround(options_.gain * 4096.0), 1L, 65535L));
   job.group_size = options_.group;
