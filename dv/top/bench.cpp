@@ -302,7 +302,8 @@ void Bench::check_registers(int phase) {
     if (plan.framing_errors > 0) framing_seq = plan.job.seq;
     if (plan.rank_case && plan.re_count > 0) {
       ++rank_cases;
-      if (!plan.group.ctx.rank_deficient) fail("group " + std::to_string(plan.index) + " has two equal columns but the model did not flag it");
+      const bool flagged = plan.job.downlink ? plan.precoded.ctx.rank_deficient : plan.group.ctx.rank_deficient;
+      if (!flagged) fail("group " + std::to_string(plan.index) + " has two equal columns but the model did not flag it");
     }
   }
 

@@ -1,6 +1,5 @@
 #include <cstdio>
 #include <memory>
-#include <string>
 
 #include "bench.h"
 #include "options.h"
@@ -34,9 +33,10 @@ int main(int argc, char** argv) {
   if (options.slow_group) std::printf(", slow groups");
   std::printf("\n");
   if (options.dl || options.mix) {
-    std::printf("         %s groups, %d antennas, condition number %s, backpressure %d%% on m_axis_dl%s\n",
-                options.dl ? "downlink" : "uplink and downlink", options.tx,
-                options.cond > 0.0 ? std::to_string(options.cond).c_str() : "i.i.d.", options.dl_backpressure,
+    char cond[32] = "i.i.d.";
+    if (options.cond > 0.0) std::snprintf(cond, sizeof cond, "condition number %g", options.cond);
+    std::printf("         %s groups, %d antennas, %s channels, backpressure %d%% on m_axis_dl%s\n",
+                options.dl ? "downlink" : "uplink and downlink", options.tx, cond, options.dl_backpressure,
                 options.unit_symbols ? ", unit symbols" : "");
   }
 
