@@ -33,9 +33,9 @@ int main(int argc, char** argv) {
   if (options.slow_group) std::printf(", slow groups");
   std::printf("\n");
   if (options.dl || options.mix) {
-    char cond[32] = "i.i.d.";
-    if (options.cond > 0.0) std::snprintf(cond, sizeof cond, "condition number %g", options.cond);
-    std::printf("         %s groups, %d antennas, %s channels, backpressure %d%% on m_axis_dl%s\n",
+    char cond[48] = "i.i.d. channels";
+    if (options.cond > 0.0) std::snprintf(cond, sizeof cond, "channels of condition number %g", options.cond);
+    std::printf("         %s groups, %d antennas, %s, backpressure %d%% on m_axis_dl%s\n",
                 options.dl ? "downlink" : "uplink and downlink", options.tx, cond, options.dl_backpressure,
                 options.unit_symbols ? ", unit symbols" : "");
   }
