@@ -175,8 +175,9 @@ been run on the design as it stands.
        downlink channel H^T, so a two-antenna case cancels the signal.
      - high
      - Downlink defined as r = H^T W x with W = conj(H D G^-1 D).
-     - H^T W close to a scaled identity (precoder not built yet).
-     - not built; rule in the interface specification
+     - H^T W close to a scaled identity on RTL weights, including the
+       one-layer channel h = [1, j].
+     - passed: ``test_precode_weights``, ``top-dl_example_channel``
    * - DR-20
      - A resent or stale group number pops every queued job, and the stream
        stays behind the queue for good.
