@@ -497,8 +497,6 @@ layers     group size  cycles per group  cycles per RE
 8          16          304.2             19.01
 =========  ==========  ================  ==============
 
-The throughput figures below were measured before the precoder was added
-and were not measured again. ``throughput_short`` still passes.
 
 The throughput run (``make throughput``, 4,096 vectors, seed 11) gives these
 figures on the design as it stands.
@@ -508,12 +506,12 @@ figure                                  value
 ======================================  ===========================
 LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
-cycles per vector per engine, average   51.23 against 45 (MISS)
-cycles per vector, all engines          12.81
-input beats refused (TREADY low)        41,277 cycles for 10,240 beats
-engine input queue full                 about 88 percent of the window
-ROB high-water mark                     48
-largest dispatch-to-write latency       623 cycles
+cycles per vector per engine, average   51.27 against 45 (MISS)
+cycles per vector, all engines          12.82
+input beats refused (TREADY low)        41,297 cycles for 10,240 beats
+engine input queue full                 about 87 percent of the window
+ROB high-water mark                     49
+largest dispatch-to-write latency       636 cycles
 ======================================  ===========================
 
 The input queue of every engine was full most of the time, so the engines
@@ -523,8 +521,8 @@ set the rate and the ingress waited on them.
 stage       survivors (model,   examined (model,    bank-cycles per vector
             RTL)                RTL)                (budget 90)
 ==========  ==================  ==================  ================================
-0           1.00, 1.00          14.92, 14.92        73.3
-1           4.59, 4.59          45.37, 45.37        77.3
+0           1.00, 1.00          14.92, 14.92        73.4
+1           4.59, 4.59          45.37, 45.37        77.4
 2           10.54, 10.54        89.39, 89.39        84.2
 3           18.48, 18.48        144.64, 144.64      56.0
 ==========  ==================  ==================  ================================
