@@ -534,6 +534,6 @@ the group-pipeline note predicts.
 group size  cycles per vector       cycles per vector per engine
 ==========  ======================  ===============================
 1           148.65                  594.6
-4           38.62                   154.5
+4           38.63                   154.5
 16          14.78                   59.1
 ==========  ======================  ===============================
