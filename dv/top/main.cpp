@@ -43,6 +43,9 @@ int main(int argc, char** argv) {
   top::Stimulus stimulus(options);
   std::printf("stream scale %.4f, n0 raw %u, alpha raw %u, %zu groups planned\n", stimulus.input_scale(),
               stimulus.n0_raw(), stimulus.alpha_raw(), stimulus.plans().size());
+  if (options.dl || options.mix) {
+    std::printf("downlink symbol scale %.4f, n0 raw %u\n", stimulus.symbol_scale(), stimulus.dl_n0_raw());
+  }
   std::fflush(stdout);
 
   top::Bench bench(options, stimulus, context.get());
