@@ -3,7 +3,6 @@
 #include <cstdio>
 #include <cstdlib>
 #include <memory>
-#include <string>
 
 #include "bench.h"
 #include "options.h"
@@ -64,15 +63,19 @@ int main(int argc, char** argv) {
   if (options.slow_group) std::printf(", slow groups");
   std::printf("\n");
   if (options.dl || options.mix) {
-    std::printf("         %s groups, %d antennas, condition number %s, backpressure %d%% on m_axis_dl%s\n",
-                options.dl ? "downlink" : "uplink and downlink", options.tx,
-                options.cond > 0.0 ? std::to_string(options.cond).c_str() : "i.i.d.", options.dl_backpressure,
+    char cond[48] = "i.i.d. channels";
+    if (options.cond > 0.0) std::snprintf(cond, sizeof cond, "channels of condition number %g", options.cond);
+    std::printf("         %s groups, %d antennas, %s, backpressure %d%% on m_axis_dl%s\n",
+                options.dl ? "downlink" : "uplink and downlink", options.tx, cond, options.dl_backpressure,
                 options.unit_symbols ? ", unit symbols" : "");
   }
 
   top::Stimulus stimulus(options);
   std::printf("stream scale %.4f, n0 raw %u, alpha raw %u, %zu groups planned\n", stimulus.input_scale(),
               stimulus.n0_raw(), stimulus.alpha_raw(), stimulus.plans().size());
+  if (options.dl || options.mix) {
+    std::printf("downlink symbol scale %.4f, n0 raw %u\n", stimulus.symbol_scale(), stimulus.dl_n0_raw());
+  }
   std::fflush(stdout);
 
   top::Bench bench(options, stimulus, context.get());
