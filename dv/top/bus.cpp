@@ -18,6 +18,10 @@ bool operator==(const LlrBeat& a, const LlrBeat& b) {
   return a.valid == b.valid && a.bytes == b.bytes && a.keep == b.keep && a.last == b.last;
 }
 
+bool operator==(const DlBeat& a, const DlBeat& b) {
+  return a.valid == b.valid && a.lanes == b.lanes && a.last == b.last;
+}
+
 // BIT PACKING
 // Struct ports are packed with the first field at the top, so each field is
 // placed by its low bit.

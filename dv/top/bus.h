@@ -31,6 +31,16 @@ struct LlrBeat {
 
 bool operator==(const LlrBeat& a, const LlrBeat& b);
 
+constexpr int kDlLanes = 32;
+
+struct DlBeat {
+  bool valid = false;
+  std::array<uint32_t, kDlLanes> lanes{};  // I low, Q high
+  bool last = false;
+};
+
+bool operator==(const DlBeat& a, const DlBeat& b);
+
 // Bits low to low + width - 1 of a packed value held in 32-bit words
 uint64_t field(const uint32_t* words, int low, int width);
 void set_field(uint32_t* words, int low, int width, uint64_t value);

@@ -26,10 +26,6 @@ constexpr int kDlValidLow = 1025;
 
 }  // namespace
 
-bool operator==(const DlBeat& a, const DlBeat& b) {
-  return a.valid == b.valid && a.lanes == b.lanes && a.last == b.last;
-}
-
 Dut::Dut(VerilatedContext* context, uint64_t seed) : context_(context) {
   context_->randReset(2);
   context_->randSeed(static_cast<int>(seed % 1000003) + 1);

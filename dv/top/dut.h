@@ -15,13 +15,6 @@ constexpr int kEngines = 4;
 constexpr int kStages = 4;
 constexpr int kStageLimit = 7;  // Cfg.engine_max_vectors
 
-struct DlBeat {
-  bool valid = false;
-  std::array<uint32_t, kLanes> lanes{};  // I low, Q high
-  bool last = false;
-};
-
-bool operator==(const DlBeat& a, const DlBeat& b);
 
 // Statistic signals of the top, one sample
 struct EngineStats {
