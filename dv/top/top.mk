@@ -3,8 +3,8 @@ HARNESS_VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal -Werr
 	-Wno-lint -Wno-style -Irtl
 
 # Generated model code is built at -O1 and its constructors at -O0, which
-# halves the compile time. The simulation still runs faster than a flat -O2
-# build because the stage code is no longer repeated per instance.
+# saves about a third of the compile time. The simulation still runs faster
+# than the flat -O2 build did, because the stage code is no longer repeated.
 HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 STAGE_OBJ := $(BUILD)/stage_lib

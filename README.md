@@ -174,5 +174,6 @@ Synthesis before placement at 2.22 ns on the slow corner
   for, because each unit's odd share went to control.
 - `pra_llr` and `pra_fetch` have no unit testbench of their own. They are
   checked through the engine testbench (`unit-pra_engine`) and the top.
-- CI takes well over the ten-minute aim: the harness build alone takes about
-  half an hour on a loaded 8-core machine.
+- CI is still above the ten-minute aim. The harness build now takes about 5
+  CPU-minutes instead of 44, so the elaboration of the one-engine wrapper and
+  the mutants are the longest parts (`doc/verification.rst`, CI time).
