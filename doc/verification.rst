@@ -343,3 +343,116 @@ group size  cycles per vector       cycles per vector per engine
 4           38.62                   154.5
 16          14.78                   59.1
 ==========  ======================  ===============================
+
+CI time
+-------
+
+Most of the time of ``.ci/run`` went into the Verilator build of the
+four-engine top. Verilator schedules the code of every concurrent assertion
+per instance, so the flat model carried sixteen copies of the depth stage and
+128 of the sorter, about 242 MB of C++. We now verilate ``pra_stage`` once
+with ``--lib-create`` (``dv/stage_lib.mk``) and link it into ``pra_sim`` and
+the engine testbench, where the DPI wrapper that Verilator writes takes the
+place of ``rtl/pra_stage.sv``. The top model shrinks to 26 MB of C++ and the
+library to 14 MB. The harness still reads the engine ports by name, because
+``pra_engine`` stays in the top model.
+
+The 21 top-level tests print the same output, byte for byte, as the flat
+build of the same commit, and the engine testbench prints the same records.
+The top-level tests also run faster, because the smaller model fits the
+caches better.
+
+Verilator's own hierarchical mode (``--hierarchical`` with ``hier_block``)
+was tried first. In version 5.052 it stops with an internal error as soon as
+a hierarchical block has a struct type parameter, and every block of the
+engine has one. The wrapper checks at elaboration that the top gives the
+stage a configuration that differs from ``FullCfg`` only in the fields that
+``derive_cfg`` sets, which the stage does not read. Any other configuration
+fails the build.
+
+The other changes are smaller:
+
+* generated code is compiled at -O1 and its constructors at -O0;
+* unit testbenches are built with ``--build-jobs`` and through ccache, which
+  keeps the Verilator runtime and unchanged model files once for every unit
+  and mutant build of the tree;
+* ``make formal`` runs its proofs ``JOBS`` at a time.
+
+Every check of CI still runs and still fails the run when it fails.
+
+Measurements
+~~~~~~~~~~~~
+
+The figures below come from one 8-core machine that other builds shared
+during the runs (load average 15 to 28), so wall times are longer than on an
+idle machine and CPU minutes (user plus system) are the better guide. The
+before column is the commit this work starts from.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 23 23
+
+   * - Part
+     - Command
+     - Before (wall, CPU)
+     - After (wall, CPU)
+   * - lint
+     - ``make lint``
+     - not measured
+     - 5.7 min, 2.0 min
+   * - top harness build
+     - ``make sim``
+     - 14.9 min, 43.7 min (``JOBS=6``)
+     - 24.3 min, 7.3 min (``JOBS=2``)
+   * - top-level tests (21)
+     - ``make -j2 run-top-<name>...``
+     - 4.6 min, 1.8 min
+     - 0.9 min, 0.7 min
+   * - unit testbench builds (11)
+     - ``make -j2 build/unit/<name>/Vtb...``
+     - 22.5 min, 15.2 min
+     - 21.3 min, 11.8 min
+   * - unit test runs (11)
+     - ``make unit-<name>``, two at a time
+     - 0.3 min CPU
+     - 0.3 min CPU
+   * - elaboration
+     - ``make elab JOBS=2``
+     - 74.3 min, 32.3 min
+     - unchanged
+   * - proofs (6)
+     - ``make formal JOBS=2``
+     - not measured
+     - 3.0 min, see below
+   * - mutants (30)
+     - ``make mutants JOBS=2``
+     - not measured
+     - 56.2 min, 28.3 min
+
+Notes on the table:
+
+* The after build of the top ran at a load average near 25. An earlier
+  build of the same model, at a load near 18, took 5.2 min and 4.8 CPU
+  minutes.
+* The after unit builds started from an empty compiler cache, as in a fresh
+  clone. A second build of ``pra_csr`` from a warm cache took 0.05 CPU
+  minutes instead of 0.7.
+* The engine testbench build went from 5.1 to 2.4 CPU minutes, including
+  its own stage library.
+* ``pra_rob_order`` reached its 180-second limit under this load, so the
+  proof run failed. It takes 53 seconds on an idle machine (see the formal
+  note), so it passes there, but a loaded two-core machine can fail it.
+* Elaboration was not changed. The runs of ``pra_chol`` and of the
+  one-engine wrapper spent most of their time in the Yosys ``check`` pass.
+  They run beside the tests.
+* The mutant run started with a warm cache for ``pra_csr`` only, and its two
+  ``pra_csr`` mutants took about 20 seconds each. In CI the unit builds of
+  ``make test`` fill the cache before the mutants run. All 30 mutants gave
+  the known results (25 killed, 2 waived, 3 open).
+* The Python checks and ``ber-quick`` were not timed.
+
+The after figures add up to about 84 CPU minutes without the Python checks.
+A two-core machine therefore needs roughly 45 minutes, well inside the CI
+limit of 120 minutes. On eight cores the elaboration of the one-engine
+wrapper, a single Yosys process of more than 15 CPU minutes, now sets the
+length of the run, so the ten-minute aim is not reached yet.
