@@ -150,10 +150,15 @@ module tb_pra_dma;
     int llr_error;
     bit status_written;
     logic [31:0] status;
+    bit abandoned;  // in flight at the reset
+    longint unsigned ring_addr;
   } job_t;
 
   job_t jobs[NumJobs];
   int seq_owner[16];
+  int reset_job = 0;  // first job written after the last reset
+  int retired = 0;
+  logic [15:0] last_head = '0;
 
   function automatic int qam_bits(int code);
     return 2 * (code + 1);
@@ -195,6 +200,7 @@ module tb_pra_dma;
     j.llr_error = 0;
     j.status_written = 1'b0;
     j.status = '0;
+    j.abandoned = 1'b0;
     pick = $urandom_range(99);
     if (pick < 6) begin
       j.search[6:0] = 7'd0;
@@ -249,12 +255,13 @@ module tb_pra_dma;
     d[383:320] = j.y_addr;
     d[447:384] = j.llr_addr;
     d[511:448] = j.status_addr;
-    addr = RingBase + 64'(64 * (i % RingSize));
+    addr = RingBase + 64'(64 * ((i - reset_job) % RingSize));
+    jobs[i].ring_addr = addr;
     mem[addr] = d;
     if (j.desc_error) read_error_at[addr] = 1'b1;
     if (j.read_error_addr != 0) read_error_at[j.read_error_addr] = 1'b1;
     if (j.llr_error_re >= 0) write_error_at[j.llr_addr+64'(64*j.llr_error_re)] = 1'b1;
-    jobs[i].seq = (i % RingSize) % 16;
+    jobs[i].seq = ((i - reset_job) % RingSize) % 16;
     seq_owner[jobs[i].seq] = i;
   endtask
 
@@ -289,6 +296,7 @@ module tb_pra_dma;
           if (jobs[i].cause != 0 || jobs[i].desc_error) begin
             fail($sformatf("data read for refused job %0d", i));
           end
+          if (jobs[i].abandoned) fail($sformatf("read for job %0d after the reset", i));
         end
         bursts.push_back(b);
       end
@@ -388,6 +396,7 @@ module tb_pra_dma;
       end
       if (w.addr >= JobBase) begin
         automatic int i = int'((w.addr - JobBase) / JobStride);
+        if (jobs[i].abandoned) fail($sformatf("write for job %0d after the reset", i));
         if (w.addr >= jobs[i].llr_addr && w.addr < jobs[i].llr_addr + 64'h1000) begin
           automatic int re = int'((w.addr - jobs[i].llr_addr) / 64);
           automatic logic [63:0] want = '0;
@@ -488,8 +497,19 @@ module tb_pra_dma;
   int unsigned done_events = 0;
   int unsigned error_events = 0;
   int unsigned bus_events = 0;
+  logic reset_seen = 1'b0;
 
   always @(posedge clk) begin
+    if (!rst_n || !reset_seen) begin
+      expect_eq("AXI valid and ready in or just after reset", 64'({
+                axi_req.arvalid, axi_req.awvalid, axi_req.wvalid, axi_req.rready, axi_req.bready}),
+                0);
+      last_head = '0;
+    end else if (ring_head != last_head) begin
+      retired++;
+      last_head = ring_head;
+    end
+    reset_seen <= rst_n;
     if (rst_n) begin
       for (int e = 0; e < 3; e++) begin
         done_events += 32'(events[e].desc_done);
@@ -537,8 +557,30 @@ module tb_pra_dma;
     repeat (20) @(negedge clk);
     expect_eq("empty ring stays idle", 64'(rd_out), 0);
 
-    // Jobs with the tail advanced in random steps
+    // Jobs with the tail advanced in random steps and a reset in mid-job
     while (next_job < NumJobs) begin
+      if (reset_job == 0 && next_job >= NumJobs / 3) begin
+        advance_tail(RingSize);
+        repeat ($urandom_range(10, 150)) @(negedge clk);
+        rst_n = 1'b0;
+        ring_tail = '0;
+        ring_enable = 1'b0;
+        for (int i = retired; i < next_job; i++) begin
+          jobs[i].abandoned = 1'b1;
+          read_error_at.delete(jobs[i].ring_addr);
+        end
+        repeat (3) @(negedge clk);
+        done_events = 0;
+        error_events = 0;
+        bus_events = 0;
+        reset_job = next_job;
+        retired = next_job;
+        rst_n = 1'b1;
+        #1;
+        if (axi_req.arvalid || axi_req.rready || axi_req.bready) fail("AXI active after reset");
+        @(negedge clk);
+        ring_enable = 1'b1;
+      end
       advance_tail($urandom_range(1, 4));
       repeat ($urandom_range(1, 300)) @(negedge clk);
       if (next_job == NumJobs / 2) begin
@@ -554,6 +596,7 @@ module tb_pra_dma;
       automatic job_t j = jobs[i];
       int records_ok;
       logic [31:0] want;
+      if (j.abandoned) continue;
       if (j.desc_error) begin
         if (j.status_written) fail($sformatf("job %0d status written after a descriptor error", i));
         continue;
@@ -591,7 +634,7 @@ module tb_pra_dma;
       automatic int want_done = 0;
       automatic int want_error = 0;
       automatic int want_bus = 0;
-      for (int i = 0; i < NumJobs; i++) begin
+      for (int i = reset_job; i < NumJobs; i++) begin
         if (!jobs[i].desc_error) want_done++;
         if (jobs[i].cause != 0 || jobs[i].desc_error || jobs[i].read_error_addr != 0 ||
             (jobs[i].llr_error_re >= 0)) begin
@@ -609,8 +652,14 @@ module tb_pra_dma;
     end
     expect_eq("reads outstanding at the end", 64'(rd_out), 0);
     expect_eq("writes outstanding at the end", 64'(wr_out), 0);
-    $display("tb_pra_dma: %0d jobs, %0d data bursts, read high-water %0d, %0d cycles", NumJobs,
-             data_bursts, max_rd_out, cycle);
+    expect_eq("jobs abandoned at the reset", 64'(reset_job > 0), 1);
+    begin
+      int abandoned = 0;
+      for (int i = 0; i < NumJobs; i++) abandoned += int'(jobs[i].abandoned);
+      $display(
+          "tb_pra_dma: %0d jobs, %0d abandoned at the reset, %0d data bursts, %s %0d, %0d cycles",
+          NumJobs, abandoned, data_bursts, "read high-water", max_rd_out, cycle);
+    end
     $display("tb_pra_dma: PASS (%0d checks)", checks);
     $finish;
   end
