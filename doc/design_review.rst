@@ -126,8 +126,10 @@ been run on the design as it stands.
      - On abort the shared framer closes the group, the DMA suppresses the
        delivered REs and goes on after they drain.
      - ``top-bus_error_columns``, ``top-bus_error_samples`` and
-       ``top-bus_error_write`` with ``VARIANT=lookaside``.
-     - not run, the lookaside top is not built yet
+       ``top-bus_error_write`` with ``VARIANT=lookaside``, and
+       ``unit-pra_dma`` (read errors at a random beat of either part and LLR
+       write errors, each followed by jobs that must complete).
+     - passed: ``unit-pra_dma``. The top-level tests have not run.
    * - DR-14
      - A ring wholly inside the radius makes the PSK walk cycle or store
        duplicate children.
@@ -203,6 +205,6 @@ been run on the design as it stands.
      - The job checker is shared, and every fetched descriptor is checked
        before any data read.
      - ``top-bad_descriptors`` and ``top-bad_fields`` with
-       ``VARIANT=lookaside``.
-     - not run, the lookaside top is not built yet; rule in the interface
-       specification
+       ``VARIANT=lookaside``, and ``unit-pra_dma`` (K of 0, group size 0,
+       downlink and misaligned descriptors issue no data read).
+     - passed: ``unit-pra_dma``. The top-level tests have not run.

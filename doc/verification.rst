@@ -284,6 +284,13 @@ eight-layer vectors at full rate up to the 7-vector limit, every layer count
 sharing the engine, K = 1 and l = 1, and resets under traffic with an offer
 in the first cycle after each reset.
 
+The DMA testbench (``unit-pra_dma``) runs ``pra_dma`` with the shared
+``pra_framer`` against a memory model with random stalls on every channel
+and a core model that turns each close beat into records. Its expected
+values come from the descriptor and error rules of the interface
+specification, and the DMA note lists its cases. It does not cover the
+lookaside top, which only the lookaside harness runs.
+
 Planned for units not yet built
 -------------------------------
 
@@ -593,6 +600,6 @@ seed 11, a ring of 256 and a memory latency of 100 cycles (222 ns at 450
 MHz), without a bus error. It prints the cycles per vector per engine against
 the target of 45 and is kept out of ``make test`` for its run time.
 
-No test of this plan has run against ``pra_lookaside`` yet, because the top
-was not in the tree when the harness was written. Only ``make
-lookaside-memory-test`` has run, and it passes.
+No test of this plan has run against ``pra_lookaside`` yet. The top is now
+in the tree, but the harness (``make sim-lookaside``) has not been built
+against it. Only ``make lookaside-memory-test`` has run, and it passes.

@@ -15,6 +15,10 @@ SYNTH_DIR := $(abspath $(BUILD))/synth
 SYNTH_MOCK_RAMS_pra_llr := 0
 SYNTH_MEMORY_MAX_BITS_pra_llr := 4864
 
+# Units of the lookaside build are read through its own file list.
+SYNTH_FILELIST_pra_dma := pra_lookaside.f
+SYNTH_FILELIST_pra_lookaside := pra_lookaside.f
+
 synth_top = $(if $(filter reduced,$(2)),$(1)_reduced,$(1))
 synth_nick = $(1)_$(2)
 
@@ -30,7 +34,8 @@ define synth_run
 	@TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(SYNTH_DIR) FLOW_HOME=$(FLOW_HOME) \
 	  NUM_CORES=$(SYNTH_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(SYNTH_DIR)/src/$(3) \
-	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_NICKNAME=$(3) SYN_MOCK_RAMS=$(or $(SYNTH_MOCK_RAMS_$(1)),$(SYNTH_MOCK_RAMS)) \
+	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_NICKNAME=$(3) \
+	  SYN_FILELIST=$(or $(SYNTH_FILELIST_$(1)),pra_inline.f) SYN_MOCK_RAMS=$(or $(SYNTH_MOCK_RAMS_$(1)),$(SYNTH_MOCK_RAMS)) \
 	  SYN_MEMORY_MAX_BITS=$(or $(SYNTH_MEMORY_MAX_BITS_$(1)),$(SYNTH_MEMORY_MAX_BITS)) \
 	  synth-report > $(SYNTH_DIR)/$(3).log 2>&1 || { tail -30 $(SYNTH_DIR)/$(3).log; exit 1; }
 	@grep -h -A3 "Chip area" $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_stat.txt | head -4

@@ -4,7 +4,7 @@ export DESIGN_NICKNAME = $(SYN_NICKNAME)
 
 # SOURCES
 export SYNTH_HDL_FRONTEND = slang
-export VERILOG_FILES = $(addprefix $(SYN_SNAPSHOT)/,$(shell cat $(SYN_SNAPSHOT)/rtl/pra_inline.f)) \
+export VERILOG_FILES = $(addprefix $(SYN_SNAPSHOT)/,$(shell cat $(SYN_SNAPSHOT)/rtl/$(or $(SYN_FILELIST),pra_inline.f))) \
                        $(wildcard $(SYN_SNAPSHOT)/syn/wrappers/*.sv)
 export SDC_FILE      = $(SYN_HOME)/orfs/constraints.sdc
 

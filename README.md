@@ -4,7 +4,9 @@ Praia-MIMO is a massive-MIMO uplink detector IP in SystemVerilog. It turns
 frequency-domain samples and channel estimates from up to 64 antennas into
 8-bit max-log LLRs for up to 8 layers of QPSK to 256-QAM, with a relaxed
 K-best tree search (K up to 64) on four engines at one 450 MHz clock. Jobs
-are programmed over APB4. This release contains the inline streaming build.
+are programmed over APB4. This release contains the inline streaming build
+and the lookaside build, which reads its jobs from a descriptor ring over a
+512-bit AXI4 master (`pra_lookaside`, `pra_dma`, see `doc/uarch_dma.rst`).
 
 ```
             APB4 --> pra_csr (job queue, status, counters, irq_o)
@@ -45,7 +47,7 @@ are programmed over APB4. This release contains the inline streaming build.
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL, one module per file, with `pra_inline.f` |
+| `rtl/` | RTL, one module per file, with `pra_inline.f` and `pra_lookaside.f` |
 | `dv/` | unit testbenches (`dv/unit`), Python checks (`dv/py`), top-level tests, mutants |
 | `model/` | bit-exact C++ model, double-precision references, `pra_ber` |
 | `doc/` | interface, registers, algorithm, microarchitecture notes, design review |
@@ -70,7 +72,7 @@ now).
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the inline build, waivers with reasons in `syn/lint/verilator.vlt` |
+| `make lint` | Verilator -Wall and slang on the inline and lookaside builds, waivers with reasons in `syn/lint/verilator.vlt` |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make test` | all tests above |
 | `make mutants` | the 30 drawn RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
@@ -82,7 +84,8 @@ now).
 
 `make elab` elaborates the units with their full configuration one by one,
 and the whole design through a one-engine wrapper of the top
-(`syn/wrappers/pra_inline_one_engine.sv`), because a flat run of the
+(`syn/wrappers/pra_inline_one_engine.sv`, or `pra_lookaside_one_engine.sv`
+with `VARIANT=lookaside`), because a flat run of the
 four-engine top takes over half an hour and its engines are identical
 instances.
 
