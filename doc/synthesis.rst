@@ -94,6 +94,17 @@ ps for the ``clk_i`` path group. Cells and area are from the Yosys report
      - 602.0
      - 22.9
      - ``make synth UNIT=pra_asort``
+   * - ``pra_dma``
+     - full
+     - 36,730
+     - 5,362
+     - 715.4
+     - 12.5
+     - ``make synth UNIT=pra_dma SYNTH_CORES=2``
+
+``pra_dma`` is read through ``rtl/pra_lookaside.f``. Its hold figure is the
+worst minimum-delay check of the ``clk_i`` group that the flow reports over
+both corners, and that check lies at the slow corner.
 
 Paths
 -----
@@ -129,7 +140,16 @@ Paths
   ``near_product_q``.
 * Both sorter banks (64 x 88 bits each) are mocked.
 
-In both units the removal check at the reset pins fails by 5.8 ps at the fast
+``pra_dma``:
+
+* The worst setup path (715.4 ps) runs from the B response at
+  ``axi_rsp_i`` through the write unit's event logic to ``events_o``,
+  which is combinational. Its clock minimum period is 1504.6 ps.
+* The read buffer (128 x 512 bits) is mocked.
+* The removal check at the reset pins fails by 22.8 ps, for the same reason
+  as in the units above.
+
+In ``pra_extend`` and ``pra_asort`` the removal check at the reset pins fails by 5.8 ps at the fast
 corner, because the 20 ps minimum input delay on ``rst_ni`` is shorter than
 the removal time of ``DFFASRHQNx1``.
 
