@@ -129,7 +129,7 @@ been run on the design as it stands.
        ``top-bus_error_write`` with ``VARIANT=lookaside``, and
        ``unit-pra_dma`` (read errors at a random beat of either part and LLR
        write errors, each followed by jobs that must complete).
-     - passed: ``unit-pra_dma``. The top-level tests have not run.
+     - passed: ``unit-pra_dma`` and the named top-level tests (seed 3)
    * - DR-14
      - A ring wholly inside the radius makes the PSK walk cycle or store
        duplicate children.
@@ -207,4 +207,4 @@ been run on the design as it stands.
      - ``top-bad_descriptors`` and ``top-bad_fields`` with
        ``VARIANT=lookaside``, and ``unit-pra_dma`` (K of 0, group size 0,
        downlink and misaligned descriptors issue no data read).
-     - passed: ``unit-pra_dma``. The top-level tests have not run.
+     - passed: ``unit-pra_dma`` and the named top-level tests (seed 3)

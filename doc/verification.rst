@@ -600,6 +600,9 @@ seed 11, a ring of 256 and a memory latency of 100 cycles (222 ns at 450
 MHz), without a bus error. It prints the cycles per vector per engine against
 the target of 45 and is kept out of ``make test`` for its run time.
 
-No test of this plan has run against ``pra_lookaside`` yet. The top is now
-in the tree, but the harness (``make sim-lookaside``) has not been built
-against it. Only ``make lookaside-memory-test`` has run, and it passes.
+Every test of this plan passed against ``pra_lookaside`` with seed 3, run
+as ``build/pra_sim_lookaside --variant lookaside --seed 3`` with the line of
+each ``.args`` file (``make sim-lookaside``). ``make test VARIANT=lookaside``
+as a whole, which also needs the inline harness ``build/pra_sim``, has not
+been run, and neither has ``make lookaside-memory-test`` against this
+revision.

@@ -7,7 +7,7 @@ LA_SRCS := $(filter-out $(LA_MAIN) $(LA_TEST),$(sort $(wildcard dv/lookaside/*.c
 	dv/top/bus.cpp dv/top/apb.cpp dv/top/options.cpp dv/top/scoreboard.cpp dv/top/stimulus.cpp \
 	model/pra_group_model.cpp model/pra_detect_model.cpp model/pra_qam.cpp
 LA_HDRS := $(wildcard dv/lookaside/*.h dv/top/*.h model/*.h include/*.h)
-LA_CLASSES := $(basename $(notdir $(LA_SRCS)))
+LA_CLASSES := $(basename $(notdir $(LA_SRCS) $(LA_MAIN)))
 LA_DIRS := $(abspath dv/lookaside dv/top model)
 LA_CFLAGS := -O2 -I$(abspath dv/lookaside) -I$(abspath dv/top) -I$(abspath model) -I$(abspath include)
 

@@ -147,10 +147,12 @@ Synthesis before placement at 2.22 ns on the slow corner
 - The precoder (`pra_precode`) is not built. The CSR refuses downlink jobs
   with PSLVERR and `m_axis_dl` stays idle. Its weights are specified in
   `doc/interface.rst`.
-- The lookaside build (`pra_lookaside`, `pra_dma`) is not built. Its
-  descriptor checks are specified in `doc/interface.rst`. Its harness and
-  tests (`dv/lookaside`, `make test VARIANT=lookaside`) have not run against
-  it.
+- The lookaside tests of `dv/lookaside/tests` pass when run one by one
+  through `build/pra_sim_lookaside` with seed 3, but `make test
+  VARIANT=lookaside` as a whole has not been run. The whole-design
+  elaboration of the lookaside build (`make elab VARIANT=lookaside`, through
+  `pra_lookaside_one_engine`) has not finished on the shared machine, while
+  its units, `pra_dma` included, elaborate clean.
 - `pra_extend` failed setup by 163.5 ps before placement on a path from
   `rst_ni` through the ready of a PS block into the CORDIC. That ready no
   longer uses `rst_ni`, but the unit has not been synthesized again, and the
