@@ -146,8 +146,14 @@ the core takes per group. With 128 beats of buffer and 32 bursts in flight,
 reads run at the full bus rate for memory latencies up to about 128 cycles.
 The descriptor reads of later jobs and the data reads of the next job
 overlap with the LLR writes of earlier jobs, so we expect no gap between
-groups while the ring holds work. The lookaside harness measures the rate
-(``make throughput-lookaside``).
+groups while the ring holds work.
+
+``make throughput-lookaside`` (4,096 vectors in 256 descriptors, memory
+latency of 100 cycles, seed 11) gives 52.92 cycles per vector per engine
+against the target of 45, with no LLR mismatch and 32 read bursts in flight
+at the high-water mark. The inline build gives 51.23 on the same case, where
+the engines set the rate, and the lookaside window also holds the first
+reads and the last status write.
 
 Ports
 -----

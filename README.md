@@ -108,6 +108,9 @@ size 16, i.i.d. Rayleigh channels.
 |---|---|---|---|
 | LLR mismatches against the model, 4,096 vectors at 20 dB | 0 | 0 | `make throughput` |
 | cycles per vector per engine, average | at most 45 | 51.23 (missed) | `make throughput` |
+| LLR mismatches through the DMA, 4,096 vectors, memory latency 100 cycles | 0 | 0 | `make throughput-lookaside` |
+| cycles per vector per engine through the DMA, same run | at most 45 | 52.92 (missed) | `make throughput-lookaside` |
+| read bursts of 256 bytes in flight, same run | at least 32 | 32 | `make throughput-lookaside` |
 | gap to double-precision strict-sort K-best at BER 1e-3 | at most 0.3 dB | 0.000 dB | `make ber` |
 | L against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 4.1e-6 | `make unit-pra_chol` |
 | A against NumPy, contexts of the top | 2^-10 | 1.9e-5 | `make test` (`test_top_factor`) |
@@ -141,7 +144,9 @@ Synthesis before placement at 2.22 ns on the slow corner
   second). The engines set the rate: their input queues are full 88 percent
   of the time. A vector holds one of the last stage's two vector slots for
   about 100 cycles (survivor fetch, the 22-cycle PC block latency and the
-  hand-over), and at most 7 vectors fit in an engine's stages.
+  hand-over), and at most 7 vectors fit in an engine's stages. The
+  lookaside build gives 52.92 (`make throughput-lookaside`, window from the
+  first AR to the last status write).
 - The ROB latency bound is loose (about 3.7 million cycles in the full
   build), so its check catches only a hang.
 - The precoder (`pra_precode`) is not built. The CSR refuses downlink jobs
