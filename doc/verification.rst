@@ -604,5 +604,4 @@ Every test of this plan passed against ``pra_lookaside`` with seed 3, run
 as ``build/pra_sim_lookaside --variant lookaside --seed 3`` with the line of
 each ``.args`` file (``make sim-lookaside``). ``make test VARIANT=lookaside``
 as a whole, which also needs the inline harness ``build/pra_sim``, has not
-been run, and neither has ``make lookaside-memory-test`` against this
-revision.
+been run. ``make lookaside-memory-test`` passes.
