@@ -19,10 +19,10 @@ SYNTH_HIERARCHICAL_pra_asort := 1
 SYNTH_HIERARCHICAL_pra_engine := 1
 SYNTH_HIERARCHICAL_pra_inline := 1
 
-# The mocking trips the same assertion on pra_precode, whose seed table is a
-# ROM, so its stores are synthesized as flops up to the channel store.
-SYNTH_MOCK_RAMS_pra_precode := 0
-SYNTH_MEMORY_MAX_BITS_pra_precode := 49152
+
+# Units of the lookaside build are read through its own file list.
+SYNTH_FILELIST_pra_dma := pra_lookaside.f
+SYNTH_FILELIST_pra_lookaside := pra_lookaside.f
 
 synth_top = $(if $(filter reduced,$(2)),$(1)_reduced,$(1))
 synth_nick = $(1)_$(2)
@@ -31,6 +31,7 @@ synth_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(SYNTH_DIR) FLOW_HOME=$(FLOW_HOME) \
 	  NUM_CORES=$(SYNTH_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(SYNTH_DIR)/src/$(3) \
 	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_NICKNAME=$(3) \
+	  SYN_FILELIST=$(or $(SYNTH_FILELIST_$(1)),pra_inline.f) \
 	  SYNTH_BLACKBOXES="$(SYNTH_BLACKBOXES_$(1))" SYN_HIERARCHICAL=$(or $(SYNTH_HIERARCHICAL_$(1)),0)
 
 # Each run works on a snapshot of rtl/ and the wrappers taken when it starts,

@@ -50,7 +50,7 @@ streaming build.
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL, one module per file, with `pra_inline.f` |
+| `rtl/` | RTL, one module per file, with `pra_inline.f` and `pra_lookaside.f` |
 | `dv/` | unit testbenches (`dv/unit`), Python checks (`dv/py`), top-level tests, mutants |
 | `model/` | bit-exact C++ model, double-precision references, `pra_ber` |
 | `doc/` | interface, registers, algorithm, microarchitecture notes, design review |
@@ -75,7 +75,7 @@ now).
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the inline build, waivers with reasons in `syn/lint/verilator.vlt` |
+| `make lint` | Verilator -Wall and slang on the inline and lookaside builds, waivers with reasons in `syn/lint/verilator.vlt` |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make test` | all tests above |
 | `make mutants` | the 30 drawn RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
@@ -87,7 +87,8 @@ now).
 
 `make elab` elaborates the units with their full configuration one by one,
 and the whole design through a one-engine wrapper of the top
-(`syn/wrappers/pra_inline_one_engine.sv`), because a flat run of the
+(`syn/wrappers/pra_inline_one_engine.sv`, or `pra_lookaside_one_engine.sv`
+with `VARIANT=lookaside`), because a flat run of the
 four-engine top takes over half an hour and its engines are identical
 instances.
 
@@ -110,6 +111,9 @@ size 16, i.i.d. Rayleigh channels.
 |---|---|---|---|
 | LLR mismatches against the model, 4,096 vectors at 20 dB | 0 | 0 | `make throughput` |
 | cycles per vector per engine, average | at most 45 | 51.23 (missed) | `make throughput` |
+| LLR mismatches through the DMA, 4,096 vectors, memory latency 100 cycles | 0 | 0 | `make throughput-lookaside` |
+| cycles per vector per engine through the DMA, same run | at most 45 | 52.92 (missed) | `make throughput-lookaside` |
+| read bursts of 256 bytes in flight, same run | at least 32 | 32 | `make throughput-lookaside` |
 | gap to double-precision strict-sort K-best at BER 1e-3 | at most 0.3 dB | 0.000 dB | `make ber` |
 | L against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 4.1e-6 | `make unit-pra_chol` |
 | A against NumPy, contexts of the top | 2^-10 | 1.9e-5 | `make test` (`test_top_factor`) |
@@ -143,7 +147,9 @@ Synthesis before placement at 2.22 ns on the slow corner
   second). The engines set the rate: their input queues are full 88 percent
   of the time. A vector holds one of the last stage's two vector slots for
   about 100 cycles (survivor fetch, the 22-cycle PC block latency and the
-  hand-over), and at most 7 vectors fit in an engine's stages.
+  hand-over), and at most 7 vectors fit in an engine's stages. The
+  lookaside build gives 52.92 (`make throughput-lookaside`, window from the
+  first AR to the last status write).
 - The ROB latency bound is loose (about 3.7 million cycles in the full
   build), so its check catches only a hang.
 - At eight layers the precoder forms one set of weights every 299 cycles,
