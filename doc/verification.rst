@@ -593,6 +593,15 @@ seed 11, a ring of 256 and a memory latency of 100 cycles (222 ns at 450
 MHz), without a bus error. It prints the cycles per vector per engine against
 the target of 45 and is kept out of ``make test`` for its run time.
 
-No test of this plan has run against ``pra_lookaside`` yet, because the top
-was not in the tree when the harness was written. Only ``make
-lookaside-memory-test`` has run, and it passes.
+Results
+~~~~~~~
+
+``make lookaside-memory-test`` passes. The four-engine build had not finished
+when these notes were written, so no test of the plan has run on it yet, and
+``make throughput-lookaside`` has no figure. Every test of the plan has run
+with seed 3 on a one-engine build (the ``pra_lookaside_one_engine`` wrapper
+under the same harness), and with seeds 1, 2 and 4 for nine of them. Each run
+had zero LLR mismatches and failed only the ``BUILD`` check, which reads
+0x0140_8140 with one engine. Those runs showed 32 read bursts in flight at a
+memory latency of 20 cycles as well as at 400, and ``DMA_RD_HWM`` agreed
+with the harness every time.
