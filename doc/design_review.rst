@@ -127,7 +127,8 @@ been run on the design as it stands.
        delivered REs and goes on after they drain.
      - ``top-bus_error_columns``, ``top-bus_error_samples`` and
        ``top-bus_error_write`` with ``VARIANT=lookaside``.
-     - not run, the lookaside top is not built yet
+     - passed on a one-engine build of the lookaside top, seeds 1 to 4;
+       the four-engine build has not run them
    * - DR-14
      - A ring wholly inside the radius makes the PSK walk cycle or store
        duplicate children.
@@ -204,5 +205,5 @@ been run on the design as it stands.
        before any data read.
      - ``top-bad_descriptors`` and ``top-bad_fields`` with
        ``VARIANT=lookaside``.
-     - not run, the lookaside top is not built yet; rule in the interface
-       specification
+     - passed on a one-engine build of the lookaside top; the four-engine
+       build has not run them

@@ -146,8 +146,9 @@ Synthesis before placement at 2.22 ns on the slow corner
   `doc/interface.rst`.
 - The lookaside build (`pra_lookaside`, `pra_dma`) is not built. Its
   descriptor checks are specified in `doc/interface.rst`. Its harness and
-  tests (`dv/lookaside`, `make test VARIANT=lookaside`) have not run against
-  it.
+  tests (`dv/lookaside`, `make test VARIANT=lookaside`) have run only on a
+  one-engine build of the top, where every test failed only its check of
+  the four-engine `BUILD` value.
 - `pra_extend` failed setup by 163.5 ps before placement on a path from
   `rst_ni` through the ready of a PS block into the CORDIC. That ready no
   longer uses `rst_ni`, but the unit has not been synthesized again, and the
