@@ -126,9 +126,12 @@ been run on the design as it stands.
      - On abort the shared framer closes the group, the DMA suppresses the
        delivered REs and goes on after they drain.
      - ``top-bus_error_columns``, ``top-bus_error_samples`` and
-       ``top-bus_error_write`` with ``VARIANT=lookaside``.
-     - passed on a one-engine build of the lookaside top, seeds 1 to 4;
-       the four-engine build has not run them
+       ``top-bus_error_write`` with ``VARIANT=lookaside``, and
+       ``unit-pra_dma`` (read errors at a random beat of either part and LLR
+       write errors, each followed by jobs that must complete).
+     - passed: ``unit-pra_dma``, and the top-level tests on a one-engine
+       build of the lookaside top with seeds 1 to 4. The four-engine build
+       has not run them.
    * - DR-14
      - A ring wholly inside the radius makes the PSK walk cycle or store
        duplicate children.
@@ -204,6 +207,7 @@ been run on the design as it stands.
      - The job checker is shared, and every fetched descriptor is checked
        before any data read.
      - ``top-bad_descriptors`` and ``top-bad_fields`` with
-       ``VARIANT=lookaside``.
-     - passed on a one-engine build of the lookaside top; the four-engine
-       build has not run them
+       ``VARIANT=lookaside``, and ``unit-pra_dma`` (K of 0, group size 0,
+       downlink and misaligned descriptors issue no data read).
+     - passed: ``unit-pra_dma``, and the top-level tests on a one-engine
+       build of the lookaside top. The four-engine build has not run them.

@@ -284,6 +284,13 @@ eight-layer vectors at full rate up to the 7-vector limit, every layer count
 sharing the engine, K = 1 and l = 1, and resets under traffic with an offer
 in the first cycle after each reset.
 
+The DMA testbench (``unit-pra_dma``) runs ``pra_dma`` with the shared
+``pra_framer`` against a memory model with random stalls on every channel
+and a core model that turns each close beat into records. Its expected
+values come from the descriptor and error rules of the interface
+specification, and the DMA note lists its cases. It does not cover the
+lookaside top, which only the lookaside harness runs.
+
 Planned for units not yet built
 -------------------------------
 
