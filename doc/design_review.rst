@@ -129,9 +129,8 @@ been run on the design as it stands.
        ``top-bus_error_write`` with ``VARIANT=lookaside``, and
        ``unit-pra_dma`` (read errors at a random beat of either part and LLR
        write errors, each followed by jobs that must complete).
-     - passed: ``unit-pra_dma``, and the top-level tests on a one-engine
-       build of the lookaside top with seeds 1 to 4. The four-engine build
-       has not run them.
+     - passed: ``unit-pra_dma``, and the top-level tests on the
+       four-engine lookaside build with seeds 1 to 4.
    * - DR-14
      - A ring wholly inside the radius makes the PSK walk cycle or store
        duplicate children.
@@ -209,5 +208,5 @@ been run on the design as it stands.
      - ``top-bad_descriptors`` and ``top-bad_fields`` with
        ``VARIANT=lookaside``, and ``unit-pra_dma`` (K of 0, group size 0,
        downlink and misaligned descriptors issue no data read).
-     - passed: ``unit-pra_dma``, and the top-level tests on a one-engine
-       build of the lookaside top. The four-engine build has not run them.
+     - passed: ``unit-pra_dma``, and the top-level tests on the
+       four-engine lookaside build with seeds 1 to 4.

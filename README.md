@@ -108,6 +108,8 @@ size 16, i.i.d. Rayleigh channels.
 |---|---|---|---|
 | LLR mismatches against the model, 4,096 vectors at 20 dB | 0 | 0 | `make throughput` |
 | cycles per vector per engine, average | at most 45 | 51.23 (missed) | `make throughput` |
+| cycles per vector per engine through the DMA, memory latency 100 cycles | at most 45 | 52.92 (missed) | `make throughput-lookaside` |
+| read bursts in flight, lookaside | at least 32 | 32 | `make test VARIANT=lookaside` (`bursts_in_flight`) |
 | gap to double-precision strict-sort K-best at BER 1e-3 | at most 0.3 dB | 0.000 dB | `make ber` |
 | L against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 4.1e-6 | `make unit-pra_chol` |
 | A against NumPy, contexts of the top | 2^-10 | 1.9e-5 | `make test` (`test_top_factor`) |
@@ -147,11 +149,10 @@ Synthesis before placement at 2.22 ns on the slow corner
 - The precoder (`pra_precode`) is not built. The CSR refuses downlink jobs
   with PSLVERR and `m_axis_dl` stays idle. Its weights are specified in
   `doc/interface.rst`.
-- The lookaside build (`pra_lookaside`, `pra_dma`) is not built. Its
-  descriptor checks are specified in `doc/interface.rst`. Its harness and
-  tests (`dv/lookaside`, `make test VARIANT=lookaside`) have run only on a
-  one-engine build of the top, where every test failed only its check of
-  the four-engine `BUILD` value.
+- The lookaside build misses the throughput target as the inline build
+  does: 52.92 cycles per vector per engine against 45 through the DMA
+  (`make throughput-lookaside`, memory latency 100 cycles). Its top-level
+  tests (`dv/lookaside`) pass.
 - `pra_extend` failed setup by 163.5 ps before placement on a path from
   `rst_ni` through the ready of a PS block into the CORDIC. That ready no
   longer uses `rst_ni`, but the unit has not been synthesized again, and the
