@@ -608,11 +608,23 @@ four-engine build with seed 3, and every test except ``client_command`` also
 passed with seeds 1, 2 and 4, each with zero LLR mismatches. The runs used
 ``pra_sim_lookaside`` directly with the arguments that ``make test
 VARIANT=lookaside`` passes. ``make test VARIANT=lookaside`` as a whole, which
-also needs the inline harness ``build/pra_sim``, has not been run. Read bursts in flight peaked at 32 in every run,
-at a memory latency of 20 cycles as well as at 400, and ``DMA_RD_HWM``
-agreed with the harness each time.
+also needs the inline harness ``build/pra_sim``, has not been run. Read
+bursts in flight peaked at 32 in every run, at a memory latency of 20 cycles
+as well as at 400, and ``DMA_RD_HWM`` agreed with the harness each time.
 
 The throughput case (the command of ``make throughput-lookaside``, 4,096
 vectors, seed 11, memory latency 100 cycles) gave these figures.
 
-======================================  ====================
+======================================  ===========================
+figure                                  value
+======================================  ===========================
+LLR mismatches                          0 of 4,096 records
+hard-decision BER                       9.70e-3 (model 9.56e-3)
+cycles per vector per engine            52.92 against 45 (MISS)
+vectors per engine                      1,024 each
+window, first AR to last status write   54,192 cycles
+read bursts in flight, high-water mark  32 (``DMA_RD_HWM`` 32)
+======================================  ===========================
+
+The rate is close to the 51.23 of the inline build, so the engines still set
+it and the DMA adds little.
