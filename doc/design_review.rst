@@ -129,7 +129,8 @@ been run on the design as it stands.
        ``top-bus_error_write`` with ``VARIANT=lookaside``, and
        ``unit-pra_dma`` (read errors at a random beat of either part and LLR
        write errors, each followed by jobs that must complete).
-     - passed: ``unit-pra_dma`` and the named top-level tests (seed 3)
+     - passed: ``unit-pra_dma``, and the top-level tests on the
+       four-engine lookaside build with seeds 1 to 4.
    * - DR-14
      - A ring wholly inside the radius makes the PSK walk cycle or store
        duplicate children.
