@@ -15,11 +15,6 @@ SYNTH_DIR := $(abspath $(BUILD))/synth
 SYNTH_MOCK_RAMS_pra_llr := 0
 SYNTH_MEMORY_MAX_BITS_pra_llr := 4864
 
-# The mocking trips the same assertion on pra_precode, whose seed table is a
-# ROM, so its stores are synthesized as flops up to the channel store.
-SYNTH_MOCK_RAMS_pra_precode := 0
-SYNTH_MEMORY_MAX_BITS_pra_precode := 49152
-
 synth_top = $(if $(filter reduced,$(2)),$(1)_reduced,$(1))
 synth_nick = $(1)_$(2)
 
