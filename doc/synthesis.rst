@@ -151,3 +151,15 @@ They can run once the banks map to fakeram macros or the metric table is no
 longer inferred as a memory. Their size is also a limit, since
 ``pra_extend`` alone is about 350,000 cells and took 37 minutes to
 synthesize, and an engine holds four of them.
+
+``pra_precode`` has no result. With the default mocking (``make synth
+UNIT=pra_precode SYNTH_CORES=2``), Yosys stops on the same ``mem.cc``
+assertion in ``memory_map``. The memories it lists before the failure are
+the channel, symbol, B and weight stores, which it shrinks, and the
+256-entry seed table of the reciprocal square root, which it shrinks as
+well. We did not find which of them trips the assertion. A second run with
+mocking off and the limit raised to the 49,152-bit channel store kept every
+store as flops and was killed by the operating system after 16 minutes at
+6.3 GB, while the Yosys passes were still running. The unit needs its
+stores mapped to fakeram macros before it can be synthesized on this
+machine.
