@@ -146,6 +146,9 @@ Synthesis before placement at 2.22 ns on the slow corner
   hand-over), and at most 7 vectors fit in an engine's stages.
 - The ROB latency bound is loose (about 3.7 million cycles in the full
   build), so its check catches only a hang.
+- `top-dl_rank_deficient` fails in the harness: its rank check reads the
+  uplink context of a downlink group. The samples and `CNT_RANK_DEF` agree
+  with the model.
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
