@@ -183,7 +183,9 @@ against the 45 dB target. This figure is an estimate and was not measured.
      - 74.4 dB
 
 Both rows come from ``make unit-pra_precode`` (seed 3), in which the RTL
-matches the bit-exact model on every sample.
+matches the bit-exact model on every sample. ``make precode-sqnr`` (eight
+layers on 64 antennas at condition number 100, 2,048 REs) measures 75.26 dB
+at the top level with no sample mismatch against the model.
 
 Outputs saturate when the symbols are too large for the weights. Each
 antenna carries about n / 64 of the symbol power, so symbols up to an rms of
@@ -276,3 +278,32 @@ every factor ready at once and one RE per group:
 At four layers the factorization (147 cycles a group) sets the downlink
 rate. At eight layers the former needs 299 cycles against its 291, so the
 former sets the rate there.
+
+The top level gives these rates on 64 antennas, over the window from the
+first input beat to the last ``m_axis_dl`` beat, with
+``build/pra_sim --variant inline --dl --tx 64 --layers L --group G --vectors N``
+(no backpressure):
+
+.. list-table::
+   :header-rows: 1
+
+   * - layers
+     - group size
+     - REs
+     - cycles per group
+     - cycles per RE
+   * - 4
+     - 1
+     - 128
+     - 148.3
+     - 148.3
+   * - 4
+     - 16
+     - 1,024
+     - 150.8
+     - 9.43
+   * - 8
+     - 16
+     - 1,024
+     - 308.5
+     - 19.28
