@@ -203,7 +203,7 @@ module pra_precode_apply #(
   // OUTPUT QUEUE
   // An RE reserves its queue entry when its first layer issues. The queue
   // cannot overflow, and a stalled stream holds only the issue.
-  entry_t queue_q[QueueDepth];
+  entry_t [QueueDepth-1:0] queue_q;
   logic [QueueIdxW-1:0] write_ptr_q;
   logic [QueueIdxW-1:0] read_ptr_q;
   logic [QueueCntW-1:0] count_q;
@@ -214,8 +214,9 @@ module pra_precode_apply #(
 
   assign push = valid_q[Steps] && ctl_q[Steps].last;
 
-  // The queue is kept in flops. Per-entry selects keep synthesis from
-  // inferring a memory.
+  // The queue is a packed array with per-entry selects. As an unpacked
+  // array it is inferred as a memory, and the flow's memory mocking then
+  // fails on it.
   always_comb begin
     head = queue_q[0];
     for (int unsigned entry = 1; entry < QueueDepth; entry++) begin
