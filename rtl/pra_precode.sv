@@ -242,16 +242,18 @@ module pra_precode #(
   logic [AntBlockW-1:0] w_block;
   w_word_t w_write_data;
 
-  typedef struct packed {
-    logic signed [ExpW-1:0] exp;
-    pra_cplx_m_t [MaxLayers-1:0][MaxLayers-1:0] m;
-  } factor_t;
+  // The exponent sits in flops beside the store to keep a store word within
+  // the 4096 bits that the synthesis flow accepts for one memory row.
+  typedef pra_cplx_m_t [MaxLayers-1:0][MaxLayers-1:0] factor_t;
 
-  factor_t fact_word;
   factor_t form_factor;
+  logic signed [ExpW-1:0] slot_exp_q[Slots];
 
-  assign fact_word.exp = fact_i.grp.exp;
-  assign fact_word.m   = fact_i.m;
+  always_ff @(posedge clk_i) begin
+    if (fact_take) begin
+      slot_exp_q[fact_ptr_q] <= fact_i.grp.exp;
+    end
+  end
 
   pra_ram_1r1w #(
       .Depth (Slots),
@@ -260,7 +262,7 @@ module pra_precode #(
       .clk_i  (clk_i),
       .we_i   (fact_take),
       .waddr_i(fact_ptr_q),
-      .wdata_i(fact_word),
+      .wdata_i(fact_i.m),
       .re_i   (form_launch),
       .raddr_i(form_ptr_q),
       .rdata_o(form_factor)
@@ -279,8 +281,8 @@ module pra_precode #(
       .rst_ni       (rst_ni),
       .start_valid_i(form_start_q),
       .start_ready_o(form_ready),
-      .m_i          (form_factor.m),
-      .exp_i        (form_factor.exp),
+      .m_i          (form_factor),
+      .exp_i        (slot_exp_q[form_slot_q]),
       .n_layers_i   (slot_layers_q[form_slot_q]),
       .last_block_i (last_block(slot_rx_q[form_slot_q])),
       .bank_i       (form_busy_bank_q),
