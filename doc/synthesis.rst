@@ -152,14 +152,18 @@ longer inferred as a memory. Their size is also a limit, since
 ``pra_extend`` alone is about 350,000 cells and took 37 minutes to
 synthesize, and an engine holds four of them.
 
-``pra_precode`` has no result. With the default mocking (``make synth
-UNIT=pra_precode SYNTH_CORES=2``), Yosys stops on the same ``mem.cc``
-assertion in ``memory_map``. The memories it lists before the failure are
-the channel, symbol, B and weight stores, which it shrinks, and the
-256-entry seed table of the reciprocal square root, which it shrinks as
-well. We did not find which of them trips the assertion. A second run with
-mocking off and the limit raised to the 49,152-bit channel store kept every
-store as flops and was killed by the operating system after 16 minutes at
-6.3 GB, while the Yosys passes were still running. The unit needs its
-stores mapped to fakeram macros before it can be synthesized on this
-machine.
+``pra_precode`` has no result. Its first run with the default mocking
+(``make synth UNIT=pra_precode SYNTH_CORES=2``) stopped on the same
+``mem.cc`` assertion in ``memory_map``. A run of ``pra_precode_apply``
+alone showed the cause: the unpacked output queue (4 x 2050 bits) was
+inferred as a memory and mocked. The queue is now a packed array. The next
+run of the whole unit was refused by the memory check, because the factor
+store word (M and the exponent, 4102 bits) stays above 4096 bits after
+mocking, and the exponent now sits in flops beside the store. A run without
+mocking, with every store as flops, was killed by the operating system after
+16 minutes at 6.3 GB. The runs of the corrected RTL, of ``pra_precode`` and
+of ``pra_precode_apply``, were still in ABC when we stopped, so there are no
+cell, area or slack figures. With mocking, the channel, symbol, B, weight
+and factor stores and the 256-entry seed table of the reciprocal square
+root are cut to one row, so even a finished run would time only the logic
+around them.
