@@ -19,7 +19,6 @@ SYNTH_HIERARCHICAL_pra_asort := 1
 SYNTH_HIERARCHICAL_pra_engine := 1
 SYNTH_HIERARCHICAL_pra_inline := 1
 
-
 # Units of the lookaside build are read through its own file list.
 SYNTH_FILELIST_pra_dma := pra_lookaside.f
 SYNTH_FILELIST_pra_lookaside := pra_lookaside.f
