@@ -96,11 +96,12 @@ lint-slang:
 
 # The whole design is elaborated through a one-engine wrapper of the top, and
 # every unit below the engines' generate loop is also elaborated on its own
-# at the full configuration. A flat run of the four-engine top takes over
+# at the full configuration. The units shared by both builds are elaborated
+# with the inline build only. A flat run of the four-engine top takes over
 # half an hour, and the engines are identical instances.
-ELAB_UNITS_inline := pra_ingress pra_egress pra_precode
+ELAB_UNITS_inline := pra_csr pra_ingress pra_gram pra_chol pra_whiten pra_rob pra_egress pra_precode
 ELAB_UNITS_lookaside := pra_dma
-ELAB_UNITS := pra_csr pra_gram pra_chol pra_whiten pra_rob $(ELAB_UNITS_$(VARIANT)) \
+ELAB_UNITS := $(ELAB_UNITS_$(VARIANT)) \
 	pra_$(VARIANT)_one_engine
 ELAB_FILES := -f rtl/pra_$(VARIANT).f syn/wrappers/pra_$(VARIANT)_one_engine.sv
 

@@ -5,6 +5,9 @@
 FORMAL_PROOFS := pra_rob pra_rob_order pra_rob_cover pra_jobq pra_ctx_store pra_whiten_rr_arb
 FORMAL_DIR := $(abspath $(BUILD))/formal
 SBY ?= sby
+# Wall-clock limit of one proof. The slowest takes about a minute on an idle
+# machine, and the limit leaves room for a loaded two-core one.
+FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal formal-clean
 formal: formal-clean
@@ -20,7 +23,7 @@ formal-clean:
 formal-%: formal-clean
 	@mkdir -p $(FORMAL_DIR)
 	@start=$$(date +%s); \
-	if (cd dv/formal && timeout 180 $(SBY) -f -d $(FORMAL_DIR)/$* $*.sby) \
+	if (cd dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* $*.sby) \
 	    >$(FORMAL_DIR)/$*.log 2>&1 && grep -q "DONE (PASS" $(FORMAL_DIR)/$*.log; then \
 	  echo PASS >$(FORMAL_DIR)/$*.status; \
 	  echo "formal $*: PASS ($$(( $$(date +%s) - start )) s)"; \
