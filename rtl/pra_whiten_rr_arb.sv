@@ -14,18 +14,24 @@ module pra_whiten_rr_arb #(
   logic [IdxW-1:0] start_q;
 
   // SEARCH
+  // The lowest request at or above start_q wins, else the lowest request.
+  // Two find-first-set steps on masked vectors keep the search at log depth
+  // for the 20 requesters of the context store.
+  logic [N-1:0] upper;
+  logic [N-1:0] pending;
+  logic [N-1:0] onehot;
+
   always_comb begin
-    grant_valid_o = 1'b0;
-    grant_idx_o   = '0;
-    for (int unsigned offset = 0; offset < N; offset++) begin
-      int unsigned index;
-      index = 32'(start_q) + offset;
-      if (index >= N) begin
-        index = index - N;
-      end
-      if (!grant_valid_o && req_i[index]) begin
-        grant_valid_o = 1'b1;
-        grant_idx_o   = IdxW'(index);
+    for (int unsigned index = 0; index < N; index++) begin
+      upper[index] = req_i[index] && (index >= 32'(start_q));
+    end
+    pending = (|upper) ? upper : req_i;
+    onehot = pending & ~(pending - 1'b1);
+    grant_valid_o = |req_i;
+    grant_idx_o = '0;
+    for (int unsigned index = 0; index < N; index++) begin
+      if (onehot[index]) begin
+        grant_idx_o |= IdxW'(index);
       end
     end
   end
