@@ -1,153 +1,245 @@
 Synthesis and timing
 ====================
 
-We synthesize the large units one by one with the stock OpenROAD flow
-scripts on ASAP7 and time the netlist before placement. Every unit uses the
-same flow configuration (``syn/orfs/config.mk``) and the same constraints
+We synthesize the design unit by unit with the stock OpenROAD flow scripts on
+ASAP7 and time each netlist before placement. Every unit uses the same flow
+configuration (``syn/orfs/config.mk``) and the same constraints
 (``syn/orfs/constraints.sdc``). A unit is synthesized with its default
 parameters, which are the full configuration. A reduced configuration goes
-through a thin wrapper in ``syn/wrappers/`` that fixes ``Cfg``, for example
+through a thin wrapper in ``syn/wrappers/``, for example
 ``pra_inline_reduced``.
 
 Running
 -------
 
-``make synth UNIT=pra_extend`` runs one unit, and ``make synth`` runs the
-list in ``SYNTH_UNITS`` one unit after another. ``CONFIG=reduced`` selects the
-wrapper ``<unit>_reduced``. The flow is found through ``FLOW_HOME``
-(default ``/opt/orfs/flow``) and uses at most ``SYNTH_CORES`` (4) cores.
+``make synth UNIT=pra_asort`` runs one unit, and ``make synth`` runs the list
+in ``SYNTH_UNITS`` one unit after another. ``CONFIG=reduced`` selects the
+wrapper ``<unit>_reduced``. The flow is found through ``FLOW_HOME`` (default
+``/opt/orfs/flow``) and uses at most ``SYNTH_CORES`` (4) cores.
 
-Each run starts by copying ``rtl/`` and the wrappers into
-``build/synth/src/<unit>_<config>/``, because the sources can change while
-the flow runs. The timestamps of the copied files are listed in
-``build/synth/src/<unit>_<config>.stamp``. The flow then runs Yosys with the
-slang frontend, ABC with the flow's speed script, and the flow's
-post-synthesis timing report. Results go to ``build/synth/`` in the flow's
-usual ``results``, ``reports`` and ``logs`` folders.
+Each run copies ``rtl/``, ``syn/wrappers/`` and ``syn/asap7/`` into
+``build/synth/src/<unit>_<config>/`` first, because the sources can change
+while the flow runs, and lists the timestamps of the copies beside it. The
+flow's ``synth`` step then runs Yosys with the slang frontend and ABC with the
+flow's speed script. OpenSTA times the netlist at both corners with
+``syn/orfs/timing.tcl`` and writes
+``build/synth/reports/asap7/<unit>_<config>/base/synth_timing.rpt``.
+``make synth-timing UNIT=...`` repeats the timing of a finished run. Cells
+and area come from ``synth_stat.txt`` in the same folder.
 
-The main settings are:
-
-* one clock ``clk_i`` at 2220 ps,
-* input and output delays of 666 ps (30 percent of the cycle) at the slow
-  corner, and a minimum input delay of 20 ps and minimum output delay of 0 ps
-  at the fast corner, on every port except ``clk_i``,
-* no false paths or multicycle paths,
-* corners ``WC`` (slow, used by synthesis) and ``BC`` (fast),
-* the ASAP7 fakeram LEF and Liberty files, referenced where the platform
-  keeps them.
+We use OpenSTA rather than the flow's OpenROAD report because OpenROAD
+refuses a netlist with a module that has no LEF, which every hierarchical run
+below has.
 
 Memories
 --------
 
-``pra_ram_1p`` and ``pra_ram_1r1w`` are behavioral, so Yosys infers a memory
-from them and no array reaches a fakeram macro. The flow refuses any
-inferred memory larger than ``SYNTH_MEMORY_MAX_BITS`` (4096 bits). By
-default we set ``SYNTH_MOCK_RAMS = 1``, which cuts such a memory to one row
-and lists it in ``reports/asap7/<unit>_<config>/base/synth_mocked_memories.txt``.
-The logic around the memory is then timed, but the memory itself is missing
-from the area and its read path is a single flop row. The sorter banks must
-become macros before the area and the bank read timing mean anything.
+``pra_ram_1p`` and ``pra_ram_1r1w`` keep their behavioral model for
+simulation, lint and elaboration. The flow defines ``PRA_ASAP7_MACROS``, and
+then a wrapper of more than 4,096 bits instantiates ``pra_ram_1p_asap7`` or
+``pra_ram_1r1w_asap7`` from ``syn/asap7/``. These build the array from the
+fakeram macros (one port, no write mask) or the fakeregfile macros (one read
+and one write port, mask tied high). Each picks the macro that gives the
+smallest total macro area and tiles it in width and depth. The read data is
+taken from the row of the last read, so it holds across writes and idle
+cycles as in the behavioral model. No simulation needs the macro models, so
+none are written.
 
-The flow's mocking fails inside Yosys (``mem.cc`` assertion in
-``memory_map``) on a two-entry array, so ``pra_llr`` is run with
-``SYNTH_MOCK_RAMS=0 SYNTH_MEMORY_MAX_BITS=4864``. Its only array above 4096
-bits is the metric table ``u_table.cell_q`` (2 x 2432 bits), which is flops
-in any case.
+.. list-table::
+   :header-rows: 1
 
-Timing before placement
------------------------
+   * - array
+     - unit
+     - words x bits
+     - macro
+     - macros per array
+   * - sorter bank
+     - ``pra_asort``
+     - 64 x 88
+     - ``fakeram_64x22``
+     - 4
+   * - ROB bank
+     - ``pra_rob``
+     - 16 x 532
+     - ``fakeregfile_32x46``
+     - 12
+   * - column buffers (two)
+     - ``pra_gram``
+     - 32 x 1024
+     - ``fakeregfile_32x46``
+     - 23
+   * - channel buffer
+     - ``pra_whiten``
+     - 32 x 1024
+     - ``fakeregfile_32x46``
+     - 23
+   * - sample buffer
+     - ``pra_whiten``
+     - 64 x 1024
+     - ``fakeregfile_64x64``
+     - 16
+   * - A buffer
+     - ``pra_whiten``
+     - 32 x 1152
+     - ``fakeregfile_32x46``
+     - 26
+   * - context rows
+     - ``pra_ctx_store``
+     - 32 x 386
+     - ``fakeregfile_32x46``
+     - 9
 
-The netlist has ideal clocks and no wires, so the slack below is an upper
-bound. ``rst_ni`` is unbuffered at this stage and drives more than a
-thousand flops, so we give the slack of the ``clk_i`` path group (data pins)
-and list the asynchronous group (recovery and removal at the reset pins)
-apart.
+The full build has 256 sorter banks, so 1,024 ``fakeram_64x22`` macros.
 
-Results
--------
+Every other array is built from flops. The flow passes
+``--no-implicit-memories`` to slang, so no unpacked array of the RTL is
+inferred as a memory and nothing is mocked. Without it, slang infers the LLR
+metric table (``u_table.cell_q``, 2 x 2,432 bits) and the large arrays of
+``pra_chol_matrix``, ``pra_chol_subst`` and ``pra_gram`` as memories with one
+port per element. Yosys keeps constant case tables as ROM cells until it maps
+them to logic, and the largest of them, the reciprocal square root seed table
+(256 x 48 bits), is above 4,096 bits. ``SYNTH_MEMORY_MAX_BITS`` is therefore
+raised to 12,288 bits, which the flow checks against every memory cell.
 
-Setup slack is at the slow corner and hold slack at the fast corner, both in
-ps for the ``clk_i`` path group. Cells and area are from the Yosys report
-(area in square micrometres, without mocked memories).
+Note that these ROM cells are still memory cells when the flow's mocking
+runs (we checked this on the seed tables of ``pra_chol_pivot``), and mocking
+cuts every memory cell above the limit to one row. The earlier ``pra_extend``
+run had mocking on, so its figures (349,228 cells, -163.5 ps) left out most
+of the ring tables of ``pra_psk`` (128 x 42 bits).
+
+Hierarchy
+---------
+
+yosys-slang gives every instance its own module, even where two instances
+have the same parameters, so the flow's hierarchical mode does not map
+identical instances once. We get that effect with black boxes instead. A unit
+listed below is synthesized with the named submodules left as black boxes,
+and each of those is synthesized by its own run. The unit's totals add each
+run once per instance. Paths into and out of a black box are not timed in the
+parent, and the submodule's own run times them against the port budgets.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - configuration
+     - black boxes
+     - instances
+   * - ``pra_engine``
+     - ``pra_extend``, ``pra_asort``, ``pra_llr``
+     - 4, 32, 1
+   * - ``pra_inline``
+     - ``pra_engine``, ``pra_chol``
+     - ``num_engines``, 1
+
+``pra_extend``, ``pra_asort``, ``pra_engine`` and ``pra_inline`` keep their
+hierarchy above the platform's ``SYNTH_MINIMUM_KEEP_SIZE``, so their
+``synth_stat.txt`` gives the area by submodule.
+
+Constraints
+-----------
+
+* One clock ``clk_i`` at 2220 ps.
+* Input and output delays of 666 ps (30 percent of the cycle) at the slow
+  corner on every port except ``clk_i``.
+* Minimum input delay of 20 ps and minimum output delay of 0 ps at the fast
+  corner, except ``rst_ni``.
+* Minimum input delay of 32 ps on ``rst_ni``. The reset comes from a reset
+  synchronizer flop on ``clk_i``, and 32 ps is the fast-corner clock-to-output
+  delay of ``DFFHQNx1`` at its lightest load. With 20 ps the removal check of
+  ``DFFASRHQNx1`` failed by 5.8 ps.
+* No false paths or multicycle paths.
+* Corners ``WC`` (slow, used by synthesis) and ``BC`` (fast).
+
+The netlist has ideal clocks and no wires, so the slack below is an upper
+bound. ``rst_ni`` is unbuffered at this stage and drives every flop of a unit,
+so setup and hold are given for the ``clk_i`` path group (data pins), and the
+reset pins (recovery and removal) are listed apart.
+
+Results
+-------
+
+Setup slack is at the slow corner and hold slack at the fast corner, both in
+ps for the ``clk_i`` path group. Area is in square micrometres and includes
+the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
      - cells
      - area
      - setup slack
+     - register to register
      - hold slack
      - make target
-   * - ``pra_extend``
-     - full
-     - 349,228
-     - 47,375
-     - -163.5
-     - 29.9
-     - ``make synth UNIT=pra_extend``
    * - ``pra_asort``
-     - full
-     - 19,748
-     - 2,537
-     - 602.0
-     - 22.9
+     - 19,041
+     - 2,850
+     - 611.0
+     - 672.5
+     - 1.4
      - ``make synth UNIT=pra_asort``
+   * - ``pra_chol_pivot``
+     - 65,173
+     - 7,707
+     - -34.2
+     - 535.7
+     - 12.1
+     - ``make synth UNIT=pra_chol_pivot``
+
+Every run above passes the removal check at the reset pins at the fast
+corner (6.2 ps for ``pra_asort`` and 15.1 ps for ``pra_chol_pivot``).
+
+The area of ``pra_asort`` splits into 2,377.5 of logic and 473.0 for its two
+banks (4 ``fakeram_64x22`` each, 236.5 a bank).
 
 Paths
 -----
 
-``pra_extend``:
-
-* The worst setup path (-163.5 ps) starts at the input ``rst_ni`` and ends at
-  ``u_pc.u_cordic.y_q[1][59]``. ``rst_ni`` enters the data logic through
-  ``token_room_o`` of ``pra_ps``, which gates the token room with the
-  reset.
-  From there the path runs through the dealer and the ``advance`` enable of
-  the PC pipeline and a ripple chain of ``MAJx2`` carry cells, about 40 cells
-  after the 666 ps input delay. Every failing endpoint (4.3 ns total negative
-  slack) is a ``u_pc.u_cordic`` register reached this way.
-* The worst register-to-register path has 64.1 ps of slack and ends at
-  ``u_pc.setup_product_q``.
-* The two-cycle PSK walk closes at the slow corner. Its loop runs from
-  ``term_re_q`` and ``term_im_q`` through the carry-save compare, the pass
-  decision, ``ring_done`` and ``load_ring`` to the enable of ``walk_ring_q``,
-  with 78.9 ps of slack. The other loop registers have 72 ps
-  (``desc_count_q``), 91 ps (``minus_on_q``, ``plus_on_q``) and 140 ps
-  (``walk_q``).
-* The worst input path other than ``rst_ni`` has 16.7 ps of slack, from
-  ``vec_i`` to ``u_pc.table_near_q``.
-* ``surv_ready_o`` is combinational from ``u_pc.vid_q[0]`` and has 22.9 ps of
-  slack. Most of its 1531 ps is a chain of 26 buffers that ABC puts on the
-  high-fanout ``vid_q[0]`` net.
-
 ``pra_asort``:
 
-* The worst setup path ends at the output ``child_ready_o`` (602.0 ps), and
-  the worst register-to-register path has 714.6 ps, ending at
+* The worst setup path (611.0 ps) runs from ``s1_vid`` through a buffer
+  chain of its fanout to the output ``child_ready_o``.
+* The worst register-to-register path (672.5 ps) runs from ``s1_vid`` to
   ``near_product_q``.
-* Both sorter banks (64 x 88 bits each) are mocked.
+* The worst hold path (1.4 ps) ends at a data pin of a bank macro.
 
-In both units the removal check at the reset pins fails by 5.8 ps at the fast
-corner, because the 20 ps minimum input delay on ``rst_ni`` is shorter than
-the removal time of ``DFFASRHQNx1``.
+``pra_chol_pivot``:
+
+* The only failing path (-34.2 ps) runs from the input ``diag_i`` to
+  ``key_q``, which weighs the diagonal by 1/c^2 with shifts and adds after
+  the 666 ps input budget. Inside ``pra_chol`` the diagonal comes straight
+  from the ``x_q`` flops of ``pra_chol_matrix``, so the path has about 600 ps
+  to spare there.
+* The V-BLAST pivot choice (key comparison, selection and the multiplexers
+  into the Newton steps) is not among the worst paths. The worst
+  register-to-register path (535.7 ps) is inside the Newton steps, from
+  ``newton_square_q`` to ``u_newton.b0_q``.
+
 
 Not run
 -------
 
-Place and route was not started. ``pra_llr`` passed the memory check and
-the Yosys passes, but ABC had not finished mapping its 272,000 generic gates
-after 20 minutes, so it has no result yet. ``pra_chol``, ``pra_gram`` and
-``pra_whiten`` have not been synthesized. A unit takes 10 to 40 minutes on
-the shared machine, and ``pra_chol`` was stopped in the Yosys coarse passes
-to give ``pra_llr`` the time.
+Place and route was not started. The machine was shared with other builds
+during these runs (load average 22 to 26 on 8 cores), so the flat runs below
+took far longer than on an idle machine.
 
-``pra_engine`` and ``pra_inline`` (full, and reduced through
-``pra_inline_reduced``) cannot run with the current memories. Both contain
-``pra_asort`` and ``pra_llr``. With mocking, Yosys fails on the metric table
-of ``pra_llr``, and without it the flow refuses the 5,632-bit sorter banks.
-They can run once the banks map to fakeram macros or the metric table is no
-longer inferred as a memory. Their size is also a limit, since
-``pra_extend`` alone is about 350,000 cells and took 37 minutes to
-synthesize, and an engine holds four of them.
+* ``pra_chol`` as one flat run did not finish. It was stopped after 76
+  minutes (58 CPU-minutes) in the Yosys coarse passes, with mocking on. It is
+  now split: ``SYNTH_BLACKBOXES_pra_chol`` leaves its pivot, column, matrix,
+  substitution and scalar blocks as black boxes, and each block is a unit of
+  its own. Only ``pra_chol_pivot`` has been run.
+* ``pra_llr`` as one flat run was stopped after 61 minutes, still in ABC
+  with 272,326 generic gates. The metric table is flops now and no longer
+  inferred as a memory, but the gate count did not change, so the memory was
+  not what made the run slow. The metric table and the scaling are now split
+  off (``SYNTH_BLACKBOXES_pra_llr``), and neither part has been run.
+* ``pra_extend`` was not run again with its tables in place. Its last run
+  took 37 minutes on a quieter machine.
+* ``pra_gram``, ``pra_whiten``, ``pra_rob`` and the reduced top
+  (``make synth UNIT=pra_inline CONFIG=reduced``) were not run.
+* The whiten RAM-to-multiply path (RAM output, operand select and a 32 x 16
+  product into ``prod_q`` in one cycle) has no timing result. A register
+  after the operand select failed ``make unit-pra_whiten`` (saturated z in
+  the first group after a reset) and was taken out again, so the path is
+  unchanged.

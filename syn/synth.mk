@@ -13,11 +13,15 @@ SYNTH_DIR := $(abspath $(BUILD))/synth
 SYNTH_BLACKBOXES_pra_engine := pra_extend pra_asort pra_llr
 SYNTH_BLACKBOXES_pra_inline := pra_engine pra_chol
 
+# pra_chol and pra_llr did not finish within an hour as one flat run, so
+# their large blocks are synthesized one by one (make synth UNIT=<block>)
+SYNTH_BLACKBOXES_pra_chol := pra_chol_pivot pra_chol_column pra_chol_matrix pra_chol_subst \
+	pra_chol_scalars
+SYNTH_BLACKBOXES_pra_llr := pra_llr_table pra_llr_scale
+
 # Units reported by submodule keep their hierarchy in the netlist
 SYNTH_HIERARCHICAL_pra_extend := 1
 SYNTH_HIERARCHICAL_pra_asort := 1
-SYNTH_HIERARCHICAL_pra_engine := 1
-SYNTH_HIERARCHICAL_pra_inline := 1
 
 synth_top = $(if $(filter reduced,$(2)),$(1)_reduced,$(1))
 synth_nick = $(1)_$(2)
@@ -26,7 +30,7 @@ synth_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(SYNTH_DIR) FLOW_HOME=$(FLOW_HOME) \
 	  NUM_CORES=$(SYNTH_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(SYNTH_DIR)/src/$(3) \
 	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_NICKNAME=$(3) \
-	  SYNTH_BLACKBOXES="$(SYNTH_BLACKBOXES_$(1))" SYN_HIERARCHICAL=$(or $(SYNTH_HIERARCHICAL_$(1)),0)
+	  SYN_BLACKBOXES="$(SYNTH_BLACKBOXES_$(1))" SYN_HIERARCHICAL=$(or $(SYNTH_HIERARCHICAL_$(1)),0)
 
 # Each run works on a snapshot of rtl/ and the wrappers taken when it starts,
 # because the sources can change while the flow runs.

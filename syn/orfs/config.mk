@@ -30,6 +30,8 @@ export SYNTH_MEMORY_MAX_BITS = 12288
 # SYN_HIERARCHICAL = 1 keeps every module above SYNTH_MINIMUM_KEEP_SIZE, so
 # identical instances (stages, PS blocks, sorters, engines) are mapped once.
 export SYNTH_HIERARCHICAL = $(or $(SYN_HIERARCHICAL),0)
+export SYN_BLACKBOXES
+export SYNTH_CANONICALIZE_TCL = $(if $(strip $(SYN_BLACKBOXES)),$(SYN_HOME)/orfs/blackbox.tcl)
 
 # MACROS
 export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))

@@ -122,12 +122,13 @@ Survivors, examinations and bank occupancy per stage are tabled in
 `doc/verification.rst`.
 
 Synthesis before placement at 2.22 ns on the slow corner
-(`make synth UNIT=...`, see `doc/synthesis.rst`):
+(`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above 4,096 bits
+map to the ASAP7 fakeram and fakeregfile macros, and nothing is mocked.
 
-| unit | cells | setup slack | hold slack |
+| unit | cells | setup slack (register to register) | hold slack |
 |---|---|---|---|
-| `pra_extend` | 349,228 | -163.5 ps (register to register +64.1 ps) | +29.9 ps |
-| `pra_asort` | 19,748 (banks not mapped) | +602.0 ps | +22.9 ps |
+| `pra_asort` | 19,041 (8 macros) | +611.0 ps (+672.5 ps) | +1.4 ps |
+| `pra_chol_pivot` | 65,173 | -34.2 ps at an input (+535.7 ps) | +12.1 ps |
 
 `make pnr` has not been run.
 
@@ -146,21 +147,16 @@ Synthesis before placement at 2.22 ns on the slow corner
   `doc/interface.rst`.
 - The lookaside build (`pra_lookaside`, `pra_dma`) is not built. Its
   descriptor checks are specified in `doc/interface.rst`.
-- `pra_extend` failed setup by 163.5 ps before placement on a path from
-  `rst_ni` through the ready of a PS block into the CORDIC. That ready no
-  longer uses `rst_ni`, but the unit has not been synthesized again, and the
-  synthesis figures above are from the earlier revision.
-- `pra_chol` sub-blocks are over 2.22 ns in a rough timing estimate (pivot
-  select, substitution, scalars), and the ORFS flow has not timed it.
-  `pra_llr`, `pra_gram`, `pra_whiten`, `pra_engine` and the top have no
-  timing result. `pra_llr`'s fill maximum was rebuilt as a tree after a
-  -4.6 ns estimate and has not been timed again.
-- The sorter banks (64 x 88 bits) have no matching ASAP7 macro, and
-  `pra_ram_1p` does not map them yet, so synthesis mocks them. The LLR metric
-  table is inferred as a memory that the flow cannot mock.
+- `pra_extend`, `pra_llr`, `pra_chol`, `pra_gram`, `pra_whiten`, `pra_rob`
+  and the reduced top have no synthesis result with the macros. The earlier
+  `pra_extend` figures (349,228 cells, -163.5 ps) came from a run whose
+  mocking also cut its ring tables to one row. `pra_llr` did not finish in an
+  hour (272,326 generic gates in one flat ABC run). `doc/synthesis.rst`
+  lists what was run.
+- The whiten RAM-to-multiply path (RAM output, operand select and a 32 x 16
+  product in one cycle) is not timed. An operand register in
+  `pra_whiten_mac` failed `unit-pra_whiten` and was taken out again.
 - Area: one `pra_extend` is about 350,000 cells, and an engine has four.
-- `s_axis_rx` TREADY is combinational from TVALID and TUSER through the job
-  match.
 - Coverage is not measured yet, and `make pnr` has not been run.
 - The ROB ordering and progress proofs are bounded (BMC depth 14); the other
   proofs are unbounded.
