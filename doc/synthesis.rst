@@ -186,15 +186,59 @@ the macros.
      - 535.7
      - 12.1
      - ``make synth UNIT=pra_chol_pivot``
+   * - ``pra_rob``
+     - 29,083
+     - 7,811
+     - 185.9
+     - 527.6
+     - -30.0
+     - ``make synth UNIT=pra_rob``
+   * - ``pra_engine``, without its black boxes
+     - 105,922
+     - 12,826
+     - 1,036.0
+     - 1,036.0
+     - 25.3
+     - ``make synth UNIT=pra_engine``
 
 Every run above passes the removal check at the reset pins at the fast
-corner (6.2 ps for ``pra_asort`` and 15.1 ps for ``pra_chol_pivot``).
+corner (6.2 ps for ``pra_asort`` and ``pra_engine``, 15.1 ps for
+``pra_chol_pivot`` and ``pra_rob``).
 
 The area of ``pra_asort`` splits into 2,377.5 of logic and 473.0 for its two
-banks (4 ``fakeram_64x22`` each, 236.5 a bank).
+banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
+``fakeregfile_32x46`` (3,956 of its area).
+
+The ``pra_engine`` row counts the engine's own logic (four stage controls,
+four fetch units and the engine control) and the 37 black boxes as cells of
+no area. An engine adds 4 ``pra_extend``, 32 ``pra_asort`` (609,312 cells and
+91,200 square micrometres) and one ``pra_llr``, and the first and last of
+these have no result yet, so we give no engine total.
 
 Paths
 -----
+
+``pra_engine``:
+
+* The worst path (1,036.0 ps) runs from ``u_ctrl.state_q`` of stage 2 to
+  the registered output ``survivors_o``. Paths into and out of the black
+  boxes are not timed in this run.
+* The worst hold path (25.3 ps) runs from the input ``ctx_rsp_i`` to
+  ``u_ctrl.qam_q`` of stage 0.
+
+``pra_rob``:
+
+* The worst setup path (185.9 ps) runs from the input ``wr_rec_i`` to
+  ``latency_q``. The worst register-to-register path (527.6 ps) runs from
+  ``release_ptr_q`` to ``count_q``.
+* Hold fails by 30.0 ps at the write address of the bank macros, which are
+  driven straight from ``wr_rec_i``. The fakeregfile Liberty gives a flat
+  hold time of 50 ps, which is more than the 20 ps minimum input delay and
+  more than the fast-corner clock-to-output delay of a flop (about 32 ps).
+  The hold repair of the flow after clock tree synthesis is expected to
+  add the delay. The same holds for every fakeregfile input driven straight
+  from a flop, which we have not timed yet in ``pra_gram`` and
+  ``pra_whiten``.
 
 ``pra_asort``:
 
@@ -228,7 +272,11 @@ took far longer than on an idle machine.
   minutes (58 CPU-minutes) in the Yosys coarse passes, with mocking on. It is
   now split: ``SYNTH_BLACKBOXES_pra_chol`` leaves its pivot, column, matrix,
   substitution and scalar blocks as black boxes, and each block is a unit of
-  its own. Only ``pra_chol_pivot`` has been run.
+  its own. ``pra_chol_pivot`` has been run. ``pra_chol_subst`` alone came
+  to 598,393 generic gates (its 48 x 33-bit products are split into 17-bit
+  partial products) and was stopped in ABC after a few minutes, when the
+  session ran out of time. Its size, not the flow, is what makes
+  ``pra_chol`` slow, and it needs fewer or narrower products.
 * ``pra_llr`` as one flat run was stopped after 61 minutes, still in ABC
   with 272,326 generic gates. The metric table is flops now and no longer
   inferred as a memory, but the gate count did not change, so the memory was
@@ -236,7 +284,7 @@ took far longer than on an idle machine.
   off (``SYNTH_BLACKBOXES_pra_llr``), and neither part has been run.
 * ``pra_extend`` was not run again with its tables in place. Its last run
   took 37 minutes on a quieter machine.
-* ``pra_gram``, ``pra_whiten``, ``pra_rob`` and the reduced top
+* ``pra_gram``, ``pra_whiten`` and the reduced top
   (``make synth UNIT=pra_inline CONFIG=reduced``) were not run.
 * The whiten RAM-to-multiply path (RAM output, operand select and a 32 x 16
   product into ``prod_q`` in one cycle) has no timing result. A register

@@ -41,7 +41,8 @@ define synth_run
 	@cp -rp rtl $(SYNTH_DIR)/src/$(3)/
 	@cp -rp syn/wrappers syn/asap7 $(SYNTH_DIR)/src/$(3)/syn/
 	@cd $(SYNTH_DIR)/src/$(3) && ls -l --time-style=+%Y-%m-%dT%H:%M:%S rtl syn/wrappers syn/asap7 > ../$(3).stamp
-	@$(call synth_flow,$(1),$(2),$(3)) synth > $(SYNTH_DIR)/$(3).log 2>&1 || { tail -30 $(SYNTH_DIR)/$(3).log; exit 1; }
+	@$(call synth_flow,$(1),$(2),$(3)) $(SYNTH_DIR)/results/asap7/$(3)/base/1_2_yosys.v \
+	  > $(SYNTH_DIR)/$(3).log 2>&1 || { tail -30 $(SYNTH_DIR)/$(3).log; exit 1; }
 	@$(call synth_sta,$(1),$(2),$(3))
 	@grep -h -A3 "Chip area" $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_stat.txt | head -4
 	@grep -h -A1 "^TIMING" $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_timing.rpt | head -4

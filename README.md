@@ -129,6 +129,8 @@ map to the ASAP7 fakeram and fakeregfile macros, and nothing is mocked.
 |---|---|---|---|
 | `pra_asort` | 19,041 (8 macros) | +611.0 ps (+672.5 ps) | +1.4 ps |
 | `pra_chol_pivot` | 65,173 | -34.2 ps at an input (+535.7 ps) | +12.1 ps |
+| `pra_rob` | 29,083 (48 macros) | +185.9 ps (+527.6 ps) | -30.0 ps at the macros |
+| `pra_engine`, without extend, sorters and LLR unit | 105,922 | +1,036.0 ps | +25.3 ps |
 
 `make pnr` has not been run.
 
@@ -147,8 +149,8 @@ map to the ASAP7 fakeram and fakeregfile macros, and nothing is mocked.
   `doc/interface.rst`.
 - The lookaside build (`pra_lookaside`, `pra_dma`) is not built. Its
   descriptor checks are specified in `doc/interface.rst`.
-- `pra_extend`, `pra_llr`, `pra_chol`, `pra_gram`, `pra_whiten`, `pra_rob`
-  and the reduced top have no synthesis result with the macros. The earlier
+- `pra_extend`, `pra_llr`, `pra_chol`, `pra_gram`, `pra_whiten` and the
+  reduced top have no synthesis result with the macros. The earlier
   `pra_extend` figures (349,228 cells, -163.5 ps) came from a run whose
   mocking also cut its ring tables to one row. `pra_llr` did not finish in an
   hour (272,326 generic gates in one flat ABC run). `doc/synthesis.rst`
