@@ -20,16 +20,16 @@ wrapper ``<unit>_reduced``. The flow is found through ``FLOW_HOME`` (default
 Each run copies ``rtl/``, ``syn/wrappers/`` and ``syn/asap7/`` into
 ``build/synth/src/<unit>_<config>/`` first, because the sources can change
 while the flow runs, and lists the timestamps of the copies beside it. The
-flow's ``synth`` step then runs Yosys with the slang frontend and ABC with the
-flow's speed script. OpenSTA times the netlist at both corners with
+flow runs its Yosys steps up to the netlist (``1_2_yosys.v``), with the
+slang frontend and ABC with the flow's speed script. OpenSTA times the netlist at both corners with
 ``syn/orfs/timing.tcl`` and writes
 ``build/synth/reports/asap7/<unit>_<config>/base/synth_timing.rpt``.
 ``make synth-timing UNIT=...`` repeats the timing of a finished run. Cells
 and area come from ``synth_stat.txt`` in the same folder.
 
 We use OpenSTA rather than the flow's OpenROAD report because OpenROAD
-refuses a netlist with a module that has no LEF, which every hierarchical run
-below has.
+refuses a netlist with a module that has no LEF, which every run with black
+boxes has.
 
 Memories
 --------
@@ -43,7 +43,9 @@ and one write port, mask tied high). Each picks the macro that gives the
 smallest total macro area and tiles it in width and depth. The read data is
 taken from the row of the last read, so it holds across writes and idle
 cycles as in the behavioral model. No simulation needs the macro models, so
-none are written.
+none are written. A gate-level simulation will need models that hold the
+read data in the same way, because the platform's Verilog models of the
+fakeram macros drive X on an idle cycle.
 
 .. list-table::
    :header-rows: 1
@@ -118,6 +120,12 @@ and each of those is synthesized by its own run. The unit's totals add each
 run once per instance. Paths into and out of a black box are not timed in the
 parent, and the submodule's own run times them against the port budgets.
 
+yosys-slang refuses a black box with type parameters, which every unit has,
+so ``syn/orfs/blackbox.tcl`` empties the listed modules after elaboration
+(the flow's ``SYNTH_CANONICALIZE_TCL`` hook). A unit with black boxes is
+synthesized flat around them, because the flow's hierarchical mode needs a
+size for every black box.
+
 .. list-table::
    :header-rows: 1
 
@@ -130,10 +138,17 @@ parent, and the submodule's own run times them against the port budgets.
    * - ``pra_inline``
      - ``pra_engine``, ``pra_chol``
      - ``num_engines``, 1
+   * - ``pra_chol``
+     - ``pra_chol_pivot``, ``pra_chol_column``, ``pra_chol_matrix``,
+       ``pra_chol_subst``, ``pra_chol_scalars``
+     - 1 each
+   * - ``pra_llr``
+     - ``pra_llr_table``, ``pra_llr_scale``
+     - 1 each
 
-``pra_extend``, ``pra_asort``, ``pra_engine`` and ``pra_inline`` keep their
-hierarchy above the platform's ``SYNTH_MINIMUM_KEEP_SIZE``, so their
-``synth_stat.txt`` gives the area by submodule.
+``pra_extend`` and ``pra_asort`` keep their hierarchy above the platform's
+``SYNTH_MINIMUM_KEEP_SIZE``, so their ``synth_stat.txt`` gives the area by
+submodule.
 
 Constraints
 -----------
@@ -141,8 +156,8 @@ Constraints
 * One clock ``clk_i`` at 2220 ps.
 * Input and output delays of 666 ps (30 percent of the cycle) at the slow
   corner on every port except ``clk_i``.
-* Minimum input delay of 20 ps and minimum output delay of 0 ps at the fast
-  corner, except ``rst_ni``.
+* Minimum input delay of 20 ps on every input but ``rst_ni``, and minimum
+  output delay of 0 ps, at the fast corner.
 * Minimum input delay of 32 ps on ``rst_ni``. The reset comes from a reset
   synchronizer flop on ``clk_i``, and 32 ps is the fast-corner clock-to-output
   delay of ``DFFHQNx1`` at its lightest load. With 20 ps the removal check of
@@ -255,11 +270,24 @@ Paths
   the 666 ps input budget. Inside ``pra_chol`` the diagonal comes straight
   from the ``x_q`` flops of ``pra_chol_matrix``, so the path has about 600 ps
   to spare there.
-* The V-BLAST pivot choice (key comparison, selection and the multiplexers
-  into the Newton steps) is not among the worst paths. The worst
-  register-to-register path (535.7 ps) is inside the Newton steps, from
+* Every register-to-register path has at least 535.7 ps, the V-BLAST pivot
+  choice (key comparison, selection and the multiplexers into the Newton
+  steps) among them. The worst is inside the Newton steps, from
   ``newton_square_q`` to ``u_newton.b0_q``.
 
+RTL changes for timing
+----------------------
+
+* ``s_axis_rx`` TREADY is driven from flops through a two-beat skid buffer
+  in ``pra_ingress`` (see the interface specification). ``make
+  unit-pra_ingress`` passes at full rate.
+* The context arbiter (``pra_whiten_rr_arb``, 20 requesters in the context
+  store) finds its grant with two find-first-set steps on masked request
+  vectors instead of a 20-step search chain. The grant order is unchanged.
+  ``make unit-pra_whiten``, ``make formal-pra_whiten_rr_arb`` and ``make
+  formal-pra_ctx_store`` pass. It has not been synthesized.
+* ``pra_chol`` is unchanged, so its latency stays at 147 cycles for four
+  layers, within the 150-cycle budget.
 
 Not run
 -------
@@ -274,16 +302,17 @@ took far longer than on an idle machine.
   substitution and scalar blocks as black boxes, and each block is a unit of
   its own. ``pra_chol_pivot`` has been run. ``pra_chol_subst`` alone came
   to 598,393 generic gates (its 48 x 33-bit products are split into 17-bit
-  partial products) and was stopped in ABC after a few minutes, when the
-  session ran out of time. Its size, not the flow, is what makes
+  partial products) and was stopped in ABC to leave the machine to the
+  smaller runs. Its size, not the flow, is what makes
   ``pra_chol`` slow, and it needs fewer or narrower products.
 * ``pra_llr`` as one flat run was stopped after 61 minutes, still in ABC
   with 272,326 generic gates. The metric table is flops now and no longer
   inferred as a memory, but the gate count did not change, so the memory was
   not what made the run slow. The metric table and the scaling are now split
   off (``SYNTH_BLACKBOXES_pra_llr``), and neither part has been run.
-* ``pra_extend`` was not run again with its tables in place. Its last run
-  took 37 minutes on a quieter machine.
+* ``pra_extend`` was not run again with its tables in place, so its area by
+  submodule (PC block, dealer, PS blocks, PSK units, tables) is not
+  available. Its last run took 37 minutes on a quieter machine.
 * ``pra_gram``, ``pra_whiten`` and the reduced top
   (``make synth UNIT=pra_inline CONFIG=reduced``) were not run.
 * The whiten RAM-to-multiply path (RAM output, operand select and a 32 x 16
