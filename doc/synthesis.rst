@@ -286,6 +286,11 @@ RTL changes for timing
   vectors instead of a 20-step search chain. The grant order is unchanged.
   ``make unit-pra_whiten``, ``make formal-pra_whiten_rr_arb`` and ``make
   formal-pra_ctx_store`` pass. It has not been synthesized.
+* ``pra_whiten_mac`` registers its operands after the RAM read, the operand
+  select and the lane mask, so the 32 x 16 products start from flops. The
+  RAM output delay and a 32 x 16 product did not fit one cycle together.
+  This adds one cycle to the whitening latency and none to its rate.
+  ``make unit-pra_whiten`` passes.
 * ``pra_chol`` is unchanged, so its latency stays at 147 cycles for four
   layers, within the 150-cycle budget.
 
@@ -315,8 +320,5 @@ took far longer than on an idle machine.
   available. Its last run took 37 minutes on a quieter machine.
 * ``pra_gram``, ``pra_whiten`` and the reduced top
   (``make synth UNIT=pra_inline CONFIG=reduced``) were not run.
-* The whiten RAM-to-multiply path (RAM output, operand select and a 32 x 16
-  product into ``prod_q`` in one cycle) has no timing result. A register
-  after the operand select failed ``make unit-pra_whiten`` (saturated z in
-  the first group after a reset) and was taken out again, so the path is
-  unchanged.
+* ``pra_whiten`` has not been synthesized, so the operand register below
+  has no timing result yet.

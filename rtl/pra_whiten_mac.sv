@@ -123,8 +123,47 @@ module pra_whiten_mac #(
           exp: op_exp_i
       };
 
+  // OPERANDS
+  // The operands are registered after the RAM read and the lane masking,
+  // because the RAM output delay and a 32 x 16 product do not fit one cycle
+  // at the slow corner. Lanes above n_rx enter as zero so that neither A nor
+  // z sees them.
+  logic opnd_valid_q;
+  ctrl_t opnd_ctrl_q;
+  logic signed [Lanes-1:0][1:0][XW-1:0] opnd_x_q;  // [lane][im, re]
+  logic signed [Lanes-1:0][1:0][YW-1:0] opnd_y_q;  // [lane][im, re]
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opnd_valid_q <= 1'b0;
+    end else begin
+      opnd_valid_q <= op_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_valid_i) begin
+      opnd_ctrl_q <= op_ctrl;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (op_form_i) begin
+          opnd_x_q[lane][0] <= m_i.re;
+          opnd_x_q[lane][1] <= m_i.im;
+          opnd_y_q[lane][0] <= h_i[lane].re;
+          opnd_y_q[lane][1] <= h_i[lane].im;
+        end else begin
+          opnd_x_q[lane][0] <= XW'($signed(a_i[lane][0]));
+          opnd_x_q[lane][1] <= XW'($signed(a_i[lane][1]));
+          opnd_y_q[lane][0] <= y_i[lane].re;
+          opnd_y_q[lane][1] <= y_i[lane].im;
+        end
+        if (!lane_valid_i[lane]) begin
+          opnd_y_q[lane] <= '0;
+        end
+      end
+    end
+  end
+
   // PRODUCTS
-  // Lanes above n_rx enter as zero so that neither A nor z sees them.
   logic              prod_valid_q;
   ctrl_t             prod_ctrl_q;
   prod_t [Lanes-1:0] prod_q;
@@ -133,37 +172,18 @@ module pra_whiten_mac #(
     if (!rst_ni) begin
       prod_valid_q <= 1'b0;
     end else begin
-      prod_valid_q <= op_valid_i;
+      prod_valid_q <= opnd_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (op_valid_i) begin
-      prod_ctrl_q <= op_ctrl;
+    if (opnd_valid_q) begin
+      prod_ctrl_q <= opnd_ctrl_q;
       for (int lane = 0; lane < Lanes; lane++) begin
-        logic signed [XW-1:0] x_re;
-        logic signed [XW-1:0] x_im;
-        logic signed [YW-1:0] y_re;
-        logic signed [YW-1:0] y_im;
-        if (op_form_i) begin
-          x_re = m_i.re;
-          x_im = m_i.im;
-          y_re = h_i[lane].re;
-          y_im = h_i[lane].im;
-        end else begin
-          x_re = XW'($signed(a_i[lane][0]));
-          x_im = XW'($signed(a_i[lane][1]));
-          y_re = y_i[lane].re;
-          y_im = y_i[lane].im;
-        end
-        if (!lane_valid_i[lane]) begin
-          y_re = '0;
-          y_im = '0;
-        end
-        prod_q[lane].rr <= PW'(x_re) * PW'(y_re);
-        prod_q[lane].ii <= PW'(x_im) * PW'(y_im);
-        prod_q[lane].ri <= PW'(x_re) * PW'(y_im);
-        prod_q[lane].ir <= PW'(x_im) * PW'(y_re);
+        prod_q[lane].rr <= PW'($signed(opnd_x_q[lane][0])) * PW'($signed(opnd_y_q[lane][0]));
+        prod_q[lane].ii <= PW'($signed(opnd_x_q[lane][1])) * PW'($signed(opnd_y_q[lane][1]));
+        prod_q[lane].ri <= PW'($signed(opnd_x_q[lane][0])) * PW'($signed(opnd_y_q[lane][1]));
+        prod_q[lane].ir <= PW'($signed(opnd_x_q[lane][1])) * PW'($signed(opnd_y_q[lane][0]));
       end
     end
   end

@@ -155,9 +155,6 @@ map to the ASAP7 fakeram and fakeregfile macros, and nothing is mocked.
   mocking also cut its ring tables to one row. `pra_llr` did not finish in an
   hour (272,326 generic gates in one flat ABC run). `doc/synthesis.rst`
   lists what was run.
-- The whiten RAM-to-multiply path (RAM output, operand select and a 32 x 16
-  product in one cycle) is not timed. An operand register in
-  `pra_whiten_mac` failed `unit-pra_whiten` and was taken out again.
 - Area: one `pra_extend` is about 350,000 cells, and an engine has four.
 - Coverage is not measured yet, and `make pnr` has not been run.
 - The ROB ordering and progress proofs are bounded (BMC depth 14); the other
