@@ -287,9 +287,10 @@ RTL changes for timing
   ``make unit-pra_whiten``, ``make formal-pra_whiten_rr_arb`` and ``make
   formal-pra_ctx_store`` pass. It has not been synthesized.
 * ``pra_whiten_mac`` registers its operands after the RAM read, the operand
-  select and the lane mask, so the 32 x 16 products start from flops. The
-  RAM output delay and a 32 x 16 product did not fit one cycle together.
-  This adds one cycle to the whitening latency and none to its rate.
+  select and the lane mask, so the 32 x 16 products start from flops. By
+  estimate, the 218 ps output delay of the fakeregfile macros, the select
+  and a 32 x 16 product would not fit one cycle at the slow corner. This
+  adds one cycle to the whitening latency and none to its rate.
   ``make unit-pra_whiten`` passes.
 * ``pra_chol`` is unchanged, so its latency stays at 147 cycles for four
   layers, within the 150-cycle budget.
