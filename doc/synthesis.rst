@@ -201,6 +201,13 @@ the macros.
      - 535.7
      - 12.1
      - ``make synth UNIT=pra_chol_pivot``
+   * - ``pra_chol_scalars``
+     - 21,543
+     - 2,641
+     - 290.8
+     - 827.3
+     - 10.0
+     - ``make synth UNIT=pra_chol_scalars``
    * - ``pra_rob``
      - 29,083
      - 7,811
@@ -217,8 +224,8 @@ the macros.
      - ``make synth UNIT=pra_engine``
 
 Every run above passes the removal check at the reset pins at the fast
-corner (6.2 ps for ``pra_asort`` and ``pra_engine``, 15.1 ps for
-``pra_chol_pivot`` and ``pra_rob``).
+corner (6.2 ps for ``pra_asort`` and ``pra_engine``, 15.1 ps for the
+others).
 
 The area of ``pra_asort`` splits into 2,377.5 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
@@ -263,6 +270,12 @@ Paths
   ``near_product_q``.
 * The worst hold path (1.4 ps) ends at a data pin of a bank macro.
 
+``pra_chol_scalars``:
+
+* The worst setup path (290.8 ps) runs from the input ``square_i`` to
+  ``gain_part_q``. The worst register-to-register path (827.3 ps) runs from
+  ``alpha_rx_q`` to ``product_part_q``, so the scalar steps fit the cycle.
+
 ``pra_chol_pivot``:
 
 * The only failing path (-34.2 ps) runs from the input ``diag_i`` to
@@ -291,7 +304,7 @@ RTL changes for timing
   estimate, the 218 ps output delay of the fakeregfile macros, the select
   and a 32 x 16 product would not fit one cycle at the slow corner. This
   adds one cycle to the whitening latency and none to its rate.
-  ``make unit-pra_whiten`` passes.
+  ``make unit-pra_whiten`` and ``make unit-pra_group`` pass.
 * ``pra_chol`` is unchanged, so its latency stays at 147 cycles for four
   layers, within the 150-cycle budget.
 
@@ -306,7 +319,7 @@ took far longer than on an idle machine.
   minutes (58 CPU-minutes) in the Yosys coarse passes, with mocking on. It is
   now split: ``SYNTH_BLACKBOXES_pra_chol`` leaves its pivot, column, matrix,
   substitution and scalar blocks as black boxes, and each block is a unit of
-  its own. ``pra_chol_pivot`` has been run. ``pra_chol_subst`` alone came
+  its own. ``pra_chol_pivot`` and ``pra_chol_scalars`` have been run. ``pra_chol_subst`` alone came
   to 598,393 generic gates (its 48 x 33-bit products are split into 17-bit
   partial products) and was stopped in ABC to leave the machine to the
   smaller runs. Its size, not the flow, is what makes
