@@ -4,8 +4,8 @@ Ingress microarchitecture
 ``pra_ingress`` takes the 1024-bit AXI4-Stream of channel columns, uplink
 samples and downlink symbols, pairs each group with its job from the queue in
 ``pra_csr`` and hands the beats to the gram, whiten and precode units. It is a
-thin wrapper around ``pra_framer`` and a router with one output register per
-consumer. We keep the framing in its own module because the lookaside DMA
+two-beat skid buffer in front of ``pra_framer`` and a router with one output
+register per consumer. We keep the framing in its own module because the lookaside DMA
 feeds its memory beats through the same framer.
 
 Stream format
@@ -51,8 +51,9 @@ consecutive numbers, so at most one matches.
 * When no valid entry matches, the beat is taken and discarded, one framing
   error is raised with number S, and the framer discards beats up to the
   next start marker. The queue is left unchanged.
-* While the queue is empty, TREADY stays low for the beat until a job has
-  been pushed.
+* While the queue is empty, the framer holds the beat until a job has been
+  pushed. The skid buffer still takes the start beat and the one after it
+  before TREADY falls.
 
 A beat without the start marker in IDLE is taken and discarded. The first
 beat of such a run raises one framing error with the number of the last group
@@ -69,14 +70,15 @@ group ends when one of these occurs:
   Without TLAST a framing error is raised, but the group is complete.
 * A beat before the expected last one has TLAST set. The beat is forwarded,
   and the group is cut after it with a framing error.
-* A beat with the start marker arrives. It is not taken in that cycle. The
+* A beat with the start marker reaches the framer. The framer does not take
+  it in that cycle. The
   close beat is handed over instead, with a framing error, and the framer
   returns to IDLE, where the start beat is matched in the next cycle.
 * ``abort_i`` is high (used by the DMA on a bus error). This closes the group
   in the same way as an early start marker, but raises no framing error.
 
-After an end by beat count or TLAST the framer goes to CLOSE, where TREADY is
-low and the close beat is handed over. Then it returns to IDLE.
+After an end by beat count or TLAST the framer goes to CLOSE, where it takes
+no beat and the close beat is handed over. Then it returns to IDLE.
 
 Close beat
 ----------
@@ -153,13 +155,14 @@ Latency and rate
 ----------------
 
 TREADY is low in reset and in the first cycle after it, and the first beat
-can be taken in the cycle after that. TREADY is combinational from the
-consumers' ready inputs, TUSER and the queue view. We accepted this to keep
-the TREADY rules above exact, so a top level that needs a registered TREADY
-must add a register slice in front of the ingress. A beat taken in cycle t is in its
-output register in cycle t + 1. The framer takes one beat per cycle while the
-consumers are ready, and the close beat costs one cycle per group, in which
-TREADY is low. An early start marker also costs one cycle.
+can be taken in the cycle after that. TREADY is a flop output. It is high
+while the spare entry of the skid buffer is empty, so it never depends on
+TVALID, TUSER or the queue view in the same cycle. A beat taken in cycle t
+reaches the framer in cycle t + 1 and its output register in cycle t + 2.
+The framer takes one beat per cycle while the consumers are ready, and the
+close beat costs one cycle per group. An early start marker also costs one
+cycle. The skid buffer absorbs such a stall in its spare entry and drops
+TREADY for one cycle after it, so the port keeps the framer's rate.
 
 Ports
 -----
