@@ -208,6 +208,13 @@ the macros.
      - 827.3
      - 10.0
      - ``make synth UNIT=pra_chol_scalars``
+   * - ``pra_ctx_store``
+     - 14,144
+     - 2,682
+     - 185.6
+     - 1,009.2
+     - -11.8
+     - ``make synth UNIT=pra_ctx_store``
    * - ``pra_rob``
      - 29,083
      - 7,811
@@ -247,6 +254,15 @@ Paths
   boxes are not timed in this run.
 * The worst hold path (25.3 ps) runs from the input ``ctx_rsp_i`` to
   ``u_ctrl.qam_q`` of stage 0.
+
+``pra_ctx_store``:
+
+* The worst setup path (185.6 ps) runs from the input ``enable_i`` to the
+  output ``load_ready_o``. The worst register-to-register path (1,009.2 ps)
+  runs from the arbiter's ``start_q`` through the grant and the row address
+  into the row macros.
+* Hold fails by 11.8 ps where the input ``load_l_i`` drives the row macros,
+  for the reason given under ``pra_rob``.
 
 ``pra_rob``:
 
@@ -298,7 +314,8 @@ RTL changes for timing
   store) finds its grant with two find-first-set steps on masked request
   vectors instead of a 20-step search chain. The grant order is unchanged.
   ``make unit-pra_whiten``, ``make formal-pra_whiten_rr_arb`` and ``make
-  formal-pra_ctx_store`` pass. It has not been synthesized.
+  formal-pra_ctx_store`` pass, and ``pra_ctx_store`` has 1,009.2 ps of slack
+  from the arbiter to the row macros.
 * ``pra_whiten_mac`` registers its operands after the RAM read, the operand
   select and the lane mask, so the 32 x 16 products start from flops. By
   estimate, the 218 ps output delay of the fakeregfile macros, the select
