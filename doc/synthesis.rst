@@ -215,6 +215,13 @@ the macros.
      - 1,009.2
      - -11.8
      - ``make synth UNIT=pra_ctx_store``
+   * - ``pra_ingress``
+     - 22,800
+     - 3,568
+     - 193.1
+     - 1,331.1
+     - 15.7
+     - ``make synth UNIT=pra_ingress``
    * - ``pra_rob``
      - 29,083
      - 7,811
@@ -254,6 +261,15 @@ Paths
   boxes are not timed in this run.
 * The worst hold path (25.3 ps) runs from the input ``ctx_rsp_i`` to
   ``u_ctrl.qam_q`` of stage 0.
+
+``pra_ingress``:
+
+* The worst setup path (193.1 ps) runs from the input ``jobq_view_i`` through
+  the job match to the output ``events_o``. The worst register-to-register
+  path (1,331.1 ps) runs from the skid buffer entry ``main_q`` to
+  ``u_framer.end_error_q``.
+* ``s_axis_rsp_o`` (TREADY) starts at ``spare_valid_q`` and has no path from
+  an input.
 
 ``pra_ctx_store``:
 

@@ -131,6 +131,7 @@ map to the ASAP7 fakeram and fakeregfile macros, and nothing is mocked.
 | `pra_chol_pivot` | 65,173 | -34.2 ps at an input (+535.7 ps) | +12.1 ps |
 | `pra_chol_scalars` | 21,543 | +290.8 ps (+827.3 ps) | +10.0 ps |
 | `pra_ctx_store` | 14,144 (9 macros) | +185.6 ps (+1,009.2 ps) | -11.8 ps at the macros |
+| `pra_ingress` | 22,800 | +193.1 ps (+1,331.1 ps) | +15.7 ps |
 | `pra_rob` | 29,083 (48 macros) | +185.9 ps (+527.6 ps) | -30.0 ps at the macros |
 | `pra_engine`, without extend, sorters and LLR unit | 105,922 | +1,036.0 ps | +25.3 ps |
 
