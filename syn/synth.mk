@@ -3,7 +3,9 @@
 # runs SYNTH_UNITS one after another. CONFIG=reduced selects the wrapper
 # syn/wrappers/<unit>_reduced.sv.
 FLOW_HOME ?= /opt/orfs/flow
-SYNTH_UNITS ?= pra_chol pra_gram pra_whiten pra_rob pra_llr pra_asort pra_extend pra_engine pra_inline
+SYNTH_UNITS ?= pra_ingress pra_gram pra_chol pra_chol_pivot pra_chol_column pra_chol_matrix \
+	pra_chol_subst pra_chol_scalars pra_whiten pra_ctx_store pra_rob pra_asort pra_extend \
+	pra_llr pra_llr_table pra_llr_scale pra_engine pra_inline
 SYNTH_CORES ?= 4
 SYNTH_DIR := $(abspath $(BUILD))/synth
 
