@@ -355,8 +355,11 @@ took far longer than on an idle machine.
   its own. ``pra_chol_pivot`` and ``pra_chol_scalars`` have been run. ``pra_chol_subst`` alone came
   to 598,393 generic gates (its 48 x 33-bit products are split into 17-bit
   partial products) and was stopped in ABC to leave the machine to the
-  smaller runs. Its size, not the flow, is what makes
-  ``pra_chol`` slow, and it needs fewer or narrower products.
+  smaller runs. ``make synth UNIT=pra_chol`` with the five blocks as black
+  boxes still came to 823,801 generic gates (``pra_chol_rows``,
+  ``pra_chol_pack`` and the sequencer with its operand multiplexers) and was
+  stopped in ABC as well. The size of the factorization, not the flow, is
+  what makes it slow, and it needs fewer or narrower products.
 * ``pra_llr`` as one flat run was stopped after 61 minutes, still in ABC
   with 272,326 generic gates. The metric table is flops now and no longer
   inferred as a memory, but the gate count did not change, so the memory was
