@@ -357,7 +357,7 @@ took far longer than on an idle machine.
   partial products) and was stopped in ABC to leave the machine to the
   smaller runs. ``make synth UNIT=pra_chol`` with the five blocks as black
   boxes still came to 823,801 generic gates (``pra_chol_rows``,
-  ``pra_chol_pack`` and the sequencer with its operand multiplexers) and was
+  ``pra_chol_pack`` and the top level of ``pra_chol``) and was
   stopped in ABC as well. The size of the factorization, not the flow, is
   what makes it slow, and it needs fewer or narrower products.
 * ``pra_llr`` as one flat run was stopped after 61 minutes, still in ABC
