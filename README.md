@@ -156,8 +156,14 @@ map to the ASAP7 fakeram and fakeregfile macros, and nothing is mocked.
   reduced top have no synthesis result with the macros. The earlier
   `pra_extend` figures (349,228 cells, -163.5 ps) came from a run whose
   mocking also cut its ring tables to one row. `pra_llr` did not finish in an
-  hour (272,326 generic gates in one flat ABC run). `doc/synthesis.rst`
-  lists what was run.
+  hour (272,326 generic gates in one flat ABC run). `pra_chol` did not
+  finish either: `pra_chol_subst` alone is 598,393 generic gates and the rest
+  of the unit without its five large blocks 823,801, so the factorization
+  needs fewer or narrower products. `doc/synthesis.rst` lists what was run.
+- The fakeregfile macros have a flat 50 ps hold time, so every write input
+  driven straight from a flop or a port fails hold before placement (by
+  30.0 ps in `pra_rob`, 11.8 ps in `pra_ctx_store`) until the flow's hold
+  repair adds delay.
 - Area: one `pra_extend` is about 350,000 cells, and an engine has four.
 - Coverage is not measured yet, and `make pnr` has not been run.
 - The ROB ordering and progress proofs are bounded (BMC depth 14); the other
