@@ -27,8 +27,9 @@ export SYNTH_MOCK_LARGE_MEMORIES = 0
 export SYNTH_MEMORY_MAX_BITS = 12288
 
 # HIERARCHY
-# SYN_HIERARCHICAL = 1 keeps every module above SYNTH_MINIMUM_KEEP_SIZE, so
-# identical instances (stages, PS blocks, sorters, engines) are mapped once.
+# SYN_HIERARCHICAL = 1 keeps every module above SYNTH_MINIMUM_KEEP_SIZE for a
+# report by submodule. The modules in SYN_BLACKBOXES are emptied after
+# elaboration and synthesized by runs of their own.
 export SYNTH_HIERARCHICAL = $(or $(SYN_HIERARCHICAL),0)
 export SYN_BLACKBOXES
 export SYNTH_CANONICALIZE_TCL = $(if $(strip $(SYN_BLACKBOXES)),$(SYN_HOME)/orfs/blackbox.tcl)
