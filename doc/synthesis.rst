@@ -358,7 +358,8 @@ took far longer than on an idle machine.
   smaller runs. ``make synth UNIT=pra_chol`` with the five blocks as black
   boxes still came to 823,801 generic gates (``pra_chol_rows``,
   ``pra_chol_pack`` and the top level of ``pra_chol``) and was
-  stopped in ABC as well. The size of the factorization, not the flow, is
+  stopped in ABC as well. ``pra_chol_matrix`` was stopped after 10 minutes
+  in the Yosys coarse passes. The size of the factorization, not the flow, is
   what makes it slow, and it needs fewer or narrower products.
 * ``pra_llr`` as one flat run was stopped after 61 minutes, still in ABC
   with 272,326 generic gates. The metric table is flops now and no longer
