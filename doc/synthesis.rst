@@ -1,208 +1,416 @@
 Synthesis and timing
 ====================
 
-We synthesize the large units one by one with the stock OpenROAD flow
-scripts on ASAP7 and time the netlist before placement. Every unit uses the
-same flow configuration (``syn/orfs/config.mk``) and the same constraints
+We synthesize the design unit by unit with the stock OpenROAD flow scripts on
+ASAP7 and time each netlist before placement. Every unit uses the same flow
+configuration (``syn/orfs/config.mk``) and the same constraints
 (``syn/orfs/constraints.sdc``). A unit is synthesized with its default
 parameters, which are the full configuration. A reduced configuration goes
-through a thin wrapper in ``syn/wrappers/`` that fixes ``Cfg``, for example
+through a thin wrapper in ``syn/wrappers/``, for example
 ``pra_inline_reduced``.
 
 Running
 -------
 
-``make synth UNIT=pra_extend`` runs one unit, and ``make synth`` runs the
-list in ``SYNTH_UNITS`` one unit after another. ``CONFIG=reduced`` selects the
-wrapper ``<unit>_reduced``. The flow is found through ``FLOW_HOME``
-(default ``/opt/orfs/flow``) and uses at most ``SYNTH_CORES`` (4) cores.
+``make synth UNIT=pra_asort`` runs one unit, and ``make synth`` runs the list
+in ``SYNTH_UNITS`` one unit after another. ``CONFIG=reduced`` selects the
+wrapper ``<unit>_reduced``. The flow is found through ``FLOW_HOME`` (default
+``/opt/orfs/flow``) and uses at most ``SYNTH_CORES`` (4) cores.
 
-Each run starts by copying ``rtl/`` and the wrappers into
-``build/synth/src/<unit>_<config>/``, because the sources can change while
-the flow runs. The timestamps of the copied files are listed in
-``build/synth/src/<unit>_<config>.stamp``. The flow then runs Yosys with the
-slang frontend, ABC with the flow's speed script, and the flow's
-post-synthesis timing report. Results go to ``build/synth/`` in the flow's
-usual ``results``, ``reports`` and ``logs`` folders.
+Each run copies ``rtl/``, ``syn/wrappers/`` and ``syn/asap7/`` into
+``build/synth/src/<unit>_<config>/`` first, because the sources can change
+while the flow runs, and lists the timestamps of the copies beside it. The
+flow runs its Yosys steps up to the netlist (``1_2_yosys.v``), with the
+slang frontend and ABC with the flow's speed script. OpenSTA times the netlist at both corners with
+``syn/orfs/timing.tcl`` and writes
+``build/synth/reports/asap7/<unit>_<config>/base/synth_timing.rpt``.
+``make synth-timing UNIT=...`` repeats the timing of a finished run. Cells
+and area come from ``synth_stat.txt`` in the same folder.
 
-The main settings are:
-
-* one clock ``clk_i`` at 2220 ps,
-* input and output delays of 666 ps (30 percent of the cycle) at the slow
-  corner, and a minimum input delay of 20 ps and minimum output delay of 0 ps
-  at the fast corner, on every port except ``clk_i``,
-* no false paths or multicycle paths,
-* corners ``WC`` (slow, used by synthesis) and ``BC`` (fast),
-* the ASAP7 fakeram LEF and Liberty files, referenced where the platform
-  keeps them.
+We use OpenSTA rather than the flow's OpenROAD report because OpenROAD
+refuses a netlist with a module that has no LEF, which every run with black
+boxes has.
 
 Memories
 --------
 
-``pra_ram_1p`` and ``pra_ram_1r1w`` are behavioral, so Yosys infers a memory
-from them and no array reaches a fakeram macro. The flow refuses any
-inferred memory larger than ``SYNTH_MEMORY_MAX_BITS`` (4096 bits). By
-default we set ``SYNTH_MOCK_RAMS = 1``, which cuts such a memory to one row
-and lists it in ``reports/asap7/<unit>_<config>/base/synth_mocked_memories.txt``.
-The logic around the memory is then timed, but the memory itself is missing
-from the area and its read path is a single flop row. The sorter banks must
-become macros before the area and the bank read timing mean anything.
+``pra_ram_1p`` and ``pra_ram_1r1w`` keep their behavioral model for
+simulation, lint and elaboration. The flow defines ``PRA_ASAP7_MACROS``, and
+then a wrapper of more than 4,096 bits instantiates ``pra_ram_1p_asap7`` or
+``pra_ram_1r1w_asap7`` from ``syn/asap7/``. These build the array from the
+fakeram macros (one port, no write mask) or the fakeregfile macros (one read
+and one write port, mask tied high). Each picks the macro that gives the
+smallest total macro area and tiles it in width and depth. The read data is
+taken from the row of the last read, so it holds across writes and idle
+cycles as in the behavioral model. No simulation needs the macro models, so
+none are written. A gate-level simulation will need models that hold the
+read data in the same way, because the platform's Verilog models of the
+fakeram macros drive X on an idle cycle.
 
-The flow's mocking fails inside Yosys (``mem.cc`` assertion in
-``memory_map``) on a two-entry array, so ``pra_llr`` is run with
-``SYNTH_MOCK_RAMS=0 SYNTH_MEMORY_MAX_BITS=4864``. Its only array above 4096
-bits is the metric table ``u_table.cell_q`` (2 x 2432 bits), which is flops
-in any case.
+.. list-table::
+   :header-rows: 1
 
-Timing before placement
------------------------
+   * - array
+     - unit
+     - words x bits
+     - macro
+     - macros per array
+   * - sorter bank
+     - ``pra_asort``
+     - 64 x 88
+     - ``fakeram_64x22``
+     - 4
+   * - ROB bank
+     - ``pra_rob``
+     - 16 x 532
+     - ``fakeregfile_32x46``
+     - 12
+   * - column buffers (two)
+     - ``pra_gram``
+     - 32 x 1024
+     - ``fakeregfile_32x46``
+     - 23
+   * - channel buffer
+     - ``pra_whiten``
+     - 32 x 1024
+     - ``fakeregfile_32x46``
+     - 23
+   * - sample buffer
+     - ``pra_whiten``
+     - 64 x 1024
+     - ``fakeregfile_64x64``
+     - 16
+   * - A buffer
+     - ``pra_whiten``
+     - 32 x 1152
+     - ``fakeregfile_32x46``
+     - 26
+   * - context rows
+     - ``pra_ctx_store``
+     - 32 x 386
+     - ``fakeregfile_32x46``
+     - 9
 
-The netlist has ideal clocks and no wires, so the slack below is an upper
-bound. ``rst_ni`` is unbuffered at this stage and drives more than a
-thousand flops, so we give the slack of the ``clk_i`` path group (data pins)
-and list the asynchronous group (recovery and removal at the reset pins)
-apart.
+The full build has 256 sorter banks, so 1,024 ``fakeram_64x22`` macros.
 
-Results
--------
+Every other array is built from flops. The flow passes
+``--no-implicit-memories`` to slang, so no unpacked array of the RTL is
+inferred as a memory and nothing is mocked. Without it, slang infers the LLR
+metric table (``u_table.cell_q``, 2 x 2,432 bits) and the large arrays of
+``pra_chol_matrix``, ``pra_chol_subst`` and ``pra_gram`` as memories with one
+port per element. Yosys keeps constant case tables as ROM cells until it maps
+them to logic, and the largest of them, the reciprocal square root seed table
+(256 x 48 bits), is above 4,096 bits. ``SYNTH_MEMORY_MAX_BITS`` is therefore
+raised to 12,288 bits, which the flow checks against every memory cell.
 
-Setup slack is at the slow corner and hold slack at the fast corner, both in
-ps for the ``clk_i`` path group. Cells and area are from the Yosys report
-(area in square micrometres, without mocked memories).
+Note that these ROM cells are still memory cells when the flow's mocking
+runs (we checked this on the seed tables of ``pra_chol_pivot``), and mocking
+cuts every memory cell above the limit to one row. The earlier ``pra_extend``
+run had mocking on, so its figures (349,228 cells, -163.5 ps) left out most
+of the ring tables of ``pra_psk`` (128 x 42 bits).
+
+Hierarchy
+---------
+
+yosys-slang gives every instance its own module, even where two instances
+have the same parameters, so the flow's hierarchical mode does not map
+identical instances once. We get that effect with black boxes instead. A unit
+listed below is synthesized with the named submodules left as black boxes,
+and each of those is synthesized by its own run. The unit's totals add each
+run once per instance. Paths into and out of a black box are not timed in the
+parent, and the submodule's own run times them against the port budgets.
+
+yosys-slang refuses a black box with type parameters, which every unit has,
+so ``syn/orfs/blackbox.tcl`` empties the listed modules after elaboration
+(the flow's ``SYNTH_CANONICALIZE_TCL`` hook). A unit with black boxes is
+synthesized flat around them, because the flow's hierarchical mode needs a
+size for every black box.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - configuration
+     - black boxes
+     - instances
+   * - ``pra_engine``
+     - ``pra_extend``, ``pra_asort``, ``pra_llr``
+     - 4, 32, 1
+   * - ``pra_inline``
+     - ``pra_engine``, ``pra_chol``
+     - ``num_engines``, 1
+   * - ``pra_chol``
+     - ``pra_chol_pivot``, ``pra_chol_column``, ``pra_chol_matrix``,
+       ``pra_chol_subst``, ``pra_chol_scalars``
+     - 1 each
+   * - ``pra_llr``
+     - ``pra_llr_table``, ``pra_llr_scale``
+     - 1 each
+
+``pra_extend`` and ``pra_asort`` keep their hierarchy above the platform's
+``SYNTH_MINIMUM_KEEP_SIZE``, so their ``synth_stat.txt`` gives the area by
+submodule.
+
+Constraints
+-----------
+
+* One clock ``clk_i`` at 2220 ps.
+* Input and output delays of 666 ps (30 percent of the cycle) at the slow
+  corner on every port except ``clk_i``.
+* Minimum input delay of 20 ps on every input but ``rst_ni``, and minimum
+  output delay of 0 ps, at the fast corner.
+* Minimum input delay of 32 ps on ``rst_ni``. The reset comes from a reset
+  synchronizer flop on ``clk_i``, and 32 ps is the fast-corner clock-to-output
+  delay of ``DFFHQNx1`` at its lightest load. With 20 ps the removal check of
+  ``DFFASRHQNx1`` failed by 5.8 ps.
+* No false paths or multicycle paths.
+* Corners ``WC`` (slow, used by synthesis) and ``BC`` (fast).
+
+The netlist has ideal clocks and no wires, so the slack below is an upper
+bound. ``rst_ni`` is unbuffered at this stage and drives every flop of a unit,
+so setup and hold are given for the ``clk_i`` path group (data pins), and the
+reset pins (recovery and removal) are listed apart.
+
+Results
+-------
+
+Setup slack is at the slow corner and hold slack at the fast corner, both in
+ps for the ``clk_i`` path group. Area is in square micrometres and includes
+the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area
+     - setup slack
+     - register to register
+     - hold slack
+     - make target
+   * - ``pra_asort``
+     - 19,041
+     - 2,850
+     - 611.0
+     - 672.5
+     - 1.4
+     - ``make synth UNIT=pra_asort``
+   * - ``pra_chol_pivot``
+     - 65,173
+     - 7,707
+     - -34.2
+     - 535.7
+     - 12.1
+     - ``make synth UNIT=pra_chol_pivot``
+   * - ``pra_chol_scalars``
+     - 21,543
+     - 2,641
+     - 290.8
+     - 827.3
+     - 10.0
+     - ``make synth UNIT=pra_chol_scalars``
+   * - ``pra_ctx_store``
+     - 14,144
+     - 2,682
+     - 185.6
+     - 1,009.2
+     - -11.8
+     - ``make synth UNIT=pra_ctx_store``
+   * - ``pra_ingress``
+     - 22,800
+     - 3,568
+     - 193.1
+     - 1,331.1
+     - 15.7
+     - ``make synth UNIT=pra_ingress``
+   * - ``pra_rob``
+     - 29,083
+     - 7,811
+     - 185.9
+     - 527.6
+     - -30.0
+     - ``make synth UNIT=pra_rob``
+   * - ``pra_engine``, without its black boxes
+     - 105,922
+     - 12,826
+     - 1,036.0
+     - 1,036.0
+     - 25.3
+     - ``make synth UNIT=pra_engine``
+
+Every run above passes the removal check at the reset pins at the fast
+corner (6.2 ps for ``pra_asort`` and ``pra_engine``, 15.1 ps for the
+others).
+
+The area of ``pra_asort`` splits into 2,377.5 of logic and 473.0 for its two
+banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
+``fakeregfile_32x46`` (3,956 of its area).
+
+The ``pra_engine`` row counts the engine's own logic (four stage controls,
+four fetch units and the engine control) and the 37 black boxes as cells of
+no area. An engine adds 4 ``pra_extend``, 32 ``pra_asort`` (609,312 cells and
+91,200 square micrometres) and one ``pra_llr``, and the first and last of
+these have no result yet, so we give no engine total.
+
+Two units were run with the flow as it was before the macro mapping, with
+every array above 4,096 bits mocked (cut to one row). Their figures time the
+logic around the arrays but leave the arrays out of the area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
      - cells
      - area
      - setup slack
      - hold slack
      - make target
-   * - ``pra_extend``
-     - full
-     - 349,228
-     - 47,375
-     - -163.5
-     - 29.9
-     - ``make synth UNIT=pra_extend``
-   * - ``pra_asort``
-     - full
-     - 19,748
-     - 2,537
-     - 602.0
-     - 22.9
-     - ``make synth UNIT=pra_asort``
    * - ``pra_dma``
-     - full
      - 36,730
      - 5,362
      - 715.4
      - 12.5
-     - ``make synth UNIT=pra_dma SYNTH_CORES=2``
+     - ``make synth UNIT=pra_dma``
+   * - ``pra_pc`` (PC block of 19 stages)
+     - 95,060
+     - 12,403
+     - -176.8
+     - not reported
+     - ``make synth UNIT=pra_pc``
 
-``pra_dma`` is read through ``rtl/pra_lookaside.f``. Its hold figure is the
-worst minimum-delay check of the ``clk_i`` group that the flow reports over
-both corners, and that check lies at the slow corner.
+``pra_dma`` is read through ``rtl/pra_lookaside.f``. Its worst setup path
+runs from the B response at ``axi_rsp_i`` through the write unit's event
+logic to ``events_o``, which is combinational, and its read buffer
+(128 x 512 bits) was mocked. The worst path of ``pra_pc`` starts at the input
+``token_room_i[1]`` after its 666 ps input delay and runs through the dealer
+and the ``advance`` enable down a ``MAJx2`` carry chain into
+``u_cordic.x_q[3]``. It is the input-to-register path of the earlier
+``pra_extend`` run, and the report gives only the worst path of each group,
+so the register-to-register slack of the PC block's stages S5, S16 and S17
+is not known. Neither unit has been run again with the macros.
 
 Paths
 -----
 
-``pra_extend``:
+``pra_engine``:
 
-* The worst setup path (-163.5 ps) starts at the input ``rst_ni`` and ends at
-  ``u_pc.u_cordic.y_q[1][59]``. ``rst_ni`` enters the data logic through
-  ``token_room_o`` of ``pra_ps``, which gates the token room with the
-  reset.
-  From there the path runs through the dealer and the ``advance`` enable of
-  the PC pipeline and a ripple chain of ``MAJx2`` carry cells, about 40 cells
-  after the 666 ps input delay. Every failing endpoint (4.3 ns total negative
-  slack) is a ``u_pc.u_cordic`` register reached this way.
-* The worst register-to-register path has 64.1 ps of slack and ends at
-  ``u_pc.setup_product_q``.
-* The two-cycle PSK walk closes at the slow corner. Its loop runs from
-  ``term_re_q`` and ``term_im_q`` through the carry-save compare, the pass
-  decision, ``ring_done`` and ``load_ring`` to the enable of ``walk_ring_q``,
-  with 78.9 ps of slack. The other loop registers have 72 ps
-  (``desc_count_q``), 91 ps (``minus_on_q``, ``plus_on_q``) and 140 ps
-  (``walk_q``).
-* The worst input path other than ``rst_ni`` has 16.7 ps of slack, from
-  ``vec_i`` to ``u_pc.table_near_q``.
-* ``surv_ready_o`` is combinational from ``u_pc.vid_q[0]`` and has 22.9 ps of
-  slack. Most of its 1531 ps is a chain of 26 buffers that ABC puts on the
-  high-fanout ``vid_q[0]`` net.
+* The worst path (1,036.0 ps) runs from ``u_ctrl.state_q`` of stage 2 to
+  the registered output ``survivors_o``. Paths into and out of the black
+  boxes are not timed in this run.
+* The worst hold path (25.3 ps) runs from the input ``ctx_rsp_i`` to
+  ``u_ctrl.qam_q`` of stage 0.
+
+``pra_ingress``:
+
+* The worst setup path (193.1 ps) runs from the input ``jobq_view_i`` through
+  the job match to the output ``events_o``. The worst register-to-register
+  path (1,331.1 ps) runs from the skid buffer entry ``main_q`` to
+  ``u_framer.end_error_q``.
+* ``s_axis_rsp_o`` (TREADY) starts at ``spare_valid_q`` and has no path from
+  an input.
+
+``pra_ctx_store``:
+
+* The worst setup path (185.6 ps) runs from the input ``enable_i`` to the
+  output ``load_ready_o``. The worst register-to-register path (1,009.2 ps)
+  runs from the arbiter's ``start_q`` through the grant and the row address
+  into the row macros.
+* Hold fails by 11.8 ps where the input ``load_l_i`` drives the row macros,
+  for the reason given under ``pra_rob``.
+
+``pra_rob``:
+
+* The worst setup path (185.9 ps) runs from the input ``wr_rec_i`` to
+  ``latency_q``. The worst register-to-register path (527.6 ps) runs from
+  ``release_ptr_q`` to ``count_q``.
+* Hold fails by 30.0 ps at the write address of the bank macros, which are
+  driven straight from ``wr_rec_i``. The fakeregfile Liberty gives a flat
+  hold time of 50 ps, which is more than the 20 ps minimum input delay and
+  more than the fast-corner clock-to-output delay of a flop (about 32 ps).
+  The hold repair of the flow after clock tree synthesis is expected to
+  add the delay. The same holds for every fakeregfile input driven straight
+  from a flop, which we have not timed yet in ``pra_gram`` and
+  ``pra_whiten``.
 
 ``pra_asort``:
 
-* The worst setup path ends at the output ``child_ready_o`` (602.0 ps), and
-  the worst register-to-register path has 714.6 ps, ending at
+* The worst setup path (611.0 ps) runs from ``s1_vid`` through a buffer
+  chain of its fanout to the output ``child_ready_o``.
+* The worst register-to-register path (672.5 ps) runs from ``s1_vid`` to
   ``near_product_q``.
-* Both sorter banks (64 x 88 bits each) are mocked.
+* The worst hold path (1.4 ps) ends at a data pin of a bank macro.
 
-``pra_dma``:
+``pra_chol_scalars``:
 
-* The worst setup path (715.4 ps) runs from the B response at
-  ``axi_rsp_i`` through the write unit's event logic to ``events_o``,
-  which is combinational. Its clock minimum period is 1504.6 ps.
-* The read buffer (128 x 512 bits) is mocked.
-* The removal check at the reset pins fails by 22.8 ps, for the same reason
-  as in the units above.
+* The worst setup path (290.8 ps) runs from the input ``square_i`` to
+  ``gain_part_q``. The worst register-to-register path (827.3 ps) runs from
+  ``alpha_rx_q`` to ``product_part_q``, so the scalar steps fit the cycle.
 
-In ``pra_extend`` and ``pra_asort`` the removal check at the reset pins fails by 5.8 ps at the fast
-corner, because the 20 ps minimum input delay on ``rst_ni`` is shorter than
-the removal time of ``DFFASRHQNx1``.
+``pra_chol_pivot``:
+
+* The only failing path (-34.2 ps) runs from the input ``diag_i`` to
+  ``key_q``, which weighs the diagonal by 1/c^2 with shifts and adds after
+  the 666 ps input budget. Inside ``pra_chol`` the diagonal comes straight
+  from the ``x_q`` flops of ``pra_chol_matrix``, so the path has about 600 ps
+  to spare there.
+* Every register-to-register path has at least 535.7 ps, the V-BLAST pivot
+  choice (key comparison, selection and the multiplexers into the Newton
+  steps) among them. The worst is inside the Newton steps, from
+  ``newton_square_q`` to ``u_newton.b0_q``.
+
+RTL changes for timing
+----------------------
+
+* ``s_axis_rx`` TREADY is driven from flops through a two-beat skid buffer
+  in ``pra_ingress`` (see the interface specification). ``make
+  unit-pra_ingress`` passes at full rate.
+* The context arbiter (``pra_whiten_rr_arb``, 20 requesters in the context
+  store) finds its grant with two find-first-set steps on masked request
+  vectors instead of a 20-step search chain. The grant order is unchanged.
+  ``make unit-pra_whiten``, ``make formal-pra_whiten_rr_arb`` and ``make
+  formal-pra_ctx_store`` pass, and ``pra_ctx_store`` has 1,009.2 ps of slack
+  from the arbiter to the row macros.
+* ``pra_whiten_mac`` registers its operands after the RAM read, the operand
+  select and the lane mask, so the 32 x 16 products start from flops. By
+  estimate, the 218 ps output delay of the fakeregfile macros, the select
+  and a 32 x 16 product would not fit one cycle at the slow corner. This
+  adds one cycle to the whitening latency and none to its rate.
+  ``make unit-pra_whiten`` and ``make unit-pra_group`` pass.
+* ``pra_chol`` is unchanged, so its latency stays at 147 cycles for four
+  layers, within the 150-cycle budget.
 
 Not run
 -------
 
-The ``pra_extend`` figures above are from the PC block of 22 stages. The
-block now has 19 stages (the CORDIC takes iterations 0 and 1 in one stage,
-mag leaves the gain product in the same stage, and the square root forms
-two bits in its first stage). ``pra_extend`` has not been synthesized since.
-``make synth UNIT=pra_pc`` ran the PC block alone.
+Place and route was not started. The machine was shared with other builds
+during these runs (load average 22 to 26 on 8 cores), so the flat runs below
+took far longer than on an idle machine.
 
-================  ============  ==========  =================
-unit              cells         area        worst setup slack
-================  ============  ==========  =================
-``pra_pc``        95,060        12,403      -176.8
-================  ============  ==========  =================
-
-The worst setup path starts at the input ``token_room_i[1]`` after its 666
-ps input delay, runs through the dealer and the ``advance`` enable and then
-down a ``MAJx2`` carry chain into ``u_cordic.x_q[3]``. It is the same
-input-to-register path through ``advance`` as the worst path of
-``pra_extend`` above. The report gives only the worst path of each group, so
-the register-to-register slack of S5, S16 and S17 is still not known.
-
-Place and route was not started. ``pra_llr`` passed the memory check and
-the Yosys passes, but ABC had not finished mapping its 272,000 generic gates
-after 20 minutes, so it has no result yet. ``pra_chol``, ``pra_gram`` and
-``pra_whiten`` have not been synthesized. A unit takes 10 to 40 minutes on
-the shared machine, and ``pra_chol`` was stopped in the Yosys coarse passes
-to give ``pra_llr`` the time.
-
-``pra_engine`` and ``pra_inline`` (full, and reduced through
-``pra_inline_reduced``) cannot run with the current memories. Both contain
-``pra_asort`` and ``pra_llr``. With mocking, Yosys fails on the metric table
-of ``pra_llr``, and without it the flow refuses the 5,632-bit sorter banks.
-They can run once the banks map to fakeram macros or the metric table is no
-longer inferred as a memory. Their size is also a limit, since
-``pra_extend`` alone is about 350,000 cells and took 37 minutes to
-synthesize, and an engine holds four of them.
-
-``pra_precode`` has no result. Its first run with the default mocking
-(``make synth UNIT=pra_precode SYNTH_CORES=2``) stopped on the same
-``mem.cc`` assertion in ``memory_map``. A run of ``pra_precode_apply``
-alone showed the cause: the unpacked output queue (4 x 2050 bits) was
-inferred as a memory and mocked. The queue is now a packed array. The next
-run of the whole unit was refused by the memory check, because the factor
-store word (M and the exponent, 4102 bits) stays above 4096 bits after
-mocking, and the exponent now sits in flops beside the store. A run without
-mocking, with every store as flops, was killed by the operating system after
-16 minutes at 6.3 GB. The runs of the corrected RTL, of ``pra_precode`` and
-of ``pra_precode_apply``, were still in ABC when we stopped, so there are no
-cell, area or slack figures. With mocking, the channel, symbol, B, weight
-and factor stores and the 256-entry seed table of the reciprocal square
-root are cut to one row, so even a finished run would time only the logic
-around them.
+* ``pra_chol`` as one flat run did not finish. It was stopped after 76
+  minutes (58 CPU-minutes) in the Yosys coarse passes, with mocking on. It is
+  now split: ``SYNTH_BLACKBOXES_pra_chol`` leaves its pivot, column, matrix,
+  substitution and scalar blocks as black boxes, and each block is a unit of
+  its own. ``pra_chol_pivot`` and ``pra_chol_scalars`` have been run. ``pra_chol_subst`` alone came
+  to 598,393 generic gates (its 48 x 33-bit products are split into 17-bit
+  partial products) and was stopped in ABC to leave the machine to the
+  smaller runs. ``make synth UNIT=pra_chol`` with the five blocks as black
+  boxes still came to 823,801 generic gates (``pra_chol_rows``,
+  ``pra_chol_pack`` and the top level of ``pra_chol``) and was
+  stopped in ABC as well. ``pra_chol_matrix`` was stopped after 10 minutes
+  in the Yosys coarse passes. The size of the factorization, not the flow, is
+  what makes it slow, and it needs fewer or narrower products.
+* ``pra_llr`` as one flat run was stopped after 61 minutes, still in ABC
+  with 272,326 generic gates. The metric table is flops now and no longer
+  inferred as a memory, but the gate count did not change, so the memory was
+  not what made the run slow. The metric table and the scaling are now split
+  off (``SYNTH_BLACKBOXES_pra_llr``), and neither part has been run.
+* ``pra_extend`` was not run again with its tables in place, so its area by
+  submodule (PC block, dealer, PS blocks, PSK units, tables) is not
+  available. Its last run took 37 minutes on a quieter machine.
+* ``pra_gram``, ``pra_whiten`` and the reduced top
+  (``make synth UNIT=pra_inline CONFIG=reduced``) were not run.
+* ``pra_whiten`` has not been synthesized, so the operand register below
+  has no timing result yet.
+* ``pra_precode`` has no result. A run with mocking stopped on a Yosys
+  assertion in ``memory_map`` and a run with every store as flops was killed
+  by the operating system at 6.3 GB, both before the macro mapping. It has
+  not been run with the macros.

@@ -3,7 +3,9 @@
 # runs SYNTH_UNITS one after another. CONFIG=reduced selects the wrapper
 # syn/wrappers/<unit>_reduced.sv.
 FLOW_HOME ?= /opt/orfs/flow
-SYNTH_UNITS ?= pra_chol pra_gram pra_whiten pra_rob pra_llr pra_asort pra_extend pra_engine pra_inline
+SYNTH_UNITS ?= pra_ingress pra_gram pra_chol pra_chol_pivot pra_chol_column pra_chol_matrix \
+	pra_chol_subst pra_chol_scalars pra_whiten pra_ctx_store pra_rob pra_asort pra_extend \
+	pra_llr pra_llr_table pra_llr_scale pra_engine pra_inline
 SYNTH_CORES ?= 4
 SYNTH_DIR := $(abspath $(BUILD))/synth
 
@@ -13,11 +15,15 @@ SYNTH_DIR := $(abspath $(BUILD))/synth
 SYNTH_BLACKBOXES_pra_engine := pra_extend pra_asort pra_llr
 SYNTH_BLACKBOXES_pra_inline := pra_engine pra_chol
 
+# pra_chol and pra_llr did not finish within an hour as one flat run, so
+# their large blocks are synthesized one by one (make synth UNIT=<block>)
+SYNTH_BLACKBOXES_pra_chol := pra_chol_pivot pra_chol_column pra_chol_matrix pra_chol_subst \
+	pra_chol_scalars
+SYNTH_BLACKBOXES_pra_llr := pra_llr_table pra_llr_scale
+
 # Units reported by submodule keep their hierarchy in the netlist
 SYNTH_HIERARCHICAL_pra_extend := 1
 SYNTH_HIERARCHICAL_pra_asort := 1
-SYNTH_HIERARCHICAL_pra_engine := 1
-SYNTH_HIERARCHICAL_pra_inline := 1
 
 # Units of the lookaside build are read through its own file list.
 SYNTH_FILELIST_pra_dma := pra_lookaside.f
@@ -31,7 +37,7 @@ synth_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  NUM_CORES=$(SYNTH_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(SYNTH_DIR)/src/$(3) \
 	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_NICKNAME=$(3) \
 	  SYN_FILELIST=$(or $(SYNTH_FILELIST_$(1)),pra_inline.f) \
-	  SYNTH_BLACKBOXES="$(SYNTH_BLACKBOXES_$(1))" SYN_HIERARCHICAL=$(or $(SYNTH_HIERARCHICAL_$(1)),0)
+	  SYN_BLACKBOXES="$(SYNTH_BLACKBOXES_$(1))" SYN_HIERARCHICAL=$(or $(SYNTH_HIERARCHICAL_$(1)),0)
 
 # Each run works on a snapshot of rtl/ and the wrappers taken when it starts,
 # because the sources can change while the flow runs.
@@ -42,7 +48,8 @@ define synth_run
 	@cp -rp rtl $(SYNTH_DIR)/src/$(3)/
 	@cp -rp syn/wrappers syn/asap7 $(SYNTH_DIR)/src/$(3)/syn/
 	@cd $(SYNTH_DIR)/src/$(3) && ls -l --time-style=+%Y-%m-%dT%H:%M:%S rtl syn/wrappers syn/asap7 > ../$(3).stamp
-	@$(call synth_flow,$(1),$(2),$(3)) synth > $(SYNTH_DIR)/$(3).log 2>&1 || { tail -30 $(SYNTH_DIR)/$(3).log; exit 1; }
+	@$(call synth_flow,$(1),$(2),$(3)) $(SYNTH_DIR)/results/asap7/$(3)/base/1_2_yosys.v \
+	  > $(SYNTH_DIR)/$(3).log 2>&1 || { tail -30 $(SYNTH_DIR)/$(3).log; exit 1; }
 	@$(call synth_sta,$(1),$(2),$(3))
 	@grep -h -A3 "Chip area" $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_stat.txt | head -4
 	@grep -h -A1 "^TIMING" $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_timing.rpt | head -4

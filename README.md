@@ -131,12 +131,18 @@ Survivors, examinations and bank occupancy per stage are tabled in
 `doc/verification.rst`.
 
 Synthesis before placement at 2.22 ns on the slow corner
-(`make synth UNIT=...`, see `doc/synthesis.rst`):
+(`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above 4,096 bits
+map to the ASAP7 fakeram and fakeregfile macros, and nothing is mocked.
 
-| unit | cells | setup slack | hold slack |
+| unit | cells | setup slack (register to register) | hold slack |
 |---|---|---|---|
-| `pra_extend` | 349,228 | -163.5 ps (register to register +64.1 ps) | +29.9 ps |
-| `pra_asort` | 19,748 (banks not mapped) | +602.0 ps | +22.9 ps |
+| `pra_asort` | 19,041 (8 macros) | +611.0 ps (+672.5 ps) | +1.4 ps |
+| `pra_chol_pivot` | 65,173 | -34.2 ps at an input (+535.7 ps) | +12.1 ps |
+| `pra_chol_scalars` | 21,543 | +290.8 ps (+827.3 ps) | +10.0 ps |
+| `pra_ctx_store` | 14,144 (9 macros) | +185.6 ps (+1,009.2 ps) | -11.8 ps at the macros |
+| `pra_ingress` | 22,800 | +193.1 ps (+1,331.1 ps) | +15.7 ps |
+| `pra_rob` | 29,083 (48 macros) | +185.9 ps (+527.6 ps) | -30.0 ps at the macros |
+| `pra_engine`, without extend, sorters and LLR unit | 105,922 | +1,036.0 ps | +25.3 ps |
 
 `make pnr` has not been run.
 
@@ -175,8 +181,6 @@ Synthesis before placement at 2.22 ns on the slow corner
   `pra_ram_1p` does not map them yet, so synthesis mocks them. The LLR metric
   table is inferred as a memory that the flow cannot mock.
 - Area: one `pra_extend` is about 350,000 cells, and an engine has four.
-- `s_axis_rx` TREADY is combinational from TVALID and TUSER through the job
-  match.
 - Coverage is not measured yet, and `make pnr` has not been run.
 - The ROB ordering and progress proofs are bounded (BMC depth 14); the other
   proofs are unbounded.
