@@ -105,26 +105,29 @@ ELAB_UNITS := $(ELAB_UNITS_$(VARIANT)) \
 	pra_$(VARIANT)_one_engine
 ELAB_FILES := -f rtl/pra_$(VARIANT).f syn/wrappers/pra_$(VARIANT)_one_engine.sv
 
+# Each build keeps its results apart, so both can run at once
+ELAB_DIR := $(BUILD)/elab_$(VARIANT)
+
 .PHONY: elab
 elab:
-	@rm -f $(BUILD)/elab/*.status
+	@rm -f $(ELAB_DIR)/*.status
 	@$(MAKE) --no-print-directory -j$(JOBS) -k $(addprefix elab-,$(ELAB_UNITS)); \
-	  failed=$$(grep -L PASS $(BUILD)/elab/*.status 2>/dev/null | wc -l); \
-	  ran=$$(ls $(BUILD)/elab/*.status 2>/dev/null | wc -l); \
+	  failed=$$(grep -L PASS $(ELAB_DIR)/*.status 2>/dev/null | wc -l); \
+	  ran=$$(ls $(ELAB_DIR)/*.status 2>/dev/null | wc -l); \
 	  echo "elaboration: $$ran units, $$failed failed"; \
 	  [ $$ran = $(words $(ELAB_UNITS)) ] && [ $$failed = 0 ]
 
 elab-%:
-	@mkdir -p $(BUILD)/elab
-	@if TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -DSYNTHESIS \
+	@mkdir -p $(ELAB_DIR)
+	@if TMPDIR=/tmp $(YOSYS) -q -l $(ELAB_DIR)/$*.log -p "read_slang -DSYNTHESIS \
 	    $(ELAB_FILES) --top $*; \
 	    hierarchy -check -top $*; proc; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
 	    check -assert" >/dev/null 2>&1; then \
-	  echo PASS >$(BUILD)/elab/$*.status; echo "elab $*: PASS"; \
+	  echo PASS >$(ELAB_DIR)/$*.status; echo "elab $*: PASS"; \
 	else \
-	  echo FAIL >$(BUILD)/elab/$*.status; echo "elab $*: FAIL"; \
-	  grep -iE "warning|error" $(BUILD)/elab/$*.log | head -20; \
+	  echo FAIL >$(ELAB_DIR)/$*.status; echo "elab $*: FAIL"; \
+	  grep -iE "warning|error" $(ELAB_DIR)/$*.log | head -20; \
 	fi
 
 # MUTANTS

@@ -234,7 +234,9 @@ for a well-conditioned channel with small N0, and firmware supplies the
 estimates unconjugated. A one-layer case with h = [1, j] gives W proportional
 to [1, -j] and a received amplitude of 2, where the unconjugated weights would
 cancel the signal. A downlink job always adds the N0 loading, whatever its
-MMSE bit, and its layers are not reordered. The job's K, segment count,
+MMSE bit, and its layers are not reordered. The pivot floor applies to
+the loaded matrix, and a floored downlink group sets the rank-deficient
+status bit and counter as an uplink group does. The job's K, segment count,
 alpha, gain and fill mode are checked as for an uplink job and otherwise
 unused. The number formats and the rounding of every step are given in the
 precoder note.

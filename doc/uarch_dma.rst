@@ -149,9 +149,9 @@ overlap with the LLR writes of earlier jobs, so we expect no gap between
 groups while the ring holds work.
 
 ``make throughput-lookaside`` (4,096 vectors in 256 descriptors, memory
-latency of 100 cycles, seed 11) gives 52.92 cycles per vector per engine
+latency of 100 cycles, seed 11) gives 53.01 cycles per vector per engine
 against the target of 45, with no LLR mismatch and 32 read bursts in flight
-at the high-water mark. The inline build gives 51.23 on the same case, where
+at the high-water mark. The inline build gives 49.44 on the same case, where
 the engines set the rate, and the lookaside window also holds the first
 reads and the last status write.
 

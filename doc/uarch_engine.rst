@@ -171,9 +171,9 @@ of 32 survivors ends before its first child, so K does not add here. A
 context grant delayed by more than 5 cycles puts the pair over the budget.
 
 The sum leaves out the time a stage waits for its own previous vector. The
-throughput run (``make throughput``, 4,096 vectors, seed 11) measures 49.40
+throughput run (``make throughput``, 4,096 vectors, seed 11) measures 49.44
 cycles per vector per engine, with the banks of stages 0 to 3 claimed for
-69.7, 74.3, 81.2 and 56.1 cycles per vector, all within the budget. The rate
+69.7, 74.4, 81.3 and 56.1 cycles per vector, all within the budget. The rate
 is therefore set by the time a vector holds its vid, which is about 100
 cycles in the busiest stage:
 

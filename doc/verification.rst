@@ -153,11 +153,8 @@ register               expected
 ``irq_o``              high exactly when ``STATUS`` is nonzero, every bit enabled
 =====================  ========================================================
 
-``CNT_PRECODED`` is specified, but the register block of this branch does
-not have it yet and answers its offset with PSLVERR. Its check is therefore
-switched off unless ``--check-precoded`` is given, and no test passes that
-option. When the counter is in the register block, the option belongs on
-every ``dl_`` and ``mix_`` test line.
+The ``CNT_PRECODED`` check is switched on by ``--check-precoded``, which
+every ``dl_`` and ``mix_`` test passes. An uplink run leaves it off.
 
 The framing errors of each case follow the framing table of the interface
 note. The same cases apply to downlink groups, where the sample part is the
@@ -490,7 +487,8 @@ Every test of the plan above passed with ``SEED=3`` on the design with the
 precoder, with zero LLR and sample mismatches, and so did
 ``test_precode_weights`` and ``test_top_factor``. The uplink tests alone
 take about 85 seconds of one core, and the downlink and mixed tests add
-about 90 seconds. ``CNT_PRECODED`` was not checked, as explained above.
+about 90 seconds. ``CNT_PRECODED`` was checked in every downlink and mixed
+test.
 
 The precoder SQNR run of the requirements (``make precode-sqnr``, 2,048 REs
 of eight layers on 64 antennas at condition number 100, seed 1) gives these
@@ -573,18 +571,18 @@ figure                                  value
 ======================================  ===========================
 LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
-cycles per vector per engine, average   49.40 against 45 (MISS)
-cycles per vector, all engines          12.35
-input beats refused (TREADY low)        39,421 cycles for 10,240 beats
-engine input queue full                 about 70 percent of the window
-ROB high-water mark                     48
-largest dispatch-to-write latency       605 cycles
+cycles per vector per engine, average   49.44 against 45 (MISS)
+cycles per vector, all engines          12.36
+input beats refused (TREADY low)        39,454 cycles for 10,240 beats
+engine input queue full                 41 to 44 percent of the window
+ROB high-water mark                     49
+largest dispatch-to-write latency       604 cycles
 largest latency over its bound B(v)     0.225
 engine at its limit of 7 vectors        4,072 times
 ======================================  ===========================
 
-The input queue of every engine was full most of the time, so the engines
-set the rate and the ingress waited on them. With the PC block of 22 stages
+The input stream was held back in most cycles, so the engines set the rate
+and the ingress waited on them. With the PC block of 22 stages
 the same run gave 51.23 cycles per vector per engine and 73.3, 77.3, 84.2
 and 56.0 bank-cycles per vector in stages 0 to 3. The three stages saved
 about 3.5 bank-cycles in each of the first three stages. The banks stay
@@ -596,21 +594,23 @@ stage       survivors (model,   examined (model,    bank-cycles per vector
             RTL)                RTL)                (budget 90)
 ==========  ==================  ==================  ================================
 0           1.00, 1.00          14.92, 14.92        69.7
-1           4.59, 4.59          45.37, 45.37        74.3
-2           10.54, 10.54        89.39, 89.39        81.2
+1           4.59, 4.59          45.37, 45.37        74.4
+2           10.54, 10.54        89.39, 89.39        81.3
 3           18.48, 18.48        144.64, 144.64      56.1
 ==========  ==================  ==================  ================================
 
-At smaller groups (256 vectors, seed 11, measured with the PC block of 22
-stages and not rerun since) the factorization sets the rate, as the
-group-pipeline note predicts.
+At smaller groups the factorization sets the rate, as the group-pipeline
+note predicts. We measured it with 256 vectors at seed 11 and the other
+options of ``make throughput`` (``build/pra_sim ... --vectors 256 --group
+N``) on the design with the PC block of 19 stages, the precoder and the
+registered receive port.
 
 ==========  ======================  ===============================
 group size  cycles per vector       cycles per vector per engine
 ==========  ======================  ===============================
-1           148.65                  594.6
-4           38.63                   154.5
-16          14.78                   59.1
+1           148.62                  594.5
+4           38.59                   154.4
+16          14.32                   57.3
 ==========  ======================  ===============================
 
 Lookaside harness
@@ -999,11 +999,11 @@ figure                                  value
 ======================================  ===========================
 LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
-cycles per vector per engine            52.92 against 45 (MISS)
+cycles per vector per engine            53.01 against 45 (MISS)
 vectors per engine                      1,024 each
-window, first AR to last status write   54,192 cycles
+window, first AR to last status write   54,279 cycles
 read bursts in flight, high-water mark  32 (``DMA_RD_HWM`` 32)
 ======================================  ===========================
 
-The rate is close to the 51.23 of the inline build, so the engines still set
+The rate is close to the 49.44 of the inline build, so the engines still set
 it and the DMA adds little.

@@ -5,134 +5,163 @@ SystemVerilog. It turns frequency-domain samples and channel estimates from
 up to 64 antennas into 8-bit max-log LLRs for up to 8 layers of QPSK to
 256-QAM, with a relaxed K-best tree search (K up to 64) on four engines at
 one 450 MHz clock, and it precodes up to 8 downlink layers onto 64 antenna
-streams. Jobs are programmed over APB4. This release contains the inline
-streaming build.
+streams. Jobs are programmed over APB4. Two builds come from one
+configuration struct:
+
+- the inline build (`pra_inline`) takes samples on a 1024-bit AXI4-Stream,
+  emits LLRs on a 256-bit AXI4-Stream and precoded samples on a 1024-bit
+  AXI4-Stream;
+- the lookaside build (`pra_lookaside`) does detection only and reads its
+  jobs from a descriptor ring over a 512-bit AXI4 master (`pra_dma`).
 
 ```
-            APB4 --> pra_csr (job queue, status, counters, irq_o)
+            APB4 --> pra_csr (job queue, descriptor ring, status, counters, irq_o)
                         |
  s_axis_rx --> pra_ingress --+--> pra_gram --> pra_chol --+--> pra_precode --> m_axis_dl (1024 bit)
- (1024 bit)    (framer)      |    (H^H H)     (L, M)      |    (downlink factors and beats)
-                             +--------------------------> pra_whiten (A, z, contexts, dispatch)
-                                                          |
+ (1024 bit)    (framer)      |    (H^H H)     (L, M)      |    (inline only)
+ or AXI4 <--> pra_dma        +--------------------------> pra_whiten (A, z, contexts, dispatch)
+ (lookaside)                                              |
                       +-----------------------------------+
                       v
                pra_engine x4 (4 depth stages: pra_fetch, pra_extend, 8 x pra_asort; pra_llr)
                       |
                       v
                    pra_rob --> pra_egress --> m_axis_llr (256 bit)
+                           \-> pra_dma LLR and status writes (lookaside)
 ```
 
 ## Features
 
-- One configuration struct (`pra_pkg::pra_cfg_t`) for the full build (64
-  antennas, 4 engines) and the reduced build (16 antennas, 2 engines).
+- One configuration struct (`pra_pkg::pra_cfg_t`) for the full inline and
+  lookaside builds (64 antennas, 4 engines) and the reduced build (16
+  antennas, 2 engines).
 - AXI4-Stream framer with start markers and 4-bit group sequence numbers,
-  recovery from missing or early TLAST and from sequence gaps, and one job
-  per channel group.
+  recovery from missing or early TLAST and from sequence gaps, a registered
+  TREADY, and one job per channel group.
 - Gram matrix with 32 complex MACs and a block exponent per group, optional
   MMSE loading.
 - Pivoted fixed-point Cholesky in V-BLAST order with a table-and-Newton
   reciprocal square root, a pivot floor and a rank-deficient flag.
 - Whitening with 32 complex MACs, four reference-counted context slots and
   dispatch to the engines in RE order.
-- Relaxed K-best engines: PSK enumeration with a pipelined CORDIC, 8 PS
-  blocks of 2 PSK units per depth, distributed approximate sorting in up to
-  16 segments with hand-over, retry with a doubled radius and a nearest-point
-  fallback, recirculation for 5 to 8 layers.
+- Relaxed K-best engines: PSK enumeration with a 19-stage PC block and
+  pipelined CORDIC, 8 PS blocks of 2 PSK units per depth, distributed
+  approximate sorting in up to 16 segments with hand-over, retry with a
+  doubled radius and a nearest-point fallback, recirculation for 5 to 8
+  layers.
 - LLR units with a metric table, MMSE bias removal, clamped or worst-metric
   fill, and a reorder buffer banked per engine.
 - Downlink precoder with regularized zero-forcing weights from the shared
   Gram and Cholesky units, power normalization per group through the
   reciprocal square root, double-buffered weights and 64 complex MACs.
+- Lookaside DMA: descriptor ring with head and tail, the shared job check
+  plus an alignment check on every descriptor, INCR bursts of up to 256
+  bytes that never cross 4 KB, 32 read bursts in flight with buffer space
+  reserved before each, LLR and status writes after every B response, abort
+  and recovery on SLVERR or DECERR.
+- RAMs above 4,096 bits map to ASAP7 fakeram and fakeregfile macros in
+  synthesis (`syn/asap7/`), behind `pra_ram_1p` and `pra_ram_1r1w`.
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | RTL, one module per file, with `pra_inline.f` and `pra_lookaside.f` |
-| `dv/` | unit testbenches (`dv/unit`), Python checks (`dv/py`), top-level tests, mutants |
-| `model/` | bit-exact C++ model, double-precision references, `pra_ber` |
-| `doc/` | interface, registers, algorithm, microarchitecture notes, design review |
+| `dv/` | unit testbenches (`dv/unit`), Python checks (`dv/py`), inline harness and tests (`dv/top`), lookaside harness and tests (`dv/lookaside`), proofs, mutants |
+| `model/` | bit-exact C++ models of detection and precoding, double-precision references, `pra_ber` |
+| `doc/` | interface, registers, algorithm, microarchitecture notes, design review, verification, synthesis |
 | `include/` | C register header `pra_regs.h` |
-| `syn/` | lint waivers, synthesis and layout scripts, table generators |
+| `syn/` | lint waivers, synthesis scripts and macro tiles, table generators |
 
 ## Use
 
-Tools: Verilator 5, slang, Yosys with the slang frontend, g++ and Python 3
-with NumPy and SciPy (`.ci/run` installs SciPy with pip when it is missing).
-The test command is:
+Tools: Verilator 5, slang, Yosys with the slang frontend, SymbiYosys, g++
+and Python 3 with NumPy and SciPy. `.ci/run` installs SciPy with pip and
+ccache with apt when they are missing, and builds without ccache if it
+cannot be installed. The test commands are:
 
 ```
 make test VARIANT=inline SEED=3
+make test VARIANT=lookaside SEED=3
 ```
 
-It runs every unit testbench (`dv/unit`), the Python checks (`dv/py`), a
-short accuracy sweep and every top-level test (`dv/top/tests`) through the
-harness `build/pra_sim`, and ends with a line `N passed, N failed`. Tests
-listed in `dv/known_failures.txt` are reported separately (the list is empty
-now).
+Each runs every unit testbench (`dv/unit`), the Python checks (`dv/py`), a
+short accuracy sweep and every top-level test of its build (`dv/top/tests`
+or `dv/lookaside/tests`) through `build/pra_sim`, and ends with a line
+`N passed, N failed`. Tests listed in `dv/known_failures.txt` are reported
+separately (the list is empty now).
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the inline and lookaside builds, waivers with reasons in `syn/lint/verilator.vlt` |
-| `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
-| `make test` | all tests above |
-| `make mutants` | the 30 drawn RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
+| `make lint` | Verilator -Wall and slang on both builds, waivers with reasons in `syn/lint/verilator.vlt` |
+| `make elab VARIANT=...` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
+| `make test VARIANT=...` | all tests above |
 | `make formal` | SymbiYosys proofs of the ROB, job queue, context store and arbiter (`doc/formal.rst`) |
-| `make sim` | builds the top-level harness `build/pra_sim` |
-| `make throughput` | the 4,096-vector throughput run |
+| `make mutants` | the drawn RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
+| `make sim`, `make sim-lookaside` | build the harnesses `build/pra_sim` and `build/pra_sim_lookaside` |
+| `make throughput` | the 4,096-vector throughput run of the inline build |
+| `make throughput-lookaside` | the same case through the DMA, memory latency 100 cycles |
+| `make precode-sqnr` | the precoder SQNR run, 2,048 REs at condition number 100 |
 | `make ber` | the full accuracy sweep of `model/pra_ber` |
 | `make synth UNIT=...` | ASAP7 synthesis and timing of one unit |
 
 `make elab` elaborates the units with their full configuration one by one,
 and the whole design through a one-engine wrapper of the top
-(`syn/wrappers/pra_inline_one_engine.sv`, or `pra_lookaside_one_engine.sv`
-with `VARIANT=lookaside`), because a flat run of the
-four-engine top takes over half an hour and its engines are identical
-instances.
+(`syn/wrappers/pra_inline_one_engine.sv` or `pra_lookaside_one_engine.sv`),
+because a flat run of the four-engine top takes over half an hour and its
+engines are identical instances. The harness builds verilate `pra_stage`
+once as a library and link it into every stage instance
+(`dv/stage_lib.mk`).
 
 The harness takes the options of the requirements, for example:
 
 ```
 build/pra_sim --variant inline --rx 64 --layers 4 --qam 64,64,64,64 --k 32 \
   --segments 16 --esn0 20 --vectors 4096 --seed 11
+build/pra_sim --variant inline --dl --tx 64 --layers 8 --cond 100 --vectors 2048
+build/pra_sim --variant lookaside --ring 256 --jobs 40 --backpressure 30
 model/pra_ber --k 32 --qam 64 --esn0 14:24:0.5 --vectors 200000
 ```
 
-`model/pra_ber` is built by `make model-tools`.
+`build/pra_sim` hands a lookaside run to `build/pra_sim_lookaside`, which
+`make sim-lookaside` builds. `model/pra_ber` is built by `make model-tools`.
 
 ## Measured results
 
-Four 64-QAM layers, 64 antennas, K = 32, 16 segments, alpha 0.25, group
-size 16, i.i.d. Rayleigh channels.
+Uplink: four 64-QAM layers, 64 antennas, K = 32, 16 segments, alpha 0.25,
+group size 16, i.i.d. Rayleigh channels. Downlink: eight layers, 64
+antennas, condition number 100.
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | LLR mismatches against the model, 4,096 vectors at 20 dB | 0 | 0 | `make throughput` |
-| cycles per vector per engine, average | at most 45 | 51.23 (missed) | `make throughput` |
-| LLR mismatches through the DMA, 4,096 vectors, memory latency 100 cycles | 0 | 0 | `make throughput-lookaside` |
-| cycles per vector per engine through the DMA, same run | at most 45 | 52.92 (missed) | `make throughput-lookaside` |
-| read bursts of 256 bytes in flight, same run | at least 32 | 32 | `make throughput-lookaside` |
+| cycles per vector per engine, average | at most 45 | 49.44 (missed) | `make throughput` |
+| LLR mismatches through the DMA, same case | 0 | 0 | `make throughput-lookaside` |
+| cycles per vector per engine through the DMA | at most 45 | 53.01 (missed) | `make throughput-lookaside` |
+| read bursts of 256 bytes in flight | at least 32 | 32 | `make throughput-lookaside` |
 | gap to double-precision strict-sort K-best at BER 1e-3 | at most 0.3 dB | 0.000 dB | `make ber` |
 | L against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 4.1e-6 | `make unit-pra_chol` |
 | A against NumPy, contexts of the top | 2^-10 | 1.9e-5 | `make test` (`test_top_factor`) |
+| precoder SQNR against double precision, 2,048 REs | at least 45 dB | 75.26 dB | `make precode-sqnr` |
+| precoder sample mismatches against the model, same run | 0 | 0 | `make precode-sqnr` |
 | factorization cycles, four layers | at most 150 | 147 | `make unit-pra_chol` |
 | factorization cycles, eight layers | stated | 291 | `make unit-pra_chol` |
 | whitening cycles per four-layer 64-antenna group | 180 | 148 | `make unit-pra_whiten` |
-| ROB high-water mark | reported | 48 | `make throughput` |
-| bank-pair occupancy, worst stage | at most 90 cycles | 84.2 | `make throughput` |
+| ROB high-water mark | reported | 49 | `make throughput` |
+| largest latency over its bound B(v) | at most 1 | 0.225 | `make throughput` |
+| bank-pair occupancy, worst stage | at most 90 cycles | 81.3 | `make throughput` |
 
-The rate by group size (DR-08), 256 vectors at seed 11, from
-`build/pra_sim --group N` with the options of `make throughput`: 148.7, 38.6
-and 14.8 cycles per vector at group sizes 1, 4 and 16 (the factorization
-sets the rate at the small sizes).
-Survivors, examinations and bank occupancy per stage are tabled in
-`doc/verification.rst`.
+Uplink rate by group size (DR-08), 256 vectors at seed 11, from
+`build/pra_sim --group N` with the other options of `make throughput`:
+148.6, 38.6 and 14.3 cycles per vector at group sizes 1, 4 and 16 (the
+factorization sets the rate at the small sizes). The downlink rate from the
+`make precode-sqnr` run is 304.2 cycles per group of 16 REs, 19.0 per RE, and
+`doc/verification.rst` tables it by layers and group size. Survivors,
+examinations and bank occupancy per stage are tabled there too.
 
-Synthesis before placement at 2.22 ns on the slow corner
-(`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above 4,096 bits
-map to the ASAP7 fakeram and fakeregfile macros, and nothing is mocked.
+Synthesis before placement at 2.22 ns, setup at the slow corner and hold at
+the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
+4,096 bits are macros, and nothing is mocked.
 
 | unit | cells | setup slack (register to register) | hold slack |
 |---|---|---|---|
@@ -148,52 +177,62 @@ map to the ASAP7 fakeram and fakeregfile macros, and nothing is mocked.
 
 ## Known issues
 
-- Throughput misses the target: 51.23 cycles per vector per engine against
-  45 (`make throughput`), after two rounds of work on it (57.05 before the
-  second). The engines set the rate: their input queues are full 88 percent
-  of the time. A vector holds one of the last stage's two vector slots for
-  about 100 cycles (survivor fetch, the 22-cycle PC block latency and the
-  hand-over), and at most 7 vectors fit in an engine's stages. The
-  lookaside build gives 52.92 (`make throughput-lookaside`, window from the
-  first AR to the last status write).
-- The ROB latency bound is loose (about 3.7 million cycles in the full
-  build), so its check catches only a hang.
-- `top-dl_rank_deficient` fails in the harness: its rank check reads the
-  uplink context of a downlink group. The samples and `CNT_RANK_DEF` agree
-  with the model.
+- Throughput misses the target: 49.44 cycles per vector per engine against
+  45 (`make throughput`), 53.01 through the DMA. Shortening the PC block from
+  22 to 19 stages took it from 51.23. The banks stay within their budget
+  (81.3 bank-cycles per vector at worst), and the rate is set by the time a
+  vector holds one of its stage's two vector ids (about 100 cycles). The
+  engine redesign that removes this limit (four vector contexts per stage,
+  bank owners, per-stage row memories, admission limits of 11 and 7) is
+  written and reviewed in `doc/uarch_engine.rst` but not built.
+- The per-vector latency bound B(v) is checked in every top-level run, but
+  under full load it reaches about 20,000 cycles, so a starve of a few
+  thousand cycles is caught only at light load. The ROB's own late flag
+  (about 3.7 million cycles) still catches only a hang. The case of review
+  finding ER-01 was met in `top-overtake_five_layers` but no vector broke
+  even the narrower bound, so the runs do not show that fault.
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- The lookaside build (`pra_lookaside`, `pra_dma`) is not built. Its
-  descriptor checks are specified in `doc/interface.rst`. Its harness and
-  tests (`dv/lookaside`, `make test VARIANT=lookaside`) have not run against
-  it.
-- `pra_extend` failed setup by 163.5 ps before placement on a path from
-  `rst_ni` through the ready of a PS block into the CORDIC. That ready no
-  longer uses `rst_ni`, but the unit has not been synthesized again, and the
-  synthesis figures above are from the earlier revision.
-- `pra_chol` sub-blocks are over 2.22 ns in a rough timing estimate (pivot
-  select, substitution, scalars), and the ORFS flow has not timed it.
-  `pra_llr`, `pra_gram`, `pra_whiten`, `pra_engine` and the top have no
-  timing result. `pra_llr`'s fill maximum was rebuilt as a tree after a
-  -4.6 ns estimate and has not been timed again.
-- The sorter banks (64 x 88 bits) have no matching ASAP7 macro, and
-  `pra_ram_1p` does not map them yet, so synthesis mocks them. The LLR metric
-  table is inferred as a memory that the flow cannot mock.
-- Area: one `pra_extend` is about 350,000 cells, and an engine has four.
+- Synthesis is incomplete. `pra_extend`, `pra_llr`, `pra_chol` (whole, and
+  its substitution and matrix blocks), `pra_gram`, `pra_whiten`,
+  `pra_precode`, `pra_dma` with its macros and the reduced top have no
+  result with the current flow, so there is no engine or top total.
+  `pra_chol_subst` alone is about 600,000 generic gates and `pra_llr` did
+  not finish ABC in an hour, so both need smaller logic. The PC block alone
+  (`make synth UNIT=pra_pc`, mocked tables) fails setup by 176.8 ps on the
+  input path through `advance` into the CORDIC, and its register-to-register
+  slack is not known. `pra_dma` had +715.4 ps with its read buffer mocked.
+- Hold fails by up to 30 ps at fakeregfile macro inputs before placement.
+  The flow's hold repair after clock tree synthesis was not run.
+- Area: one `pra_extend` was about 350,000 cells in a run with its tables
+  mocked, and an engine has four. The area reduction of `pra_extend` and
+  `pra_asort` is not done.
+- The platform's fakeram Verilog models drive X when idle, so a gate-level
+  simulation needs models that hold their read data.
 - Coverage is not measured yet, and `make pnr` has not been run.
 - The ROB ordering and progress proofs are bounded (BMC depth 14); the other
   proofs are unbounded.
-- Mutants M10 and M23 survive their tests. Both are equivalent by reading,
-  but neither has an equivalence proof. Mutant M25 (sorter configuration
-  accept in `pra_stage_ctrl`) survives `unit-pra_engine` because no test
-  holds a sorter busy during a stage set-up. All three are listed in
-  `dv/mutants/open.tsv` and reported by `make mutants` without failing it. M02 and M13
-  are waived with reasons (`dv/mutants/waivers.tsv`). The table has 20
-  mutants on control lines and 10 on data lines, not the even split asked
-  for, because each unit's odd share went to control.
+- Mutants M10 and M23 survive their tests and are equivalent by reading,
+  without an equivalence proof. M25 (sorter configuration accept in
+  `pra_stage_ctrl`) survives because the case cannot occur, which the
+  assertion `sort_cfg_ready_a` checks in every run, without an equivalence
+  proof. All three are listed in `dv/mutants/open.tsv` and reported by
+  `make mutants` without failing it. M02 and M13 are waived with reasons
+  (`dv/mutants/waivers.tsv`). M07 left the table when the context arbiter
+  was rewritten and M32 was drawn in its place. The table has more mutants
+  on control lines than on data lines, because each unit's odd share went
+  to control.
 - `pra_llr` and `pra_fetch` have no unit testbench of their own. They are
-  checked through the engine testbench (`unit-pra_engine`) and the top.
-- CI is still above the ten-minute aim. The harness build now takes about 5
-  CPU-minutes instead of 44, so the elaboration of the one-engine wrapper and
-  the mutants are the longest parts (`doc/verification.rst`, CI time).
+  checked through the engine testbench (`unit-pra_engine`) and the tops.
+- The ingress testbench watches the framer input inside the DUT since the
+  receive port got its skid buffer.
+- Lookaside tests place the injected bus error on one fixed descriptor,
+  reset at one point of a job only, and allow the DMA 4 cycles to react to
+  an error response. Errors on a descriptor read and on a status write are
+  covered by `unit-pra_dma` only.
+- The precoder's output saturation is not reached by any top-level test,
+  and the NumPy weight check runs at condition numbers up to 3 only.
+- CI is above the ten-minute aim: the elaboration of each one-engine
+  wrapper is a single Yosys run of 15 to 20 CPU-minutes, and the mutants
+  take about 28 CPU-minutes (`doc/verification.rst`, CI time).
