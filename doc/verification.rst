@@ -979,6 +979,13 @@ A two-core machine therefore needs roughly 45 minutes, well inside the CI
 limit of 120 minutes. On eight cores the elaboration of the one-engine
 wrapper, a single Yosys process of more than 15 CPU minutes, now sets the
 length of the run, so the ten-minute aim is not reached yet.
+
+With the lookaside build added (its harness, tests and one-engine
+elaboration), ``.ci/run`` on a clean clone with ``CI=true`` and an empty
+``HOME`` took 24.8 minutes of wall time and 103 CPU minutes on the same
+8-core machine, which other builds no longer shared. The two one-engine
+elaborations ran side by side at about 7 GB each and took about 18 minutes.
+
 Results
 ~~~~~~~
 

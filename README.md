@@ -236,6 +236,7 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   covered by `unit-pra_dma` only.
 - The precoder's output saturation is not reached by any top-level test,
   and the NumPy weight check runs at condition numbers up to 3 only.
-- CI is above the ten-minute aim: the elaboration of each one-engine
-  wrapper is a single Yosys run of 15 to 20 CPU-minutes, and the mutants
-  take about 28 CPU-minutes (`doc/verification.rst`, CI time).
+- CI is above the ten-minute aim: `.ci/run` took 24.8 minutes on an idle
+  8-core machine. The elaboration of each one-engine wrapper is a single
+  Yosys run of 15 to 20 CPU-minutes at about 7 GB, and the mutants take
+  about 28 CPU-minutes (`doc/verification.rst`, CI time).
