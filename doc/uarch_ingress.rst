@@ -120,10 +120,11 @@ symbol                            precode
 close         gram, whiten        gram, precode
 ============  ==================  ==================
 
-Each consumer has one output register. A beat moves from the framer only in
-a cycle where every one of its consumers has a free register or is taking
-its present beat, so a channel beat is written to both registers in the same
-cycle.
+Each consumer has one output register, held in ``pra_beat_route``, which
+the lookaside top uses for its two consumers as well. A beat moves from the
+framer only in a cycle where every one of its consumers has a free register
+or is taking its present beat, so a channel beat is written to both
+registers in the same cycle.
 
 Errors
 ------

@@ -120,12 +120,9 @@ module pra_ingress #(
   );
 
   // ROUTING
-  logic [NumOut-1:0] target;
-  logic [NumOut-1:0] out_ready;
-  logic [NumOut-1:0] out_free;
-  logic [NumOut-1:0] valid_q;
-  beat_t [NumOut-1:0] beat_q;
-  logic take;
+  logic  [NumOut-1:0] target;
+  logic  [NumOut-1:0] out_valid;
+  beat_t [NumOut-1:0] out_beat;
 
   always_comb begin
     target = '0;
@@ -140,40 +137,27 @@ module pra_ingress #(
     endcase
   end
 
-  assign out_ready = {precode_ready_i, whiten_ready_i, gram_ready_i};
-  assign out_free = ~valid_q | out_ready;
-  assign beat_ready = &(out_free | ~target);
-  assign take = beat_valid && beat_ready;
+  pra_beat_route #(
+      .NumOut(NumOut),
+      .beat_t(beat_t)
+  ) u_route (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .beat_valid_i(beat_valid),
+      .beat_ready_o(beat_ready),
+      .beat_i(beat),
+      .target_i(target),
+      .valid_o(out_valid),
+      .ready_i({precode_ready_i, whiten_ready_i, gram_ready_i}),
+      .beat_o(out_beat)
+  );
 
-  // OUTPUT REGISTERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      for (int o = 0; o < NumOut; o++) begin
-        if (take && target[o]) begin
-          valid_q[o] <= 1'b1;
-        end else if (out_ready[o]) begin
-          valid_q[o] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int o = 0; o < NumOut; o++) begin
-      if (take && target[o]) begin
-        beat_q[o] <= beat;
-      end
-    end
-  end
-
-  assign gram_valid_o = valid_q[OutGram];
-  assign gram_beat_o = beat_q[OutGram];
-  assign whiten_valid_o = valid_q[OutWhiten];
-  assign whiten_beat_o = beat_q[OutWhiten];
-  assign precode_valid_o = valid_q[OutPrecode];
-  assign precode_beat_o = beat_q[OutPrecode];
+  assign gram_valid_o = out_valid[OutGram];
+  assign gram_beat_o = out_beat[OutGram];
+  assign whiten_valid_o = out_valid[OutWhiten];
+  assign whiten_beat_o = out_beat[OutWhiten];
+  assign precode_valid_o = out_valid[OutPrecode];
+  assign precode_beat_o = out_beat[OutPrecode];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -181,15 +165,6 @@ module pra_ingress #(
   // there as a synchronous use of an asynchronous reset.
   logic sva_off;
   assign sva_off = !rst_ni;
-
-  for (genvar o = 0; o < NumOut; o++) begin : gen_out_sva
-    out_stable_a :
-    assert property (@(posedge clk_i) disable iff (sva_off)
-        valid_q[o] && !out_ready[o] |=> valid_q[o] && $stable(
-        beat_q[o]
-    ))
-    else $error("pra_ingress: output %0d changed while stalled", o);
-  end
 
   skid_order_a :
   assert property (@(posedge clk_i) disable iff (sva_off) spare_valid_q |-> main_valid_q)

@@ -7,6 +7,7 @@ rtl/pra_job_check.sv
 rtl/pra_jobq.sv
 rtl/pra_csr.sv
 rtl/pra_framer.sv
+rtl/pra_beat_route.sv
 rtl/pra_ingress.sv
 rtl/pra_gram.sv
 rtl/pra_rsqrt_table.sv

@@ -8,6 +8,7 @@ rtl/pra_job_check.sv
 rtl/pra_jobq.sv
 rtl/pra_csr.sv
 rtl/pra_framer.sv
+rtl/pra_beat_route.sv
 rtl/pra_dma_fetch.sv
 rtl/pra_dma_read.sv
 rtl/pra_dma_pair.sv

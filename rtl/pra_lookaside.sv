@@ -163,7 +163,6 @@ module pra_lookaside #(
 
   // ROUTING
   // Channel and close beats go to gram and whiten, samples to whiten only.
-  // Each consumer has its own output register, as in the ingress.
   localparam int unsigned NumOut = 2;
   localparam int unsigned OutGram = 0;
   localparam int unsigned OutWhiten = 1;
@@ -175,10 +174,8 @@ module pra_lookaside #(
   logic                   whiten_beat_valid;
   logic                   whiten_beat_ready;
   logic      [NumOut-1:0] route;
-  logic      [NumOut-1:0] route_ready;
-  logic      [NumOut-1:0] route_valid_q;
-  pra_beat_t [NumOut-1:0] route_beat_q;
-  logic                   route_take;
+  logic      [NumOut-1:0] route_valid;
+  pra_beat_t [NumOut-1:0] route_beat;
 
   always_comb begin
     route = '0;
@@ -186,36 +183,25 @@ module pra_lookaside #(
     route[OutGram] = (framed.kind != BeatSample);
   end
 
-  assign route_ready  = {whiten_beat_ready, gram_beat_ready};
-  assign framed_ready = &((~route_valid_q | route_ready) | ~route);
-  assign route_take   = framed_valid && framed_ready;
+  pra_beat_route #(
+      .NumOut(NumOut),
+      .beat_t(pra_beat_t)
+  ) u_route (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .beat_valid_i(framed_valid),
+      .beat_ready_o(framed_ready),
+      .beat_i(framed),
+      .target_i(route),
+      .valid_o(route_valid),
+      .ready_i({whiten_beat_ready, gram_beat_ready}),
+      .beat_o(route_beat)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      route_valid_q <= '0;
-    end else begin
-      for (int o = 0; o < NumOut; o++) begin
-        if (route_take && route[o]) begin
-          route_valid_q[o] <= 1'b1;
-        end else if (route_ready[o]) begin
-          route_valid_q[o] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int o = 0; o < NumOut; o++) begin
-      if (route_take && route[o]) begin
-        route_beat_q[o] <= framed;
-      end
-    end
-  end
-
-  assign gram_beat_valid = route_valid_q[OutGram];
-  assign gram_beat = route_beat_q[OutGram];
-  assign whiten_beat_valid = route_valid_q[OutWhiten];
-  assign whiten_beat = route_beat_q[OutWhiten];
+  assign gram_beat_valid = route_valid[OutGram];
+  assign gram_beat = route_beat[OutGram];
+  assign whiten_beat_valid = route_valid[OutWhiten];
+  assign whiten_beat = route_beat[OutWhiten];
 
   // GRAM AND FACTORIZATION
   pra_gram_t gram;
@@ -371,15 +357,6 @@ module pra_lookaside #(
   // there as a synchronous use of an asynchronous reset.
   logic sva_off;
   assign sva_off = !rst_ni;
-
-  for (genvar o = 0; o < NumOut; o++) begin : gen_route_sva
-    route_stable_a :
-    assert property (@(posedge clk_i) disable iff (sva_off)
-        route_valid_q[o] && !route_ready[o] |=> route_valid_q[o] && $stable(
-        route_beat_q[o]
-    ))
-    else $error("pra_lookaside: routed beat %0d changed while stalled", o);
-  end
 
   no_downlink_a :
   assert property (@(posedge clk_i) disable iff (sva_off) framed_valid |-> !framed.job.downlink)

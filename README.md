@@ -225,7 +225,8 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   to control.
 - `pra_inline` and `pra_lookaside` each instantiate the shared units
   (Gram, factorization, whitening, engines, ROB) themselves instead of one
-  common core module, so about 70 lines of instances are repeated.
+  common core module, so about 70 lines of instances are repeated. The beat
+  router is shared (`pra_beat_route`).
 - `pra_llr` and `pra_fetch` have no unit testbench of their own. They are
   checked through the engine testbench (`unit-pra_engine`) and the tops.
 - The ingress testbench watches the framer input inside the DUT since the
