@@ -51,7 +51,8 @@ module pra_whiten #(
   localparam int unsigned LaneW = $clog2(StreamLanes);
   localparam int unsigned Layers = Cfg.max_layers;
   localparam int unsigned Blocks = (Cfg.max_rx + Lanes - 1) / Lanes;
-  localparam int unsigned Banks = 2;
+  localparam int unsigned Banks = 3;
+  localparam int unsigned BankW = $clog2(Banks);
   localparam int unsigned AW = 18;
   localparam int unsigned BlockW = 1;
   localparam int unsigned ChanDepth = Banks * Layers * Blocks;
@@ -102,9 +103,13 @@ module pra_whiten #(
   logic        [  SeqW-1:0] seq_q         [Banks];
   logic        [ SlotW-1:0] slot_q        [Banks];
   logic signed [  ExpW-1:0] exp_q         [Banks];
-  logic                     wr_bank_q;
-  logic                     form_bank_q;
-  logic                     whiten_bank_q;
+  logic        [ BankW-1:0] wr_bank_q;
+  logic        [ BankW-1:0] form_bank_q;
+  logic        [ BankW-1:0] whiten_bank_q;
+
+  function automatic logic [BankW-1:0] next_bank(logic [BankW-1:0] bank);
+    return (32'(bank) == Banks - 1) ? '0 : bank + 1'b1;
+  endfunction
 
   function automatic logic [1:0] blocks_of(logic [RxW-1:0] n_rx);
     return 2'((32'(n_rx) + Lanes - 1) >> LaneW);
@@ -296,22 +301,22 @@ module pra_whiten #(
         state_q[bank] <= BankFree;
         chan_q[bank]  <= ChanFree;
       end
-      wr_bank_q     <= 1'b0;
-      form_bank_q   <= 1'b0;
-      whiten_bank_q <= 1'b0;
+      wr_bank_q     <= '0;
+      form_bank_q   <= '0;
+      whiten_bank_q <= '0;
     end else begin
       for (int bank = 0; bank < Banks; bank++) begin
         state_q[bank] <= state_d[bank];
         chan_q[bank]  <= chan_d[bank];
       end
       if (beat_close) begin
-        wr_bank_q <= !wr_bank_q;
+        wr_bank_q <= next_bank(wr_bank_q);
       end
       if (fact_discard || (load_valid && load_ready) || (state_q[form_bank_q] == BankSkip)) begin
-        form_bank_q <= !form_bank_q;
+        form_bank_q <= next_bank(form_bank_q);
       end
       if (whiten_end || (state_q[whiten_bank_q] == BankSkip)) begin
-        whiten_bank_q <= !whiten_bank_q;
+        whiten_bank_q <= next_bank(whiten_bank_q);
       end
     end
   end
@@ -340,7 +345,7 @@ module pra_whiten #(
   logic                       a_wr_valid;
   logic     [     BlockW-1:0] a_wr_block;
   logic     [  LayerIdxW-1:0] a_wr_depth;
-  logic                       a_wr_bank;
+  logic     [      BankW-1:0] a_wr_bank;
   a_row_t                     a_wr_data;
 
   assign chan_raddr = ChanAddrW'(((32'(form_bank_q) * Layers)
@@ -401,7 +406,7 @@ module pra_whiten #(
   logic                        op_first_q;
   logic                        op_last_q;
   logic                        op_row_last_q;
-  logic                        op_bank_q;
+  logic        [    BankW-1:0] op_bank_q;
   logic        [LayerIdxW-1:0] op_depth_q;
   logic        [   BlockW-1:0] op_block_q;
   logic signed [     ExpW-1:0] op_exp_q;
@@ -460,7 +465,8 @@ module pra_whiten #(
   pra_cplx_z_t                 z_value;
 
   pra_whiten_mac #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .BankW(BankW)
   ) u_mac (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -1,9 +1,9 @@
 // Shared complex multiplier array that forms A and applies it to the samples.
 module pra_whiten_mac #(
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
+    parameter int unsigned BankW = 1,
     localparam int unsigned Lanes = Cfg.mac_lanes,
     localparam int unsigned AW = 18,  // A entries, s1.16
-    localparam int unsigned BankW = 1,
     localparam int unsigned BlockW = 1
 ) (
     input logic clk_i,
