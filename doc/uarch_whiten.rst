@@ -16,12 +16,21 @@ and every narrowing saturates to the signed range of its format.
 Group flow
 ----------
 
-We keep two group banks, used in turn. A group bank holds one group's
-samples and A matrix. The channel columns sit in two channel banks of their
-own, which are freed as soon as A is formed. The next group's channel part
-can therefore reach the factorization while the previous group is still
-being whitened, which hides the factorization latency. Every stage below
-takes the groups in arrival order.
+We keep three group banks, used in turn. A group bank holds one group's
+samples and A matrix. The channel columns sit in three channel banks of
+their own, which are freed as soon as A is formed. The next group's channel
+part can therefore reach the factorization while the previous group is
+still being whitened, which hides the factorization latency. Every stage
+below takes the groups in arrival order.
+
+A group holds its bank from its first beat until its last RE is whitened,
+which at four layers and 64 antennas is about 350 cycles (about 190 until
+its factorization arrives and 148 of multiplier time). With two banks the
+stream could deliver a group only every 175 cycles or so, and ``make
+throughput`` measured about 196 cycles per group with the four-context
+engines. The third bank lets two groups wait for their factorizations while
+a third is whitened, so the factorization (147 cycles) and the multipliers
+(148) set the rate.
 
 #. Channel beats are written by layer (``col``) and antenna block into the
    group's channel bank, which must be free. Sample beats are written by RE
@@ -38,11 +47,11 @@ takes the groups in arrival order.
 
 The special cases are handled as follows.
 
-* A close beat with ``drop`` set frees both banks. No factorization is
+* A close beat with ``drop`` set frees its group and channel banks. No factorization is
   expected for it, and none is consumed.
 * A close beat with ``re_count`` = 0 and ``drop`` clear waits for its
   factorization, which is acknowledged and discarded. No A is formed, no
-  context is loaded and both banks are freed.
+  context is loaded and its group and channel banks are freed.
 * Sample beats of REs at or above ``re_count`` are stored but never read.
 * Symbol beats are accepted and ignored.
 * Lanes at or above ``n_rx`` (antenna 32 * block + lane) are read as zero,
