@@ -217,9 +217,10 @@ Engine redesign review
 The engine redesign (four vector contexts per stage, bank owners, stage row
 memories and the shorter PC block) was reviewed in the same way, against the
 requirements and the engine, extend and sort notes. The three faults that
-could be shown with a case are listed below. Of the redesign only the
-shorter PC block is built so far, and the latency bound with its fix is
-checked on the built design.
+could be shown with a case are listed below. The shorter PC block and the
+four vector contexts per stage with bank owners are built. The stage row
+memories are not, and the engine note says which other parts are built in
+a simpler form.
 
 .. list-table::
    :header-rows: 1
@@ -263,8 +264,10 @@ checked on the built design.
        exactly one child.
      - Fallback cases of ``top-all_fail_clamped`` and
        ``top-all_fail_worst`` with the assertion on.
-     - not built; the built design sends a stage vector per attempt, which
-       carries the mode
+     - the attempt word is not built. The four-context stage still sends a
+       stage vector with every attempt, which carries the mode, and
+       ``top-all_fail_clamped`` and ``top-all_fail_worst`` pass with the
+       one-child assertion of ``pra_stage_ctrl`` on
    * - ER-03
      - The stage 3 line of the cycle budget charged the LLR walk as
        ceil(K / 2) = 10 rows. A row holds at most two paths of one segment,
@@ -274,5 +277,6 @@ checked on the built design.
      - The line charges ceil(c / 2) rows per segment of c paths, and it is
        replaced by the measured stage 3 occupancy.
      - ``make throughput`` occupancy per stage.
-     - not built; stage 3 measures 56.1 bank-cycles per vector on the built
-       design, whose LLR walk is unchanged
+     - stage 3 measures 56.25 bank-cycles per vector with four contexts per
+       stage (``make throughput``), and the engine note's budget table now
+       gives the measured occupancy of every stage

@@ -1,15 +1,21 @@
 Detection engine, reorder buffer and egress
 ===========================================
 
-An engine (``pra_engine``) searches the tree of one whitened vector at a time
-per depth stage. It contains an input queue of ``Cfg.engine_queue_depth``
-vectors, four identical depth stages (``pra_stage``) connected in a ring, one
-LLR unit (``pra_llr``) and the engine counters. A stage contains a sequencer
-(``pra_stage_ctrl``), one ``pra_fetch`` that reads the previous stage's eight
-sorters, one ``pra_extend`` and the eight ``pra_asort`` blocks that hold the
-stage's own output banks. The four engines write their LLR records into
-``pra_rob``, which returns them in dispatch order to ``pra_egress`` and the
-256-bit LLR stream.
+An engine (``pra_engine``) searches the trees of its vectors in four depth
+stages (``pra_stage``) connected in a ring. It contains an input queue of
+``Cfg.engine_queue_depth`` vectors, the four stages, one LLR unit
+(``pra_llr``) and the engine counters. A stage contains a sequencer
+(``pra_stage_ctrl``) with ``Cfg.stage_contexts`` (4) vector contexts, one
+``pra_fetch`` that reads the previous stage's eight sorters, one
+``pra_extend`` and the eight ``pra_asort`` blocks that hold the stage's two
+output banks. The four engines write their LLR records into ``pra_rob``,
+which returns them in dispatch order to ``pra_egress`` and the 256-bit LLR
+stream.
+
+A stage can hold four vectors but has only two output banks, so the rate of
+a stage is set by how long a vector keeps an output bank, not by how long it
+keeps a context. A vector's children are written into a bank only once the
+vector owns it, and they wait in the sorter input stage until then.
 
 Stages are numbered 0 to 3 below (stage 0 is the first). Depths are numbered
 from 0, as in the detection algorithm note.
@@ -54,10 +60,13 @@ The queue admits its head vector into its entry stage when all of these hold:
 * the entry stage can take a token this cycle,
 * no token from the previous stage is waiting for that stage, so a
   recirculating or passing vector always goes first,
-* fewer than ``Cfg.engine_max_vectors`` (7) vectors are in the stages.
+* fewer than ``Cfg.engine_max_vectors`` (11) vectors are in the stages,
+* fewer than ``Cfg.engine_loop_vectors`` (7) vectors are in the stages when
+  the head vector or any vector in the stages has more than four layers.
 
 A vector counts as in the stages from its admission until its LLR record is
-written. Vectors are admitted in dispatch order, one per cycle at most.
+written, and it counts as having more than four layers for that whole time.
+Vectors are admitted in dispatch order, one per cycle at most.
 
 ``vec_ready_o`` is high when the queue has room. The queue is a flop FIFO, so
 a vector can be admitted in the cycle after it was taken.
@@ -65,129 +74,238 @@ a vector can be admitted in the cycle after it was taken.
 Stage sequencer
 ---------------
 
-A stage holds at most two vectors, one per output bank pair slot (vid 0 and
-1). Vids alternate from vector to vector. Each vector runs this sequence:
+The sequencer keeps four contexts, taken in turn, so the vectors of a stage
+are ordered by age. Output banks are given out in the same order, and
+context c always writes bank c mod 2. Each vector runs this sequence:
 
-#. Take the token.
+#. Take the token into the next context in turn, when that context is free
+   and no context read of the stage is outstanding.
 #. Request the context row (slot, depth) on the stage's own requester and
    wait for the grant. The response is taken two cycles after the grant.
-   The vector then holds until the set-up ports are free.
-#. Send the sorter configuration (vid, nearest, radius, step, segment count)
-   to the eight sorters and the stage vector (vid, root, nearest, depth, QAM
-   order, z of the depth, row of L, radius) to ``pra_extend``. Both must be
-   accepted before the next step.
-#. Start the attempt when the overlap rule below allows it. A root sends
-   one survivor (metric 0, all symbols 0, last set) to ``pra_extend``. Any
-   other vector starts ``pra_fetch`` on its input bank with its K.
-#. Wait for the attempt report of ``pra_extend``. An attempt that stored a
-   child ends the sequence of attempts.
-#. Close the vid on the eight sorters. Once the bank is readable in all
-   eight, offer the token to the next stage with ``depth`` + 1 and ``bank``
-   = vid. Waiting for the close keeps a later vector of the same vid from
-   taking the old open bank for its own first child.
+#. Send the stage vector (context, root, nearest, depth, QAM order, z of the
+   depth, row of L, radius) to ``pra_extend``, which forms the context's
+   tables. Only one context sends at a time, the oldest first.
+#. Start the attempt when the start rule below allows it. In the start cycle
+   the stage sends the sorter configuration (context, nearest, radius, step,
+   segment count) to the eight sorters and the fetch start (input bank,
+   context, K) to ``pra_fetch``. A root sends its one survivor (metric 0,
+   all symbols 0, last set) instead of the fetch start. The attempt starts
+   once every sorter has taken the configuration.
+#. Wait for the attempt report of ``pra_extend``. An attempt with a child
+   ends the sequence of attempts.
+#. Close the context on the eight sorters. Once its bank is readable in all
+   eight and owned by the context, and every older vector of the stage has
+   left, offer the token to the next stage with ``depth`` + 1 and ``bank``.
+   The context is then free.
 
-The input bank is released on the previous stage's sorters in the first
-cycle in which the vector has a stored child and its fetch has sent its last
+Steps 2 and 3 do not wait for older vectors, so a younger vector has its
+row and tables in place while the older ones run.
+
+A point of an attempt has passed once a child of it leaves a PS block. The
+input bank is released on the previous stage's sorters in the first cycle in
+which the current attempt has passed a point and the fetch has sent its last
 survivor. It is never released earlier, because a retry reads it again.
 
-Overlap
--------
+Start rule
+----------
 
-The second vid can take a new token as soon as the first vid has its
-context. The younger vector then reads its own context and sends its sorter
-configuration and stage vector while the older one runs, but it starts its
-fetch (or its root) only when the older vector has a stored child and its
-last survivor has entered ``pra_extend``. From then on the older vector
-cannot retry, so the two attempts never interleave in the fetch or the PC
-block. A stored child is seen as the vid's bank being open in any of the
-eight sorters. Children of both vectors reach the sorters in survivor
-order, and a PS block holds a child while its target bank is still being
-read. Tokens leave a stage in the order they entered it.
+The fetch and the PC block serve one attempt at a time, and attempts of
+different vectors follow each other without waiting for the older one to
+store a child. A retry or fallback starts first, the oldest first. A first
+attempt starts in stage order, and only when all of these hold:
 
-Only one vector sets up at a time. A retry of the older vector that finds
-the younger one in set-up waits for it, which costs a few cycles and at most
-the 12-cycle table time of ``pra_extend``. When both wait to start, the older
-one goes first.
+* the previous attempt of the stage has sent its last survivor,
+* no started vector of the stage still waits for its own output bank,
+* the vector two places earlier in stage order, which writes the same bank,
+  has left the stage or has passed a point in an attempt whose last
+  survivor has been sent,
+* no retry or fallback of an older vector waits to start.
+
+The second rule keeps at most one attempt in the PS blocks whose children can
+wait for a bank, and it is always the youngest there. Every older attempt
+drains, because its vector owns its bank, so the waiting attempt has the PS
+queues, the survivor slots and the PC pipeline to itself. They hold at least
+67 survivors, which is more than ``Cfg.max_k``:
+
+* 6 per PS block, 2 in its input queue and 4 in its survivor slots, which
+  stay taken while the merger waits, and the dealer fills the blocks in turn,
+  so all 48 are used before it stops,
+* 19 in the PC block, which stalls as a whole only with a survivor in its
+  last stage, so bubbles in front of the attempt leave first and an
+  attempt's survivors follow each other without a gap, because the fetch
+  sends one a cycle.
+
+The eoa tokens of older attempts have left the queues by then, because those
+attempts drain. The fetch of the waiting attempt therefore always ends, and
+its input bank is released even while its children wait. The third rule
+keeps every attempt of a bank's earlier owner ahead of the children of its
+next owner in every PS block.
+
+Tokens leave a stage in the order they entered it. A younger vector whose
+report comes first waits for the older one and keeps its closed bank
+meanwhile.
+
+Output banks
+------------
+
+A sorter bank is owned by one vector at a time. Each bank keeps its owner
+context and one next owner. The sorter configuration of a vector's first
+attempt makes the vector the owner of its bank when the bank has no owner,
+and its next owner otherwise. A configuration of the owner reloads the
+bank's thresholds. The start rule never sends a third context.
+
+* A child is written when its context owns the bank and the bank is not
+  closed, and it waits in S1 otherwise.
+* A close request is kept per context until that context owns its bank and
+  no beat of it is in S1 to S3. The bank is then readable, also when the
+  vector wrote nothing into this sorter.
+* The release of a readable bank clears its counts and hands the bank to
+  the next owner in the same cycle. The thresholds are loaded from the new
+  owner's configuration in the next cycle, and a waiting child is written
+  after that.
+* A nearest-point child forms its radius and step into its context's
+  configuration as soon as it reaches S1, also while it waits for the bank.
+* ``bank_owner_o`` and ``bank_owned_o`` give the owner of each bank. A token
+  leaves a stage only once its bank is readable and owned by it, so the next
+  stage's fetch and the LLR unit only see a bank that holds their vector.
+
+The sorters keep the configuration of every context and the 16 thresholds
+of each bank. The occupancy counter counts a bank as claimed from its
+owner's first child write until its release.
 
 Retry and fallback
 ------------------
 
-An attempt whose report shows no stored child is empty.
+An attempt whose report shows no child is empty.
 
 * After an empty first attempt the stage doubles ``radius`` and ``seg_step``
-  (saturating at 2^24 - 1), counts a retry and runs steps 3 to 5 again on the
-  same input bank, without a new context read. The doubled values stay with
-  the token for the rest of the vector.
+  (saturating at 2^24 - 1), counts a retry, sends the stage vector again and
+  starts on the same input bank with a new sorter configuration. The doubled
+  values stay with the token for the rest of the vector.
 * After an empty second attempt the stage counts a fallback, sets
-  ``nearest`` and runs steps 3 to 5 once more, with the sorter configuration
-  radius set to ``radius0`` and the fetch in best-only mode, so that the one
-  survivor extended is the best one fetched.
+  ``nearest`` in the token, sends the stage vector again and sends the best
+  path of its first two attempts to ``pra_extend`` as the one survivor, with
+  the sorter configuration radius set to ``radius0``. ``pra_extend`` takes
+  the mode from that stage vector, so the fallback always stores exactly one
+  child and a third attempt never occurs.
 * Whenever a vector in nearest-point mode stores its child, at any depth
   including the last, the sorter reports the child's radius (metric +
   ``radius0``, saturating) and step, and the stage writes both into the
   token. The LLR unit therefore sees the raised radius.
 
-A vector that arrives with ``nearest`` set makes one attempt, fetching its
-single path in normal mode. In both nearest-point cases the token leaves only
-after the sorter has reported the new radius. A root that fails twice falls
-back on itself (metric 0). Each retry and each fallback adds one to
-``attempts``.
+A retry or fallback starts as soon as the attempt under way has sent its
+last survivor, ahead of any first attempt. That attempt can belong to the
+next younger vector, which may have started after the older one's last
+survivor. It can never be the vector after that, because the start rule
+keeps it waiting until the older vector has passed a point. So at most one
+younger attempt lies between two attempts of a vector in the PS blocks, and
+its children go to the other bank.
+
+The fetch's best path is overwritten by every normal attempt, so the
+sequencer copies it into the context one cycle after the context's normal
+attempt has sent its last survivor. The fallback survivor comes from that
+copy and needs no fetch. A vector that arrives with ``nearest`` set makes one
+attempt, fetching its single path in normal mode. In both nearest-point
+cases the token leaves only after the sorter has reported the new radius. A
+root that fails twice falls back on itself (metric 0). Each retry and each
+fallback adds one to ``attempts``.
 
 Deadlock
 --------
 
-The four inter-stage bank pairs form a loop of 8 slots. A vector waiting in a
-bank needs the next stage's output bank to move on, so the loop can only
-deadlock when all 8 slots hold waiting vectors. The admission limit keeps at
-most 7 vectors in the stages, so at least one slot is free and some vector can
-always advance. The LLR unit never waits on the ROB, and the output stream
-does not reach the engine, so backpressure on the output cannot close the
-loop. A stream of eight-layer vectors at full rate fills the loop to the
-limit.
+A stage can stop a vector for one of these reasons:
 
-Bank-pair occupancy
--------------------
+* the next stage has no free context,
+* its children wait for its output bank, whose earlier owner waits to be
+  released by the next stage,
+* the start rule holds its attempt behind an older vector of the same stage,
+* the survivors of its retry or fallback wait in the PS blocks behind the
+  one younger attempt whose children wait for their bank,
+* its token waits for an older token of the same stage.
 
-A bank of stage s is claimed by the first child write of a vector and freed
-when stage s + 1 (or the LLR unit) has taken its last survivor from it and
-stored a child of its own. For four 64-QAM layers at K = 32 and r = 16 N0 the
-span adds up from the sort and extend notes as follows.
+A wait inside a stage is on an older vector or on the one waiting attempt,
+whose own wait is on the next stage. Every other wait is on the next stage.
+Vectors of up to four layers never go from stage 3 back to stage 0, so for
+them every chain of waits ends at the LLR unit, which never waits on the ROB,
+and no deadlock is possible at any admission limit.
 
-==================================================  ============
-item                                                cycles
-==================================================  ============
-write span, first to last child                     about 33
-placement and close until readable                  4
-token hand-over to the next stage                   2
-context read, grant to response                     3 to 22
-attempt set-up and fetch start to first survivor    5
-first survivor to first child in ``pra_extend``     34
-release after the first child                       1
-==================================================  ============
+A cycle of waits must therefore pass from stage 3 into stage 0, through a
+recirculating vector, and it must hold every stage. Take a stage k on the
+cycle. It holds a vector x that either waits for its output bank or has its
+token waiting for a context of stage k + 1.
 
-That is about 82 cycles when the context port grants at once, against the
-budget of 90 for two banks in 45 cycles per vector. The next stage's fetch
-of 32 survivors ends before its first child, so K does not add here. A
-context grant delayed by more than 5 cycles puts the pair over the budget.
+* In the first case the earlier owner of x's bank is a second vector, in
+  stage k + 1 or with its token still in stage k. It is not the vector of
+  stage k + 1 that waits for its own bank there, because that vector has
+  sent its last survivor (the capacity argument of the start rule) and
+  passed a point, so it has already released x's bank.
+* In the second case stage k + 1 is full, with four vectors.
 
-The sum leaves out the time a stage waits for its own previous vector. The
-throughput run (``make throughput``, 4,096 vectors, seed 11) measures 49.44
-cycles per vector per engine, with the banks of stages 0 to 3 claimed for
-69.7, 74.4, 81.3 and 56.1 cycles per vector, all within the budget. The rate
-is therefore set by the time a vector holds its vid, which is about 100
-cycles in the busiest stage:
+A stage full of vectors that all wait for their banks cannot occur, because
+at most one started vector of a stage waits for its bank
+(``one_waiting_vector_a``) and the others have not started and wait on the
+start rule. The four vectors of a full stage are then at most one waiting
+for its bank, at most two owners and the vectors behind them, and the
+owners wait on the next stage. Either way each stage on the cycle holds at
+least two vectors, none of them counted twice, so a deadlock needs at least
+eight vectors in the stages. The loop limit of seven applies whenever a
+vector of more than four layers is in the stages or is about to be admitted
+(``loop_limit_a`` in ``pra_engine``). The output stream does not reach the
+engine, so backpressure on the output cannot close the loop.
 
-* the fetch of up to K survivors, about 38 cycles at K = 32,
-* last survivor to the attempt report, about 49 cycles (19 in the PC block,
-  the rest in the PS blocks' backlog and tail),
-* report, close, token hand-over, context read and attempt start, about 11
-  cycles.
+The limit of 11 for shorter vectors comes from the ROB. A bank of
+``Cfg.rob_depth`` (16) slots holds the 4 queued vectors, the 11 in the
+stages and the record being written.
 
-These spans come from a directed engine run on the PC block of 22 stages,
-less its three stages, and were not measured again. Two vids share the span,
-so a stage gives about 49 cycles per vector, which misses the 45-cycle
-target. The redesign described at the end of this note lets a stage hold
-more vectors than it has output banks, so that the banks set the rate.
+Cycle budget and occupancy
+--------------------------
+
+A stage turns a vector only as fast as the slowest of its fetch, its PS
+blocks and its two output banks. With four contexts the bank is the binding
+one, so we budget the time a vector keeps a bank, from its owner's first
+child write to its release by the next stage (or the LLR unit). Two banks
+turn a vector every 45 cycles when this time stays within 90 cycles.
+
+========================================================  ==========
+item                                                      cycles
+========================================================  ==========
+write span, first to last child (W)                       stage dependent
+last child to readable (eoa, report, close, placement)    7
+token to the next stage and taken                         1
+context read in the next stage, grant to response         3 to 22
+fetch start to first survivor                             5
+first survivor to its first child at the PS output        34
+pass and last survivor to the release at the sorters      2
+ownership hand-over to the next owner                     2
+========================================================  ==========
+
+The throughput run (``make throughput``, 4,096 vectors, seed 11) measures
+the banks of each stage against the estimate of the review. The estimate
+left out the context read, which the row memories were to remove.
+
+=====  =========  ==========  ================  ======================
+stage  survivors  examined    estimate,         measured,
+       per vector per vector  bank-cycles       bank-cycles per vector
+=====  =========  ==========  ================  ======================
+0      1.00       14.92       58                67.70
+1      4.59       45.37       66                71.53
+2      10.54      89.39       79                73.73
+3      18.48      144.64      64                56.25
+=====  =========  ==========  ================  ======================
+
+The worst stage keeps a bank for 73.73 cycles per vector, so the banks allow
+about 37 cycles per vector per engine. The same run gives 49.12 cycles per
+vector per engine with the engine input queues never full, so the engines
+no longer set the rate. The group pipeline does. With four QPSK layers, K =
+1 and l = 1, where the engines have almost no work, the rate is the same
+(``build/pra_sim --qam 4,4,4,4 --k 1 --segments 1`` with the other options
+of ``make throughput``, 49.43 cycles per vector per engine). That is about
+197 cycles per group of 16 against the 180 of the target.
+
+A vector needed at most 396 cycles from dispatch to its record in that run.
+At 49 cycles per vector an engine holds about 8 vectors, within the limit of
+11, and the whitening unit never waited for a context slot (its stall
+counter stayed at 0), so four context slots suffice at this rate.
 
 Latency bound
 -------------
@@ -220,8 +338,8 @@ walk at one leaf a cycle, its context read and its pipeline.
 C(v) holds the other vectors of v's engine that can hold v up:
 
 * every vector whose slot was reserved before v's and was not yet written
-  when v's slot was reserved (at most 10, up to 3 in the queue and 7 in the
-  stages),
+  when v's slot was reserved (at most 14, up to 3 in the queue and 11 in
+  the stages),
 * every vector whose slot was reserved after v's and was written before v's
   record,
 * every vector whose slot was reserved after v's and before v's record was
@@ -241,8 +359,8 @@ enter at stage 3, the first of them hold stage 0 for hundreds of cycles, and
 the next take stage 3 ahead of v, so v leaves stage 3 only after them
 although all six are written after it. That is why the third rule charges
 every later vector when one of more than four layers is reserved in v's
-window. With a retry or fallback of v the vector set up behind it can run
-ahead, and it is charged by the same rule. Each cycle of v's latency is thus
+window. With a retry or fallback of v the one younger attempt that can lie
+ahead of it is charged by the same rule. Each cycle of v's latency is thus
 charged to one working cycle of v or of a vector of C(v). The argument is
 not a proof, and the check in every run is what backs it.
 
@@ -302,7 +420,7 @@ A record written into the head slot in cycle t, with the output buffer empty,
 is therefore offered on the output from cycle t + 3. The ROB delivers one
 record per cycle at most.
 
-A bank holds every vector its engine can have (4 in the queue, 7 in the
+A bank holds every vector its engine can have (4 in the queue, 11 in the
 stages and the record being written), so dispatch waits on the ROB only when
 records wait for the output, either because the stream is stalled or because
 an older vector of another engine holds the head.
@@ -325,10 +443,12 @@ predecessor's last beat is taken, so back-to-back records leave without a gap.
 Reset
 -----
 
-Reset clears the queue, the stage sequencers, the counters, the ROB pointers,
-list and full bits, and the egress state. RAM contents are kept. During reset
-and in the first cycle after it ``vec_ready_o``, ``rob_free_o`` and
-``rec_ready_o`` are low and ``tvalid`` is low.
+Reset clears the queue, the stage sequencers with their contexts and start
+state, the owner, next owner, close request and threshold state of every
+sorter bank, the counters, the ROB pointers, list and full bits, and the
+egress state. RAM contents are kept. During reset and in the first cycle
+after it ``vec_ready_o``, ``rob_free_o``, ``rec_ready_o``, every
+``tok_ready_o`` and the sorter ready outputs are low and ``tvalid`` is low.
 
 Counters and events
 -------------------
@@ -387,7 +507,7 @@ port                        dir  meaning
 ``survivors_o[4]``          out  counter per stage
 ``examined_o[4]``           out  counter per stage
 ``occupancy_o[4]``          out  counter per stage
-``in_stages_o``             out  vectors in the stages (0 to 7)
+``in_stages_o``             out  vectors in the stages (0 to 11)
 ==========================  ===  ===========================================
 
 ``pra_stage`` connects its token ports to its neighbours. Its fetch reads
@@ -435,6 +555,7 @@ port                        dir  meaning
 ``examined_valid_o``        out  attempt report of ``pra_extend``
 ``examined_o``              out  points examined in that attempt
 ``claimed_o``               out  own banks claimed (0 to 2)
+``contexts_o``              out  contexts in use (0 to 4)
 ==========================  ===  ===========================================
 
 ``pra_rob`` takes ``Cfg``, ``rec_t`` (``pra_llr_rec_t``) and ``info_t``
@@ -475,60 +596,37 @@ port                        dir  meaning
 Assertions
 ----------
 
-* Every reserved slot leaves the ROB once, in dispatch order, and its write
-  meets the coarse latency bound.
-* An LLR write hits a reserved slot that is not yet full.
-* An engine holds at most ``Cfg.engine_max_vectors`` vectors in its stages.
+Each rule below is checked by a concurrent assertion in the unit named.
+
+* ``pra_rob``: every reserved slot leaves once, in dispatch order, and its
+  write meets the coarse bound. An LLR write hits a reserved slot that is not
+  yet full.
+* ``pra_engine``: at most ``Cfg.engine_max_vectors`` vectors are in the
+  stages, at most ``Cfg.engine_loop_vectors`` while one of them has more than
+  four layers, and the contexts in use over the four stages never exceed the
+  vectors in the stages.
+* ``pra_stage_ctrl``: contexts are taken in turn, at most one started vector
+  waits for its bank, a first attempt starts only when the start rule holds,
+  a fetch starts only on a readable bank, the input bank is released after a
+  pass and the last survivor of the same attempt and only once, a fallback
+  starts only after its best path was copied, and a nearest-point attempt
+  reports exactly one child. Every sorter is ready whenever its stage offers
+  it a configuration (``sort_cfg_ready_a``).
+* ``pra_asort``: a child is written only by the owner of its bank, a bank
+  never gets a third owner context, and a next owner exists only beside an
+  owner.
+* ``pra_stage``: the eight sorters agree on the owner of every bank.
 * Payloads are stable while valid is high and ready is low, on the token
   ports, the ROB output and the stream.
-* A nearest-point attempt stores exactly one child.
-* Every sorter is ready whenever its stage offers it a configuration. A
-  set-up of a vid starts at least one cycle after the last beat of that vid
-  has left the sorter pipeline, and no close is pending for a vid in set-up.
 
 Not built yet
 -------------
 
-The engine redesign below is specified and reviewed but not in the RTL. Of
-its parts only the shorter PC block (19 stages, see the extend note) is
-built. It aims at the 45-cycle target by letting a stage hold more vectors
-than it has output banks, so that the banks set the rate.
-
-* Each stage has ``Cfg.stage_contexts`` (4) vector contexts, taken in turn,
-  and tokens leave a stage in the order they entered it. Output banks are
-  given out in the same order, and each sorter bank keeps one owner context
-  and one next owner. A child is written only into a bank its context owns
-  and waits in S1 otherwise.
-* A first attempt starts only when the previous attempt of the stage has
-  sent its last survivor, no started vector of the stage still waits for its
-  own bank, the vector two places earlier (which writes the same bank) has
-  left or passed a point, and no retry or fallback of an older vector waits.
-  A retry or fallback goes ahead of every first attempt, so at most one
-  younger attempt lies between two attempts of a vector.
-* The input bank is released on the first passing point of the attempt
-  (``pass_o`` of ``pra_extend``) once the fetch has sent its last survivor.
-* ``pra_ctx_store`` broadcasts every row it loads, and each stage keeps the
-  rows it can need in its own row memory (8 rows of about 390 bits), so
-  only the LLR units still use the shared context port.
-* The queue admits at most 11 vectors into the stages, and at most 7 while
-  the head vector or any vector in the stages has more than four layers. A
-  cycle of waits must hold two vectors in every stage, so 7 keeps the loop
-  free of deadlock, and 11 comes from the ROB bank of 16.
-* The fallback survivor is the best path of the first two attempts, copied
-  into the context, and nearest-point mode travels in the attempt word.
-* The harness bound B(v) above covers it as well. Its fixed parts only get
-  shorter, and up to 14 older vectors can then be in C(v).
-
-From the measured survivor and examination counts we estimate stage 2 at 79
-bank-cycles per vector and stage 3 at 64, about 39.5 cycles per vector per
-engine. These points are still open:
-
-* the deadlock count of eight vectors for a stage full of vectors that all
-  wait for their banks,
-* the 67-survivor capacity of the PC block and PS queues, which must also
-  count the eoa tokens of older attempts and the bubbles of a stalled PC
-  pipeline,
-* whether four context slots suffice with up to 60 vectors in flight,
-* the area of the row memories (about 50 kbit of flops over four engines)
-  and of the four PC table sets,
-* the per-stage occupancy, which only the built design can measure.
+The per-stage row memories of the redesign are not built. Each stage still
+reads its row through the shared context port, with 20 requesters over four
+engines, and takes no new token while one of its reads is outstanding. The
+stage vector is also still sent with every attempt instead of once per
+vector with an attempt word, and a pass is taken at the PS block output
+rather than at the compare. These three parts would shorten the time a
+vector keeps a bank by the context read (3 to 22 cycles), a retry's table
+time (9 cycles) and about five cycles.

@@ -40,8 +40,8 @@ port                   dir  type                meaning
 =====================  ===  ==================  ===================================
 
 The stage vector of an attempt must be accepted before its first survivor.
-It is held per vid, so the next vector can be sent while the current one is
-still being extended. A vector for vid v must not be sent between the first
+It is held per vid, the stage context of the vector (0 to 3), so the next
+vectors can be sent while the current one is still being extended. A vector for vid v must not be sent between the first
 survivor of an attempt of v and that attempt's report (an assertion checks
 this). ``vec_ready_o`` is low for 9 cycles after each accepted vector while
 the per-vector tables are formed, and a survivor of v waits at the input
@@ -295,8 +295,10 @@ Assertions
 Not built yet
 -------------
 
-The engine redesign gives ``pra_extend`` the tables of four contexts instead
-of two vids. These parts are specified but not in the RTL.
+``pra_extend`` holds the tables of four contexts, and every PS block queues
+up to four attempt reports, one per context, because a block that is quick
+with its eoa beats can run that far ahead of the slowest one. These parts
+of the engine redesign are specified but not in the RTL.
 
 * The stage vector is sent once per vector, and an attempt word (context,
   radius, nearest) comes with the start of every attempt, without a ready.

@@ -24,55 +24,67 @@ Bank pair
 ~~~~~~~~~
 
 A sorter has two banks of 64 ``pra_path_t`` words (24-bit metric and 8
-symbols of 8 bits, 88 bits), each a ``pra_ram_1p``. Bank v holds the vector
-whose stage vid is v, so the two vectors that a stage may hold at once never
-share a bank. A bank is in one of three states.
+symbols of 8 bits, 88 bits), each a ``pra_ram_1p``. A child carries the
+stage context (``vid``, 0 to 3) of its vector, and context c writes bank
+c mod 2. A bank is in one of three states.
 
 =========  ==========================================================
 state      meaning
 =========  ==========================================================
 free       released by its reader, all segment counts zero
-open       claimed by the first child of its vector
+open       claimed by the first child of its owner
 closed     readable, and being read until its reader releases it
 =========  ==========================================================
 
-* A bank goes from free to open when the first child of its vid leaves the
-  input stage S1. This is the claim, and ``bank_open_o[v]`` is high while
+Each bank has an owner context and at most one next owner, and only the
+owner writes it. The engine note gives the order in which the stage hands
+them out.
+
+* A configuration of a context that owns the bank, while the bank is not
+  closed, reloads the bank's thresholds. A configuration of another context
+  makes it the owner of a bank without one, and its next owner otherwise.
+  A third context is an assertion failure.
+* A bank goes from free to open when the first child of its owner leaves the
+  input stage S1. This is the claim, and ``bank_open_o[b]`` is high while
   the bank is open.
-* ``close_valid_i`` with ``close_vid_i`` = v sets a close request. The
-  request takes effect at the end of the first cycle in which no beat of vid
-  v (child or eoa) is in S1 to S3 and the bank is not closed. A bank that got
-  no child is closed from free, with zero counts. ``bank_readable_o[v]`` is
-  high from the next cycle until the release.
-* A release on either read port takes a closed bank back to free and clears
-  its 16 segment counts in the same cycle.
-* A child of vid v waits in S1, with ``child_ready_o`` low, while bank v is
-  closed. Nothing else blocks a write.
+* ``close_valid_i`` with ``close_vid_i`` = c sets a close request of context
+  c. The request takes effect at the end of the first cycle in which c owns
+  its bank, no beat of c (child or eoa) is in S1 to S3 and the bank is not
+  closed. A bank that got no child is closed from free, with zero counts.
+  ``bank_readable_o[b]`` is high from the next cycle until the release.
+* A release on either read port takes a closed bank back to free, clears
+  its 16 segment counts and makes the next owner the owner in the same
+  cycle. The new owner's thresholds are registered in the next cycle.
+* A child of context c waits in S1, with ``child_ready_o`` low, while c does
+  not own its bank, while the bank is closed and in the cycle in which the
+  bank's thresholds are registered. Nothing else blocks a write.
+* ``bank_owned_o[b]`` and ``bank_owner_o[b]`` give the owner of each bank.
 
 The controller sends the close after the last eoa beat of the vector's last
 attempt has been accepted, and sends it once per vector. A write to a closed
-bank, a read of a bank that is not closed, a read at or above the segment's
-count, a release of a bank that is not closed and a second close while one
-is pending are assertion failures. Because a bank is written only when open
-and read only when closed, its single RAM port never sees both in one cycle.
+bank or by a context that does not own the bank, a read of a bank that is
+not closed, a read at or above the segment's count, a release of a bank that
+is not closed and a second close while one is pending are assertion
+failures. Because a bank is written only when open and read only when
+closed, its single RAM port never sees both in one cycle.
 
 Attempt configuration
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``pra_sort_cfg_t`` is taken per attempt on a valid/ready handshake and kept
-for its vid. ``cfg_ready_o`` is low while a beat of that vid is in S1 to S3
-or its close request is pending, so a new configuration never changes the
-thresholds under a child in flight. The thresholds of vid v are registered
-in the cycle after its configuration is taken, and a beat of vid v waits in
-S1 during that cycle.
+for its context. ``cfg_ready_o`` is low while a beat of that context is in
+S1 to S3 or its close request is pending, so a new configuration never
+changes the thresholds under a child in flight. A beat of context c waits in
+S1 in the cycle after a configuration of c is taken.
 
-The thresholds are t_i = i * step for i < l and t_l = radius, with l =
-``segments`` (1 to 16). The products i * step are kept at 28 bits without
-saturation, so a comparison with a 24-bit metric is exact. A segment holds
-floor(64 / l) entries, and segment i (1-based) starts at address (i - 1) *
-floor(64 / l). The segment count and size of a bank are latched from the
-configuration of its vid at the claim, or at the close of a bank that was
-never claimed, and stay until the release.
+The thresholds of a bank come from its owner's configuration. They are t_i
+= i * step for i < l and t_l = radius, with l = ``segments`` (1 to 16). The
+products i * step are kept at 28 bits without saturation, so a comparison
+with a 24-bit metric is exact. A segment holds floor(64 / l) entries, and
+segment i (1-based) starts at address (i - 1) * floor(64 / l). The segment
+count and size of a bank are latched from its owner's configuration at the
+claim, or at the close of a bank that was never claimed, and stay until the
+release.
 
 Placement
 ~~~~~~~~~
@@ -92,7 +104,7 @@ segment is full, the lowest segment above it that is not full, up to l. The
 write address is the segment start plus its count. The count is incremented
 in the same cycle, so the next child in S2 already sees it. When no segment
 qualifies the child is dropped and ``drop_o`` is high for that cycle. A
-child whose metric is above the radius of its vid breaks the extend contract.
+child whose metric is above the radius of its context breaks the extend contract.
 It is dropped and counted as well, and an assertion fires.
 
 An eoa beat goes through the same stages without a write, so that the close
@@ -110,13 +122,13 @@ sorter forms, from the child metric m:
 
 #. radius = min(m + r, 2^24 - 1),
 #. the product radius * seg_recip(l), registered,
-#. step = (product + 2^15) >> 16, written as the vid's radius and step,
+#. step = (product + 2^15) >> 16, written as the context's radius and step,
 #. the thresholds of the new radius and step.
 
 In the fourth cycle ``nearest_valid_o`` is high for one cycle with
 ``nearest_vid_o``, ``nearest_radius_o`` and ``nearest_step_o``. The child is
 then placed with the new thresholds. The radius is formed even while the
-child waits behind a closed bank of its vid. Only the sorter of PS block 0
+child waits for its bank. Only the sorter of PS block 0
 sees a nearest-mode child, but every sorter has the logic. A second child in
 the same nearest-mode attempt is placed with the thresholds already formed.
 
@@ -128,7 +140,7 @@ placement nor reading searches a RAM. The paper's range switch is implicit
 in the pick. The current range of a segment j that is not full is (t_k, t_j],
 where k is the highest segment below j that is not full, or [0, t_j] when
 there is none. A full segment has an empty range. The sorter asserts at every
-write that the metric is at most the radius of its vid and lies in the
+write that the metric is at most the radius of its context and lies in the
 current range of the target segment.
 
 Sorter ports
@@ -150,9 +162,11 @@ port                            dir     use
 ``child_ready_o``               out     beat taken
 ``child_i``                     in      ``child_t``
 ``close_valid_i``               in      close request, one cycle
-``close_vid_i``                 in      bank to close
+``close_vid_i``                 in      context to close (2 bits)
 ``bank_open_o[2]``              out     bank claimed and not yet closed
 ``bank_readable_o[2]``          out     bank closed and not released
+``bank_owned_o[2]``             out     bank has an owner
+``bank_owner_o[2]``             out     owner context of the bank
 ``bank_segments_o[2]``          out     segment count l of the bank (5 bits)
 ``seg_count_o[2][16]``          out     paths in each segment of the bank
 ``rd_req_i[2]``                 in      read request per port
@@ -164,7 +178,7 @@ port                            dir     use
 ``release_bank_i[2]``           in      bank released
 ``drop_o``                      out     one path dropped this cycle
 ``nearest_valid_o``             out     nearest-mode radius formed
-``nearest_vid_o``               out     its vid
+``nearest_vid_o``               out     its context
 ``nearest_radius_o``            out     child metric plus original radius
 ``nearest_step_o``              out     step of that radius
 ==============================  ======  ======================================
@@ -194,7 +208,7 @@ Fetch
 -----
 
 ``pra_fetch`` serves one attempt at a time. A start handshake gives the input
-bank, the output vid, K and the mode.
+bank, the context, K and the mode.
 
 * Normal mode. The fetch waits until the bank is readable in all N sorters
   and then walks it. A pick is registered as the read request, and its data
@@ -227,8 +241,8 @@ port                            dir     use
 ==============================  ======  ======================================
 ``start_valid_i``               in      attempt start
 ``start_ready_o``               out     start taken
-``start_bank_i``                in      input bank (previous stage's vid)
-``start_vid_i``                 in      vid written into every survivor
+``start_bank_i``                in      input bank of the previous stage
+``start_vid_i``                 in      context written into every survivor
 ``start_k_i``                   in      K, 1 to 64
 ``start_best_only_i``           in      send only the best survivor
 ``surv_valid_o``                out     survivor valid

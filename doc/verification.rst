@@ -239,8 +239,8 @@ option                          meaning
 ``--noise-free``                no noise, and any bit error fails the run
 ``--slow-group``                the first five groups are slow groups
 ``--require-throughput``        a throughput miss fails the run
-``--require-full N``            fewer than N times an engine at its limit of
-                                vectors in the stages fails the run
+``--require-full N``            fewer than N times an engine at its loop limit
+                                of 7 vectors in the stages fails the run
 ``--dump FILE``                 context dump for the NumPy check
 ``--dl``                        every group is a downlink group
 ``--mix``                       uplink and downlink groups by turns
@@ -559,58 +559,62 @@ other checks                        0 LLR mismatches, no other failure
 ==================================  ======================================
 
 The input gaps keep the engines lightly loaded, so few older vectors are in
-C(v). Under full load C(v) holds up to 10 vectors and the bound of a
+C(v). Under full load C(v) holds up to 14 vectors and the bound of a
 four-layer 64-QAM vector reaches about 20,000 cycles, so a starve of a few
 thousand cycles is caught only at light load.
 
 The throughput run (``make throughput``, 4,096 vectors, seed 11) gives these
-figures on the design as it stands, with the PC block of 19 stages.
+figures on the design with four vector contexts per stage.
 
 ======================================  ===========================
 figure                                  value
 ======================================  ===========================
 LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
-cycles per vector per engine, average   49.44 against 45 (MISS)
-cycles per vector, all engines          12.36
-input beats refused (TREADY low)        39,454 cycles for 10,240 beats
-engine input queue full                 41 to 44 percent of the window
-ROB high-water mark                     49
-largest dispatch-to-write latency       604 cycles
-largest latency over its bound B(v)     0.225
-engine at its limit of 7 vectors        4,072 times
+cycles per vector per engine, average   49.12 against 45 (MISS)
+cycles per vector per engine, worst     49.12
+cycles per vector, all engines          12.28
+input beats refused (TREADY low)        39,331 cycles for 10,240 beats
+engine input queue full                 0 percent of the window
+ROB high-water mark                     33
+largest dispatch-to-write latency       396 cycles
+largest latency over its bound B(v)     0.222
 ======================================  ===========================
 
-The input stream was held back in most cycles, so the engines set the rate
-and the ingress waited on them. With the PC block of 22 stages
-the same run gave 51.23 cycles per vector per engine and 73.3, 77.3, 84.2
-and 56.0 bank-cycles per vector in stages 0 to 3. The three stages saved
-about 3.5 bank-cycles in each of the first three stages. The banks stay
-within the 90-cycle budget in every stage, so the rate is still set by the
-time a vector keeps one of the two vids of its stage.
+The engine input queues were never full, so the engines did not set the
+rate. The same run with four QPSK layers, K = 1 and l = 1
+(``build/pra_sim --qam 4,4,4,4 --k 1 --segments 1`` with the other options
+of ``make throughput``) gives 49.43 cycles per vector per engine, so the
+group pipeline limits both runs at about 197 cycles per group of 16. The
+design with two vids per stage gave 49.44 with its input queues full in 41
+to 44 percent of the window, and the same per-group limit was hidden behind
+the engines then.
 
-==========  ==================  ==================  ================================
-stage       survivors (model,   examined (model,    bank-cycles per vector
-            RTL)                RTL)                (budget 90)
-==========  ==================  ==================  ================================
-0           1.00, 1.00          14.92, 14.92        69.7
-1           4.59, 4.59          45.37, 45.37        74.4
-2           10.54, 10.54        89.39, 89.39        81.3
-3           18.48, 18.48        144.64, 144.64      56.1
-==========  ==================  ==================  ================================
+The per-stage figures of the same run follow. The estimate is the one of
+the engine note's cycle budget, and the budget is 90 bank-cycles per vector
+for a pair of banks at 45 cycles per vector.
+
+==========  ==================  ==================  ==========  ==================
+stage       survivors (model,   examined (model,    estimate    bank-cycles per
+            RTL)                RTL)                            vector (budget 90)
+==========  ==================  ==================  ==========  ==================
+0           1.00, 1.00          14.92, 14.92        58          67.70
+1           4.59, 4.59          45.37, 45.37        66          71.53
+2           10.54, 10.54        89.39, 89.39        79          73.73
+3           18.48, 18.48        144.64, 144.64      64          56.25
+==========  ==================  ==================  ==========  ==================
 
 At smaller groups the factorization sets the rate, as the group-pipeline
 note predicts. We measured it with 256 vectors at seed 11 and the other
 options of ``make throughput`` (``build/pra_sim ... --vectors 256 --group
-N``) on the design with the PC block of 19 stages, the precoder and the
-registered receive port.
+N``) on the design with four vector contexts per stage.
 
 ==========  ======================  ===============================
 group size  cycles per vector       cycles per vector per engine
 ==========  ======================  ===============================
-1           148.62                  594.5
-4           38.59                   154.4
-16          14.32                   57.3
+1           148.60                  594.41
+4           38.58                   154.31
+16          14.05                   56.20
 ==========  ======================  ===============================
 
 Lookaside harness

@@ -7,34 +7,37 @@ module pra_asort #(
     localparam int unsigned Depth = Cfg.bank_depth,
     localparam int unsigned Segments = pra_pkg::MaxSegments,
     localparam int unsigned CountW = $clog2(pra_pkg::BankDepth + 1),
-    localparam int unsigned AddrW = $clog2(pra_pkg::BankDepth)
+    localparam int unsigned AddrW = $clog2(pra_pkg::BankDepth),
+    localparam int unsigned Contexts = 1 << pra_pkg::StageCtxW
 ) (
-    input  logic                                                               clk_i,
-    input  logic                                                               rst_ni,
-    input  logic                                                               cfg_valid_i,
-    output logic                                                               cfg_ready_o,
-    input  sort_cfg_t                                                          cfg_i,
-    input  logic                                                               child_valid_i,
-    output logic                                                               child_ready_o,
-    input  child_t                                                             child_i,
-    input  logic                                                               close_valid_i,
-    input  logic                                                               close_vid_i,
-    output logic      [                 1:0]                                   bank_open_o,
-    output logic      [                 1:0]                                   bank_readable_o,
-    output logic      [                 1:0][   pra_pkg::SegW-1:0]             bank_segments_o,
-    output logic      [                 1:0][        Segments-1:0][CountW-1:0] seg_count_o,
-    input  logic      [                 1:0]                                   rd_req_i,
-    input  logic      [                 1:0]                                   rd_bank_i,
-    input  logic      [                 1:0][pra_pkg::SegIdxW-1:0]             rd_seg_i,
-    input  logic      [                 1:0][           AddrW-1:0]             rd_index_i,
-    output path_t     [                 1:0]                                   rd_data_o,
-    input  logic      [                 1:0]                                   release_valid_i,
-    input  logic      [                 1:0]                                   release_bank_i,
-    output logic                                                               drop_o,
-    output logic                                                               nearest_valid_o,
-    output logic                                                               nearest_vid_o,
-    output logic      [pra_pkg::MetricW-1:0]                                   nearest_radius_o,
-    output logic      [pra_pkg::MetricW-1:0]                                   nearest_step_o
+    input  logic                                                                   clk_i,
+    input  logic                                                                   rst_ni,
+    input  logic                                                                   cfg_valid_i,
+    output logic                                                                   cfg_ready_o,
+    input  sort_cfg_t                                                              cfg_i,
+    input  logic                                                                   child_valid_i,
+    output logic                                                                   child_ready_o,
+    input  child_t                                                                 child_i,
+    input  logic                                                                   close_valid_i,
+    input  logic      [pra_pkg::StageCtxW-1:0]                                     close_vid_i,
+    output logic      [                   1:0][pra_pkg::StageCtxW-1:0]             bank_owner_o,
+    output logic      [                   1:0]                                     bank_owned_o,
+    output logic      [                   1:0]                                     bank_open_o,
+    output logic      [                   1:0]                                     bank_readable_o,
+    output logic      [                   1:0][     pra_pkg::SegW-1:0]             bank_segments_o,
+    output logic      [                   1:0][          Segments-1:0][CountW-1:0] seg_count_o,
+    input  logic      [                   1:0]                                     rd_req_i,
+    input  logic      [                   1:0]                                     rd_bank_i,
+    input  logic      [                   1:0][  pra_pkg::SegIdxW-1:0]             rd_seg_i,
+    input  logic      [                   1:0][             AddrW-1:0]             rd_index_i,
+    output path_t     [                   1:0]                                     rd_data_o,
+    input  logic      [                   1:0]                                     release_valid_i,
+    input  logic      [                   1:0]                                     release_bank_i,
+    output logic                                                                   drop_o,
+    output logic                                                                   nearest_valid_o,
+    output logic      [pra_pkg::StageCtxW-1:0]                                     nearest_vid_o,
+    output logic      [  pra_pkg::MetricW-1:0]                                     nearest_radius_o,
+    output logic      [  pra_pkg::MetricW-1:0]                                     nearest_step_o
 );
 
   import pra_pkg::*;
@@ -78,15 +81,15 @@ module pra_asort #(
     end
   end
 
-  // ATTEMPT CONFIGURATION PER VID
-  logic [1:0] near_mode_q;
-  logic [1:0][MetricW-1:0] radius_q;
-  logic [1:0][MetricW-1:0] step_q;
-  logic [1:0][SegW-1:0] segments_q;
-  logic [1:0][RecipW-1:0] recip_q;
-  logic [1:0][Segments-1:0][ThrW-1:0] thr_q;
-  logic [1:0] thr_pending_q;
-  logic [1:0] near_done_q;
+  // CONFIGURATION PER CONTEXT
+  logic [Contexts-1:0] near_mode_q;
+  logic [Contexts-1:0][MetricW-1:0] radius_q;
+  logic [Contexts-1:0][MetricW-1:0] step_q;
+  logic [Contexts-1:0][SegW-1:0] segments_q;
+  logic [Contexts-1:0][RecipW-1:0] recip_q;
+  logic [Contexts-1:0] cfg_fresh_q;  // configuration taken last cycle
+  logic [Contexts-1:0] near_done_q;
+  logic [Contexts-1:0] close_pending_q;
 
   // BANK STATE
   bank_state_e [1:0] bank_state_q;
@@ -94,7 +97,12 @@ module pra_asort #(
   logic [1:0][SegW-1:0] bank_segments_q;
   logic [1:0][CountW-1:0] bank_size_q;
   logic [1:0][Segments-1:0][AddrW-1:0] bank_base_q;
-  logic [1:0] close_pending_q;
+  logic [1:0] owner_valid_q;
+  logic [1:0][StageCtxW-1:0] owner_q;
+  logic [1:0] next_valid_q;
+  logic [1:0][StageCtxW-1:0] next_q;
+  logic [1:0][Segments-1:0][ThrW-1:0] thr_q;
+  logic [1:0] thr_pending_q;
 
   // PIPELINE REGISTERS
   logic s1_valid_q;
@@ -103,42 +111,47 @@ module pra_asort #(
   child_t s2_q;
   logic [Segments-1:0] s2_le_q;
   logic s3_valid_q;
+  logic [StageCtxW-1:0] s3_vid_q;
   logic s3_bank_q;
   logic [AddrW-1:0] s3_addr_q;
   path_t s3_path_q;
 
-  // Beats of a vid still in the pipeline
-  logic [1:0] vid_busy;
+  // Beats of a context still in the pipeline
+  logic [Contexts-1:0] ctx_busy;
 
   always_comb begin
-    vid_busy = '0;
+    ctx_busy = '0;
     if (s1_valid_q) begin
-      vid_busy[s1_q.vid] = 1'b1;
+      ctx_busy[s1_q.vid] = 1'b1;
     end
     if (s2_valid_q) begin
-      vid_busy[s2_q.vid] = 1'b1;
+      ctx_busy[s2_q.vid] = 1'b1;
     end
     if (s3_valid_q) begin
-      vid_busy[s3_bank_q] = 1'b1;
+      ctx_busy[s3_vid_q] = 1'b1;
     end
   end
 
   // INPUT STAGE HOLD
-  logic s1_vid;
+  logic [StageCtxW-1:0] s1_vid;
+  logic s1_bank;
   logic s1_child;
+  logic s1_owns;
   logic s1_near_wait;
   logic s1_hold;
   logic s1_advance;
 
   assign s1_vid = s1_q.vid;
+  assign s1_bank = s1_vid[0];
   assign s1_child = s1_valid_q && !s1_q.eoa;
+  assign s1_owns = owner_valid_q[s1_bank] && (owner_q[s1_bank] == s1_vid);
   assign s1_near_wait = s1_child && near_mode_q[s1_vid] && !near_done_q[s1_vid];
-  assign s1_hold = thr_pending_q[s1_vid] || s1_near_wait ||
-      (s1_child && (bank_state_q[s1_vid] == BankClosed));
+  assign s1_hold = cfg_fresh_q[s1_vid] || s1_near_wait || (s1_child && (!s1_owns
+      || thr_pending_q[s1_bank] || (bank_state_q[s1_bank] == BankClosed)));
   assign s1_advance = s1_valid_q && !s1_hold;
 
   assign child_ready_o = live_q && (!s1_valid_q || s1_advance);
-  assign cfg_ready_o = live_q && !vid_busy[cfg_i.vid] && !close_pending_q[cfg_i.vid];
+  assign cfg_ready_o = live_q && !ctx_busy[cfg_i.vid] && !close_pending_q[cfg_i.vid];
 
   logic cfg_take;
   logic child_take;
@@ -147,7 +160,8 @@ module pra_asort #(
 
   // NEAREST-POINT RADIUS
   // The one child of a nearest-mode attempt waits in S1 while its radius,
-  // step and thresholds are formed, so the multiplier gets a full cycle.
+  // step and thresholds are formed, so the multiplier gets a full cycle. The
+  // radius is formed also while the child waits for its bank.
   near_state_e near_state_q;
   logic [MetricW-1:0] near_radius_q;
   logic [ProductW-1:0] near_product_q;
@@ -172,7 +186,7 @@ module pra_asort #(
     end else begin
       unique case (near_state_q)
         NearIdle: begin
-          if (s1_near_wait && !thr_pending_q[s1_vid]) begin
+          if (s1_near_wait && !cfg_fresh_q[s1_vid]) begin
             near_state_q <= NearProduct;
           end
         end
@@ -194,7 +208,7 @@ module pra_asort #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nearest_valid_o <= 1'b0;
-      nearest_vid_o   <= 1'b0;
+      nearest_vid_o   <= '0;
     end else begin
       nearest_valid_o <= near_write;
       if (near_write) begin
@@ -210,47 +224,115 @@ module pra_asort #(
     end
   end
 
-  // CONFIGURATION AND THRESHOLDS
+  // OWNERSHIP
+  // A release hands the bank to its next owner. A configuration of the
+  // owner reloads the thresholds, and one of any other context makes it the
+  // owner of a bank without one or else its next owner.
+  logic [StageCtxW-1:0] cfg_vid;
+  logic cfg_bank;
+  logic [1:0] release_now;
+  logic [1:0] base_owner_valid;
+  logic [1:0][StageCtxW-1:0] base_owner;
+  logic [1:0] base_next_valid;
+  logic [1:0] cfg_reload;
+  logic [1:0] cfg_owner;
+  logic [1:0] cfg_next;
+
+  assign cfg_vid  = cfg_i.vid;
+  assign cfg_bank = cfg_vid[0];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      release_now[b] = (bank_state_q[b] == BankClosed) &&
+          ((release_valid_i[0] && (release_bank_i[0] == 1'(b))) ||
+           (release_valid_i[1] && (release_bank_i[1] == 1'(b))));
+      base_owner_valid[b] = release_now[b] ? next_valid_q[b] : owner_valid_q[b];
+      base_owner[b] = release_now[b] ? next_q[b] : owner_q[b];
+      base_next_valid[b] = release_now[b] ? 1'b0 : next_valid_q[b];
+      cfg_reload[b] = cfg_take && (cfg_bank == 1'(b)) && base_owner_valid[b]
+          && (base_owner[b] == cfg_vid) && (release_now[b] || (bank_state_q[b] != BankClosed));
+      cfg_owner[b] = cfg_take && (cfg_bank == 1'(b)) && !base_owner_valid[b];
+      cfg_next[b] = cfg_take && (cfg_bank == 1'(b)) && !cfg_reload[b] && !cfg_owner[b];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      near_mode_q <= '0;
-      thr_pending_q <= '0;
-      near_done_q <= '0;
-      segments_q <= '0;
+      owner_valid_q <= '0;
+      owner_q <= '0;
+      next_valid_q <= '0;
+      next_q <= '0;
     end else begin
-      for (int v = 0; v < 2; v++) begin
-        thr_pending_q[v] <= 1'b0;
-        if (cfg_take && (cfg_i.vid == 1'(v))) begin
-          near_mode_q[v] <= cfg_i.nearest;
-          segments_q[v] <= cfg_i.segments;
-          thr_pending_q[v] <= 1'b1;
-          near_done_q[v] <= 1'b0;
+      for (int b = 0; b < 2; b++) begin
+        owner_valid_q[b] <= base_owner_valid[b] || cfg_owner[b];
+        next_valid_q[b]  <= base_next_valid[b] || cfg_next[b];
+        if (cfg_owner[b]) begin
+          owner_q[b] <= cfg_vid;
+        end else begin
+          owner_q[b] <= base_owner[b];
         end
-        if (near_write && (s1_vid == 1'(v))) begin
-          thr_pending_q[v] <= 1'b1;
-          near_done_q[v]   <= 1'b1;
+        if (cfg_next[b]) begin
+          next_q[b] <= cfg_vid;
         end
       end
     end
   end
 
+  // CONFIGURATION AND THRESHOLDS
+  logic [1:0] near_owner;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      near_owner[b] = near_write && (s1_bank == 1'(b)) && s1_owns;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_mode_q <= '0;
+      cfg_fresh_q <= '0;
+      near_done_q <= '0;
+      segments_q <= '0;
+      thr_pending_q <= '0;
+    end else begin
+      for (int c = 0; c < int'(Contexts); c++) begin
+        cfg_fresh_q[c] <= 1'b0;
+        if (cfg_take && (cfg_vid == StageCtxW'(c))) begin
+          near_mode_q[c] <= cfg_i.nearest;
+          segments_q[c]  <= cfg_i.segments;
+          cfg_fresh_q[c] <= 1'b1;
+          near_done_q[c] <= 1'b0;
+        end
+        if (near_write && (s1_vid == StageCtxW'(c))) begin
+          near_done_q[c] <= 1'b1;
+        end
+      end
+      for (int b = 0; b < 2; b++) begin
+        thr_pending_q[b] <= cfg_reload[b] || cfg_owner[b] || near_owner[b]
+            || (release_now[b] && next_valid_q[b]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    for (int v = 0; v < 2; v++) begin
-      if (cfg_take && (cfg_i.vid == 1'(v))) begin
-        radius_q[v] <= cfg_i.radius;
-        step_q[v]   <= cfg_i.seg_step;
-        recip_q[v]  <= seg_recip(cfg_i.segments);
+    for (int c = 0; c < int'(Contexts); c++) begin
+      if (cfg_take && (cfg_vid == StageCtxW'(c))) begin
+        radius_q[c] <= cfg_i.radius;
+        step_q[c]   <= cfg_i.seg_step;
+        recip_q[c]  <= seg_recip(cfg_i.segments);
       end
-      if (near_write && (s1_vid == 1'(v))) begin
-        radius_q[v] <= near_radius_q;
-        step_q[v]   <= near_step;
+      if (near_write && (s1_vid == StageCtxW'(c))) begin
+        radius_q[c] <= near_radius_q;
+        step_q[c]   <= near_step;
       end
-      if (thr_pending_q[v]) begin
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (thr_pending_q[b]) begin
         for (int i = 0; i < int'(Segments); i++) begin
-          if (i + 1 < int'(segments_q[v])) begin
-            thr_q[v][i] <= ThrW'(i + 1) * ThrW'(step_q[v]);
+          if (i + 1 < int'(segments_q[owner_q[b]])) begin
+            thr_q[b][i] <= ThrW'(i + 1) * ThrW'(step_q[owner_q[b]]);
           end else begin
-            thr_q[v][i] <= ThrW'(radius_q[v]);
+            thr_q[b][i] <= ThrW'(radius_q[owner_q[b]]);
           end
         end
       end
@@ -262,7 +344,7 @@ module pra_asort #(
 
   always_comb begin
     for (int i = 0; i < int'(Segments); i++) begin
-      s1_le[i] = (ThrW'(s1_q.path.metric) <= thr_q[s1_vid][i]);
+      s1_le[i] = (ThrW'(s1_q.path.metric) <= thr_q[s1_bank][i]);
     end
   end
 
@@ -305,7 +387,7 @@ module pra_asort #(
   logic [AddrW-1:0] s2_addr;
   logic [Segments-1:0][AddrW-1:0] s2_next_addr;
 
-  assign s2_bank  = s2_q.vid;
+  assign s2_bank  = s2_q.vid[0];
   assign s2_child = s2_valid_q && !s2_q.eoa;
 
   always_comb begin
@@ -347,6 +429,7 @@ module pra_asort #(
 
   always_ff @(posedge clk_i) begin
     if (s2_write) begin
+      s3_vid_q  <= s2_q.vid;
       s3_bank_q <= s2_bank;
       s3_addr_q <= s2_addr;
       s3_path_q <= s2_q.path;
@@ -354,24 +437,23 @@ module pra_asort #(
   end
 
   // BANK STATE, COUNTS, CLOSE AND RELEASE
+  // A close of a context takes effect once the context owns its bank and
+  // its beats have left the pipeline.
   logic [1:0] claim;
   logic [1:0] close_now;
-  logic [1:0] release_now;
 
   always_comb begin
-    for (int v = 0; v < 2; v++) begin
-      claim[v] = s1_advance && s1_child && (s1_vid == 1'(v)) && (bank_state_q[v] == BankFree);
-      close_now[v] = close_pending_q[v] && !vid_busy[v] && (bank_state_q[v] != BankClosed);
-      release_now[v] = (bank_state_q[v] == BankClosed) &&
-          ((release_valid_i[0] && (release_bank_i[0] == 1'(v))) ||
-           (release_valid_i[1] && (release_bank_i[1] == 1'(v))));
+    for (int b = 0; b < 2; b++) begin
+      claim[b] = s1_advance && s1_child && (s1_bank == 1'(b)) && (bank_state_q[b] == BankFree);
+      close_now[b] = owner_valid_q[b] && close_pending_q[owner_q[b]] && !ctx_busy[owner_q[b]]
+          && (bank_state_q[b] != BankClosed);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int v = 0; v < 2; v++) begin
-        bank_state_q[v] <= BankFree;
+      for (int b = 0; b < 2; b++) begin
+        bank_state_q[b] <= BankFree;
       end
       count_q <= '0;
       close_pending_q <= '0;
@@ -379,28 +461,30 @@ module pra_asort #(
       bank_size_q <= '0;
       bank_base_q <= '0;
     end else begin
-      for (int v = 0; v < 2; v++) begin
-        if (release_now[v]) begin
-          bank_state_q[v] <= BankFree;
-          count_q[v] <= '0;
-        end else if (close_now[v]) begin
-          bank_state_q[v] <= BankClosed;
-        end else if (claim[v]) begin
-          bank_state_q[v] <= BankOpen;
+      for (int b = 0; b < 2; b++) begin
+        if (release_now[b]) begin
+          bank_state_q[b] <= BankFree;
+          count_q[b] <= '0;
+        end else if (close_now[b]) begin
+          bank_state_q[b] <= BankClosed;
+        end else if (claim[b]) begin
+          bank_state_q[b] <= BankOpen;
         end
 
-        if (claim[v] || (close_now[v] && (bank_state_q[v] == BankFree))) begin
-          bank_segments_q[v] <= segments_q[v];
-          bank_size_q[v] <= seg_size(segments_q[v]);
+        if (claim[b] || (close_now[b] && (bank_state_q[b] == BankFree))) begin
+          bank_segments_q[b] <= segments_q[owner_q[b]];
+          bank_size_q[b] <= seg_size(segments_q[owner_q[b]]);
           for (int i = 0; i < int'(Segments); i++) begin
-            bank_base_q[v][i] <= AddrW'(i * int'(seg_size(segments_q[v])));
+            bank_base_q[b][i] <= AddrW'(i * int'(seg_size(segments_q[owner_q[b]])));
           end
         end
+      end
 
-        if (close_valid_i && (close_vid_i == 1'(v))) begin
-          close_pending_q[v] <= 1'b1;
-        end else if (close_now[v]) begin
-          close_pending_q[v] <= 1'b0;
+      for (int c = 0; c < int'(Contexts); c++) begin
+        if (close_valid_i && (close_vid_i == StageCtxW'(c))) begin
+          close_pending_q[c] <= 1'b1;
+        end else if (close_now[c%2] && (owner_q[c%2] == StageCtxW'(c))) begin
+          close_pending_q[c] <= 1'b0;
         end
       end
 
@@ -464,6 +548,9 @@ module pra_asort #(
     end
   end
 
+  assign bank_owner_o = owner_q;
+  assign bank_owned_o = owner_valid_q;
+
   assign bank_segments_o = bank_segments_q;
   assign seg_count_o = count_q;
 
@@ -480,12 +567,12 @@ module pra_asort #(
   logic s2_has_lower;
 
   always_comb begin
-    s2_upper = thr_q[s2_q.vid][s2_seg];
+    s2_upper = thr_q[s2_bank][s2_seg];
     s2_lower = '0;
     s2_has_lower = 1'b0;
     for (int i = 0; i < int'(Segments); i++) begin
       if ((i < int'(s2_seg)) && s2_free[i]) begin
-        s2_lower = thr_q[s2_q.vid][i];
+        s2_lower = thr_q[s2_bank][i];
         s2_has_lower = 1'b1;
       end
     end
@@ -511,6 +598,22 @@ module pra_asort #(
   assert property (@(posedge clk_i) disable iff (sva_off)
       s3_valid_q |-> (bank_state_q[s3_bank_q] != BankClosed))
   else $error("pra_asort: write to bank %0d while it is read", s3_bank_q);
+
+  write_by_owner_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      s2_write |-> owner_valid_q[s2_bank] && (owner_q[s2_bank] == s2_q.vid))
+  else $error("pra_asort: context %0d writes bank %0d it does not own", s2_q.vid, s2_bank);
+
+  two_owners_at_most_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      cfg_next[cfg_bank] |-> !base_next_valid[cfg_bank] || (next_q[cfg_bank] == cfg_vid))
+  else $error("pra_asort: third owner context %0d for bank %0d", cfg_vid, cfg_bank);
+
+  for (genvar b = 0; b < 2; b++) begin : gen_bank_assert
+    next_needs_owner_a :
+    assert property (@(posedge clk_i) disable iff (sva_off) next_valid_q[b] |-> owner_valid_q[b])
+    else $error("pra_asort: bank %0d has a next owner but no owner", b);
+  end
 
   for (genvar p = 0; p < 2; p++) begin : gen_port_assert
     read_closed_a :

@@ -104,12 +104,19 @@ module pra_engine #(
 
   // ADMISSION
   // A vector of n layers enters at stage 4 - n, or 8 - n when it recirculates.
+  // While the head vector or a vector in the stages has more than four
+  // layers, the loop limit applies, because only such a vector closes the
+  // ring of stages.
   logic [InStagesW-1:0] in_stages_q;
+  logic [InStagesW-1:0] long_q;  // vectors of more than four layers in the stages
   logic [StageIdxW-1:0] entry_stage;
   pra_token_t root_tok;
+  logic head_long;
   logic room;
 
-  assign room = (queue_count_q != '0) && (32'(in_stages_q) < Cfg.engine_max_vectors);
+  assign head_long = (head_vec.n_layers > LayerW'(Stages));
+  assign room = (queue_count_q != '0) && (32'(in_stages_q) < Cfg.engine_max_vectors)
+      && (!(head_long || (long_q != '0)) || (32'(in_stages_q) < Cfg.engine_loop_vectors));
   assign entry_stage = (head_vec.n_layers <= LayerW'(Stages))
       ? StageIdxW'(LayerW'(Stages) - head_vec.n_layers)
       : StageIdxW'(LayerW'(2 * Stages) - head_vec.n_layers);
@@ -167,6 +174,7 @@ module pra_engine #(
   logic [Stages-1:0] examined_valid;
   logic [Stages-1:0][ReportW-1:0] examined;
   logic [Stages-1:0][1:0] claimed;
+  logic [Stages-1:0][$clog2(Cfg.stage_contexts+1)-1:0] contexts;
 
   for (genvar s = 0; s < Stages; s++) begin : gen_stage
     localparam int unsigned Prev = (s + Stages - 1) % Stages;
@@ -214,7 +222,8 @@ module pra_engine #(
         .survivor_o          (survivor[s]),
         .examined_valid_o    (examined_valid[s]),
         .examined_o          (examined[s]),
-        .claimed_o           (claimed[s])
+        .claimed_o           (claimed[s]),
+        .contexts_o          (contexts[s])
     );
 
     // Only the last stage has a second reader, the LLR unit.
@@ -290,8 +299,11 @@ module pra_engine #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_stages_q <= '0;
+      long_q <= '0;
     end else begin
       in_stages_q <= in_stages_q + InStagesW'(admit) - InStagesW'(rec_valid);
+      long_q <= long_q + InStagesW'(admit && head_long)
+          - InStagesW'(rec_valid && (info_q[rec.tag].n_layers > LayerW'(Stages)));
     end
   end
 
@@ -398,6 +410,24 @@ module pra_engine #(
   queue_bound_a :
   assert property (@(posedge clk_i) disable iff (sva_off) 32'(queue_count_q) <= QueueDepth)
   else $error("pra_engine: input queue overflow");
+
+  loop_limit_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      (long_q != '0) |-> (32'(in_stages_q) <= Cfg.engine_loop_vectors))
+  else $error("pra_engine: %0d vectors in the stages with a long one", in_stages_q);
+
+  long_count_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) long_q <= in_stages_q)
+  else $error("pra_engine: more long vectors than vectors in the stages");
+
+  // Every vector in the stages holds at most one context, and a vector
+  // passing between stages holds none, so the contexts in use never exceed
+  // the vectors in the stages.
+  context_count_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      32'(contexts[0]) + 32'(contexts[1]) + 32'(contexts[2]) + 32'(contexts[3])
+      <= 32'(in_stages_q))
+  else $error("pra_engine: more stage contexts than vectors in the stages");
 
   record_has_vector_a :
   assert property (@(posedge clk_i) disable iff (sva_off) rec_valid |-> (in_stages_q != '0))

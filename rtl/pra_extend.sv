@@ -7,23 +7,24 @@ module pra_extend
     parameter type vec_t = pra_pkg::pra_stage_vec_t,
     parameter type surv_t = pra_pkg::pra_surv_t,
     parameter type child_t = pra_pkg::pra_child_t,
-    localparam int unsigned Blocks = Cfg.ps_blocks
+    localparam int unsigned Blocks = Cfg.ps_blocks,
+    localparam int unsigned Contexts = 1 << StageCtxW
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                vec_valid_i,
-    input  vec_t                vec_i,
-    output logic                vec_ready_o,
-    input  logic                surv_valid_i,
-    input  surv_t               surv_i,
-    output logic                surv_ready_o,
-    output logic   [Blocks-1:0] child_valid_o,
-    output child_t [Blocks-1:0] child_o,
-    input  logic   [Blocks-1:0] child_ready_i,
-    output logic                report_valid_o,
-    output logic                report_vid_o,
-    output logic   [CountW-1:0] report_children_o,
-    output logic   [CountW-1:0] report_examined_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   vec_valid_i,
+    input  vec_t                   vec_i,
+    output logic                   vec_ready_o,
+    input  logic                   surv_valid_i,
+    input  surv_t                  surv_i,
+    output logic                   surv_ready_o,
+    output logic   [   Blocks-1:0] child_valid_o,
+    output child_t [   Blocks-1:0] child_o,
+    input  logic   [   Blocks-1:0] child_ready_i,
+    output logic                   report_valid_o,
+    output logic   [StageCtxW-1:0] report_vid_o,
+    output logic   [   CountW-1:0] report_children_o,
+    output logic   [   CountW-1:0] report_examined_o
 );
 
   logic sva_off;
@@ -55,7 +56,7 @@ module pra_extend
 
   // PS BLOCKS
   logic [Blocks-1:0] block_report_valid;
-  logic [Blocks-1:0] block_report_vid;
+  logic [Blocks-1:0][StageCtxW-1:0] block_report_vid;
   logic [Blocks-1:0][CountW-1:0] block_report_children;
   logic [Blocks-1:0][CountW-1:0] block_report_examined;
   logic block_report_pop;
@@ -86,7 +87,7 @@ module pra_extend
   // Eight counts are summed in two stages of at most four terms.
   localparam int unsigned Groups = (Blocks + 3) / 4;
   logic group_valid_q;
-  logic group_vid_q;
+  logic [StageCtxW-1:0] group_vid_q;
   logic [Groups-1:0][CountW-1:0] group_children;
   logic [Groups-1:0][CountW-1:0] group_examined;
   logic [Groups-1:0][CountW-1:0] group_children_q;
@@ -132,13 +133,21 @@ module pra_extend
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  logic [1:0] open_q;
-  logic [1:0] root_q;
-  logic [1:0] nearest_q;
-  logic [1:0][MetricW-1:0] radius_q;
-  logic [1:0][8:0] size_q;
-  logic [1:0][255:0] root_seen_q;
-  logic [1:0][255:0] root_seen_next;
+  logic [Contexts-1:0] open_q;
+  logic [Contexts-1:0] root_q;
+  logic [Contexts-1:0] nearest_q;
+  logic [Contexts-1:0][MetricW-1:0] radius_q;
+  logic [Contexts-1:0][8:0] size_q;
+  logic [Contexts-1:0][255:0] root_seen_q;
+  logic [Contexts-1:0][255:0] root_seen_next;
+  logic report_vids_agree;
+
+  always_comb begin
+    report_vids_agree = 1'b1;
+    for (int b = 1; b < int'(Blocks); b++) begin
+      report_vids_agree &= (block_report_vid[b] == block_report_vid[0]);
+    end
+  end
 
   always_comb begin
     root_seen_next = root_seen_q;
@@ -199,8 +208,7 @@ module pra_extend
   assert property (@(posedge clk_i) disable iff (sva_off)
       vec_valid_i && vec_ready_o |-> !open_q[vec_i.vid]);
   a_report_same_attempt :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      block_report_pop |-> block_report_vid == '0 || block_report_vid == '1);
+  assert property (@(posedge clk_i) disable iff (sva_off) block_report_pop |-> report_vids_agree);
   a_root_examined_bounded :
   assert property (@(posedge clk_i) disable iff (sva_off)
       report_valid_o && root_q[report_vid_o] |-> report_examined_o <= CountW'(size_q[report_vid_o]));

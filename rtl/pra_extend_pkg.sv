@@ -53,7 +53,7 @@ package pra_extend_pkg;
   // PAYLOADS
   // Survivor as the PC block hands it to a PS block
   typedef struct packed {
-    logic                 vid;
+    logic [StageCtxW-1:0] vid;
     logic                 eoa;         // end of attempt, no survivor
     logic                 root;
     logic                 nearest;

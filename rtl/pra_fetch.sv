@@ -8,30 +8,30 @@ module pra_fetch #(
     localparam int unsigned CountW = $clog2(pra_pkg::BankDepth + 1),
     localparam int unsigned AddrW = $clog2(pra_pkg::BankDepth)
 ) (
-    input  logic                                                        clk_i,
-    input  logic                                                        rst_ni,
-    input  logic                                                        start_valid_i,
-    output logic                                                        start_ready_o,
-    input  logic                                                        start_bank_i,
-    input  logic                                                        start_vid_i,
-    input  logic  [     pra_pkg::KW-1:0]                                start_k_i,
-    input  logic                                                        start_best_only_i,
-    output logic                                                        surv_valid_o,
-    input  logic                                                        surv_ready_i,
-    output surv_t                                                       surv_o,
-    output logic                                                        best_valid_o,
-    output path_t                                                       best_o,
-    input  logic                                                        release_valid_i,
-    input  logic                                                        release_bank_i,
-    input  logic  [         Sorters-1:0][1:0]                           bank_readable_i,
-    input  logic  [         Sorters-1:0][1:0][Segments-1:0][CountW-1:0] seg_count_i,
-    output logic  [         Sorters-1:0]                                rd_req_o,
-    output logic                                                        rd_bank_o,
-    output logic  [pra_pkg::SegIdxW-1:0]                                rd_seg_o,
-    output logic  [           AddrW-1:0]                                rd_index_o,
-    input  path_t [         Sorters-1:0]                                rd_data_i,
-    output logic                                                        release_valid_o,
-    output logic                                                        release_bank_o
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  logic                                                          start_valid_i,
+    output logic                                                          start_ready_o,
+    input  logic                                                          start_bank_i,
+    input  logic  [pra_pkg::StageCtxW-1:0]                                start_vid_i,
+    input  logic  [       pra_pkg::KW-1:0]                                start_k_i,
+    input  logic                                                          start_best_only_i,
+    output logic                                                          surv_valid_o,
+    input  logic                                                          surv_ready_i,
+    output surv_t                                                         surv_o,
+    output logic                                                          best_valid_o,
+    output path_t                                                         best_o,
+    input  logic                                                          release_valid_i,
+    input  logic                                                          release_bank_i,
+    input  logic  [           Sorters-1:0][1:0]                           bank_readable_i,
+    input  logic  [           Sorters-1:0][1:0][Segments-1:0][CountW-1:0] seg_count_i,
+    output logic  [           Sorters-1:0]                                rd_req_o,
+    output logic                                                          rd_bank_o,
+    output logic  [  pra_pkg::SegIdxW-1:0]                                rd_seg_o,
+    output logic  [             AddrW-1:0]                                rd_index_o,
+    input  path_t [           Sorters-1:0]                                rd_data_i,
+    output logic                                                          release_valid_o,
+    output logic                                                          release_bank_o
 );
 
   import pra_pkg::*;
@@ -67,7 +67,7 @@ module pra_fetch #(
   // ATTEMPT STATE
   fetch_state_e state_q;
   logic bank_q;
-  logic vid_q;
+  logic [pra_pkg::StageCtxW-1:0] vid_q;
   logic [KW-1:0] k_q;
   logic best_only_q;
 
@@ -220,7 +220,7 @@ module pra_fetch #(
     if (!rst_ni) begin
       state_q <= FetchIdle;
       bank_q <= 1'b0;
-      vid_q <= 1'b0;
+      vid_q <= '0;
       k_q <= '0;
       best_only_q <= 1'b0;
     end else begin

@@ -6,7 +6,8 @@ module pra_pc
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
     parameter type vec_t = pra_pkg::pra_stage_vec_t,
     parameter type surv_t = pra_pkg::pra_surv_t,
-    localparam int unsigned Blocks = Cfg.ps_blocks
+    localparam int unsigned Blocks = Cfg.ps_blocks,
+    localparam int unsigned Contexts = 1 << StageCtxW
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -54,21 +55,21 @@ module pra_pc
   end
 
   // VECTOR TABLES
-  logic [1:0] table_root_q;
-  logic [1:0] table_nearest_q;
-  logic [1:0][LayerIdxW-1:0] table_depth_q;
-  pra_qam_e [1:0] table_qam_q;
-  pra_cplx_z_t [1:0] table_zt_q;
-  pra_cplx_l_t [1:0][MaxLayers-2:0] table_row_q;  // off-diagonal part
-  logic [1:0][MetricW-1:0] table_rad_q;
-  logic [1:0] table_ready_q;
-  logic [1:0][LttW-1:0] table_l_q;
-  logic [1:0][L2W-1:0] table_l2_q;
-  logic [1:0][NearCount-1:0][NearW-1:0] table_near_q;
-  logic [1:0][MaxRings-1:0][MagW-1:0] table_radius_q;
+  logic [Contexts-1:0] table_root_q;
+  logic [Contexts-1:0] table_nearest_q;
+  logic [Contexts-1:0][LayerIdxW-1:0] table_depth_q;
+  pra_qam_e [Contexts-1:0] table_qam_q;
+  pra_cplx_z_t [Contexts-1:0] table_zt_q;
+  pra_cplx_l_t [Contexts-1:0][MaxLayers-2:0] table_row_q;  // off-diagonal part
+  logic [Contexts-1:0][MetricW-1:0] table_rad_q;
+  logic [Contexts-1:0] table_ready_q;
+  logic [Contexts-1:0][LttW-1:0] table_l_q;
+  logic [Contexts-1:0][L2W-1:0] table_l2_q;
+  logic [Contexts-1:0][NearCount-1:0][NearW-1:0] table_near_q;
+  logic [Contexts-1:0][MaxRings-1:0][MagW-1:0] table_radius_q;
 
   logic setup_busy_q;
-  logic setup_vid_q;
+  logic [StageCtxW-1:0] setup_vid_q;
   logic [$clog2(SetupRounds+1)-1:0] setup_round_q;
   logic setup_write_q;
   logic [$clog2(SetupRounds)-1:0] setup_write_round_q;
@@ -87,7 +88,7 @@ module pra_pc
     if (!rst_ni) begin
       table_ready_q <= '0;
       setup_busy_q  <= 1'b0;
-      setup_vid_q   <= 1'b0;
+      setup_vid_q   <= '0;
       setup_round_q <= '0;
       setup_write_q <= 1'b0;
     end else begin
@@ -149,7 +150,7 @@ module pra_pc
   // PIPELINE CONTROL
   logic advance;
   logic [Stages-1:0] valid_q;
-  logic [Stages-1:0] vid_q;
+  logic [Stages-1:0][StageCtxW-1:0] vid_q;
   logic [Stages-1:0] last_q;
   pra_path_t [Stages-1:0] path_q;
   logic s0_move;
@@ -447,7 +448,7 @@ module pra_pc
   // S18 TOKEN
   localparam int unsigned Last = Stages - 1;
   pra_ext_token_t token_q;
-  logic vid17;
+  logic [StageCtxW-1:0] vid17;
   logic [RingCntW-1:0] k0;
 
   assign vid17 = vid_q[Last-1];
@@ -484,7 +485,7 @@ module pra_pc
   // DEALER
   logic [$clog2(Blocks)-1:0] deal_q;
   logic eoa_pending_q;
-  logic eoa_vid_q;
+  logic [StageCtxW-1:0] eoa_vid_q;
   logic [Blocks-1:0] target;
   pra_ext_token_t eoa_token;
 
@@ -507,7 +508,7 @@ module pra_pc
     if (!rst_ni) begin
       deal_q <= '0;
       eoa_pending_q <= 1'b0;
-      eoa_vid_q <= 1'b0;
+      eoa_vid_q <= '0;
     end else if (eoa_pending_q) begin
       if (&token_room_i) eoa_pending_q <= 1'b0;
     end else if (dealt) begin

@@ -30,6 +30,7 @@ package pra_pkg;
   localparam int unsigned SlotW = $clog2(CtxSlots);
   localparam int unsigned EngineIdxW = $clog2(MaxEngines);
   localparam int unsigned RobIdxW = $clog2(RobDepth);
+  localparam int unsigned StageCtxW = 2;  // vector context of a depth stage
   localparam int unsigned AlphaW = 16;  // u8.8
   localparam int unsigned AlphaFracW = 8;
   localparam int unsigned N0W = 32;  // u0.32, sample units squared
@@ -104,6 +105,8 @@ package pra_pkg;
     int unsigned job_queue_depth;
     int unsigned engine_queue_depth;
     int unsigned engine_max_vectors;  // in the depth stages
+    int unsigned engine_loop_vectors;  // while a vector of more than four layers is in
+    int unsigned stage_contexts;  // vector contexts per depth stage
     int unsigned rob_depth;  // per engine bank
     int unsigned axi_data_width;
     int unsigned axi_addr_width;
@@ -125,7 +128,9 @@ package pra_pkg;
       ctx_slots: 4,
       job_queue_depth: 8,
       engine_queue_depth: 4,
-      engine_max_vectors: 7,
+      engine_max_vectors: 11,
+      engine_loop_vectors: 7,
+      stage_contexts: 4,
       rob_depth: 16,
       axi_data_width: 512,
       axi_addr_width: 64,
@@ -310,10 +315,10 @@ package pra_pkg;
   } pra_path_t;
 
   // ENGINE STAGE PAYLOADS
-  // A stage holds at most two vectors at once (the current one and the one
-  // it has started to fetch), told apart by a one-bit vector id.
+  // A stage holds up to four vectors, told apart by their context (vid).
+  // Context c writes output bank c mod 2.
   typedef struct packed {
-    logic                        vid;
+    logic [StageCtxW-1:0]        vid;
     logic                        root;     // entry stage: deal the rings
     logic                        nearest;  // nearest-point mode
     logic [LayerIdxW-1:0]        depth;
@@ -325,28 +330,28 @@ package pra_pkg;
 
   // Survivor from the fetch to the PC block; last closes the attempt
   typedef struct packed {
-    pra_path_t path;
-    logic      vid;
-    logic      last;
+    pra_path_t            path;
+    logic [StageCtxW-1:0] vid;
+    logic                 last;
   } pra_surv_t;
 
   // Child from a PS block to its sorter; eoa marks the end of an attempt
   // and carries no path.
   typedef struct packed {
-    pra_path_t path;
-    logic      vid;
-    logic      eoa;
+    pra_path_t            path;
+    logic [StageCtxW-1:0] vid;
+    logic                 eoa;
   } pra_child_t;
 
   // Thresholds of one attempt, given to the sorters before its first child
   // In nearest-point mode radius is the original radius, and the sorter
   // places its one child with radius = child metric + original radius.
   typedef struct packed {
-    logic               vid;
-    logic               nearest;
-    logic [MetricW-1:0] radius;
-    logic [MetricW-1:0] seg_step;
-    logic [SegW-1:0]    segments;
+    logic [StageCtxW-1:0] vid;
+    logic                 nearest;
+    logic [MetricW-1:0]   radius;
+    logic [MetricW-1:0]   seg_step;
+    logic [SegW-1:0]      segments;
   } pra_sort_cfg_t;
 
   // One vector's LLRs in original layer and bit order

@@ -7,23 +7,23 @@ module pra_ps
     parameter int unsigned Block = 0,
     parameter type child_t = pra_pkg::pra_child_t
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        token_push_i,
-    input  pra_ext_token_t              token_i,
-    output logic                        token_room_o,
-    output logic                        child_valid_o,
-    output child_t                      child_o,
-    input  logic                        child_ready_i,
-    output logic                        report_valid_o,
-    output logic                        report_vid_o,
-    output logic           [CountW-1:0] report_children_o,
-    output logic           [CountW-1:0] report_examined_o,
-    input  logic                        report_pop_i
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           token_push_i,
+    input  pra_ext_token_t                 token_i,
+    output logic                           token_room_o,
+    output logic                           child_valid_o,
+    output child_t                         child_o,
+    input  logic                           child_ready_i,
+    output logic                           report_valid_o,
+    output logic           [StageCtxW-1:0] report_vid_o,
+    output logic           [   CountW-1:0] report_children_o,
+    output logic           [   CountW-1:0] report_examined_o,
+    input  logic                           report_pop_i
 );
 
   localparam int unsigned QueueDepth = 2;
-  localparam int unsigned ReportDepth = 2;
+  localparam int unsigned ReportDepth = 1 << StageCtxW;  // an attempt of every context
 
   logic sva_off;
 
@@ -64,7 +64,7 @@ module pra_ps
   pra_ext_setup_t [SurvSlots-1:0] setup_q;
   pra_ext_mult_t [SurvSlots-1:0] mult_q;
   pra_path_t [SurvSlots-1:0] path_q;
-  logic [SurvSlots-1:0] vid_q;
+  logic [SurvSlots-1:0][StageCtxW-1:0] vid_q;
   logic [SurvSlots-1:0][LayerIdxW-1:0] depth_q;
   logic [SurvSlots-1:0][MetricW-1:0] gamma;
   logic setup_done_a;
@@ -285,12 +285,12 @@ module pra_ps
 
   // ATTEMPT REPORTS
   logic [ReportDepth-1:0] report_valid_q;
-  logic [ReportDepth-1:0] report_vid_q;
+  logic [ReportDepth-1:0][StageCtxW-1:0] report_vid_q;
   logic [ReportDepth-1:0][CountW-1:0] report_children_q;
   logic [ReportDepth-1:0][CountW-1:0] report_examined_q;
-  logic report_wr_q;
-  logic report_rd_q;
-  logic pending_vid_q;
+  logic [$clog2(ReportDepth)-1:0] report_wr_q;
+  logic [$clog2(ReportDepth)-1:0] report_rd_q;
+  logic [StageCtxW-1:0] pending_vid_q;
   logic [CountW-1:0] pending_children_q;
   logic [CountW-1:0] pending_examined_q;
   logic report_push;
@@ -313,16 +313,16 @@ module pra_ps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_valid_q <= '0;
-      report_wr_q <= 1'b0;
-      report_rd_q <= 1'b0;
+      report_wr_q <= '0;
+      report_rd_q <= '0;
     end else begin
       if (report_push) begin
         report_valid_q[report_wr_q] <= 1'b1;
-        report_wr_q <= !report_wr_q;
+        report_wr_q <= report_wr_q + 1'b1;
       end
       if (report_pop_i) begin
         report_valid_q[report_rd_q] <= 1'b0;
-        report_rd_q <= !report_rd_q;
+        report_rd_q <= report_rd_q + 1'b1;
       end
     end
   end

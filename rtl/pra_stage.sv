@@ -49,7 +49,8 @@ module pra_stage #(
     output logic survivor_o,
     output logic examined_valid_o,
     output logic [ReportW-1:0] examined_o,
-    output logic [1:0] claimed_o
+    output logic [1:0] claimed_o,
+    output logic [$clog2(Cfg.stage_contexts+1)-1:0] contexts_o
 );
 
   import pra_pkg::*;
@@ -64,9 +65,8 @@ module pra_stage #(
   logic fetch_valid;
   logic fetch_ready;
   logic fetch_bank;
-  logic fetch_vid;
+  logic [StageCtxW-1:0] fetch_vid;
   logic [KW-1:0] fetch_k;
-  logic fetch_best_only;
   logic root_valid;
   pra_surv_t root;
   logic root_ready;
@@ -74,18 +74,27 @@ module pra_stage #(
   pra_surv_t surv;
   logic surv_ready;
   logic report_valid;
-  logic report_vid;
+  logic [StageCtxW-1:0] report_vid;
   logic [ReportW-1:0] report_children;
   logic [ReportW-1:0] report_examined;
   logic close_valid;
-  logic close_vid;
+  logic [StageCtxW-1:0] close_vid;
   logic [1:0] bank_open_any;
   logic [1:0] bank_readable_all;
+  logic [Cfg.stage_contexts-1:0] pass;
+  logic prev_readable;
+  path_t best;
+  // Every sorter follows the same configurations and releases, so the owner
+  // state of sorter 0 stands for all of them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Sorters-1:0][1:0] bank_owned;
+  logic [Sorters-1:0][1:0][StageCtxW-1:0] bank_owner;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Only sorter 0 sees a nearest-point child, so the other sorters'
   // outputs are left unread.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Sorters-1:0] nearest_valid;
-  logic [Sorters-1:0] nearest_vid;
+  logic [Sorters-1:0][StageCtxW-1:0] nearest_vid;
   logic [Sorters-1:0][MetricW-1:0] nearest_radius;
   logic [Sorters-1:0][MetricW-1:0] nearest_step;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -96,7 +105,8 @@ module pra_stage #(
       .Cfg(Cfg),
       .tok_t(tok_t),
       .ctx_req_t(ctx_req_t),
-      .ctx_rsp_t(ctx_rsp_t)
+      .ctx_rsp_t(ctx_rsp_t),
+      .path_t(path_t)
   ) u_ctrl (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -122,37 +132,41 @@ module pra_stage #(
       .fetch_bank_o     (fetch_bank),
       .fetch_vid_o      (fetch_vid),
       .fetch_k_o        (fetch_k),
-      .fetch_best_only_o(fetch_best_only),
+      .best_i           (best),
       .root_valid_o     (root_valid),
       .root_o           (root),
       .root_ready_i     (root_ready),
       .surv_taken_i     (surv_valid && surv_ready),
       .surv_taken_vid_i (surv.vid),
       .surv_taken_last_i(surv.last),
+      .pass_i           (pass),
       .report_valid_i   (report_valid),
       .report_vid_i     (report_vid),
       .report_children_i(report_children),
       .close_valid_o    (close_valid),
       .close_vid_o      (close_vid),
-      .bank_open_i      (bank_open_any),
-      .bank_closed_i    (bank_readable_all),
+      .bank_readable_i  (bank_readable_all),
+      .bank_owned_i     (bank_owned[0]),
+      .bank_owner_i     (bank_owner[0]),
       .nearest_valid_i  (nearest_valid[0]),
       .nearest_vid_i    (nearest_vid[0]),
       .nearest_radius_i (nearest_radius[0]),
       .nearest_step_i   (nearest_step[0]),
+      .prev_readable_i  (prev_readable),
       .release_valid_o  (release_valid),
       .release_bank_o   (release_bank),
       .retry_o          (retry_o),
-      .fallback_o       (fallback_o)
+      .fallback_o       (fallback_o),
+      .contexts_o       (contexts_o)
   );
 
   // FETCH
   logic fetch_surv_valid;
   pra_surv_t fetch_surv;
-  logic best_valid;
-  // The best path is used inside the fetch for the fallback.
+  // The fallback survivor is copied by the sequencer, so the fetch's own
+  // best-path flag is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  path_t best;
+  logic best_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   pra_fetch #(
@@ -166,7 +180,7 @@ module pra_stage #(
       .start_bank_i     (fetch_bank),
       .start_vid_i      (fetch_vid),
       .start_k_i        (fetch_k),
-      .start_best_only_i(fetch_best_only),
+      .start_best_only_i(1'b0),
       .surv_valid_o     (fetch_surv_valid),
       .surv_ready_i     (surv_ready && !root_valid),
       .surv_o           (fetch_surv),
@@ -215,6 +229,20 @@ module pra_stage #(
       .report_examined_o(report_examined)
   );
 
+  // A point of a context has passed once a child of it leaves a PS block.
+  always_comb begin
+    pass = '0;
+    for (int b = 0; b < Sorters; b++) begin
+      if (child_valid[b] && !child[b].eoa) begin
+        pass[child[b].vid] = 1'b1;
+      end
+    end
+    prev_readable = 1'b1;
+    for (int i = 0; i < Sorters; i++) begin
+      prev_readable &= prev_readable_i[i][fetch_bank];
+    end
+  end
+
   // SORTERS
   logic [Sorters-1:0][1:0] bank_open;
   logic [Sorters-1:0] drop;
@@ -245,6 +273,8 @@ module pra_stage #(
         .child_i         (child[i]),
         .close_valid_i   (close_valid),
         .close_vid_i     (close_vid),
+        .bank_owner_o    (bank_owner[i]),
+        .bank_owned_o    (bank_owned[i]),
         .bank_open_o     (bank_open[i]),
         .bank_readable_o (readable_o[i]),
         .bank_segments_o (bank_segments[i]),
@@ -307,10 +337,10 @@ module pra_stage #(
   assert property (@(posedge clk_i) disable iff (sva_off) nearest_valid[Sorters-1:1] == '0)
   else $error("pra_stage: nearest-point child outside sorter 0");
 
-  best_for_fallback_a :
+  owners_agree_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      fetch_valid && fetch_best_only |-> best_valid)
-  else $error("pra_stage: fallback without a fetched survivor");
+      (bank_owned == {Sorters{bank_owned[0]}}) && (bank_owner == {Sorters{bank_owner[0]}}))
+  else $error("pra_stage: sorters disagree on a bank owner");
 `endif
 
 endmodule

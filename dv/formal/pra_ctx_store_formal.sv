@@ -34,6 +34,8 @@ module pra_ctx_store_formal (
       job_queue_depth: 2,
       engine_queue_depth: 1,
       engine_max_vectors: 2,
+      engine_loop_vectors: 2,
+      stage_contexts: 4,
       rob_depth: 4,
       axi_data_width: 64,
       axi_addr_width: 32,

@@ -27,6 +27,8 @@ module pra_jobq_formal (
       job_queue_depth: Depth,
       engine_queue_depth: 1,
       engine_max_vectors: 2,
+      engine_loop_vectors: 2,
+      stage_contexts: 4,
       rob_depth: 4,
       axi_data_width: 64,
       axi_addr_width: 32,

@@ -33,6 +33,8 @@ module pra_rob_formal (
       job_queue_depth: 2,
       engine_queue_depth: 0,
       engine_max_vectors: 1,
+      engine_loop_vectors: 1,
+      stage_contexts: 4,
       rob_depth: Depth,
       axi_data_width: 64,
       axi_addr_width: 32,

@@ -154,6 +154,7 @@ void Bench::step() {
   for (int engine = 0; engine < kEngines; ++engine) {
     if (ports[engine].in_stages > kStageLimit) fail("engine " + std::to_string(engine) + " holds more vectors than its limit");
     stages_full_ += ports[engine].in_stages == kStageLimit && in_stages_[engine] < kStageLimit;
+    loop_full_ += ports[engine].in_stages == kLoopLimit && in_stages_[engine] < kLoopLimit;
     in_stages_[engine] = ports[engine].in_stages;
   }
   if (first_beat_cycle_ >= 0 && done_cycle_ < 0) {
@@ -570,14 +571,15 @@ int Bench::run() {
 
   for (const std::string& problem : bound_.problems()) fail("latency bound: " + problem);
   if (scoreboard_.records() > 0 && bound_.checked() == 0) fail("latency bound: no ROB write was seen");
-  if (stages_full_ < options_.require_full) {
-    fail("engines reached their stage limit " + std::to_string(stages_full_) + " times, fewer than " +
+  if (loop_full_ < options_.require_full) {
+    fail("engines reached the loop limit " + std::to_string(loop_full_) + " times, fewer than " +
          std::to_string(options_.require_full));
   }
 
   report(phases - 1);
   report_downlink(phases - 1);
   std::printf("\nstage limit of %d vectors reached %ld times over the engines\n", kStageLimit, stages_full_);
+  std::printf("loop limit of %d vectors reached %ld times over the engines\n", kLoopLimit, loop_full_);
   std::printf("latency bound: %ld vectors checked, largest latency %ld cycles, largest latency / bound %.3f\n",
               bound_.checked(), bound_.largest_latency(), bound_.largest_ratio());
   std::printf("               %ld vectors of up to four layers with a longer one reserved behind them,\n"

@@ -84,6 +84,7 @@ class Bench {
   std::array<long, kEngines> queue_full_{};  // cycles with the engine input queue full
   std::array<int, kEngines> in_stages_{};
   long stages_full_ = 0;  // times an engine reached its stage limit
+  long loop_full_ = 0;  // times an engine reached the loop limit
   std::array<uint64_t, kEngines> completed_{};
   std::array<long, kEngines> last_completion_{};
   std::array<long, kEngines> worst_interval_{};

@@ -13,7 +13,8 @@ namespace top {
 
 constexpr int kEngines = 4;
 constexpr int kStages = 4;
-constexpr int kStageLimit = 7;  // Cfg.engine_max_vectors
+constexpr int kStageLimit = 11;  // Cfg.engine_max_vectors
+constexpr int kLoopLimit = 7;  // Cfg.engine_loop_vectors
 
 
 // Statistic signals of the top, one sample

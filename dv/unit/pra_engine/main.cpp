@@ -29,7 +29,8 @@ constexpr int kRequesters = 5;
 constexpr int kStages = 4;
 constexpr int kSlots = 4;
 constexpr int kTags = 16;
-constexpr int kMaxInStages = 7;
+constexpr int kMaxInStages = 11;  // Cfg.engine_max_vectors
+constexpr int kLoopVectors = 7;  // Cfg.engine_loop_vectors
 constexpr int kSettleCycles = 200;
 
 VerilatedContext* context = nullptr;
@@ -769,8 +770,16 @@ int main(int argc, char** argv) {
   start_phase("eight layers at full rate", 0.0, 0, 1.0);
   queue_spec({64, 8, {Qam::k64}, 32, 16, 0.25, 20.0, false, false, Fill::kClamped, 16}, 2);
   drain();
-  check(max_in_stages == kMaxInStages,
-        "eight-layer stream at full rate reached only " + std::to_string(max_in_stages) + " vectors in the stages");
+  check(max_in_stages == kLoopVectors,
+        "eight-layer stream at full rate reached " + std::to_string(max_in_stages) + " vectors in the stages, not " +
+            std::to_string(kLoopVectors));
+
+  // Four layers at full rate go past the loop limit
+  start_phase("four layers at full rate", 0.0, 0, 1.0);
+  queue_spec({64, 4, {Qam::k64}, 32, 16, 0.25, 20.0, false, false, Fill::kClamped, 16}, 3);
+  drain();
+  check(max_in_stages > kLoopVectors && max_in_stages <= kMaxInStages,
+        "four-layer stream at full rate reached " + std::to_string(max_in_stages) + " vectors in the stages");
 
   // Layer counts 1 to 8 share the engine, so records leave out of order
   start_phase("every layer count", 0.3, 15, 0.7);

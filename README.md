@@ -135,7 +135,7 @@ antennas, condition number 100.
 | figure | target | measured | make target |
 |---|---|---|---|
 | LLR mismatches against the model, 4,096 vectors at 20 dB | 0 | 0 | `make throughput` |
-| cycles per vector per engine, average | at most 45 | 49.44 (missed) | `make throughput` |
+| cycles per vector per engine, average | at most 45 | 49.12 (missed, the group pipeline sets it) | `make throughput` |
 | LLR mismatches through the DMA, same case | 0 | 0 | `make throughput-lookaside` |
 | cycles per vector per engine through the DMA | at most 45 | 53.01 (missed) | `make throughput-lookaside` |
 | read bursts of 256 bytes in flight | at least 32 | 32 | `make throughput-lookaside` |
@@ -147,13 +147,13 @@ antennas, condition number 100.
 | factorization cycles, four layers | at most 150 | 147 | `make unit-pra_chol` |
 | factorization cycles, eight layers | stated | 291 | `make unit-pra_chol` |
 | whitening cycles per four-layer 64-antenna group | 180 | 148 | `make unit-pra_whiten` |
-| ROB high-water mark | reported | 49 | `make throughput` |
-| largest latency over its bound B(v) | at most 1 | 0.225 | `make throughput` |
-| bank-pair occupancy, worst stage | at most 90 cycles | 81.3 | `make throughput` |
+| ROB high-water mark | reported | 33 | `make throughput` |
+| largest latency over its bound B(v) | at most 1 | 0.222 | `make throughput` |
+| bank-pair occupancy, worst stage | at most 90 cycles | 73.7 | `make throughput` |
 
 Uplink rate by group size (DR-08), 256 vectors at seed 11, from
 `build/pra_sim --group N` with the other options of `make throughput`:
-148.6, 38.6 and 14.3 cycles per vector at group sizes 1, 4 and 16 (the
+148.6, 38.6 and 14.1 cycles per vector at group sizes 1, 4 and 16 (the
 factorization sets the rate at the small sizes). The downlink rate from the
 `make precode-sqnr` run is 304.2 cycles per group of 16 REs, 19.0 per RE, and
 `doc/verification.rst` tables it by layers and group size. Survivors,
