@@ -299,13 +299,17 @@ vector per engine with the engine input queues never full, so the engines
 no longer set the rate. The group pipeline does. With four QPSK layers, K =
 1 and l = 1, where the engines have almost no work, the rate is the same
 (``build/pra_sim --qam 4,4,4,4 --k 1 --segments 1`` with the other options
-of ``make throughput``, 49.43 cycles per vector per engine). That is about
-197 cycles per group of 16 against the 180 of the target.
+of ``make throughput``, 49.03 cycles per vector per engine). That is about
+196 cycles per group of 16 against the 180 of the target.
 
-A vector needed at most 396 cycles from dispatch to its record in that run.
-At 49 cycles per vector an engine holds about 8 vectors, within the limit of
-11, and the whitening unit never waited for a context slot (its stall
-counter stayed at 0), so four context slots suffice at this rate.
+A vector needed at most 396 cycles from dispatch to its record in that run,
+and no engine reached its limit of 11 vectors in the stages. The whitening
+unit never waited for a context slot. We read its
+``stall_cycles_o`` from a copy of the design that printed it at the end of
+the same run, where it stayed at 0, so four context slots suffice at this
+rate. Once the group pipeline reaches 180 cycles per group the slots must
+be checked again, because groups then arrive faster while a slot is held
+as long as before.
 
 Latency bound
 -------------

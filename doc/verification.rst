@@ -584,8 +584,8 @@ largest latency over its bound B(v)     0.222
 The engine input queues were never full, so the engines did not set the
 rate. The same run with four QPSK layers, K = 1 and l = 1
 (``build/pra_sim --qam 4,4,4,4 --k 1 --segments 1`` with the other options
-of ``make throughput``) gives 49.43 cycles per vector per engine, so the
-group pipeline limits both runs at about 197 cycles per group of 16. The
+of ``make throughput``) gives 49.03 cycles per vector per engine, so the
+group pipeline limits both runs at about 196 cycles per group of 16. The
 design with two vids per stage gave 49.44 with its input queues full in 41
 to 44 percent of the window, and the same per-group limit was hidden behind
 the engines then.
