@@ -177,14 +177,14 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 
 ## Known issues
 
-- Throughput misses the target: 49.44 cycles per vector per engine against
-  45 (`make throughput`), 53.01 through the DMA. Shortening the PC block from
-  22 to 19 stages took it from 51.23. The banks stay within their budget
-  (81.3 bank-cycles per vector at worst), and the rate is set by the time a
-  vector holds one of its stage's two vector ids (about 100 cycles). The
-  engine redesign that removes this limit (four vector contexts per stage,
-  bank owners, per-stage row memories, admission limits of 11 and 7) is
-  written and reviewed in `doc/uarch_engine.rst` but not built.
+- Throughput misses the target: 49.12 cycles per vector per engine against
+  45 (`make throughput`). The engines no longer set the rate. With four
+  vector contexts per stage the worst stage keeps a bank for 73.7 cycles
+  per vector, which allows about 37, and the engine input queues are never
+  full. The group pipeline sets the rate at about 196 cycles per group of
+  16, and four QPSK layers at K = 1 run at the same rate. The figure of
+  53.01 through the DMA was measured before the four-context stage and not
+  again. The per-stage row memories of the engine redesign are not built.
 - The per-vector latency bound B(v) is checked in every top-level run, but
   under full load it reaches about 20,000 cycles, so a starve of a few
   thousand cycles is caught only at light load. The ROB's own late flag
