@@ -16,18 +16,18 @@ package pra_extend_pkg;
   localparam int unsigned L2W = 23;  // l_tt^2, u2.20
   localparam int unsigned PcW = 24;  // s5.18
   localparam int unsigned PcWideW = 34;  // Pc before rounding, 22 fraction bits
-  localparam int unsigned QW = 32;  // l_tt * Pc, 18 fraction bits
+  localparam int unsigned QW = 25;  // l_tt * Pc, 18 fraction bits
   localparam int unsigned Pc2W = 28;  // u12.16
-  localparam int unsigned EnergyW = 29;  // pc2 + ring energy
+  localparam int unsigned EnergyW = 28;  // pc2 + ring energy
   localparam int unsigned DW = 25;  // r - Gamma, s8.16
   localparam int unsigned MagW = 19;  // u7.12
   localparam int unsigned RootW = 17;  // floor(sqrt(D * 2^8))
   localparam int unsigned SqrtTabW = 21;  // sqrt(rho2), u5.16
   localparam int unsigned AngleW = 16;  // 2^16 units per turn
   localparam int unsigned QuarterAngleW = AngleW - 2;
-  localparam int unsigned MultW = 37;  // odd multiples of q
-  localparam int unsigned SumW = 39;  // q.re x.re + q.im x.im
-  localparam int unsigned ThrW = 33;  // loop bias
+  localparam int unsigned MultW = 29;  // odd multiples of q
+  localparam int unsigned SumW = 32;  // q.re x.re + q.im x.im + bias
+  localparam int unsigned ThrW = 31;  // loop bias
   localparam int unsigned CordicIter = 12;
   localparam int unsigned CordicW = 30;  // x and y, 20 fraction bits
   localparam int unsigned CordicAngleW = 22;  // 2^20 units per turn, signed
@@ -88,28 +88,49 @@ package pra_extend_pkg;
     logic [SymW-1:0]      near_sym;
   } pra_ext_setup_t;
 
+  // q of a survivor slot
+  typedef struct packed {
+    logic signed [QW-1:0] re;
+    logic signed [QW-1:0] im;
+  } pra_ext_q_t;
+
   // Odd multiples 1q, 3q, ..., 15q of both parts
   typedef struct packed {
     logic signed [7:0][MultW-1:0] re;
     logic signed [7:0][MultW-1:0] im;
   } pra_ext_mult_t;
 
+  function automatic logic signed [MultW-1:0] odd_times(logic signed [QW-1:0] value,
+                                                        int unsigned odd);
+    logic signed [MultW-1:0] v;
+    v = MultW'(value);
+    unique case (odd)
+      1: return v;
+      3: return (v <<< 1) + v;
+      5: return (v <<< 2) + v;
+      7: return (v <<< 3) - v;
+      9: return (v <<< 3) + v;
+      11: return (v <<< 3) + (v <<< 1) + v;
+      13: return (v <<< 4) - (v <<< 1) - v;
+      default: return (v <<< 4) - v;
+    endcase
+  endfunction
+
   // One ring, or the end of a survivor, for the walk
   typedef struct packed {
-    logic                   done;         // end marker of the survivor
-    logic                   eoa;
-    logic [SurvSlotW-1:0]   slot;
-    logic                   force_pass;
-    logic                   dist_ok;      // r >= Gamma
-    logic [2:0]             quarter;      // points per quadrant
-    logic [3:0][3:0]        base_re;
-    logic [3:0][3:0]        base_im;
-    logic [1:0]             quad0;
-    logic [1:0]             index0;
-    logic [PointW-1:0]      plus_limit;
-    logic [PointW-1:0]      minus_limit;
-    logic signed [ThrW-1:0] bias;         // 1 - 2 (energy - margin)
-    logic [EnergyW-1:0]     energy;       // pc2 + ring energy
+    logic                 done;         // end marker of the survivor
+    logic                 eoa;
+    logic [SurvSlotW-1:0] slot;
+    logic                 force_pass;
+    logic                 dist_ok;      // r >= Gamma
+    logic [2:0]           quarter;      // points per quadrant
+    logic [3:0][3:0]      base_re;
+    logic [3:0][3:0]      base_im;
+    logic [1:0]           quad0;
+    logic [1:0]           index0;
+    logic [PointW-1:0]    plus_limit;
+    logic [PointW-1:0]    minus_limit;
+    logic [EnergyW-1:0]   energy;       // pc2 + ring energy
   } pra_ext_ring_t;
 
   // One examined point, or the end of a survivor, for the merger

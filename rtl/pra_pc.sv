@@ -297,12 +297,9 @@ module pra_pc
 
   assign qam5 = table_qam_q[vid_q[5]];
 
-  function automatic logic signed [QW-1:0] round_q(logic signed [ProdW-1:0] value);
-    logic signed [ProdW-1:0] rounded;
-    rounded = (value + ProdW'(1 << 21)) >>> 22;
-    if (rounded > ProdW'(2 ** (QW - 1) - 1)) return {1'b0, {(QW - 1) {1'b1}}};
-    if (rounded < -ProdW'(2 ** (QW - 1))) return {1'b1, {(QW - 1) {1'b0}}};
-    return QW'(rounded);
+  // With l < 2 and |Pc| <= 32, q stays inside s6.18, so it needs no saturation.
+  function automatic logic signed [ProdW-1:0] round_q(logic signed [ProdW-1:0] value);
+    return (value + ProdW'(1 << 21)) >>> 22;
   endfunction
 
   // Slicer index (x + 15) / 2 from the bounds inside the constellation
@@ -320,8 +317,8 @@ module pra_pc
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      q_re_q <= round_q(q_prod_re_q);
-      q_im_q <= round_q(q_prod_im_q);
+      q_re_q <= QW'(round_q(q_prod_re_q));
+      q_im_q <= QW'(round_q(q_prod_im_q));
       pc2_q <= Pc2W'((square_re_q + square_im_q + (2 * PcW)'(1 << 19)) >> 20);
       near_sym_q <= {
         slice(qam5, zero_re_q, above_re_q, below_re_q),
@@ -523,12 +520,22 @@ module pra_pc
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  logic signed [ProdW-1:0] q_wide_re;
+  logic signed [ProdW-1:0] q_wide_im;
+
+  assign q_wide_re = round_q(q_prod_re_q);
+  assign q_wide_im = round_q(q_prod_im_q);
+
   a_push_has_room :
   assert property (@(posedge clk_i) disable iff (sva_off) (token_push_o & ~token_room_i) == '0);
   a_table_ready_at_use :
   assert property (@(posedge clk_i) disable iff (sva_off) s0_move |-> table_ready_q[vid_q[0]]);
   a_setup_not_overlapped :
   assert property (@(posedge clk_i) disable iff (sva_off) vec_take |-> !setup_busy_q);
+  a_q_fits :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      advance && valid_q[5] |->
+      q_wide_re == ProdW'(QW'(q_wide_re)) && q_wide_im == ProdW'(QW'(q_wide_im)));
 `endif
 
 endmodule

@@ -62,7 +62,7 @@ module pra_ps
   logic [SurvSlots-1:0] todo_b_q;
   logic [SurvSlotW-1:0] load_slot_q;
   pra_ext_setup_t [SurvSlots-1:0] setup_q;
-  pra_ext_mult_t [SurvSlots-1:0] mult_q;
+  pra_ext_q_t [SurvSlots-1:0] q_q;
   pra_path_t [SurvSlots-1:0] path_q;
   logic [SurvSlots-1:0] vid_q;
   logic [SurvSlots-1:0][LayerIdxW-1:0] depth_q;
@@ -95,22 +95,6 @@ module pra_ps
     end
   end
 
-  // Odd multiples of q
-  function automatic logic signed [MultW-1:0] times(logic signed [QW-1:0] value, int unsigned odd);
-    logic signed [MultW-1:0] v;
-    v = MultW'(value);
-    unique case (odd)
-      1: return v;
-      3: return (v <<< 1) + v;
-      5: return (v <<< 2) + v;
-      7: return (v <<< 3) - v;
-      9: return (v <<< 3) + v;
-      11: return (v <<< 3) + (v <<< 1) + v;
-      13: return (v <<< 4) - (v <<< 1) - v;
-      default: return (v <<< 4) - v;
-    endcase
-  endfunction
-
   always_ff @(posedge clk_i) begin
     if (queue_pop) begin
       setup_q[load_slot_q].eoa <= head.eoa;
@@ -125,12 +109,10 @@ module pra_ps
       setup_q[load_slot_q].reach <= head.reach;
       setup_q[load_slot_q].k0 <= head.k0;
       setup_q[load_slot_q].near_sym <= head.near_sym;
-      for (int m = 0; m < 8; m++) begin
-        mult_q[load_slot_q].re[m] <= times(head.q_re, 2 * m + 1);
-        mult_q[load_slot_q].im[m] <= times(head.q_im, 2 * m + 1);
-      end
-      path_q[load_slot_q]  <= head.path;
-      vid_q[load_slot_q]   <= head.vid;
+      q_q[load_slot_q].re <= head.q_re;
+      q_q[load_slot_q].im <= head.q_im;
+      path_q[load_slot_q] <= head.path;
+      vid_q[load_slot_q] <= head.vid;
       depth_q[load_slot_q] <= head.depth;
     end
   end
@@ -156,7 +138,7 @@ module pra_ps
       .rst_ni        (rst_ni),
       .slot_todo_i   (todo_a_q),
       .setup_i       (setup_q),
-      .mult_i        (mult_q),
+      .q_i           (q_q),
       .gamma_i       (gamma),
       .setup_done_o  (setup_done_a),
       .setup_slot_o  (setup_slot_a),
@@ -174,7 +156,7 @@ module pra_ps
       .rst_ni        (rst_ni),
       .slot_todo_i   (todo_b_q),
       .setup_i       (setup_q),
-      .mult_i        (mult_q),
+      .q_i           (q_q),
       .gamma_i       (gamma),
       .setup_done_o  (setup_done_b),
       .setup_slot_o  (setup_slot_b),

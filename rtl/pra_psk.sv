@@ -11,7 +11,7 @@ module pra_psk
     input  logic                                         rst_ni,
     input  logic            [SurvSlots-1:0]              slot_todo_i,
     input  pra_ext_setup_t  [SurvSlots-1:0]              setup_i,
-    input  pra_ext_mult_t   [SurvSlots-1:0]              mult_i,
+    input  pra_ext_q_t      [SurvSlots-1:0]              q_i,
     input  logic            [SurvSlots-1:0][MetricW-1:0] gamma_i,
     output logic                                         setup_done_o,
     output logic            [SurvSlotW-1:0]              setup_slot_o,
@@ -25,7 +25,7 @@ module pra_psk
   localparam int unsigned DescDepth = 4;
   localparam int unsigned ResultDepth = 8;
   localparam int unsigned ResultCountW = $clog2(ResultDepth + 1);
-  localparam int unsigned SetupStages = 5;
+  localparam int unsigned SetupStages = 4;
   localparam int unsigned RingIndexW = RingCntW + 1;  // signed ring index
   localparam int unsigned ProdW = L2W + 9;
 
@@ -141,8 +141,7 @@ module pra_psk
   end
 
   // SETUP PIPELINE
-  // G1 ring and slot, G2 table and start point, G3 l2 * rho2, G4 energy,
-  // G5 loop bias.
+  // G1 ring and slot, G2 table and start point, G3 l2 * rho2, G4 energy
   kind_e [2:1] kind_q;
   logic [SetupStages-1:1][SurvSlotW-1:0] slot_q;
   logic [RingW-1:0] ring_q;
@@ -153,7 +152,6 @@ module pra_psk
   logic [1:0] index0_q;
   logic [8:0] rho2_q;
   logic [ProdW-1:0] prod_q;
-  logic [EnergyW-1:0] energy_q;
   pra_ext_ring_t desc_d;
   pra_ext_ring_t [SetupStages-1:2] desc_q;
 
@@ -245,11 +243,7 @@ module pra_psk
     rho2_q <= rho2;
   end
 
-  // G3 to G5 ring energy and loop bias
-  logic signed [ThrW-1:0] bias;
-
-  assign bias = ThrW'(1) - ((ThrW'(energy_q) - ThrW'(setup_i[slot_q[4]].margin)) <<< 1);
-
+  // G3 and G4 ring energy
   always_comb begin
     desc_d = '0;
     desc_d.done = kind_q[2] == KindDone;
@@ -270,10 +264,7 @@ module pra_psk
     desc_q[2] <= desc_d;
     prod_q <= ProdW'(setup_i[slot_q[2]].l2) * ProdW'(rho2_q);
     desc_q[3] <= desc_q[2];
-    energy_q <= EnergyW'(setup_i[slot_q[3]].pc2) + EnergyW'((prod_q + ProdW'(8)) >> 4);
-    desc_q[4] <= desc_q[3];
-    desc_q[4].energy <= energy_q;
-    desc_q[4].bias <= bias;
+    desc_q[3].energy <= EnergyW'(setup_i[slot_q[3]].pc2) + EnergyW'((prod_q + ProdW'(8)) >> 4);
   end
 
   // DESCRIPTOR QUEUE
@@ -314,6 +305,8 @@ module pra_psk
   } side_e;
 
   pra_ext_ring_t walk_ring_q;
+  logic signed [ThrW-1:0] walk_bias_q;  // 1 - 2 (energy - margin)
+  pra_ext_mult_t mult_q;
   logic ring_valid_q;
   logic compare_valid_q;
   logic first_q;
@@ -363,7 +356,7 @@ module pra_psk
 
   assign operand_re = SumW'(term_re_q);
   assign operand_im = SumW'(term_im_q);
-  assign operand_bias = SumW'(walk_ring_q.bias);
+  assign operand_bias = SumW'(walk_bias_q);
   assign save_sum = operand_re ^ operand_im ^ operand_bias;
   assign save_carry = {
     (SumW - 1)'((operand_re & operand_im) | (operand_re & operand_bias) |
@@ -478,6 +471,12 @@ module pra_psk
   always_ff @(posedge clk_i) begin
     if (load_ring) begin
       walk_ring_q <= desc_head;
+      walk_bias_q <= ThrW'(1) -
+          ((ThrW'(desc_head.energy) - ThrW'(setup_i[desc_head.slot].margin)) <<< 1);
+      for (int m = 0; m < 8; m++) begin
+        mult_q.re[m] <= odd_times(q_i[desc_head.slot].re, 2 * m + 1);
+        mult_q.im[m] <= odd_times(q_i[desc_head.slot].im, 2 * m + 1);
+      end
       first_q <= 1'b1;
       plus_next_q <= 1'b1;
       plus_on_q <= desc_head.plus_limit != 0;
@@ -514,10 +513,8 @@ module pra_psk
     end
     if (select) begin
       side_q <= side;
-      term_re_q <= sign_re ? ~mult_i[walk_ring_q.slot].re[mag_re[3:1]] :
-          mult_i[walk_ring_q.slot].re[mag_re[3:1]];
-      term_im_q <= sign_im ? ~mult_i[walk_ring_q.slot].im[mag_im[3:1]] :
-          mult_i[walk_ring_q.slot].im[mag_im[3:1]];
+      term_re_q <= sign_re ? ~mult_q.re[mag_re[3:1]] : mult_q.re[mag_re[3:1]];
+      term_im_q <= sign_im ? ~mult_q.im[mag_im[3:1]] : mult_q.im[mag_im[3:1]];
       carry_re_q <= sign_re;
       carry_im_q <= sign_im;
       sym_q <= {sym_index(mag_re, sign_re), sym_index(mag_im, sign_im)};
