@@ -22,39 +22,11 @@ module pra_ps
     input  logic                        report_pop_i
 );
 
-  localparam int unsigned QueueDepth = 2;
   localparam int unsigned ReportDepth = 2;
 
   logic sva_off;
 
   assign sva_off = !rst_ni;
-
-  // INPUT QUEUE
-  pra_ext_token_t queue_q[QueueDepth];
-  logic queue_wr_q;
-  logic queue_rd_q;
-  logic [1:0] queue_count_q;
-  logic queue_pop;
-  pra_ext_token_t head;
-
-  assign token_room_o = queue_count_q < 2'(QueueDepth);
-  assign head = queue_q[queue_rd_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_wr_q <= 1'b0;
-      queue_rd_q <= 1'b0;
-      queue_count_q <= '0;
-    end else begin
-      if (token_push_i) queue_wr_q <= !queue_wr_q;
-      if (queue_pop) queue_rd_q <= !queue_rd_q;
-      queue_count_q <= queue_count_q + {1'b0, token_push_i} - {1'b0, queue_pop};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (token_push_i) queue_q[queue_wr_q] <= token_i;
-  end
 
   // SURVIVOR SLOTS
   logic [SurvSlots-1:0] slot_valid_q;
@@ -74,7 +46,9 @@ module pra_ps
   logic slot_free;
   logic [SurvSlotW-1:0] free_slot_q;
 
-  assign queue_pop = queue_count_q != 0 && !slot_valid_q[load_slot_q];
+  // The dealer writes a survivor straight into the next slot, so a slot is
+  // the input buffer and no token queue is kept in front of the slots.
+  assign token_room_o = !slot_valid_q[load_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,7 +57,7 @@ module pra_ps
       todo_b_q <= '0;
       load_slot_q <= '0;
     end else begin
-      if (queue_pop) begin
+      if (token_push_i) begin
         slot_valid_q[load_slot_q] <= 1'b1;
         todo_a_q[load_slot_q] <= 1'b1;
         todo_b_q[load_slot_q] <= 1'b1;
@@ -96,24 +70,24 @@ module pra_ps
   end
 
   always_ff @(posedge clk_i) begin
-    if (queue_pop) begin
-      setup_q[load_slot_q].eoa <= head.eoa;
-      setup_q[load_slot_q].root <= head.root;
-      setup_q[load_slot_q].nearest <= head.nearest;
-      setup_q[load_slot_q].force_pass <= head.force_pass;
-      setup_q[load_slot_q].qam <= head.qam;
-      setup_q[load_slot_q].pc2 <= head.pc2;
-      setup_q[load_slot_q].theta <= head.theta;
-      setup_q[load_slot_q].margin <= head.margin;
-      setup_q[load_slot_q].l2 <= head.l2;
-      setup_q[load_slot_q].reach <= head.reach;
-      setup_q[load_slot_q].k0 <= head.k0;
-      setup_q[load_slot_q].near_sym <= head.near_sym;
-      q_q[load_slot_q].re <= head.q_re;
-      q_q[load_slot_q].im <= head.q_im;
-      path_q[load_slot_q] <= head.path;
-      vid_q[load_slot_q] <= head.vid;
-      depth_q[load_slot_q] <= head.depth;
+    if (token_push_i) begin
+      setup_q[load_slot_q].eoa <= token_i.eoa;
+      setup_q[load_slot_q].root <= token_i.root;
+      setup_q[load_slot_q].nearest <= token_i.nearest;
+      setup_q[load_slot_q].force_pass <= token_i.force_pass;
+      setup_q[load_slot_q].qam <= token_i.qam;
+      setup_q[load_slot_q].pc2 <= token_i.pc2;
+      setup_q[load_slot_q].theta <= token_i.theta;
+      setup_q[load_slot_q].margin <= token_i.margin;
+      setup_q[load_slot_q].l2 <= token_i.l2;
+      setup_q[load_slot_q].reach <= token_i.reach;
+      setup_q[load_slot_q].k0 <= token_i.k0;
+      setup_q[load_slot_q].near_sym <= token_i.near_sym;
+      q_q[load_slot_q].re <= token_i.q_re;
+      q_q[load_slot_q].im <= token_i.q_im;
+      path_q[load_slot_q] <= token_i.path;
+      vid_q[load_slot_q] <= token_i.vid;
+      depth_q[load_slot_q] <= token_i.depth;
     end
   end
 
@@ -346,9 +320,9 @@ module pra_ps
       child_valid_q && !child_ready_i |=> child_valid_q && $stable(
       child_q
   ));
-  a_queue_no_overflow :
+  a_slot_no_overwrite :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      !(token_push_i && queue_count_q == 2'(QueueDepth)));
+      token_push_i |-> !slot_valid_q[load_slot_q]);
   a_report_no_overflow :
   assert property (@(posedge clk_i) disable iff (sva_off)
       !(report_push && report_valid_q[report_wr_q]) && !(report_pop_i && !report_valid_q[report_rd_q]));
