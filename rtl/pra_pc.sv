@@ -357,7 +357,6 @@ module pra_pc
   logic [RootSteps:2][RadicandW-1:0] rem_q;
   logic [RootSteps:2][RadicandW-1:0] root_q;
   logic [RootSteps:2] dist_ok_q;
-  logic signed [DW-1:0] dist_d[2:RootSteps];
   logic [RadicandW-1:0] pair_rem;
   logic [RadicandW-1:0] pair_root;
 
@@ -384,19 +383,11 @@ module pra_pc
       rem_q[2] <= pair_rem;
       root_q[2] <= pair_root;
       dist_ok_q[2] <= dist_q >= 0;
-      dist_d[2] <= dist_q;
       for (int i = 2; i < RootSteps; i++) begin
         {rem_q[i+1], root_q[i+1]} <= root_step(rem_q[i], root_q[i], i);
         dist_ok_q[i+1] <= dist_ok_q[i];
-        dist_d[i+1] <= dist_d[i];
       end
     end
-  end
-
-  logic signed [DW-1:0] dist_dd;
-
-  always_ff @(posedge clk_i) begin
-    if (advance) dist_dd <= dist_d[RootSteps];
   end
 
   // CORDIC, S5 TO S16
@@ -470,7 +461,11 @@ module pra_pc
       token_q.q_im <= q_im_d[Carry-1];
       token_q.pc2 <= pc2_d[Carry-1];
       token_q.theta <= theta_q;
-      token_q.margin <= dist_dd;
+      token_q.margin <= DW'($signed(
+          {1'b0, table_rad_q[vid17]}
+      )) - DW'($signed(
+          {1'b0, path_q[Last-1].metric}
+      ));
       token_q.l2 <= table_l2_q[vid_q[Last-1]];
       token_q.reach <= reach_q;
       token_q.k0 <= k0;
