@@ -23,8 +23,9 @@ module pra_psk
   localparam int unsigned Units = 2 * Cfg.ps_blocks;
   localparam int unsigned FirstRing = 2 * Block + (Inward ? 1 : 0);
   localparam int unsigned DescDepth = 4;
-  localparam int unsigned ResultDepth = 8;
+  localparam int unsigned ResultDepth = 6;
   localparam int unsigned ResultCountW = $clog2(ResultDepth + 1);
+  localparam int unsigned ResultPtrW = $clog2(ResultDepth);
   localparam int unsigned SetupStages = 4;
   localparam int unsigned RingIndexW = RingCntW + 1;  // signed ring index
   localparam int unsigned ProdW = L2W + 9;
@@ -325,7 +326,7 @@ module pra_psk
   logic carry_re_q;
   logic carry_im_q;
   logic [SymW-1:0] sym_q;
-  logic [2:0] result_valid_d;  // M1 to M3
+  logic [1:0] result_valid_d;  // M1 and M2
   logic [ResultCountW-1:0] result_count_q;
   logic result_credit;
   logic done_credit;
@@ -522,7 +523,8 @@ module pra_psk
   end
 
   // METRIC
-  // M1 holds S and 2E, M2 the clamped increment and M3 the child metric.
+  // M1 holds S and 2E and M2 the clamped increment. The child metric goes
+  // straight from M2 into the result queue.
   localparam logic [MetricW:0] DeltaMax = (MetricW + 1)'(1) << MetricW;
   logic m1_done_q;
   logic m1_eoa_q;
@@ -539,8 +541,7 @@ module pra_psk
   logic [MetricW:0] m2_delta_q;
   logic signed [SumW:0] delta;
   logic [MetricW:0] metric_sum;
-  pra_ext_result_t m3_q;
-  logic m3_pass_q;
+  pra_ext_result_t result_d;
 
   // E - ((S + 1) >> 1) is formed as (2E - S) >> 1, which needs one adder.
   assign delta = ($signed({1'b0, (SumW)'(m1_twice_q)}) - (SumW + 1)'(m1_sum_q)) >>> 1;
@@ -548,7 +549,7 @@ module pra_psk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) result_valid_d <= '0;
-    else result_valid_d <= {result_valid_d[1:0], compare_valid_q || emit_done};
+    else result_valid_d <= {result_valid_d[0], compare_valid_q || emit_done};
   end
 
   always_ff @(posedge clk_i) begin
@@ -567,32 +568,34 @@ module pra_psk
     if (delta < 0) m2_delta_q <= '0;
     else if (delta > (SumW + 1)'(DeltaMax)) m2_delta_q <= DeltaMax;
     else m2_delta_q <= (MetricW + 1)'(delta);
-    m3_q.done <= m2_done_q;
-    m3_q.eoa <= m2_eoa_q;
-    m3_pass_q <= m2_pass_q;
-    m3_q.slot <= m2_slot_q;
-    m3_q.sym <= m2_sym_q;
-    m3_q.index <= '0;
-    m3_q.metric <= metric_sum[MetricW] ? '1 : metric_sum[MetricW-1:0];
   end
 
   // RESULT QUEUE
   pra_ext_result_t result_mem_q[ResultDepth];
-  logic [$clog2(ResultDepth)-1:0] result_wr_q;
-  logic [$clog2(ResultDepth)-1:0] result_rd_q;
+  logic [ResultPtrW-1:0] result_wr_q;
+  logic [ResultPtrW-1:0] result_rd_q;
   logic result_push;
 
   // Failing points are only counted. A child carries its point number within
   // the survivor, so the merger can restore the interleaved order.
   logic [IndexW-1:0] point_count_q;
 
-  assign result_push = result_valid_d[2] && (m3_q.done || m3_pass_q);
+  assign result_push = result_valid_d[1] && (m2_done_q || m2_pass_q);
+
+  always_comb begin
+    result_d.done = m2_done_q;
+    result_d.eoa = m2_eoa_q;
+    result_d.slot = m2_slot_q;
+    result_d.index = m2_done_q ? point_count_q : point_count_q + 1'b1;
+    result_d.sym = m2_sym_q;
+    result_d.metric = metric_sum[MetricW] ? '1 : metric_sum[MetricW-1:0];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       point_count_q <= '0;
-    end else if (result_valid_d[2]) begin
-      point_count_q <= m3_q.done ? '0 : point_count_q + 1'b1;
+    end else if (result_valid_d[1]) begin
+      point_count_q <= m2_done_q ? '0 : point_count_q + 1'b1;
     end
   end
   assign result_valid_o = result_count_q != 0;
@@ -604,17 +607,16 @@ module pra_psk
       result_rd_q <= '0;
       result_count_q <= '0;
     end else begin
-      if (result_push) result_wr_q <= result_wr_q + 1'b1;
-      if (result_pop_i) result_rd_q <= result_rd_q + 1'b1;
+      if (result_push)
+        result_wr_q <= result_wr_q == ResultPtrW'(ResultDepth - 1) ? '0 : result_wr_q + 1'b1;
+      if (result_pop_i)
+        result_rd_q <= result_rd_q == ResultPtrW'(ResultDepth - 1) ? '0 : result_rd_q + 1'b1;
       result_count_q <= result_count_q + ResultCountW'(result_push) - ResultCountW'(result_pop_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (result_push) begin
-      result_mem_q[result_wr_q] <= m3_q;
-      result_mem_q[result_wr_q].index <= m3_q.done ? point_count_q : point_count_q + 1'b1;
-    end
+    if (result_push) result_mem_q[result_wr_q] <= result_d;
   end
 
 `ifndef SYNTHESIS
