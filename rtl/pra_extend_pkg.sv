@@ -124,8 +124,8 @@ package pra_extend_pkg;
     logic                 force_pass;
     logic                 dist_ok;      // r >= Gamma
     logic [2:0]           quarter;      // points per quadrant
-    logic [3:0][3:0]      base_re;
-    logic [3:0][3:0]      base_im;
+    logic                 point;        // nearest point, not a ring
+    logic [7:0]           key;          // ring, or the point's two coordinates
     logic [1:0]           quad0;
     logic [1:0]           index0;
     logic [PointW-1:0]    plus_limit;

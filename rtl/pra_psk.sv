@@ -147,8 +147,7 @@ module pra_psk
   logic [SetupStages-1:1][SurvSlotW-1:0] slot_q;
   logic [RingW-1:0] ring_q;
   logic [2:0] quarter_q;
-  logic [3:0][3:0] base_re_q;
-  logic [3:0][3:0] base_im_q;
+  logic [7:0] key_q;
   logic [1:0] quad0_q;
   logic [1:0] index0_q;
   logic [8:0] rho2_q;
@@ -171,8 +170,7 @@ module pra_psk
 
   // G2 ring constants and start point
   logic [2:0] quarter;
-  logic [3:0][3:0] base_re;
-  logic [3:0][3:0] base_im;
+  logic [7:0] key;
   logic [2:0][QuarterAngleW-1:0] mid;
   logic [1:0] index0;
   logic [1:0] quad0;
@@ -187,8 +185,7 @@ module pra_psk
 
   always_comb begin
     quarter = pra_ring_table::ring_quarter(setup_i[slot_q[1]].qam, ring_q);
-    base_re = pra_ring_table::ring_base_re(setup_i[slot_q[1]].qam, ring_q);
-    base_im = pra_ring_table::ring_base_im(setup_i[slot_q[1]].qam, ring_q);
+    key = 8'(ring_q);
     mid = pra_ring_table::ring_mid(setup_i[slot_q[1]].qam, ring_q);
     rho2 = pra_ring_table::ring_rho2(setup_i[slot_q[1]].qam, ring_q);
     quad0 = setup_i[slot_q[1]].theta[AngleW-1-:2];
@@ -226,8 +223,7 @@ module pra_psk
       endcase
       quarter = 3'd1;
       index0 = '0;
-      base_re = {12'b0, near_a};
-      base_im = {12'b0, near_b};
+      key = {near_a, near_b};
       rho2 = 9'(near_a * near_a) + 9'(near_b * near_b);
     end else begin
       near_a = '0;
@@ -237,8 +233,7 @@ module pra_psk
 
   always_ff @(posedge clk_i) begin
     quarter_q <= quarter;
-    base_re_q <= base_re;
-    base_im_q <= base_im;
+    key_q <= key;
     quad0_q <= quad0;
     index0_q <= index0;
     rho2_q <= rho2;
@@ -253,8 +248,8 @@ module pra_psk
     desc_d.force_pass = setup_i[slot_q[2]].force_pass || kind_q[2] == KindPoint;
     desc_d.dist_ok = setup_i[slot_q[2]].margin >= 0;
     desc_d.quarter = quarter_q;
-    desc_d.base_re = base_re_q;
-    desc_d.base_im = base_im_q;
+    desc_d.point = kind_q[2] == KindPoint;
+    desc_d.key = key_q;
     desc_d.quad0 = quad0_q;
     desc_d.index0 = index0_q;
     desc_d.plus_limit = kind_q[2] == KindRing ? PointW'({quarter_q, 1'b0}) : '0;
@@ -306,6 +301,8 @@ module pra_psk
   } side_e;
 
   pra_ext_ring_t walk_ring_q;
+  logic [3:0][3:0] base_re_q;  // first-quadrant points of the ring
+  logic [3:0][3:0] base_im_q;
   logic signed [ThrW-1:0] walk_bias_q;  // 1 - 2 (energy - margin)
   pra_ext_mult_t mult_q;
   logic ring_valid_q;
@@ -421,8 +418,8 @@ module pra_psk
         index = walk_ring_q.index0;
       end
     endcase
-    coord_a = walk_ring_q.base_re[index];
-    coord_b = walk_ring_q.base_im[index];
+    coord_a = base_re_q[index];
+    coord_b = base_im_q[index];
     mag_re  = quad[0] ? coord_b : coord_a;
     mag_im  = quad[0] ? coord_a : coord_b;
     sign_re = quad == 2'd1 || quad == 2'd2;
@@ -472,6 +469,17 @@ module pra_psk
   always_ff @(posedge clk_i) begin
     if (load_ring) begin
       walk_ring_q <= desc_head;
+      if (desc_head.point) begin
+        base_re_q <= {12'b0, desc_head.key[7:4]};
+        base_im_q <= {12'b0, desc_head.key[3:0]};
+      end else begin
+        base_re_q <= pra_ring_table::ring_base_re(
+            setup_i[desc_head.slot].qam, RingW'(desc_head.key)
+        );
+        base_im_q <= pra_ring_table::ring_base_im(
+            setup_i[desc_head.slot].qam, RingW'(desc_head.key)
+        );
+      end
       walk_bias_q <= ThrW'(1) -
           ((ThrW'(desc_head.energy) - ThrW'(setup_i[desc_head.slot].margin)) <<< 1);
       for (int m = 0; m < 8; m++) begin
