@@ -10,8 +10,8 @@ package pra_extend_pkg;
   localparam int unsigned RingCntW = $clog2(MaxRings + 1);
   localparam int unsigned PointW = 4;  // index of a point in its quadrant or side
   localparam int unsigned IndexW = 9;  // points of one survivor in one unit
-  localparam int unsigned SurvSlotW = 2;  // survivor slots of a PS block
-  localparam int unsigned SurvSlots = 1 << SurvSlotW;
+  localparam int unsigned SurvSlots = 3;  // survivor slots of a PS block
+  localparam int unsigned SurvSlotW = $clog2(SurvSlots);
   localparam int unsigned LttW = 23;  // l_tt, u1.22
   localparam int unsigned L2W = 23;  // l_tt^2, u2.20
   localparam int unsigned PcW = 24;  // s5.18
@@ -44,6 +44,10 @@ package pra_extend_pkg;
       default: count = 6'd32;
     endcase
     return count;
+  endfunction
+
+  function automatic logic [SurvSlotW-1:0] next_slot(logic [SurvSlotW-1:0] slot);
+    return slot == SurvSlotW'(SurvSlots - 1) ? '0 : slot + 1'b1;
   endfunction
 
   function automatic logic [8:0] qam_size(pra_qam_e qam);

@@ -61,7 +61,7 @@ module pra_ps
         slot_valid_q[load_slot_q] <= 1'b1;
         todo_a_q[load_slot_q] <= 1'b1;
         todo_b_q[load_slot_q] <= 1'b1;
-        load_slot_q <= load_slot_q + 1'b1;
+        load_slot_q <= next_slot(load_slot_q);
       end
       if (setup_done_a) todo_a_q[setup_slot_a] <= 1'b0;
       if (setup_done_b) todo_b_q[setup_slot_b] <= 1'b0;
@@ -205,7 +205,7 @@ module pra_ps
       if (finish) begin
         done_a_q <= 1'b0;
         done_b_q <= 1'b0;
-        free_slot_q <= free_slot_q + 1'b1;
+        free_slot_q <= next_slot(free_slot_q);
       end else if (take && result.done) begin
         if (use_b) done_b_q <= 1'b1;
         else done_a_q <= 1'b1;

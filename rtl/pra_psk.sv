@@ -130,7 +130,7 @@ module pra_psk
         default: begin
           if (issue && issue_kind == KindDone) begin
             seq_q <= SeqIdle;
-            seq_slot_q <= seq_slot_q + 1'b1;
+            seq_slot_q <= next_slot(seq_slot_q);
           end else if (issue || issue_skip) begin
             if (setup_i[seq_slot_q].root) seq_ring_q <= seq_ring_q + RingIndexW'(Units);
             else if (Inward) seq_ring_q <= seq_ring_q - RingIndexW'(1);
