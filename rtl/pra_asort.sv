@@ -303,7 +303,6 @@ module pra_asort #(
   logic s2_found;
   logic s2_write;
   logic [AddrW-1:0] s2_addr;
-  logic [Segments-1:0][AddrW-1:0] s2_next_addr;
 
   assign s2_bank  = s2_q.vid;
   assign s2_child = s2_valid_q && !s2_q.eoa;
@@ -328,10 +327,7 @@ module pra_asort #(
       end
     end
     s2_write = s2_child && s2_found;
-    for (int i = 0; i < int'(Segments); i++) begin
-      s2_next_addr[i] = bank_base_q[s2_bank][i] + AddrW'(count_q[s2_bank][i]);
-    end
-    s2_addr = s2_next_addr[s2_seg];
+    s2_addr  = bank_base_q[s2_bank][s2_seg] + AddrW'(count_q[s2_bank][s2_seg]);
   end
 
   assign drop_o = s2_child && !s2_found;
