@@ -67,7 +67,7 @@ value           format       rule
 ``l``           u1.22        ``row[depth].re``, taken as 0 when negative (``row[depth].im`` is not used)
 ``l2``          u2.20        (l * l + 2^23) >> 24
 ``Pc``          s5.18        as the algorithm note
-``q``           s13.18       (l * Pc + 2^21) >> 22 per part
+``q``           s6.18        (l * Pc + 2^21) >> 22 per part, held in 25 bits
 ``pc2``         u12.16       (Pc.re^2 + Pc.im^2 + 2^19) >> 20, never saturated
 ``ring_k``      u11.16       (l2 * rho2_k + 8) >> 4
 ``mag``         u7.12        CORDIC magnitude of Pc
@@ -78,6 +78,12 @@ value           format       rule
 
 The constants S_k, the ring points and the sector bounds are in
 ``pra_ring_table``, which ``syn/gen_ring_table.py`` generates.
+
+The algorithm note gives q two 32-bit parts. Because l < 2 and
+``|Pc|`` <= 32, ``|q|`` < 64 always holds, so we keep q in 25 bits
+without saturation and lose no value (an assertion in the PC block checks
+it). The same bound sets the walk widths. The odd multiples up to 15q fit
+29 bits, S fits 30 bits, and S plus the loop bias fits 32 bits.
 
 CORDIC
 ------
@@ -201,32 +207,37 @@ S6         q, pc2, nearest point, CORDIC iteration 2
 S7 to S15  CORDIC iterations 3 to 11
 S16        angle, mag as one product with the rounding term
 S17        mag - s, mag + s and the R_k compares
-S18        k0 and reach mask, token to the dealer
+S18        k0, reach mask and D again, token to the dealer
 =========  =======================================================
 
 S16 adds 2^23 as one more partial product of the gain multiply, so mag
 leaves the product's final adder. The integer square root runs beside the
 CORDIC. It forms its first two result bits together in S2, where the
-partial remainder is still narrow, and one bit a stage from S3 to S16. The
+partial remainder is still narrow, and one bit a stage from S3 to S16. D is
+formed again in S18 from the vector's radius and the survivor's metric, so
+it is not carried beside the square root. The
 arithmetic of every value is the one defined above, so the children and
 their order do not depend on the pipeline depth. S5, S16 and S17 carry the
 most logic. We estimate them at 1.4 to 1.8 ns against the 2.22 ns clock, and
 they have not been synthesized yet (``make synth UNIT=pra_extend``).
 
-The dealer sends survivor n of an attempt to the input queue (two
-entries) of block n mod P and waits while that queue is full, so stalls never
-change the dealing.
-After the last survivor it places an eoa token in every queue, in a cycle
-when all of them have room. A root survivor and the eoa token go to every
-queue at once, and a nearest-mode survivor to queue 0.
+The dealer writes survivor n of an attempt into the next survivor slot of
+block n mod P and waits while that slot is taken, so stalls never change the
+dealing. A PS block has three slots and no queue in front of them. After the
+last survivor the dealer places an eoa token in every block, in a cycle when
+all of them have a free slot. A root survivor and the eoa token go to every
+block at once, and a nearest-mode survivor to block 0.
 
-In a PS block a loader moves the queue head into one of four survivor slots
-and forms the odd multiples 1q to 15q of each part of q. A slot is freed when
+A slot holds the survivor's setup values, its path and q. It is freed when
 the merger has taken both end markers of its survivor, so each unit can run
-up to three survivors ahead of the merger. Each PSK unit has a ring setup
-pipeline of five stages (ring choice, table and start point, l2 * rho2,
-pc2 + ring_k, loop bias) that runs ahead of its walk into a four-entry
-descriptor queue.
+up to two survivors ahead of the merger. Each PSK unit has a ring setup
+pipeline of four stages (ring choice, sector bounds and start point,
+l2 * rho2, pc2 + ring_k) that runs ahead of its walk into a four-entry
+descriptor queue. A descriptor carries the ring number rather than its
+points. When the walk loads a descriptor it looks up the ring's points,
+forms the loop bias from the slot's margin and forms the odd multiples 1q to
+15q of each part of the slot's q. The multiples are therefore kept once per
+unit and not once per slot.
 
 The walk has a select cycle and a compare cycle. The select cycle picks the
 point and selects its two odd multiples, inverting them for negative
@@ -238,11 +249,11 @@ selected while its own last point is being compared, so each side still
 closes its loop in two cycles. The select waits one cycle when the next
 point depends on the compare in flight, which happens when one side has
 stopped and at the end of a ring. The order of the examined points is the
-one of the algorithm note in every case. Three more stages form the metric
-(2 * energy - S, the clamped increment, then Gamma plus the increment with
-saturation).
+one of the algorithm note in every case. Two more stages form the metric
+(2 * energy - S, then the clamped increment), and Gamma plus the increment
+with saturation is written into the result queue.
 
-A unit writes only its passing points into its result queue (eight
+A unit writes only its passing points into its result queue (six
 entries), each with its point number n within the survivor (1 for the first
 examined point), followed by one end marker per survivor that carries the
 number of points examined. Failing points are counted and dropped. The
@@ -261,9 +272,9 @@ Latency and throughput
 item                                                   value
 =====================================================  ==================
 survivor accepted to token dealt                       19 cycles
-token dealt to its first point selected                9 cycles
-point selected to child valid at the output            6 cycles
-survivor accepted to first child valid, idle stage     34 cycles
+token dealt to its first point selected                7 cycles
+point selected to child valid at the output            5 cycles
+survivor accepted to first child valid, idle stage     31 cycles
 survivors taken by the PC block                        1 a cycle
 points examined by one PSK unit, both sides open       up to 1 a cycle
 points examined by one PSK unit, one side open         1 every 2 cycles
