@@ -300,7 +300,11 @@ module pra_psk
     SideMinus
   } side_e;
 
+  // The ring's points are looked up at load, so point and key are not read
+  // from the loaded descriptor.
+  /* verilator lint_off UNUSEDSIGNAL */
   pra_ext_ring_t walk_ring_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [3:0][3:0] base_re_q;  // first-quadrant points of the ring
   logic [3:0][3:0] base_im_q;
   logic signed [ThrW-1:0] walk_bias_q;  // 1 - 2 (energy - margin)
