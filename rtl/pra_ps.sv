@@ -22,39 +22,11 @@ module pra_ps
     input  logic                           report_pop_i
 );
 
-  localparam int unsigned QueueDepth = 2;
   localparam int unsigned ReportDepth = 1 << StageCtxW;  // an attempt of every context
 
   logic sva_off;
 
   assign sva_off = !rst_ni;
-
-  // INPUT QUEUE
-  pra_ext_token_t queue_q[QueueDepth];
-  logic queue_wr_q;
-  logic queue_rd_q;
-  logic [1:0] queue_count_q;
-  logic queue_pop;
-  pra_ext_token_t head;
-
-  assign token_room_o = queue_count_q < 2'(QueueDepth);
-  assign head = queue_q[queue_rd_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_wr_q <= 1'b0;
-      queue_rd_q <= 1'b0;
-      queue_count_q <= '0;
-    end else begin
-      if (token_push_i) queue_wr_q <= !queue_wr_q;
-      if (queue_pop) queue_rd_q <= !queue_rd_q;
-      queue_count_q <= queue_count_q + {1'b0, token_push_i} - {1'b0, queue_pop};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (token_push_i) queue_q[queue_wr_q] <= token_i;
-  end
 
   // SURVIVOR SLOTS
   logic [SurvSlots-1:0] slot_valid_q;
@@ -62,7 +34,7 @@ module pra_ps
   logic [SurvSlots-1:0] todo_b_q;
   logic [SurvSlotW-1:0] load_slot_q;
   pra_ext_setup_t [SurvSlots-1:0] setup_q;
-  pra_ext_mult_t [SurvSlots-1:0] mult_q;
+  pra_ext_q_t [SurvSlots-1:0] q_q;
   pra_path_t [SurvSlots-1:0] path_q;
   logic [SurvSlots-1:0][StageCtxW-1:0] vid_q;
   logic [SurvSlots-1:0][LayerIdxW-1:0] depth_q;
@@ -74,7 +46,9 @@ module pra_ps
   logic slot_free;
   logic [SurvSlotW-1:0] free_slot_q;
 
-  assign queue_pop = queue_count_q != 0 && !slot_valid_q[load_slot_q];
+  // The dealer writes a survivor straight into the next slot, so a slot is
+  // the input buffer and no token queue is kept in front of the slots.
+  assign token_room_o = !slot_valid_q[load_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,11 +57,11 @@ module pra_ps
       todo_b_q <= '0;
       load_slot_q <= '0;
     end else begin
-      if (queue_pop) begin
+      if (token_push_i) begin
         slot_valid_q[load_slot_q] <= 1'b1;
         todo_a_q[load_slot_q] <= 1'b1;
         todo_b_q[load_slot_q] <= 1'b1;
-        load_slot_q <= load_slot_q + 1'b1;
+        load_slot_q <= next_slot(load_slot_q);
       end
       if (setup_done_a) todo_a_q[setup_slot_a] <= 1'b0;
       if (setup_done_b) todo_b_q[setup_slot_b] <= 1'b0;
@@ -95,43 +69,25 @@ module pra_ps
     end
   end
 
-  // Odd multiples of q
-  function automatic logic signed [MultW-1:0] times(logic signed [QW-1:0] value, int unsigned odd);
-    logic signed [MultW-1:0] v;
-    v = MultW'(value);
-    unique case (odd)
-      1: return v;
-      3: return (v <<< 1) + v;
-      5: return (v <<< 2) + v;
-      7: return (v <<< 3) - v;
-      9: return (v <<< 3) + v;
-      11: return (v <<< 3) + (v <<< 1) + v;
-      13: return (v <<< 4) - (v <<< 1) - v;
-      default: return (v <<< 4) - v;
-    endcase
-  endfunction
-
   always_ff @(posedge clk_i) begin
-    if (queue_pop) begin
-      setup_q[load_slot_q].eoa <= head.eoa;
-      setup_q[load_slot_q].root <= head.root;
-      setup_q[load_slot_q].nearest <= head.nearest;
-      setup_q[load_slot_q].force_pass <= head.force_pass;
-      setup_q[load_slot_q].qam <= head.qam;
-      setup_q[load_slot_q].pc2 <= head.pc2;
-      setup_q[load_slot_q].theta <= head.theta;
-      setup_q[load_slot_q].margin <= head.margin;
-      setup_q[load_slot_q].l2 <= head.l2;
-      setup_q[load_slot_q].reach <= head.reach;
-      setup_q[load_slot_q].k0 <= head.k0;
-      setup_q[load_slot_q].near_sym <= head.near_sym;
-      for (int m = 0; m < 8; m++) begin
-        mult_q[load_slot_q].re[m] <= times(head.q_re, 2 * m + 1);
-        mult_q[load_slot_q].im[m] <= times(head.q_im, 2 * m + 1);
-      end
-      path_q[load_slot_q]  <= head.path;
-      vid_q[load_slot_q]   <= head.vid;
-      depth_q[load_slot_q] <= head.depth;
+    if (token_push_i) begin
+      setup_q[load_slot_q].eoa <= token_i.eoa;
+      setup_q[load_slot_q].root <= token_i.root;
+      setup_q[load_slot_q].nearest <= token_i.nearest;
+      setup_q[load_slot_q].force_pass <= token_i.force_pass;
+      setup_q[load_slot_q].qam <= token_i.qam;
+      setup_q[load_slot_q].pc2 <= token_i.pc2;
+      setup_q[load_slot_q].theta <= token_i.theta;
+      setup_q[load_slot_q].margin <= token_i.margin;
+      setup_q[load_slot_q].l2 <= token_i.l2;
+      setup_q[load_slot_q].reach <= token_i.reach;
+      setup_q[load_slot_q].k0 <= token_i.k0;
+      setup_q[load_slot_q].near_sym <= token_i.near_sym;
+      q_q[load_slot_q].re <= token_i.q_re;
+      q_q[load_slot_q].im <= token_i.q_im;
+      path_q[load_slot_q] <= token_i.path;
+      vid_q[load_slot_q] <= token_i.vid;
+      depth_q[load_slot_q] <= token_i.depth;
     end
   end
 
@@ -156,7 +112,7 @@ module pra_ps
       .rst_ni        (rst_ni),
       .slot_todo_i   (todo_a_q),
       .setup_i       (setup_q),
-      .mult_i        (mult_q),
+      .q_i           (q_q),
       .gamma_i       (gamma),
       .setup_done_o  (setup_done_a),
       .setup_slot_o  (setup_slot_a),
@@ -174,7 +130,7 @@ module pra_ps
       .rst_ni        (rst_ni),
       .slot_todo_i   (todo_b_q),
       .setup_i       (setup_q),
-      .mult_i        (mult_q),
+      .q_i           (q_q),
       .gamma_i       (gamma),
       .setup_done_o  (setup_done_b),
       .setup_slot_o  (setup_slot_b),
@@ -249,7 +205,7 @@ module pra_ps
       if (finish) begin
         done_a_q <= 1'b0;
         done_b_q <= 1'b0;
-        free_slot_q <= free_slot_q + 1'b1;
+        free_slot_q <= next_slot(free_slot_q);
       end else if (take && result.done) begin
         if (use_b) done_b_q <= 1'b1;
         else done_a_q <= 1'b1;
@@ -364,9 +320,9 @@ module pra_ps
       child_valid_q && !child_ready_i |=> child_valid_q && $stable(
       child_q
   ));
-  a_queue_no_overflow :
+  a_slot_no_overwrite :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      !(token_push_i && queue_count_q == 2'(QueueDepth)));
+      token_push_i |-> !slot_valid_q[load_slot_q]);
   a_report_no_overflow :
   assert property (@(posedge clk_i) disable iff (sva_off)
       !(report_push && report_valid_q[report_wr_q]) && !(report_pop_i && !report_valid_q[report_rd_q]));

@@ -11,7 +11,7 @@ module pra_psk
     input  logic                                         rst_ni,
     input  logic            [SurvSlots-1:0]              slot_todo_i,
     input  pra_ext_setup_t  [SurvSlots-1:0]              setup_i,
-    input  pra_ext_mult_t   [SurvSlots-1:0]              mult_i,
+    input  pra_ext_q_t      [SurvSlots-1:0]              q_i,
     input  logic            [SurvSlots-1:0][MetricW-1:0] gamma_i,
     output logic                                         setup_done_o,
     output logic            [SurvSlotW-1:0]              setup_slot_o,
@@ -23,9 +23,10 @@ module pra_psk
   localparam int unsigned Units = 2 * Cfg.ps_blocks;
   localparam int unsigned FirstRing = 2 * Block + (Inward ? 1 : 0);
   localparam int unsigned DescDepth = 4;
-  localparam int unsigned ResultDepth = 8;
+  localparam int unsigned ResultDepth = 6;
   localparam int unsigned ResultCountW = $clog2(ResultDepth + 1);
-  localparam int unsigned SetupStages = 5;
+  localparam int unsigned ResultPtrW = $clog2(ResultDepth);
+  localparam int unsigned SetupStages = 4;
   localparam int unsigned RingIndexW = RingCntW + 1;  // signed ring index
   localparam int unsigned ProdW = L2W + 9;
 
@@ -129,7 +130,7 @@ module pra_psk
         default: begin
           if (issue && issue_kind == KindDone) begin
             seq_q <= SeqIdle;
-            seq_slot_q <= seq_slot_q + 1'b1;
+            seq_slot_q <= next_slot(seq_slot_q);
           end else if (issue || issue_skip) begin
             if (setup_i[seq_slot_q].root) seq_ring_q <= seq_ring_q + RingIndexW'(Units);
             else if (Inward) seq_ring_q <= seq_ring_q - RingIndexW'(1);
@@ -141,19 +142,16 @@ module pra_psk
   end
 
   // SETUP PIPELINE
-  // G1 ring and slot, G2 table and start point, G3 l2 * rho2, G4 energy,
-  // G5 loop bias.
+  // G1 ring and slot, G2 table and start point, G3 l2 * rho2, G4 energy
   kind_e [2:1] kind_q;
   logic [SetupStages-1:1][SurvSlotW-1:0] slot_q;
   logic [RingW-1:0] ring_q;
   logic [2:0] quarter_q;
-  logic [3:0][3:0] base_re_q;
-  logic [3:0][3:0] base_im_q;
+  logic [7:0] key_q;
   logic [1:0] quad0_q;
   logic [1:0] index0_q;
   logic [8:0] rho2_q;
   logic [ProdW-1:0] prod_q;
-  logic [EnergyW-1:0] energy_q;
   pra_ext_ring_t desc_d;
   pra_ext_ring_t [SetupStages-1:2] desc_q;
 
@@ -172,8 +170,7 @@ module pra_psk
 
   // G2 ring constants and start point
   logic [2:0] quarter;
-  logic [3:0][3:0] base_re;
-  logic [3:0][3:0] base_im;
+  logic [7:0] key;
   logic [2:0][QuarterAngleW-1:0] mid;
   logic [1:0] index0;
   logic [1:0] quad0;
@@ -188,8 +185,7 @@ module pra_psk
 
   always_comb begin
     quarter = pra_ring_table::ring_quarter(setup_i[slot_q[1]].qam, ring_q);
-    base_re = pra_ring_table::ring_base_re(setup_i[slot_q[1]].qam, ring_q);
-    base_im = pra_ring_table::ring_base_im(setup_i[slot_q[1]].qam, ring_q);
+    key = 8'(ring_q);
     mid = pra_ring_table::ring_mid(setup_i[slot_q[1]].qam, ring_q);
     rho2 = pra_ring_table::ring_rho2(setup_i[slot_q[1]].qam, ring_q);
     quad0 = setup_i[slot_q[1]].theta[AngleW-1-:2];
@@ -227,8 +223,7 @@ module pra_psk
       endcase
       quarter = 3'd1;
       index0 = '0;
-      base_re = {12'b0, near_a};
-      base_im = {12'b0, near_b};
+      key = {near_a, near_b};
       rho2 = 9'(near_a * near_a) + 9'(near_b * near_b);
     end else begin
       near_a = '0;
@@ -238,18 +233,13 @@ module pra_psk
 
   always_ff @(posedge clk_i) begin
     quarter_q <= quarter;
-    base_re_q <= base_re;
-    base_im_q <= base_im;
+    key_q <= key;
     quad0_q <= quad0;
     index0_q <= index0;
     rho2_q <= rho2;
   end
 
-  // G3 to G5 ring energy and loop bias
-  logic signed [ThrW-1:0] bias;
-
-  assign bias = ThrW'(1) - ((ThrW'(energy_q) - ThrW'(setup_i[slot_q[4]].margin)) <<< 1);
-
+  // G3 and G4 ring energy
   always_comb begin
     desc_d = '0;
     desc_d.done = kind_q[2] == KindDone;
@@ -258,8 +248,8 @@ module pra_psk
     desc_d.force_pass = setup_i[slot_q[2]].force_pass || kind_q[2] == KindPoint;
     desc_d.dist_ok = setup_i[slot_q[2]].margin >= 0;
     desc_d.quarter = quarter_q;
-    desc_d.base_re = base_re_q;
-    desc_d.base_im = base_im_q;
+    desc_d.point = kind_q[2] == KindPoint;
+    desc_d.key = key_q;
     desc_d.quad0 = quad0_q;
     desc_d.index0 = index0_q;
     desc_d.plus_limit = kind_q[2] == KindRing ? PointW'({quarter_q, 1'b0}) : '0;
@@ -270,10 +260,7 @@ module pra_psk
     desc_q[2] <= desc_d;
     prod_q <= ProdW'(setup_i[slot_q[2]].l2) * ProdW'(rho2_q);
     desc_q[3] <= desc_q[2];
-    energy_q <= EnergyW'(setup_i[slot_q[3]].pc2) + EnergyW'((prod_q + ProdW'(8)) >> 4);
-    desc_q[4] <= desc_q[3];
-    desc_q[4].energy <= energy_q;
-    desc_q[4].bias <= bias;
+    desc_q[3].energy <= EnergyW'(setup_i[slot_q[3]].pc2) + EnergyW'((prod_q + ProdW'(8)) >> 4);
   end
 
   // DESCRIPTOR QUEUE
@@ -313,7 +300,15 @@ module pra_psk
     SideMinus
   } side_e;
 
+  // The ring's points are looked up at load, so point and key are not read
+  // from the loaded descriptor.
+  /* verilator lint_off UNUSEDSIGNAL */
   pra_ext_ring_t walk_ring_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [3:0][3:0] base_re_q;  // first-quadrant points of the ring
+  logic [3:0][3:0] base_im_q;
+  logic signed [ThrW-1:0] walk_bias_q;  // 1 - 2 (energy - margin)
+  pra_ext_mult_t mult_q;
   logic ring_valid_q;
   logic compare_valid_q;
   logic first_q;
@@ -332,7 +327,7 @@ module pra_psk
   logic carry_re_q;
   logic carry_im_q;
   logic [SymW-1:0] sym_q;
-  logic [2:0] result_valid_d;  // M1 to M3
+  logic [1:0] result_valid_d;  // M1 and M2
   logic [ResultCountW-1:0] result_count_q;
   logic result_credit;
   logic done_credit;
@@ -363,7 +358,7 @@ module pra_psk
 
   assign operand_re = SumW'(term_re_q);
   assign operand_im = SumW'(term_im_q);
-  assign operand_bias = SumW'(walk_ring_q.bias);
+  assign operand_bias = SumW'(walk_bias_q);
   assign save_sum = operand_re ^ operand_im ^ operand_bias;
   assign save_carry = {
     (SumW - 1)'((operand_re & operand_im) | (operand_re & operand_bias) |
@@ -427,8 +422,8 @@ module pra_psk
         index = walk_ring_q.index0;
       end
     endcase
-    coord_a = walk_ring_q.base_re[index];
-    coord_b = walk_ring_q.base_im[index];
+    coord_a = base_re_q[index];
+    coord_b = base_im_q[index];
     mag_re  = quad[0] ? coord_b : coord_a;
     mag_im  = quad[0] ? coord_a : coord_b;
     sign_re = quad == 2'd1 || quad == 2'd2;
@@ -478,6 +473,23 @@ module pra_psk
   always_ff @(posedge clk_i) begin
     if (load_ring) begin
       walk_ring_q <= desc_head;
+      if (desc_head.point) begin
+        base_re_q <= {12'b0, desc_head.key[7:4]};
+        base_im_q <= {12'b0, desc_head.key[3:0]};
+      end else begin
+        base_re_q <= pra_ring_table::ring_base_re(
+            setup_i[desc_head.slot].qam, RingW'(desc_head.key)
+        );
+        base_im_q <= pra_ring_table::ring_base_im(
+            setup_i[desc_head.slot].qam, RingW'(desc_head.key)
+        );
+      end
+      walk_bias_q <= ThrW'(1) -
+          ((ThrW'(desc_head.energy) - ThrW'(setup_i[desc_head.slot].margin)) <<< 1);
+      for (int m = 0; m < 8; m++) begin
+        mult_q.re[m] <= odd_times(q_i[desc_head.slot].re, 2 * m + 1);
+        mult_q.im[m] <= odd_times(q_i[desc_head.slot].im, 2 * m + 1);
+      end
       first_q <= 1'b1;
       plus_next_q <= 1'b1;
       plus_on_q <= desc_head.plus_limit != 0;
@@ -514,10 +526,8 @@ module pra_psk
     end
     if (select) begin
       side_q <= side;
-      term_re_q <= sign_re ? ~mult_i[walk_ring_q.slot].re[mag_re[3:1]] :
-          mult_i[walk_ring_q.slot].re[mag_re[3:1]];
-      term_im_q <= sign_im ? ~mult_i[walk_ring_q.slot].im[mag_im[3:1]] :
-          mult_i[walk_ring_q.slot].im[mag_im[3:1]];
+      term_re_q <= sign_re ? ~mult_q.re[mag_re[3:1]] : mult_q.re[mag_re[3:1]];
+      term_im_q <= sign_im ? ~mult_q.im[mag_im[3:1]] : mult_q.im[mag_im[3:1]];
       carry_re_q <= sign_re;
       carry_im_q <= sign_im;
       sym_q <= {sym_index(mag_re, sign_re), sym_index(mag_im, sign_im)};
@@ -525,7 +535,8 @@ module pra_psk
   end
 
   // METRIC
-  // M1 holds S and 2E, M2 the clamped increment and M3 the child metric.
+  // M1 holds S and 2E and M2 the clamped increment. The child metric goes
+  // straight from M2 into the result queue.
   localparam logic [MetricW:0] DeltaMax = (MetricW + 1)'(1) << MetricW;
   logic m1_done_q;
   logic m1_eoa_q;
@@ -542,8 +553,7 @@ module pra_psk
   logic [MetricW:0] m2_delta_q;
   logic signed [SumW:0] delta;
   logic [MetricW:0] metric_sum;
-  pra_ext_result_t m3_q;
-  logic m3_pass_q;
+  pra_ext_result_t result_d;
 
   // E - ((S + 1) >> 1) is formed as (2E - S) >> 1, which needs one adder.
   assign delta = ($signed({1'b0, (SumW)'(m1_twice_q)}) - (SumW + 1)'(m1_sum_q)) >>> 1;
@@ -551,7 +561,7 @@ module pra_psk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) result_valid_d <= '0;
-    else result_valid_d <= {result_valid_d[1:0], compare_valid_q || emit_done};
+    else result_valid_d <= {result_valid_d[0], compare_valid_q || emit_done};
   end
 
   always_ff @(posedge clk_i) begin
@@ -570,32 +580,34 @@ module pra_psk
     if (delta < 0) m2_delta_q <= '0;
     else if (delta > (SumW + 1)'(DeltaMax)) m2_delta_q <= DeltaMax;
     else m2_delta_q <= (MetricW + 1)'(delta);
-    m3_q.done <= m2_done_q;
-    m3_q.eoa <= m2_eoa_q;
-    m3_pass_q <= m2_pass_q;
-    m3_q.slot <= m2_slot_q;
-    m3_q.sym <= m2_sym_q;
-    m3_q.index <= '0;
-    m3_q.metric <= metric_sum[MetricW] ? '1 : metric_sum[MetricW-1:0];
   end
 
   // RESULT QUEUE
   pra_ext_result_t result_mem_q[ResultDepth];
-  logic [$clog2(ResultDepth)-1:0] result_wr_q;
-  logic [$clog2(ResultDepth)-1:0] result_rd_q;
+  logic [ResultPtrW-1:0] result_wr_q;
+  logic [ResultPtrW-1:0] result_rd_q;
   logic result_push;
 
   // Failing points are only counted. A child carries its point number within
   // the survivor, so the merger can restore the interleaved order.
   logic [IndexW-1:0] point_count_q;
 
-  assign result_push = result_valid_d[2] && (m3_q.done || m3_pass_q);
+  assign result_push = result_valid_d[1] && (m2_done_q || m2_pass_q);
+
+  always_comb begin
+    result_d.done = m2_done_q;
+    result_d.eoa = m2_eoa_q;
+    result_d.slot = m2_slot_q;
+    result_d.index = m2_done_q ? point_count_q : point_count_q + 1'b1;
+    result_d.sym = m2_sym_q;
+    result_d.metric = metric_sum[MetricW] ? '1 : metric_sum[MetricW-1:0];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       point_count_q <= '0;
-    end else if (result_valid_d[2]) begin
-      point_count_q <= m3_q.done ? '0 : point_count_q + 1'b1;
+    end else if (result_valid_d[1]) begin
+      point_count_q <= m2_done_q ? '0 : point_count_q + 1'b1;
     end
   end
   assign result_valid_o = result_count_q != 0;
@@ -607,17 +619,16 @@ module pra_psk
       result_rd_q <= '0;
       result_count_q <= '0;
     end else begin
-      if (result_push) result_wr_q <= result_wr_q + 1'b1;
-      if (result_pop_i) result_rd_q <= result_rd_q + 1'b1;
+      if (result_push)
+        result_wr_q <= result_wr_q == ResultPtrW'(ResultDepth - 1) ? '0 : result_wr_q + 1'b1;
+      if (result_pop_i)
+        result_rd_q <= result_rd_q == ResultPtrW'(ResultDepth - 1) ? '0 : result_rd_q + 1'b1;
       result_count_q <= result_count_q + ResultCountW'(result_push) - ResultCountW'(result_pop_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (result_push) begin
-      result_mem_q[result_wr_q] <= m3_q;
-      result_mem_q[result_wr_q].index <= m3_q.done ? point_count_q : point_count_q + 1'b1;
-    end
+    if (result_push) result_mem_q[result_wr_q] <= result_d;
   end
 
 `ifndef SYNTHESIS
