@@ -303,34 +303,44 @@ I levels are bits 2, 4 and 6 and the Q levels bits 3, 5 and 7.
 Fill and differences
 ~~~~~~~~~~~~~~~~~~~~
 
-After the last table update of a vector (cycle T) four stages run.
+After the last table update of a vector (cycle T) the table is read twice,
+one depth (16 values) a cycle, depth 0 first. Pass M finds the fill value and
+pass D forms the differences. Both passes use one read multiplexer, because
+they never overlap.
 
-=======  ==================================================================
-cycle    work
-=======  ==================================================================
-T + 1    largest defined value of the valid slots, 128 to 32
-T + 2    32 to 4
-T + 3    4 to 1, fill value
-T + 4    d = Gamma'_1 - Gamma'_0 per valid slot, a missing value = fill
-=======  ==================================================================
+===================  =========================================================
+cycle                work
+===================  =========================================================
+T + 1 + k            pass M reads depth k, largest defined value, 16 to 4
+T + 2 + k            4 to 1
+T + 3 + k            largest value so far
+T + n + 3 + k        pass D reads depth k, d = Gamma'_1 - Gamma'_0 per valid
+                     slot, a missing value = fill
+===================  =========================================================
 
-The reductions are balanced pairwise trees. The fill is the vector's radius
-minus the best leaf's bias term in the clamped mode, and the largest defined
-value in the worst mode. The 64
-differences (39-bit signed, 0 for a slot that is not valid) and the best
-leaf's bits are registered at the end of T + 4.
+Here k runs from 0 to n_layers - 1 and n = n_layers. The reductions are
+balanced pairwise trees. The fill is the vector's radius minus the best
+leaf's bias term in the clamped mode (registered in T + 1), and the largest
+defined value of the valid slots in the worst mode, or 0 when there is none.
+Pass D registers the 8 differences of a depth (39-bit signed, 0 for a slot
+that is not valid) and the best leaf's bits of that depth, and hands them to
+the scale stages in the next cycle.
 
-A walk starts no earlier than max(4, n_layers) cycles after the last pick of
+We read the table depth by depth instead of reducing all 128 values and
+forming all 64 differences at once, because the flat trees kept the unit
+from finishing synthesis. The passes need 16 comparators and 8 subtractors
+instead of 127 and 64.
+
+A walk starts no earlier than 2 * n_layers + 2 cycles after the last pick of
 the vector before it, with that vector's n_layers. Its first leaf then
-updates the table no earlier than T + 4 of the earlier vector, which reads
-the table in that cycle for the last time, and its differences are
-registered only after the earlier vector's output pass has read them.
+updates the table no earlier than T + 2n + 2 of the earlier vector, the
+cycle in which pass D reads the table for the last time.
 
 Scale and output
 ~~~~~~~~~~~~~~~~
 
-The output pass starts in cycle T + 5 and takes one depth (8 slots) a cycle,
-depth 0 first, for ``n_layers`` cycles. A depth goes through four stages.
+The scale stages take the depths of pass D as they come, one depth (8 slots)
+a cycle from T + n + 4. A depth goes through four stages.
 
 =======  ===================================================================
 stage    work
@@ -344,12 +354,14 @@ M4       shift, saturation to [-127, 127], write to the record
 With sh = 15 - exp, the LLR is (p + 2^(sh - 1)) >> sh (arithmetic) for
 sh > 0 and p << -sh otherwise, saturated to [-127, 127], as the algorithm
 note states. A right shift of 56 or more gives 0 and a left shift of 8 or
-more saturates any non-zero p, so the shifter is cut at those values.
+more saturates any non-zero p, so the shifter is cut at those values. M4
+moves p up by 8 bits and shifts it right by 8 + sh, which gives both
+directions with one arithmetic shifter per lane.
 
 M4 writes the LLRs of depth t at the record offset of layer perm[t], which is
 the sum of the bit counts of the original layers below it. LLR entries at or
-above ``n_bits`` are zero. ``rec_valid_o`` is high for one cycle in T + 8 +
-n_layers, together with ``ctx_release_valid_o`` and the slot. ``rec_o``
+above ``n_bits`` are zero. ``rec_valid_o`` is high for one cycle in T + 2 *
+n_layers + 7, together with ``ctx_release_valid_o`` and the slot. ``rec_o``
 holds the record until the next one. The bank is released on port 1 in the
 cycle after the vector's last read data arrives. The unit asserts that no
 LLR has the opposite sign of the best leaf's bit (0 is allowed).
@@ -404,13 +416,13 @@ last write to readable, close pending       2
 fetch start to first survivor               5, then 1 per survivor
 best-only start to survivor                 2
 LLR pick to table update                    7
-LLR last table update to record             8 + n_layers
+LLR last table update to record             2 * n_layers + 7
 ==========================================  ==================================
 
 For the LLR unit a vector occupies the walk for its row cycles (about K / 2
-when the sorters are evenly filled) plus the spacing of max(4, n_layers)
-cycles. At K = 32 with 8 sorters that is about 16 + 4 = 20 cycles per
-vector, well inside the 45 cycles per vector of an engine.
+when the sorters are evenly filled) plus the spacing of 2 * n_layers + 2
+cycles. At K = 32 with 8 sorters and four layers that is about 16 + 10 = 26
+cycles per vector, well inside the 45 cycles per vector of an engine.
 
 A bank is occupied from its claim to its release, and the two banks of a
 pair must turn a vector every 45 cycles, so

@@ -51,8 +51,8 @@ module pra_llr #(
   localparam int unsigned BiasSumW = 36;
   localparam int unsigned DiffW = GammaW + 1;
   localparam int unsigned Slots = MaxBits;
-  localparam int unsigned GapW = 4;
-  localparam int unsigned MinGap = 4;
+  localparam int unsigned Lanes = 8;  // slots of one depth
+  localparam int unsigned GapW = 5;
 
   typedef enum logic [1:0] {
     FrontEmpty   = 2'd0,
@@ -201,9 +201,10 @@ module pra_llr #(
   end
 
   // WALK START
-  // A walk starts max(4, n_layers) cycles after the previous walk's last
+  // A walk starts 2 * n_layers + 2 cycles after the previous walk's last
   // read at the earliest, which keeps its leaves out of the table until the
-  // previous vector's differences are taken. Nothing stalls after that.
+  // table has read the previous vector's last depth. Nothing stalls after
+  // that.
   logic walk_active;
   logic walk_empty;
   logic walk_last;
@@ -271,7 +272,7 @@ module pra_llr #(
   assign beat_set = walk_empty ? wr_set_q : walk_set_q;
   assign beat_bank = walk_empty ? front_bank_q : walk_bank_q;
   assign beat_layers = walk_empty ? front_layers : set_layers_q[walk_set_q];
-  assign gap_load = (32'(beat_layers) > MinGap) ? GapW'(beat_layers - 2) : GapW'(MinGap - 2);
+  assign gap_load = GapW'({beat_layers, 1'b0});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,8 +438,10 @@ module pra_llr #(
   logic table_set;
   logic diff_valid;
   logic diff_set;
-  logic [Slots-1:0][DiffW-1:0] diff;
-  logic [Slots-1:0] best_bits;
+  logic [LayerIdxW-1:0] diff_depth;
+  logic diff_last;
+  logic [Lanes-1:0][DiffW-1:0] diff;
+  logic [Lanes-1:0] best_bits;
 
   assign table_set = meta_set_q[LeafStages-1];
 
@@ -454,10 +457,13 @@ module pra_llr #(
       .leaf_bias_sum_i(leaf_bias_sum),
       .leaf_bits_i    (leaf_bits),
       .slot_valid_i   (set_slot_valid_q[table_set]),
+      .n_layers_i     (set_layers_q[table_set]),
       .fill_i         (set_fill_q[table_set]),
       .radius_i       (set_radius_q[table_set]),
       .out_valid_o    (diff_valid),
       .out_set_o      (diff_set),
+      .out_depth_o    (diff_depth),
+      .out_last_o     (diff_last),
       .diff_o         (diff),
       .best_bits_o    (best_bits)
   );
@@ -468,12 +474,13 @@ module pra_llr #(
   ) u_scale (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .start_i    (diff_valid),
-      .start_set_i(diff_set),
-      .diff_i     (diff),
+      .diff_valid_i(diff_valid),
+      .diff_set_i  (diff_set),
+      .diff_depth_i(diff_depth),
+      .diff_last_i (diff_last),
+      .diff_i      (diff),
       .best_bits_i(best_bits),
       .scale_i    (set_scale_q),
-      .n_layers_i (set_layers_q),
       .offset_i   (set_offset_q),
       .bits_i     (set_bits_q),
       .n_bits_i   (set_n_bits_q),

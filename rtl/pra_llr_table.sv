@@ -3,7 +3,8 @@ module pra_llr_table #(
     localparam int unsigned GammaW = 38,
     localparam int unsigned BiasSumW = 36,
     localparam int unsigned DiffW = GammaW + 1,
-    localparam int unsigned Slots = pra_pkg::MaxBits
+    localparam int unsigned Slots = pra_pkg::MaxBits,
+    localparam int unsigned Lanes = 8  // slots of one depth
 ) (
     input logic clk_i,
     // Linted on its own, this module shows the assertion disable as a
@@ -20,21 +21,31 @@ module pra_llr_table #(
     input logic [1:0][BiasSumW-1:0] leaf_bias_sum_i,
     input logic [1:0][Slots-1:0] leaf_bits_i,
     input logic [Slots-1:0] slot_valid_i,  // of the beat's vector
+    input logic [pra_pkg::LayerW-1:0] n_layers_i,
     input pra_pkg::pra_fill_e fill_i,
     input logic [pra_pkg::MetricW-1:0] radius_i,
-    output logic out_valid_o,
+    output logic out_valid_o,  // one depth a cycle
     output logic out_set_o,
-    output logic signed [Slots-1:0][DiffW-1:0] diff_o,
-    output logic [Slots-1:0] best_bits_o
+    output logic [pra_pkg::LayerIdxW-1:0] out_depth_o,
+    output logic out_last_o,
+    output logic signed [Lanes-1:0][DiffW-1:0] diff_o,
+    output logic [Lanes-1:0] best_bits_o
 );
 
   import pra_pkg::*;
 
-  localparam int unsigned Cells = 2 * Slots;
-  localparam int unsigned F1Groups = 32;
-  localparam int unsigned F1Span = Cells / F1Groups;
-  localparam int unsigned F2Groups = 4;
-  localparam int unsigned F2Span = F1Groups / F2Groups;
+  typedef struct packed {
+    logic live;
+    logic signed [GammaW-1:0] value;
+  } entry_t;
+
+  // An entry that is not live never wins, so an empty set stays not live.
+  function automatic entry_t larger(entry_t a, entry_t b);
+    if (b.live && (!a.live || (b.value > a.value))) begin
+      return b;
+    end
+    return a;
+  endfunction
 
   // B4: LEAF ORDER
   logic t_valid_q;
@@ -49,6 +60,7 @@ module pra_llr_table #(
   logic [Slots-1:0] t_slot_valid_q;
   pra_fill_e t_fill_q;
   logic [MetricW-1:0] t_radius_q;
+  logic [LayerW-1:0] t_layers_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,6 +89,7 @@ module pra_llr_table #(
       t_slot_valid_q <= slot_valid_i;
       t_fill_q <= fill_i;
       t_radius_q <= radius_i;
+      t_layers_q <= n_layers_i;
     end
   end
 
@@ -149,6 +162,7 @@ module pra_llr_table #(
   logic [Slots-1:0] fin_slot_valid_q;
   pra_fill_e fin_fill_q;
   logic [MetricW-1:0] fin_radius_q;
+  logic [LayerIdxW-1:0] fin_last_depth_q;
   logic fin_set_q;
 
   always_ff @(posedge clk_i) begin
@@ -156,151 +170,149 @@ module pra_llr_table #(
       fin_slot_valid_q <= t_slot_valid_q;
       fin_fill_q <= t_fill_q;
       fin_radius_q <= t_radius_q;
+      fin_last_depth_q <= LayerIdxW'(t_layers_q - 1'b1);
       fin_set_q <= t_set_q;
     end
   end
 
-  logic f1_valid_q;
-  logic f2_valid_q;
-  logic f3_valid_q;
-  logic f4_valid_q;
+  // FINISH SEQUENCE
+  // The table is read one depth a cycle, first for the largest value (pass
+  // M) and then for the differences (pass D). Both passes share one read.
+  logic m_valid_q;
+  logic [LayerIdxW-1:0] m_depth_q;
+  logic m1_valid_q;
+  logic m1_first_q;
+  logic m1_last_q;
+  logic m2_valid_q;
+  logic m2_first_q;
+  logic m2_last_q;
+  logic d_valid_q;
+  logic [LayerIdxW-1:0] d_depth_q;
+  logic m_last;
+  logic d_last;
+
+  assign m_last = (m_depth_q == fin_last_depth_q);
+  assign d_last = (d_depth_q == fin_last_depth_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f1_valid_q  <= 1'b0;
-      f2_valid_q  <= 1'b0;
-      f3_valid_q  <= 1'b0;
-      f4_valid_q  <= 1'b0;
+      m_valid_q <= 1'b0;
+      m_depth_q <= '0;
+      m1_valid_q <= 1'b0;
+      m2_valid_q <= 1'b0;
+      d_valid_q <= 1'b0;
+      d_depth_q <= '0;
       out_valid_o <= 1'b0;
     end else begin
-      f1_valid_q  <= table_last;
-      f2_valid_q  <= f1_valid_q;
-      f3_valid_q  <= f2_valid_q;
-      f4_valid_q  <= f3_valid_q;
-      out_valid_o <= f4_valid_q;
+      if (table_last) begin
+        m_valid_q <= 1'b1;
+        m_depth_q <= '0;
+      end else if (m_valid_q) begin
+        m_valid_q <= !m_last;
+        m_depth_q <= m_depth_q + 1'b1;
+      end
+
+      m1_valid_q <= m_valid_q;
+      m2_valid_q <= m1_valid_q;
+
+      if (m2_valid_q && m2_last_q) begin
+        d_valid_q <= 1'b1;
+        d_depth_q <= '0;
+      end else if (d_valid_q) begin
+        d_valid_q <= !d_last;
+        d_depth_q <= d_depth_q + 1'b1;
+      end
+
+      out_valid_o <= d_valid_q;
     end
   end
 
-  // F1 TO F3: LARGEST DEFINED VALUE
-  // Each reduction step keeps a defined flag, so an empty table gives an
-  // undefined maximum.
-  logic [Cells-1:0] cell_live;
-  logic signed [GammaW-1:0] cell_flat[Cells];
+  // TABLE READ
+  logic [LayerIdxW-1:0] read_depth;
+  logic signed [GammaW-1:0] read_cell[2][Lanes];
+  logic [1:0][Lanes-1:0] read_defined;
+  logic [Lanes-1:0] read_slot_valid;
+  logic [Lanes-1:0] read_best_bits;
+
+  assign read_depth = d_valid_q ? d_depth_q : m_depth_q;
 
   always_comb begin
-    for (int v = 0; v < 2; v++) begin
-      for (int i = 0; i < int'(Slots); i++) begin
-        cell_live[v*Slots+i] = defined_q[v][i] && fin_slot_valid_q[i];
-        cell_flat[v*Slots+i] = cell_q[v][i];
+    for (int j = 0; j < int'(Lanes); j++) begin
+      for (int v = 0; v < 2; v++) begin
+        read_cell[v][j] = cell_q[v][Lanes*read_depth+j];
+        read_defined[v][j] = defined_q[v][Lanes*read_depth+j];
       end
+      read_slot_valid[j] = fin_slot_valid_q[Lanes*read_depth+j];
+      read_best_bits[j] = best_bits_q[Lanes*read_depth+j];
     end
   end
 
-  logic [F1Groups-1:0] f1_live_q;
-  logic signed [GammaW-1:0] f1_max_q[F1Groups];
-  logic [F2Groups-1:0] f2_live_q;
-  logic signed [GammaW-1:0] f2_max_q[F2Groups];
-  logic signed [GammaW-1:0] f3_fill_q;
+  // PASS M: 16 TO 4
+  entry_t m1_entry_q[4];
+  logic signed [GammaW-1:0] clamp_q;
 
-  // Balanced pairwise reduction, one level per loop pass
   always_ff @(posedge clk_i) begin
-    if (f1_valid_q) begin
-      for (int g = 0; g < int'(F1Groups); g++) begin
-        logic [F1Span-1:0] live;
-        logic signed [GammaW-1:0] value[F1Span];
-        for (int j = 0; j < int'(F1Span); j++) begin
-          live[j]  = cell_live[g*F1Span+j];
-          value[j] = cell_flat[g*F1Span+j];
-        end
-        for (int width = int'(F1Span) / 2; width >= 1; width = width / 2) begin
-          for (int j = 0; j < width; j++) begin
-            if (live[2*j+1] && (!live[2*j] || (value[2*j+1] > value[2*j]))) begin
-              value[j] = value[2*j+1];
-            end else begin
-              value[j] = value[2*j];
-            end
-            live[j] = live[2*j] || live[2*j+1];
-          end
-        end
-        f1_live_q[g] <= live[0];
-        f1_max_q[g]  <= value[0];
+    if (m_valid_q) begin
+      entry_t level1[8];
+      for (int j = 0; j < int'(Lanes); j++) begin
+        entry_t zero;
+        entry_t one;
+        zero.live = read_defined[0][j] && read_slot_valid[j];
+        zero.value = read_cell[0][j];
+        one.live = read_defined[1][j] && read_slot_valid[j];
+        one.value = read_cell[1][j];
+        level1[j] = larger(zero, one);
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (f2_valid_q) begin
-      for (int g = 0; g < int'(F2Groups); g++) begin
-        logic [F2Span-1:0] live;
-        logic signed [GammaW-1:0] value[F2Span];
-        for (int j = 0; j < int'(F2Span); j++) begin
-          live[j]  = f1_live_q[g*F2Span+j];
-          value[j] = f1_max_q[g*F2Span+j];
-        end
-        for (int width = int'(F2Span) / 2; width >= 1; width = width / 2) begin
-          for (int j = 0; j < width; j++) begin
-            if (live[2*j+1] && (!live[2*j] || (value[2*j+1] > value[2*j]))) begin
-              value[j] = value[2*j+1];
-            end else begin
-              value[j] = value[2*j];
-            end
-            live[j] = live[2*j] || live[2*j+1];
-          end
-        end
-        f2_live_q[g] <= live[0];
-        f2_max_q[g]  <= value[0];
+      for (int j = 0; j < 4; j++) begin
+        m1_entry_q[j] <= larger(level1[2*j], level1[2*j+1]);
       end
+      m1_first_q <= (m_depth_q == '0);
+      m1_last_q  <= m_last;
+    end
+    if (m_valid_q && (m_depth_q == '0)) begin
+      clamp_q <= $signed(GammaW'(fin_radius_q)) -
+          $signed(GammaW'(best_defined_q ? best_bias_sum_q : '0));
     end
   end
 
-  logic signed [GammaW-1:0] worst;
-  logic signed [GammaW-1:0] clamp_fill;
-
-  always_comb begin
-    logic [F2Groups-1:0] live;
-    logic signed [GammaW-1:0] value[F2Groups];
-    for (int j = 0; j < int'(F2Groups); j++) begin
-      live[j]  = f2_live_q[j];
-      value[j] = f2_max_q[j];
-    end
-    for (int width = int'(F2Groups) / 2; width >= 1; width = width / 2) begin
-      for (int j = 0; j < width; j++) begin
-        if (live[2*j+1] && (!live[2*j] || (value[2*j+1] > value[2*j]))) begin
-          value[j] = value[2*j+1];
-        end else begin
-          value[j] = value[2*j];
-        end
-        live[j] = live[2*j] || live[2*j+1];
-      end
-    end
-    worst = live[0] ? value[0] : '0;
-    clamp_fill = $signed(GammaW'(fin_radius_q)) -
-        $signed(GammaW'(best_defined_q ? best_bias_sum_q : '0));
-  end
+  // PASS M: 4 TO 1
+  entry_t m2_entry_q;
 
   always_ff @(posedge clk_i) begin
-    if (f3_valid_q) begin
-      f3_fill_q <= (fin_fill_q == FillWorst) ? worst : clamp_fill;
+    if (m1_valid_q) begin
+      m2_entry_q <= larger(larger(m1_entry_q[0], m1_entry_q[1]), larger(m1_entry_q[2], m1_entry_q[3]));
+      m2_first_q <= m1_first_q;
+      m2_last_q  <= m1_last_q;
     end
   end
 
-  // F4: DIFFERENCES
+  // PASS M: LARGEST SO FAR
+  entry_t worst_q;
+
   always_ff @(posedge clk_i) begin
-    if (f4_valid_q) begin
-      out_set_o <= fin_set_q;
+    if (m2_valid_q) begin
+      worst_q <= m2_first_q ? m2_entry_q : larger(worst_q, m2_entry_q);
     end
   end
 
+  // PASS D: DIFFERENCES
+  logic signed [GammaW-1:0] fill;
+
+  assign fill = (fin_fill_q == FillWorst) ? (worst_q.live ? worst_q.value : '0) : clamp_q;
+
   always_ff @(posedge clk_i) begin
-    if (f4_valid_q) begin
-      for (int i = 0; i < int'(Slots); i++) begin
+    if (d_valid_q) begin
+      for (int j = 0; j < int'(Lanes); j++) begin
         logic signed [GammaW-1:0] one;
         logic signed [GammaW-1:0] zero;
-        one  = defined_q[1][i] ? cell_q[1][i] : f3_fill_q;
-        zero = defined_q[0][i] ? cell_q[0][i] : f3_fill_q;
-        diff_o[i] <= fin_slot_valid_q[i] ? DiffW'(one) - DiffW'(zero) : '0;
+        one  = read_defined[1][j] ? read_cell[1][j] : fill;
+        zero = read_defined[0][j] ? read_cell[0][j] : fill;
+        diff_o[j] <= read_slot_valid[j] ? DiffW'(one) - DiffW'(zero) : '0;
       end
-      best_bits_o <= best_bits_q;
+      best_bits_o <= read_best_bits;
+      out_set_o <= fin_set_q;
+      out_depth_o <= d_depth_q;
+      out_last_o <= d_last;
     end
   end
 
@@ -309,10 +321,11 @@ module pra_llr_table #(
   logic sva_off;
   assign sva_off = !rst_ni;
 
-  // The walk spacing of the LLR unit keeps the next vector's beats out of
-  // the table until the differences are taken.
+  // The walk spacing of the LLR unit keeps the next vector's leaves out of
+  // the table until pass D has read its last depth.
   no_update_in_finish_a :
-  assert property (@(posedge clk_i) disable iff (sva_off) (f1_valid_q || f2_valid_q || f3_valid_q) |-> !t_valid_q)
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      (m_valid_q || m1_valid_q || m2_valid_q || (d_valid_q && !d_last)) |-> !t_valid_q)
   else $error("pra_llr_table: table update during the finish of a vector");
 `endif
 
