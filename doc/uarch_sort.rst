@@ -303,10 +303,11 @@ I levels are bits 2, 4 and 6 and the Q levels bits 3, 5 and 7.
 Fill and differences
 ~~~~~~~~~~~~~~~~~~~~
 
-After the last table update of a vector (cycle T) the table is read twice,
-one depth (16 values) a cycle, depth 0 first. Pass M finds the fill value and
-pass D forms the differences. Both passes use one read multiplexer, because
-they never overlap.
+After the last table update of a vector (cycle T) the table is read one
+depth (16 values) a cycle, depth 0 first. Pass D forms the differences. In
+the worst mode pass M runs first to find the fill value. Both passes use one
+read multiplexer, because they never overlap. With n = n_layers and k from 0
+to n - 1:
 
 ===================  =========================================================
 cycle                work
@@ -314,33 +315,36 @@ cycle                work
 T + 1 + k            pass M reads depth k, largest defined value, 16 to 4
 T + 2 + k            4 to 1
 T + 3 + k            largest value so far
-T + n + 3 + k        pass D reads depth k, d = Gamma'_1 - Gamma'_0 per valid
+D + k                pass D reads depth k, d = Gamma'_1 - Gamma'_0 per valid
                      slot, a missing value = fill
 ===================  =========================================================
 
-Here k runs from 0 to n_layers - 1 and n = n_layers. The reductions are
-balanced pairwise trees. The fill is the vector's radius minus the best
-leaf's bias term in the clamped mode (registered in T + 1), and the largest
-defined value of the valid slots in the worst mode, or 0 when there is none.
-Pass D registers the 8 differences of a depth (39-bit signed, 0 for a slot
-that is not valid) and the best leaf's bits of that depth, and hands them to
-the scale stages in the next cycle.
+Pass D starts in D = T + 1 in the clamped mode and in D = T + n + 3 in the
+worst mode. The reductions are balanced pairwise trees. The clamped fill is
+the vector's radius minus the best leaf's bias term. The table input stage
+forms radius minus bias term for both leaves of a beat, and the table keeps
+it with the best leaf, so the fill is a register when pass D starts. The
+worst fill is the largest defined value of the valid slots, or 0 when there
+is none. Pass D registers the 8 differences of a depth (39-bit signed, 0 for
+a slot that is not valid) and the best leaf's bits of that depth, and hands
+them to the scale stages in the next cycle.
 
 We read the table depth by depth instead of reducing all 128 values and
 forming all 64 differences at once, because the flat trees kept the unit
 from finishing synthesis. The passes need 16 comparators and 8 subtractors
 instead of 127 and 64.
 
-A walk starts no earlier than 2 * n_layers + 2 cycles after the last pick of
-the vector before it, with that vector's n_layers. Its first leaf then
-updates the table no earlier than T + 2n + 2 of the earlier vector, the
-cycle in which pass D reads the table for the last time.
+A walk starts no earlier than a spacing S after the last pick of the vector
+before it, with S = max(2, n) in the clamped mode and S = 2n + 2 in the
+worst mode, where n and the mode are those of the earlier vector. Its first
+leaf then updates the table no earlier than the cycle in which pass D reads
+the earlier vector's last depth.
 
 Scale and output
 ~~~~~~~~~~~~~~~~
 
 The scale stages take the depths of pass D as they come, one depth (8 slots)
-a cycle from T + n + 4. A depth goes through four stages.
+a cycle from D + 1. A depth goes through four stages.
 
 =======  ===================================================================
 stage    work
@@ -360,8 +364,8 @@ directions with one arithmetic shifter per lane.
 
 M4 writes the LLRs of depth t at the record offset of layer perm[t], which is
 the sum of the bit counts of the original layers below it. LLR entries at or
-above ``n_bits`` are zero. ``rec_valid_o`` is high for one cycle in T + 2 *
-n_layers + 7, together with ``ctx_release_valid_o`` and the slot. ``rec_o``
+above ``n_bits`` are zero. ``rec_valid_o`` is high for one cycle in D + n_layers
++ 4, together with ``ctx_release_valid_o`` and the slot. ``rec_o``
 holds the record until the next one. The bank is released on port 1 in the
 cycle after the vector's last read data arrives. The unit asserts that no
 LLR has the opposite sign of the best leaf's bit (0 is allowed).
@@ -416,13 +420,15 @@ last write to readable, close pending       2
 fetch start to first survivor               5, then 1 per survivor
 best-only start to survivor                 2
 LLR pick to table update                    7
-LLR last table update to record             2 * n_layers + 7
+LLR last table update to record             n_layers + 5 (clamped),
+                                            2 * n_layers + 7 (worst)
 ==========================================  ==================================
 
 For the LLR unit a vector occupies the walk for its row cycles (about K / 2
-when the sorters are evenly filled) plus the spacing of 2 * n_layers + 2
-cycles. At K = 32 with 8 sorters and four layers that is about 16 + 10 = 26
-cycles per vector, well inside the 45 cycles per vector of an engine.
+when the sorters are evenly filled) plus the spacing S. At K = 32 with 8
+sorters and four layers that is about 16 + 4 = 20 cycles per vector in the
+clamped mode and 16 + 10 = 26 in the worst mode, well inside the 45 cycles
+per vector of an engine.
 
 A bank is occupied from its claim to its release, and the two banks of a
 pair must turn a vector every 45 cycles, so

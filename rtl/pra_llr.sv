@@ -201,10 +201,10 @@ module pra_llr #(
   end
 
   // WALK START
-  // A walk starts 2 * n_layers + 2 cycles after the previous walk's last
-  // read at the earliest, which keeps its leaves out of the table until the
-  // table has read the previous vector's last depth. Nothing stalls after
-  // that.
+  // A walk starts n_layers cycles (at least 2) after the previous walk's
+  // last read at the earliest, or 2 * n_layers + 2 cycles in the worst mode,
+  // which keeps its leaves out of the table until the table has read the
+  // previous vector's last depth. Nothing stalls after that.
   logic walk_active;
   logic walk_empty;
   logic walk_last;
@@ -264,6 +264,7 @@ module pra_llr #(
   logic beat_set;
   logic beat_bank;
   logic [LayerW-1:0] beat_layers;
+  pra_fill_e beat_fill;
   logic [GapW-1:0] gap_load;
 
   assign beat_valid = (|walk_lane_valid) || walk_empty;
@@ -272,7 +273,17 @@ module pra_llr #(
   assign beat_set = walk_empty ? wr_set_q : walk_set_q;
   assign beat_bank = walk_empty ? front_bank_q : walk_bank_q;
   assign beat_layers = walk_empty ? front_layers : set_layers_q[walk_set_q];
-  assign gap_load = GapW'({beat_layers, 1'b0});
+  assign beat_fill = walk_empty ? front_grp_q.job.fill : set_fill_q[walk_set_q];
+
+  always_comb begin
+    if (beat_fill == FillWorst) begin
+      gap_load = GapW'({beat_layers, 1'b0});
+    end else if (beat_layers > LayerW'(2)) begin
+      gap_load = GapW'(beat_layers - LayerW'(2));
+    end else begin
+      gap_load = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

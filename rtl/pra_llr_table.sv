@@ -54,7 +54,7 @@ module pra_llr_table #(
   logic t_set_q;
   logic [1:0] t_leaf_valid_q;
   logic signed [GammaW-1:0] t_gamma_q[2];
-  logic [1:0][BiasSumW-1:0] t_bias_sum_q;
+  logic signed [GammaW-1:0] t_clamp_q[2];  // radius less the leaf's bias term
   logic [1:0][Slots-1:0] t_bits_q;
   logic t_a_wins_q;  // leaf 0 is lower or equal, so it wins a tie
   logic [Slots-1:0] t_slot_valid_q;
@@ -79,7 +79,9 @@ module pra_llr_table #(
       for (int n = 0; n < 2; n++) begin
         t_gamma_q[n] <= $signed(leaf_gamma_i[n]);
       end
-      t_bias_sum_q <= leaf_bias_sum_i;
+      for (int n = 0; n < 2; n++) begin
+        t_clamp_q[n] <= $signed(GammaW'(radius_i)) - $signed(GammaW'(leaf_bias_sum_i[n]));
+      end
       t_bits_q <= leaf_bits_i;
       t_a_wins_q <= leaf_valid_i[0] && (!leaf_valid_i[1] || ($signed(
           leaf_gamma_i[0]
@@ -99,7 +101,7 @@ module pra_llr_table #(
   logic signed [GammaW-1:0] cell_q[2][Slots];  // [bit value][slot]
   logic [1:0][Slots-1:0] defined_q;
   logic signed [GammaW-1:0] best_gamma_q;
-  logic [BiasSumW-1:0] best_bias_sum_q;
+  logic signed [GammaW-1:0] best_clamp_q;
   logic [Slots-1:0] best_bits_q;
   logic best_defined_q;
 
@@ -150,7 +152,7 @@ module pra_llr_table #(
     end
     if (best_write) begin
       best_gamma_q <= t_gamma_q[best_pick];
-      best_bias_sum_q <= t_bias_sum_q[best_pick];
+      best_clamp_q <= t_clamp_q[best_pick];
       best_bits_q <= t_bits_q[best_pick];
     end
   end
@@ -176,8 +178,9 @@ module pra_llr_table #(
   end
 
   // FINISH SEQUENCE
-  // The table is read one depth a cycle, first for the largest value (pass
-  // M) and then for the differences (pass D). Both passes share one read.
+  // The table is read one depth a cycle, for the largest value (pass M, in
+  // the worst mode only) and then for the differences (pass D). Both passes
+  // share one read.
   logic m_valid_q;
   logic [LayerIdxW-1:0] m_depth_q;
   logic m1_valid_q;
@@ -204,7 +207,7 @@ module pra_llr_table #(
       d_depth_q <= '0;
       out_valid_o <= 1'b0;
     end else begin
-      if (table_last) begin
+      if (table_last && (t_fill_q == FillWorst)) begin
         m_valid_q <= 1'b1;
         m_depth_q <= '0;
       end else if (m_valid_q) begin
@@ -215,7 +218,7 @@ module pra_llr_table #(
       m1_valid_q <= m_valid_q;
       m2_valid_q <= m1_valid_q;
 
-      if (m2_valid_q && m2_last_q) begin
+      if ((table_last && (t_fill_q != FillWorst)) || (m2_valid_q && m2_last_q)) begin
         d_valid_q <= 1'b1;
         d_depth_q <= '0;
       end else if (d_valid_q) begin
@@ -249,7 +252,6 @@ module pra_llr_table #(
 
   // PASS M: 16 TO 4
   entry_t m1_entry_q[4];
-  logic signed [GammaW-1:0] clamp_q;
 
   always_ff @(posedge clk_i) begin
     if (m_valid_q) begin
@@ -268,10 +270,6 @@ module pra_llr_table #(
       end
       m1_first_q <= (m_depth_q == '0);
       m1_last_q  <= m_last;
-    end
-    if (m_valid_q && (m_depth_q == '0)) begin
-      clamp_q <= $signed(GammaW'(fin_radius_q)) -
-          $signed(GammaW'(best_defined_q ? best_bias_sum_q : '0));
     end
   end
 
@@ -298,7 +296,13 @@ module pra_llr_table #(
   // PASS D: DIFFERENCES
   logic signed [GammaW-1:0] fill;
 
-  assign fill = (fin_fill_q == FillWorst) ? (worst_q.live ? worst_q.value : '0) : clamp_q;
+  always_comb begin
+    if (fin_fill_q == FillWorst) begin
+      fill = worst_q.live ? worst_q.value : '0;
+    end else begin
+      fill = best_defined_q ? best_clamp_q : $signed(GammaW'(fin_radius_q));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (d_valid_q) begin
