@@ -483,25 +483,25 @@ module pra_llr #(
   pra_llr_scale #(
       .rec_t(rec_t)
   ) u_scale (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .diff_valid_i(diff_valid),
       .diff_set_i  (diff_set),
       .diff_depth_i(diff_depth),
       .diff_last_i (diff_last),
       .diff_i      (diff),
-      .best_bits_i(best_bits),
-      .scale_i    (set_scale_q),
-      .offset_i   (set_offset_q),
-      .bits_i     (set_bits_q),
-      .n_bits_i   (set_n_bits_q),
-      .tag_i      (set_tag_q),
-      .seq_i      (set_seq_q),
-      .re_i       (set_re_q),
-      .last_i     (set_last_q),
-      .rec_valid_o(rec_valid_o),
-      .rec_o      (rec_o),
-      .rec_set_o  (rec_set)
+      .best_bits_i (best_bits),
+      .scale_i     (set_scale_q),
+      .offset_i    (set_offset_q),
+      .bits_i      (set_bits_q),
+      .n_bits_i    (set_n_bits_q),
+      .tag_i       (set_tag_q),
+      .seq_i       (set_seq_q),
+      .re_i        (set_re_q),
+      .last_i      (set_last_q),
+      .rec_valid_o (rec_valid_o),
+      .rec_o       (rec_o),
+      .rec_set_o   (rec_set)
   );
 
   assign ctx_release_valid_o = rec_valid_o;

@@ -55,9 +55,10 @@ module pra_llr_scale #(
       m1_end_q   <= diff_last_i;
       m1_best_q  <= best_bits_i;
       for (int j = 0; j < int'(Lanes); j++) begin
-        m1_high_q[j] <= $signed(diff_i[j][DiffW-1:SplitW]) *
-            $signed({1'b0, scale_i[diff_set_i].mant});
-        m1_low_q[j] <= LowPartW'(diff_i[j][SplitW-1:0]) * LowPartW'(scale_i[diff_set_i].mant);
+        logic [DiffW-1:0] d;
+        d = diff_i[j];
+        m1_high_q[j] <= $signed(d[DiffW-1:SplitW]) * $signed({1'b0, scale_i[diff_set_i].mant});
+        m1_low_q[j]  <= LowPartW'(d[SplitW-1:0]) * LowPartW'(scale_i[diff_set_i].mant);
       end
     end
   end
@@ -217,8 +218,11 @@ module pra_llr_scale #(
 
   depth_order_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      diff_valid_i && !diff_last_i |=> diff_valid_i && (diff_set_i == $past(diff_set_i)) &&
-      (diff_depth_i == $past(diff_depth_i) + 1'b1))
+      diff_valid_i && !diff_last_i |=> diff_valid_i && (diff_set_i == $past(
+      diff_set_i
+  )) && (diff_depth_i == $past(
+      diff_depth_i
+  ) + 1'b1))
   else $error("pra_llr_scale: depths out of order");
 `endif
 

@@ -153,7 +153,7 @@ module pra_llr_table #(
     if (best_write) begin
       best_gamma_q <= t_gamma_q[best_pick];
       best_clamp_q <= t_clamp_q[best_pick];
-      best_bits_q <= t_bits_q[best_pick];
+      best_bits_q  <= t_bits_q[best_pick];
     end
   end
 
@@ -199,12 +199,12 @@ module pra_llr_table #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      m_valid_q <= 1'b0;
-      m_depth_q <= '0;
-      m1_valid_q <= 1'b0;
-      m2_valid_q <= 1'b0;
-      d_valid_q <= 1'b0;
-      d_depth_q <= '0;
+      m_valid_q   <= 1'b0;
+      m_depth_q   <= '0;
+      m1_valid_q  <= 1'b0;
+      m2_valid_q  <= 1'b0;
+      d_valid_q   <= 1'b0;
+      d_depth_q   <= '0;
       out_valid_o <= 1'b0;
     end else begin
       if (table_last && (t_fill_q == FillWorst)) begin
@@ -246,7 +246,7 @@ module pra_llr_table #(
         read_defined[v][j] = defined_q[v][Lanes*read_depth+j];
       end
       read_slot_valid[j] = fin_slot_valid_q[Lanes*read_depth+j];
-      read_best_bits[j] = best_bits_q[Lanes*read_depth+j];
+      read_best_bits[j]  = best_bits_q[Lanes*read_depth+j];
     end
   end
 
@@ -259,11 +259,11 @@ module pra_llr_table #(
       for (int j = 0; j < int'(Lanes); j++) begin
         entry_t zero;
         entry_t one;
-        zero.live = read_defined[0][j] && read_slot_valid[j];
+        zero.live  = read_defined[0][j] && read_slot_valid[j];
         zero.value = read_cell[0][j];
-        one.live = read_defined[1][j] && read_slot_valid[j];
-        one.value = read_cell[1][j];
-        level1[j] = larger(zero, one);
+        one.live   = read_defined[1][j] && read_slot_valid[j];
+        one.value  = read_cell[1][j];
+        level1[j]  = larger(zero, one);
       end
       for (int j = 0; j < 4; j++) begin
         m1_entry_q[j] <= larger(level1[2*j], level1[2*j+1]);
@@ -278,9 +278,11 @@ module pra_llr_table #(
 
   always_ff @(posedge clk_i) begin
     if (m1_valid_q) begin
-      m2_entry_q <= larger(larger(m1_entry_q[0], m1_entry_q[1]), larger(m1_entry_q[2], m1_entry_q[3]));
+      m2_entry_q <= larger(
+          larger(m1_entry_q[0], m1_entry_q[1]), larger(m1_entry_q[2], m1_entry_q[3])
+      );
       m2_first_q <= m1_first_q;
-      m2_last_q  <= m1_last_q;
+      m2_last_q <= m1_last_q;
     end
   end
 
@@ -314,9 +316,9 @@ module pra_llr_table #(
         diff_o[j] <= read_slot_valid[j] ? DiffW'(one) - DiffW'(zero) : '0;
       end
       best_bits_o <= read_best_bits;
-      out_set_o <= fin_set_q;
+      out_set_o   <= fin_set_q;
       out_depth_o <= d_depth_q;
-      out_last_o <= d_last;
+      out_last_o  <= d_last;
     end
   end
 
