@@ -51,8 +51,8 @@ module pra_llr #(
   localparam int unsigned BiasSumW = 36;
   localparam int unsigned DiffW = GammaW + 1;
   localparam int unsigned Slots = MaxBits;
-  localparam int unsigned GapW = 4;
-  localparam int unsigned MinGap = 4;
+  localparam int unsigned Lanes = 8;  // slots of one depth
+  localparam int unsigned GapW = 5;
 
   typedef enum logic [1:0] {
     FrontEmpty   = 2'd0,
@@ -201,9 +201,10 @@ module pra_llr #(
   end
 
   // WALK START
-  // A walk starts max(4, n_layers) cycles after the previous walk's last
-  // read at the earliest, which keeps its leaves out of the table until the
-  // previous vector's differences are taken. Nothing stalls after that.
+  // A walk starts n_layers cycles (at least 2) after the previous walk's
+  // last read at the earliest, or 2 * n_layers + 2 cycles in the worst mode,
+  // which keeps its leaves out of the table until the table has read the
+  // previous vector's last depth. Nothing stalls after that.
   logic walk_active;
   logic walk_empty;
   logic walk_last;
@@ -263,6 +264,7 @@ module pra_llr #(
   logic beat_set;
   logic beat_bank;
   logic [LayerW-1:0] beat_layers;
+  pra_fill_e beat_fill;
   logic [GapW-1:0] gap_load;
 
   assign beat_valid = (|walk_lane_valid) || walk_empty;
@@ -271,7 +273,17 @@ module pra_llr #(
   assign beat_set = walk_empty ? wr_set_q : walk_set_q;
   assign beat_bank = walk_empty ? front_bank_q : walk_bank_q;
   assign beat_layers = walk_empty ? front_layers : set_layers_q[walk_set_q];
-  assign gap_load = (32'(beat_layers) > MinGap) ? GapW'(beat_layers - 2) : GapW'(MinGap - 2);
+  assign beat_fill = walk_empty ? front_grp_q.job.fill : set_fill_q[walk_set_q];
+
+  always_comb begin
+    if (beat_fill == FillWorst) begin
+      gap_load = GapW'({beat_layers, 1'b0});
+    end else if (beat_layers > LayerW'(2)) begin
+      gap_load = GapW'(beat_layers - LayerW'(2));
+    end else begin
+      gap_load = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,8 +449,10 @@ module pra_llr #(
   logic table_set;
   logic diff_valid;
   logic diff_set;
-  logic [Slots-1:0][DiffW-1:0] diff;
-  logic [Slots-1:0] best_bits;
+  logic [LayerIdxW-1:0] diff_depth;
+  logic diff_last;
+  logic [Lanes-1:0][DiffW-1:0] diff;
+  logic [Lanes-1:0] best_bits;
 
   assign table_set = meta_set_q[LeafStages-1];
 
@@ -454,10 +468,13 @@ module pra_llr #(
       .leaf_bias_sum_i(leaf_bias_sum),
       .leaf_bits_i    (leaf_bits),
       .slot_valid_i   (set_slot_valid_q[table_set]),
+      .n_layers_i     (set_layers_q[table_set]),
       .fill_i         (set_fill_q[table_set]),
       .radius_i       (set_radius_q[table_set]),
       .out_valid_o    (diff_valid),
       .out_set_o      (diff_set),
+      .out_depth_o    (diff_depth),
+      .out_last_o     (diff_last),
       .diff_o         (diff),
       .best_bits_o    (best_bits)
   );
@@ -466,24 +483,25 @@ module pra_llr #(
   pra_llr_scale #(
       .rec_t(rec_t)
   ) u_scale (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (diff_valid),
-      .start_set_i(diff_set),
-      .diff_i     (diff),
-      .best_bits_i(best_bits),
-      .scale_i    (set_scale_q),
-      .n_layers_i (set_layers_q),
-      .offset_i   (set_offset_q),
-      .bits_i     (set_bits_q),
-      .n_bits_i   (set_n_bits_q),
-      .tag_i      (set_tag_q),
-      .seq_i      (set_seq_q),
-      .re_i       (set_re_q),
-      .last_i     (set_last_q),
-      .rec_valid_o(rec_valid_o),
-      .rec_o      (rec_o),
-      .rec_set_o  (rec_set)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .diff_valid_i(diff_valid),
+      .diff_set_i  (diff_set),
+      .diff_depth_i(diff_depth),
+      .diff_last_i (diff_last),
+      .diff_i      (diff),
+      .best_bits_i (best_bits),
+      .scale_i     (set_scale_q),
+      .offset_i    (set_offset_q),
+      .bits_i      (set_bits_q),
+      .n_bits_i    (set_n_bits_q),
+      .tag_i       (set_tag_q),
+      .seq_i       (set_seq_q),
+      .re_i        (set_re_q),
+      .last_i      (set_last_q),
+      .rec_valid_o (rec_valid_o),
+      .rec_o       (rec_o),
+      .rec_set_o   (rec_set)
   );
 
   assign ctx_release_valid_o = rec_valid_o;
