@@ -349,10 +349,13 @@ module pra_chol #(
   logic [IdxW-1:0] step_pivot_q;
   logic [Layers-1:0] step_active_q;
   cplx_t row_a_q;
+  logic signed [XW:0] row_a_sum_q;  // re + im
+  logic signed [Layers-1:0][XW:0] u_diff_q;  // re - im, a cycle behind u
   logic row_valid;
   logic signed [Layers-1:0][1:0][XW-1:0] row_a;
   logic signed [Layers-1:0][1:0][XW-1:0] row_b;
   logic signed [Layers-1:0][1:0][XW-1:0] row_x;
+  logic signed [Layers-1:0][XW:0] row_a_sum;
   row_tag_t row_tag;
   logic row_out_valid;
   logic signed [Layers-1:0][1:0][XW-1:0] row_out;
@@ -369,7 +372,15 @@ module pra_chol #(
     for (int unsigned row = 1; row < Layers; row++) begin
       if (tok_q[TapLatch+row].valid) begin
         row_a_q <= u[row];
+        row_a_sum_q <= (XW + 1)'($signed(u[row][0])) + (XW + 1)'($signed(u[row][1]));
       end
+    end
+  end
+
+  // The diagonal tap needs no sums, and u holds for the rows that follow it.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < Layers; lane++) begin
+      u_diff_q[lane] <= (XW + 1)'($signed(u[lane][0])) - (XW + 1)'($signed(u[lane][1]));
     end
   end
 
@@ -380,6 +391,7 @@ module pra_chol #(
     row_tag.transfer = step_transfer_q;
     for (int unsigned lane = 0; lane < Layers; lane++) begin
       row_a[lane] = row_a_q;
+      row_a_sum[lane] = row_a_sum_q;
       row_b[lane] = u[lane];
       row_x[lane] = '0;
     end
@@ -410,16 +422,19 @@ module pra_chol #(
       .Lanes(Layers),
       .tag_t(row_tag_t)
   ) u_rows (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(row_valid),
-      .a_i    (row_a),
-      .b_i    (row_b),
-      .x_i    (row_x),
-      .tag_i  (row_tag),
-      .valid_o(row_out_valid),
-      .x_o    (row_out),
-      .tag_o  (row_out_tag)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (row_valid),
+      .a_i     (row_a),
+      .b_i     (row_b),
+      .a_sum_i (row_a_sum),
+      .b_diff_i(u_diff_q),
+      .square_i(row_tag.diag),
+      .x_i     (row_x),
+      .tag_i   (row_tag),
+      .valid_o (row_out_valid),
+      .x_o     (row_out),
+      .tag_o   (row_out_tag)
   );
 
   // WORKING MATRIX
@@ -598,13 +613,32 @@ module pra_chol #(
   end
 
   // OUTPUT
-  logic signed [Layers-1:0][Layers-1:0][1:0][XW-1:0] mdep_q;  // M in depth order
+  // Row t of M in depth order is the row of its pivot layer once column t is
+  // written, and later columns of that layer stay zero. It is rounded to the
+  // output format as it is copied.
+  localparam logic signed [XW:0] MMax = {{(XW - MW + 2) {1'b0}}, {(MW - 1) {1'b1}}};
+  localparam logic signed [XW:0] MMin = {{(XW - MW + 2) {1'b1}}, {(MW - 1) {1'b0}}};
+
+  function automatic logic signed [MW-1:0] m_out(logic signed [XW-1:0] value);
+    logic signed [XW:0] rounded;
+    rounded = ((XW + 1)'(value) + (XW + 1)'(64)) >>> 7;
+    if (rounded > MMax) return MMax[MW-1:0];
+    if (rounded < MMin) return MMin[MW-1:0];
+    return rounded[MW-1:0];
+  endfunction
+
+  pra_cplx_m_t [Layers-1:0][Layers-1:0] mdep_q;  // [depth][depth]
   fact_t fact_d;
 
   always_ff @(posedge clk_i) begin
-    if (tok_q[TapReorder].valid && tok_q[TapReorder].factor && tok_q[TapReorder].last) begin
-      for (int unsigned depth = 0; depth < Layers; depth++) begin
-        mdep_q[depth] <= mlay[perm_q[depth]];
+    if (tok_q[TapReorder].valid && tok_q[TapReorder].factor) begin
+      for (int unsigned col = 0; col < Layers; col++) begin
+        if (col <= int'(tok_q[TapReorder].index)) begin
+          mdep_q[tok_q[TapReorder].index][col].re <= m_out(mlay[pivot_q][col][0]);
+          mdep_q[tok_q[TapReorder].index][col].im <= m_out(mlay[pivot_q][col][1]);
+        end else begin
+          mdep_q[tok_q[TapReorder].index][col] <= '0;
+        end
       end
     end
   end

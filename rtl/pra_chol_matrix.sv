@@ -102,86 +102,66 @@ module pra_chol_matrix #(
 
   // WORKING MATRIX
   // The last sweep step of the first copy writes every entry once, and each
-  // write is negated in the following cycle, which leaves W = -X.
+  // write is negated in the following cycle, which leaves W = -X. Every
+  // entry decodes its own write enables, and later writes in the list win.
   logic [Layers-1:0][Layers-1:0] negate_pending_q;
+  cplx_t [Layers-1:0] swept_conj;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Layers; lane++) begin
+      swept_conj[lane] = conj(swept_i[lane]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       negate_pending_q <= '0;
     end else begin
-      negate_pending_q <= '0;
-      if (square_valid_i && square_transfer_i) begin
-        negate_pending_q[square_pivot_i][square_pivot_i] <= 1'b1;
-      end
-      if (swept_valid_i && swept_transfer_i) begin
-        for (int unsigned lane = 0; lane < Layers; lane++) begin
-          if (layers_i[lane] && (lane > int'(swept_pivot_i))) begin
-            negate_pending_q[lane][swept_pivot_i] <= 1'b1;
-          end else if (lane < int'(swept_pivot_i)) begin
-            negate_pending_q[swept_pivot_i][lane] <= 1'b1;
-          end
-        end
-      end
-      if (row_valid_i && row_transfer_i) begin
-        for (int unsigned lane = 0; lane < Layers; lane++) begin
-          if (row_mask_i[lane]) begin
-            if (row_diag_i) begin
-              negate_pending_q[lane][lane] <= 1'b1;
-            end else begin
-              negate_pending_q[row_index_i][lane] <= 1'b1;
-            end
-          end
+      for (int unsigned row = 0; row < Layers; row++) begin
+        for (int unsigned col = 0; col < Layers; col++) begin
+          negate_pending_q[row][col] <= (square_valid_i && square_transfer_i
+              && (row == col) && (row == int'(square_pivot_i)))
+              || (swept_valid_i && swept_transfer_i && (col == int'(swept_pivot_i))
+              && layers_i[row] && (row > col))
+              || (swept_valid_i && swept_transfer_i && (row == int'(swept_pivot_i))
+              && (col < row))
+              || (row_valid_i && row_transfer_i && row_mask_i[col] && (row_diag_i ? (row == col)
+              : (row == int'(row_index_i))));
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_i) begin
-      for (int unsigned row = 0; row < Layers; row++) begin
-        for (int unsigned col = 0; col <= row; col++) begin
-          for (int unsigned copy = 0; copy < 2; copy++) begin
+    for (int unsigned row = 0; row < Layers; row++) begin
+      for (int unsigned col = 0; col <= row; col++) begin
+        for (int unsigned copy = 0; copy < 2; copy++) begin
+          if (load_i) begin
             x_q[copy][row][col][0] <= XW'(g_i[col][row].re);
             x_q[copy][row][col][1] <= -XW'(g_i[col][row].im);
-          end
-        end
-      end
-    end else begin
-      if (loading_valid_q) begin
-        for (int unsigned row = 0; row < Layers; row++) begin
-          if (layers_i[row]) begin
-            x_q[1][row][row][0] <= x_q[1][row][row][0] - loading_q;
-          end
-        end
-      end
-      if (square_valid_i) begin
-        x_q[square_copy_i][square_pivot_i][square_pivot_i] <= {{XW{1'b0}}, square_i};
-      end
-      if (swept_valid_i) begin
-        for (int unsigned lane = 0; lane < Layers; lane++) begin
-          if (layers_i[lane] && (lane > int'(swept_pivot_i))) begin
-            x_q[swept_copy_i][lane][swept_pivot_i] <= swept_i[lane];
-          end else if (lane < int'(swept_pivot_i)) begin
-            x_q[swept_copy_i][swept_pivot_i][lane] <= conj(swept_i[lane]);
-          end
-        end
-      end
-      if (row_valid_i) begin
-        for (int unsigned lane = 0; lane < Layers; lane++) begin
-          if (row_mask_i[lane]) begin
-            if (row_diag_i) begin
-              x_q[row_copy_i][lane][lane] <= row_i[lane];
-            end else begin
-              x_q[row_copy_i][row_index_i][lane] <= row_i[lane];
+          end else begin
+            if ((copy == 1) && (row == col) && loading_valid_q && layers_i[row]) begin
+              x_q[copy][row][col][0] <= x_q[copy][row][col][0] - loading_q;
             end
-          end
-        end
-      end
-      for (int unsigned row = 0; row < Layers; row++) begin
-        for (int unsigned col = 0; col <= row; col++) begin
-          if (negate_pending_q[row][col]) begin
-            x_q[0][row][col][0] <= sat_x(-(XW + 1)'($signed(x_q[0][row][col][0])));
-            x_q[0][row][col][1] <= sat_x(-(XW + 1)'($signed(x_q[0][row][col][1])));
+            if (square_valid_i && (int'(square_copy_i) == copy) && (row == col)
+                && (row == int'(square_pivot_i))) begin
+              x_q[copy][row][col] <= {{XW{1'b0}}, square_i};
+            end
+            if (swept_valid_i && (int'(swept_copy_i) == copy)) begin
+              if ((col == int'(swept_pivot_i)) && (row > col) && layers_i[row]) begin
+                x_q[copy][row][col] <= swept_i[row];
+              end else if ((row == int'(swept_pivot_i)) && (col < row)) begin
+                x_q[copy][row][col] <= swept_conj[col];
+              end
+            end
+            if (row_valid_i && (int'(row_copy_i) == copy) && row_mask_i[col]
+                && (row_diag_i ? (row == col) : (row == int'(row_index_i)))) begin
+              x_q[copy][row][col] <= row_i[col];
+            end
+            if ((copy == 0) && negate_pending_q[row][col]) begin
+              x_q[copy][row][col][0] <= sat_x(-(XW + 1)'($signed(x_q[copy][row][col][0])));
+              x_q[copy][row][col][1] <= sat_x(-(XW + 1)'($signed(x_q[copy][row][col][1])));
+            end
           end
         end
       end

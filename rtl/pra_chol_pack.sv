@@ -2,14 +2,13 @@
 module pra_chol_pack #(
     parameter int unsigned Layers = 8,
     parameter type fact_t = pra_pkg::pra_fact_t,
-    localparam int unsigned IdxW = (Layers > 1) ? $clog2(Layers) : 1,
-    localparam int unsigned XW = 48
+    localparam int unsigned IdxW = (Layers > 1) ? $clog2(Layers) : 1
 ) (
     input pra_pkg::pra_job_t job_i,
     input logic signed [pra_pkg::ExpW-1:0] exp_i,
     input logic rank_deficient_i,
     input logic [Layers-1:0][IdxW-1:0] perm_i,
-    input logic signed [Layers-1:0][Layers-1:0][1:0][XW-1:0] m_i,  // [depth][depth][im, re]
+    input pra_pkg::pra_cplx_m_t [Layers-1:0][Layers-1:0] m_i,  // [depth][depth], rounded
     input pra_pkg::pra_cplx_l_t [Layers-1:0][Layers-1:0] l_i,
     input logic [Layers-1:0][pra_pkg::MetricW-1:0] bias_i,  // by layer
     input logic [pra_pkg::MetricW-1:0] radius_i,
@@ -19,17 +18,6 @@ module pra_chol_pack #(
 );
 
   import pra_pkg::*;
-
-  localparam logic signed [XW:0] MMax = {{(XW - MW + 2) {1'b0}}, {(MW - 1) {1'b1}}};
-  localparam logic signed [XW:0] MMin = {{(XW - MW + 2) {1'b1}}, {(MW - 1) {1'b0}}};
-
-  function automatic logic signed [MW-1:0] m_out(logic signed [XW-1:0] value);
-    logic signed [XW:0] rounded;
-    rounded = ((XW + 1)'(value) + 49'sd64) >>> 7;
-    if (rounded > MMax) return MMax[MW-1:0];
-    if (rounded < MMin) return MMin[MW-1:0];
-    return rounded[MW-1:0];
-  endfunction
 
   always_comb begin
     fact_o = '0;
@@ -50,8 +38,7 @@ module pra_chol_pack #(
         end
         for (int unsigned col = 0; col < Layers; col++) begin
           if (col < int'(job_i.n_layers)) begin
-            fact_o.m[depth][col].re = m_out(m_i[depth][col][0]);
-            fact_o.m[depth][col].im = m_out(m_i[depth][col][1]);
+            fact_o.m[depth][col] = m_i[depth][col];
           end
         end
       end

@@ -4,29 +4,34 @@ module pra_chol_rows #(
     parameter type tag_t = logic,
     localparam int unsigned XW = 48
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 valid_i,
-    input  logic signed [Lanes-1:0][1:0][XW-1:0] a_i,      // [lane][im, re]
-    input  logic signed [Lanes-1:0][1:0][XW-1:0] b_i,
-    input  logic signed [Lanes-1:0][1:0][XW-1:0] x_i,
-    input  tag_t                                 tag_i,
-    output logic                                 valid_o,
-    output logic signed [Lanes-1:0][1:0][XW-1:0] x_o,
-    output tag_t                                 tag_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  valid_i,
+    input  logic signed [Lanes-1:0][ 1:0][XW-1:0] a_i,       // [lane][im, re]
+    input  logic signed [Lanes-1:0][ 1:0][XW-1:0] b_i,
+    input  logic signed [Lanes-1:0][XW:0]         a_sum_i,   // a.re + a.im
+    input  logic signed [Lanes-1:0][XW:0]         b_diff_i,  // b.re - b.im
+    input  logic                                  square_i,  // a = b, imaginary part kept
+    input  logic signed [Lanes-1:0][ 1:0][XW-1:0] x_i,
+    input  tag_t                                  tag_i,
+    output logic                                  valid_o,
+    output logic signed [Lanes-1:0][ 1:0][XW-1:0] x_o,
+    output tag_t                                  tag_o
 );
 
   localparam int unsigned SumW = 2 * XW + 4;
+  localparam int unsigned PairW = XW + 1;
   localparam logic signed [SumW-1:0] WideMax = {{(SumW - XW + 1) {1'b0}}, {(XW - 1) {1'b1}}};
   localparam logic signed [SumW-1:0] WideMin = {{(SumW - XW + 1) {1'b1}}, {(XW - 1) {1'b0}}};
   // X - rnd(s, 30) is (X 2^30 - s + 2^29 - 1) >> 30
-  localparam logic signed [SumW-1:0] Half = SumW'(536870911);
+  localparam logic [29:0] Half = 30'd536870911;
 
   typedef logic signed [2:0][2:0][33:0] parts_t;  // [a chunk][b chunk]
   typedef logic signed [4:0][SumW-1:0] terms_t;
 
   // CONTROL
   logic [1:0] valid_q;
+  logic [1:0] square_q;
   tag_t tag_q[2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -40,17 +45,19 @@ module pra_chol_rows #(
   always_ff @(posedge clk_i) begin
     tag_q[0] <= tag_i;
     tag_q[1] <= tag_q[0];
+    square_q <= {square_q[0], square_i};
   end
 
   assign valid_o = valid_q[1];
   assign tag_o   = tag_q[1];
 
-  function automatic logic signed [16:0] chunk(logic signed [XW-1:0] value, int unsigned index);
-    if (index == 2) return 17'($signed(value[47:32]));
+  // Two unsigned 16-bit chunks and a signed top chunk of up to 17 bits
+  function automatic logic signed [16:0] chunk(logic signed [PairW-1:0] value, int unsigned index);
+    if (index == 2) return value[48:32];
     return $signed({1'b0, value[16*index+:16]});
   endfunction
 
-  function automatic parts_t partials(logic signed [XW-1:0] a, logic signed [XW-1:0] b);
+  function automatic parts_t partials(logic signed [PairW-1:0] a, logic signed [PairW-1:0] b);
     parts_t result;
     for (int unsigned ac = 0; ac < 3; ac++) begin
       for (int unsigned bc = 0; bc < 3; bc++) begin
@@ -74,52 +81,59 @@ module pra_chol_rows #(
   endfunction
 
   // PARTIAL PRODUCTS
-  // rr and ii make the real part, ir and ri the imaginary part.
+  // Three real products per lane: rr = a.re b.re, ii = a.im b.im and
+  // mixed = (a.re + a.im)(b.re - b.im). The real part of a conj(b) is
+  // rr + ii and the imaginary part is mixed - rr + ii, both exact. The sums
+  // come in registered, because an add in front of the partials would not
+  // fit the cycle.
   parts_t rr_q[Lanes];
   parts_t ii_q[Lanes];
-  parts_t ir_q[Lanes];
-  parts_t ri_q[Lanes];
+  parts_t mixed_q[Lanes];
   logic signed [Lanes-1:0][1:0][XW-1:0] x_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      rr_q[lane] <= partials(a_i[lane][0], b_i[lane][0]);
-      ii_q[lane] <= partials(a_i[lane][1], b_i[lane][1]);
-      ir_q[lane] <= partials(a_i[lane][1], b_i[lane][0]);
-      ri_q[lane] <= partials(a_i[lane][0], b_i[lane][1]);
+      rr_q[lane] <= partials(PairW'($signed(a_i[lane][0])), PairW'($signed(b_i[lane][0])));
+      ii_q[lane] <= partials(PairW'($signed(a_i[lane][1])), PairW'($signed(b_i[lane][1])));
+      mixed_q[lane] <= partials(a_sum_i[lane], b_diff_i[lane]);
     end
     x_q <= x_i;
   end
 
-  // PARTIAL SUMS
-  logic signed [Lanes-1:0][1:0][2:0][SumW-1:0] group_q;
+  // PRODUCTS
+  logic signed [Lanes-1:0][2:0][SumW-1:0] product_q;  // [lane][rr, ii, mixed]
+  logic signed [Lanes-1:0][1:0][  XW-1:0] x_late_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       terms_t rr;
       terms_t ii;
-      terms_t ir;
-      terms_t ri;
+      terms_t mixed;
       rr = terms(rr_q[lane]);
       ii = terms(ii_q[lane]);
-      ir = terms(ir_q[lane]);
-      ri = terms(ri_q[lane]);
-      group_q[lane][0][0] <= (SumW'($signed(x_q[lane][0])) <<< 30) + Half - rr[0] - rr[1] - rr[2];
-      group_q[lane][0][1] <= -(rr[3] + rr[4] + ii[0] + ii[1]);
-      group_q[lane][0][2] <= -(ii[2] + ii[3] + ii[4]);
-      group_q[lane][1][0] <= (SumW'($signed(x_q[lane][1])) <<< 30) + Half - ir[0] - ir[1] - ir[2];
-      group_q[lane][1][1] <= ri[0] + ri[1] - ir[3] - ir[4];
-      group_q[lane][1][2] <= ri[2] + ri[3] + ri[4];
+      mixed = terms(mixed_q[lane]);
+      product_q[lane][0] <= rr[0] + rr[1] + rr[2] + rr[3] + rr[4];
+      product_q[lane][1] <= ii[0] + ii[1] + ii[2] + ii[3] + ii[4];
+      product_q[lane][2] <= mixed[0] + mixed[1] + mixed[2] + mixed[3] + mixed[4];
     end
+    x_late_q <= x_q;
   end
 
   // SUBTRACT AND SATURATE
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       for (int unsigned part = 0; part < 2; part++) begin
+        logic signed [SumW-1:0] base;
         logic signed [SumW-1:0] value;
-        value = ($signed(group_q[lane][part][0]) + $signed(group_q[lane][part][1]) +
-                 $signed(group_q[lane][part][2])) >>> 30;
+        base = SumW'($signed({x_late_q[lane][part], Half}));
+        if (part == 0) begin
+          value = base - product_q[lane][0] - product_q[lane][1];
+        end else if (square_q[1]) begin
+          value = base;
+        end else begin
+          value = base - product_q[lane][2] + product_q[lane][0] - product_q[lane][1];
+        end
+        value = value >>> 30;
         if (value > WideMax) begin
           value = WideMax;
         end else if (value < WideMin) begin

@@ -38,8 +38,8 @@ module pra_chol_subst #(
   import pra_pkg::*;
 
   localparam int unsigned LpW = 33;  // s2.30
-  localparam int unsigned ProdW = XW + LpW + 1;
-  localparam int unsigned AccW = ProdW + 4;
+  localparam int unsigned AccW = XW + LpW + 5;
+  localparam int unsigned TermLanes = (Layers > 1) ? Layers - 1 : 1;
   localparam int unsigned DiagW = YW + 32;
   localparam int unsigned ConstW = 25;
   localparam int unsigned ConvW = LpW + ConstW + 1;
@@ -50,7 +50,7 @@ module pra_chol_subst #(
   localparam logic signed [ConvW-1:0] LMin = {{(ConvW - LW + 1) {1'b1}}, {(LW - 1) {1'b0}}};
   localparam logic [DiagW-1:0] LpMax = {{(DiagW - LpW + 1) {1'b0}}, {(LpW - 1) {1'b1}}};
 
-  typedef logic signed [2:0][1:0][33:0] parts_t;  // [m chunk][l' chunk]
+  typedef logic signed [2:0][1:0][34:0] parts_t;  // [m chunk][l' chunk]
 
   // round(2^24 c) for QPSK to 256-QAM
   function automatic logic [ConstW-1:0] scale_const(pra_qam_e qam);
@@ -62,8 +62,8 @@ module pra_chol_subst #(
     endcase
   endfunction
 
-  function automatic logic signed [16:0] chunk_m(logic signed [XW-1:0] value, int unsigned index);
-    if (index == 2) return 17'($signed(value[47:32]));
+  function automatic logic signed [16:0] chunk_m(logic signed [XW:0] value, int unsigned index);
+    if (index == 2) return value[48:32];
     return $signed({1'b0, value[16*index+:16]});
   endfunction
 
@@ -72,7 +72,13 @@ module pra_chol_subst #(
     return $signed({1'b0, value[15:0]});
   endfunction
 
-  function automatic parts_t partials(logic signed [XW-1:0] m, logic signed [LpW-1:0] l);
+  // The top chunk of a sum of two L' parts has 18 bits
+  function automatic logic signed [17:0] chunk_pair(logic signed [LpW:0] value, int unsigned index);
+    if (index == 1) return value[33:16];
+    return $signed({2'b00, value[15:0]});
+  endfunction
+
+  function automatic parts_t partials(logic signed [XW:0] m, logic signed [LpW-1:0] l);
     parts_t result;
     for (int unsigned mc = 0; mc < 3; mc++) begin
       for (int unsigned lc = 0; lc < 2; lc++) begin
@@ -82,10 +88,20 @@ module pra_chol_subst #(
     return result;
   endfunction
 
-  function automatic logic signed [ProdW-1:0] product(parts_t part);
-    return ((ProdW'($signed(part[1][1])) <<< 32) | ProdW'(part[0][0][31:0])) +
-        ((ProdW'($signed(part[2][1])) <<< 48) | (ProdW'(part[1][0][31:0]) << 16)) +
-        (ProdW'($signed(part[0][1])) <<< 16) + (ProdW'($signed(part[2][0])) <<< 32);
+  function automatic parts_t pair_partials(logic signed [XW:0] m, logic signed [LpW:0] l);
+    parts_t result;
+    for (int unsigned mc = 0; mc < 3; mc++) begin
+      for (int unsigned lc = 0; lc < 2; lc++) begin
+        result[mc][lc] = chunk_m(m, mc) * chunk_pair(l, lc);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic signed [AccW-1:0] product(parts_t part);
+    return ((AccW'($signed(part[1][1])) <<< 32) | AccW'(part[0][0][31:0])) +
+        ((AccW'($signed(part[2][1])) <<< 48) | (AccW'(part[1][0][31:0]) << 16)) +
+        (AccW'($signed(part[0][1])) <<< 16) + (AccW'($signed(part[2][0])) <<< 32);
   endfunction
 
   // L' ROWS
@@ -165,14 +181,21 @@ module pra_chol_subst #(
   end
 
   // TERM PIPELINE
+  // Lane j only ever serves a row below j, so the last lane has no terms. A
+  // complex term takes three real products, rr = m.re l.re, ii = m.im l.im
+  // and mixed = (m.re + m.im)(l.re + l.im), with re = rr - ii and
+  // im = mixed - rr - ii.
   logic [3:0] valid_q;
   logic [2:0] first_q;
   logic [3:0] last_q;
-  logic signed [XW-1:0] m_q[2];
-  logic signed [LpW-1:0] l_q[Layers][2];
-  parts_t part_q[Layers][4];  // [lane][rr, ii, ri, ir]
-  logic signed [ProdW-1:0] prod_q[Layers][4];
-  logic signed [AccW-1:0] acc_q[Layers][2];
+  logic signed [1:0][XW-1:0] m_q;
+  logic signed [XW:0] m_sum_q;
+  logic signed [1:0][LpW-1:0] l_q[TermLanes];
+  logic signed [LpW:0] l_sum_q[TermLanes];
+  parts_t part_q[TermLanes][3];  // [lane][rr, ii, mixed]
+  logic signed [AccW-1:0] prod_q[TermLanes][3];
+  logic signed [AccW-1:0] acc_q[TermLanes][2];
+  logic signed [1:0][XW-1:0] v_q[TermLanes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,41 +207,49 @@ module pra_chol_subst #(
 
   always_ff @(posedge clk_i) begin
     first_q <= {first_q[1:0], term == '0};
-    last_q  <= {last_q[2:0], term == last_term};
+    last_q <= {last_q[2:0], term == last_term};
 
-    m_q[0]  <= mlay_i[layer][term][0];
-    m_q[1]  <= mlay_i[layer][term][1];
-    for (int unsigned lane = 0; lane < Layers; lane++) begin
-      l_q[lane][0] <= (lane <= int'(term)) ? lp_q[term][lane][0] : '0;
-      l_q[lane][1] <= (lane <= int'(term)) ? lp_q[term][lane][1] : '0;
+    m_q <= mlay_i[layer][term];
+    m_sum_q <= (XW + 1)'($signed(
+        mlay_i[layer][term][0]
+    )) + (XW + 1)'($signed(
+        mlay_i[layer][term][1]
+    ));
+    for (int unsigned lane = 0; lane < TermLanes; lane++) begin
+      if (lane <= int'(term)) begin
+        l_q[lane] <= {lp_q[term][lane][1], lp_q[term][lane][0]};
+        l_sum_q[lane] <= (LpW + 1)'(lp_q[term][lane][0]) + (LpW + 1)'(lp_q[term][lane][1]);
+      end else begin
+        l_q[lane] <= '0;
+        l_sum_q[lane] <= '0;
+      end
     end
 
-    for (int unsigned lane = 0; lane < Layers; lane++) begin
-      part_q[lane][0] <= partials(m_q[0], l_q[lane][0]);
-      part_q[lane][1] <= partials(m_q[1], l_q[lane][1]);
-      part_q[lane][2] <= partials(m_q[0], l_q[lane][1]);
-      part_q[lane][3] <= partials(m_q[1], l_q[lane][0]);
+    for (int unsigned lane = 0; lane < TermLanes; lane++) begin
+      part_q[lane][0] <= partials((XW + 1)'($signed(m_q[0])), l_q[lane][0]);
+      part_q[lane][1] <= partials((XW + 1)'($signed(m_q[1])), l_q[lane][1]);
+      part_q[lane][2] <= pair_partials(m_sum_q, l_sum_q[lane]);
     end
 
-    for (int unsigned lane = 0; lane < Layers; lane++) begin
-      for (int unsigned index = 0; index < 4; index++) begin
+    for (int unsigned lane = 0; lane < TermLanes; lane++) begin
+      for (int unsigned index = 0; index < 3; index++) begin
         prod_q[lane][index] <= product(part_q[lane][index]);
       end
     end
 
     if (valid_q[2]) begin
-      for (int unsigned lane = 0; lane < Layers; lane++) begin
+      for (int unsigned lane = 0; lane < TermLanes; lane++) begin
         logic signed [AccW-1:0] base_re;
         logic signed [AccW-1:0] base_im;
         base_re = first_q[2] ? '0 : acc_q[lane][0];
         base_im = first_q[2] ? '0 : acc_q[lane][1];
-        acc_q[lane][0] <= base_re + AccW'(prod_q[lane][0]) - AccW'(prod_q[lane][1]);
-        acc_q[lane][1] <= base_im + AccW'(prod_q[lane][2]) + AccW'(prod_q[lane][3]);
+        acc_q[lane][0] <= base_re + prod_q[lane][0] - prod_q[lane][1];
+        acc_q[lane][1] <= base_im + prod_q[lane][2] - prod_q[lane][0] - prod_q[lane][1];
       end
     end
 
     if (valid_q[3] && last_q[3]) begin
-      for (int unsigned lane = 0; lane < Layers; lane++) begin
+      for (int unsigned lane = 0; lane < TermLanes; lane++) begin
         for (int unsigned part = 0; part < 2; part++) begin
           logic signed [AccW-1:0] rounded;
           rounded = (acc_q[lane][part] + (AccW'(1) <<< 29)) >>> 30;
@@ -227,9 +258,16 @@ module pra_chol_subst #(
           end else if (rounded < WideMin) begin
             rounded = WideMin;
           end
-          v_o[lane][part] <= rounded[XW-1:0];
+          v_q[lane][part] <= rounded[XW-1:0];
         end
       end
+    end
+  end
+
+  always_comb begin
+    v_o = '0;
+    for (int unsigned lane = 0; lane < TermLanes; lane++) begin
+      v_o[lane] = v_q[lane];
     end
   end
 

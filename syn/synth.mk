@@ -4,7 +4,7 @@
 # syn/wrappers/<unit>_reduced.sv.
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_UNITS ?= pra_ingress pra_gram pra_chol pra_chol_pivot pra_chol_column pra_chol_matrix \
-	pra_chol_subst pra_chol_scalars pra_whiten pra_ctx_store pra_rob pra_asort pra_extend \
+	pra_chol_subst pra_chol_rows pra_chol_scalars pra_whiten pra_ctx_store pra_rob pra_asort pra_extend \
 	pra_llr pra_llr_table pra_llr_scale pra_engine pra_inline
 SYNTH_CORES ?= 4
 SYNTH_DIR := $(abspath $(BUILD))/synth
@@ -18,7 +18,7 @@ SYNTH_BLACKBOXES_pra_inline := pra_engine pra_chol
 # pra_chol and pra_llr did not finish within an hour as one flat run, so
 # their large blocks are synthesized one by one (make synth UNIT=<block>)
 SYNTH_BLACKBOXES_pra_chol := pra_chol_pivot pra_chol_column pra_chol_matrix pra_chol_subst \
-	pra_chol_scalars
+	pra_chol_rows pra_chol_scalars
 SYNTH_BLACKBOXES_pra_llr := pra_llr_table pra_llr_scale
 
 # Units reported by submodule keep their hierarchy in the netlist
