@@ -351,8 +351,22 @@ Pipeline
 
 The datapath is a few pipelined units under a static schedule, and the
 arithmetic above does not depend on its timing. Every product is split into
-partial products of at most 17 by 17 bits, each partial product has a register
-behind it, and a stage adds at most four terms plus a rounding constant.
+partial products of at most 17 by 17 bits (17 by 18 for the mixed product of
+the substitution), and each partial product has a register behind it. A
+stage adds at most five terms plus a rounding constant.
+
+A complex product in the row lanes and in the substitution takes three real
+products instead of four. For a conj(b) in the row lanes these are
+rr = a.re b.re, ii = a.im b.im and the mixed product
+(a.re + a.im)(b.re - b.im), and the imaginary part is the mixed product
+minus rr plus ii. For m l in the substitution the mixed product is
+(m.re + m.im)(l.re + l.im), and the imaginary part is the mixed product minus
+rr and ii. The products are exact, so the results are the same as with four
+products. The operand sums are formed a cycle ahead in registers (``u``
+minus its imaginary part for every lane, and the sum of the pivot row as it
+is latched), because an add in front of the partial products would not fit
+the cycle. The diagonal tap needs no mixed product, because its imaginary
+part is kept.
 
 .. list-table::
    :header-rows: 1
@@ -379,13 +393,15 @@ behind it, and a stage adds at most four terms plus a rounding constant.
    * - row lanes
      - ``pra_chol_rows``
      - 3
-     - 8 complex products, then three partial sums that already hold X 2^30
-       and the rounding, then the final sum, shift and saturation
+     - 8 complex products of three real products each, then the sum of each
+       real product, then X 2^30 with the rounding minus the products, shift
+       and saturation
    * - substitution
      - ``pra_chol_subst``
      - 4 per term, then 1
-     - operands, partial products, the four real products and the
-       accumulators, then rnd(acc, 30) with saturation
+     - operands with their sums, partial products, the three real products
+       and the accumulators, then rnd(acc, 30) with saturation. Seven lanes,
+       because lane j only serves rows below j.
    * - conversion to L
      - ``pra_chol_subst``
      - 3
@@ -443,9 +459,13 @@ step earlier. At the last depth the scale lanes take the substitution row and
 the last column of M together at cycle 12, L is converted at cycles 15 to 17,
 and the result enters the output register at cycle 18 if the output is free.
 
+Row t of M in depth order is copied from the row of its pivot layer at cycle
+17 of depth t and rounded to the output format as it is copied. Its later
+columns are written as zero, which is what the pivot layer holds by then.
+
 The unit holds 5 products in the Newton steps, 1 for the square of the root,
-16 wide products in the scale lanes, 32 in the row lanes, 32 in the
-substitution, 16 in the conversion and 5 in the group scalars, which is 107.
+16 wide products in the scale lanes, 24 in the row lanes, 21 in the
+substitution, 16 in the conversion and 5 in the group scalars, which is 88.
 
 Latency
 ~~~~~~~
