@@ -322,30 +322,33 @@ module pra_gram #(
   end
 
   // EXPONENT
-  logic [LoadW-1:0] diag_max;
-  logic [LoadW-1:0] diag_max_q;
+  // The leading one is taken from the OR of the positive diagonal entries
+  // rather than from their maximum. It is the same bit, and the OR needs no
+  // chain of eight 42-bit comparisons.
+  logic [LoadW-1:0] diag_or;
+  logic [LoadW-1:0] diag_or_q;
   logic [LeadW-2:0] lead_pair;  // leading one index / 2
   logic signed [ExpW-1:0] exp_q;
   logic max_done_q;
   logic exp_done_q;
 
   always_comb begin
-    diag_max = '0;
+    diag_or = '0;
     for (int unsigned row = 0; row < Layers; row++) begin
-      if (load_q[row][row].re > $signed(diag_max)) begin
-        diag_max = load_q[row][row].re;
+      if (!load_q[row][row].re[LoadW-1]) begin
+        diag_or = diag_or | load_q[row][row].re;
       end
     end
     lead_pair = '0;
     for (int unsigned bit_index = 0; bit_index < LoadW; bit_index++) begin
-      if (diag_max_q[bit_index]) begin
+      if (diag_or_q[bit_index]) begin
         lead_pair = (LeadW - 1)'(bit_index >> 1);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    diag_max_q <= diag_max;
+    diag_or_q <= diag_or;
     exp_q <= ExpW'(30 - 2 * int'(lead_pair));
   end
 
