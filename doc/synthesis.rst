@@ -90,6 +90,36 @@ fakeram macros drive X on an idle cycle.
      - 32 x 386
      - ``fakeregfile_32x46``
      - 9
+   * - channel store
+     - ``pra_precode``
+     - 48 x 1024
+     - ``fakeregfile_64x64``
+     - 16
+   * - symbol store
+     - ``pra_precode``
+     - 48 x 256
+     - ``fakeregfile_64x64``
+     - 4
+   * - factor store
+     - ``pra_precode``
+     - 3 x 4096
+     - ``fakeregfile_32x46``
+     - 90
+   * - weight buffers (two)
+     - ``pra_precode``
+     - 16 x 1152
+     - ``fakeregfile_32x46``
+     - 26
+   * - B store
+     - ``pra_precode_form``
+     - 16 x 1152
+     - ``fakeregfile_32x46``
+     - 26
+   * - read buffer
+     - ``pra_dma``
+     - 128 x 512
+     - ``fakeregfile_128x64``
+     - 8
 
 The full build has 256 sorter banks, so 1,024 ``fakeram_64x22`` macros.
 
@@ -144,6 +174,12 @@ size for every black box.
      - 1 each
    * - ``pra_llr``
      - ``pra_llr_table``, ``pra_llr_scale``
+     - 1 each
+   * - ``pra_whiten``
+     - ``pra_ctx_store``, ``pra_whiten_mac``
+     - 1 each
+   * - ``pra_precode``
+     - ``pra_precode_form``, ``pra_precode_apply``
      - 1 each
 
 ``pra_extend`` and ``pra_asort`` keep their hierarchy above the platform's
@@ -236,10 +272,17 @@ the macros.
      - 1,036.0
      - 25.3
      - ``make synth UNIT=pra_engine``
+   * - ``pra_dma``
+     - 33,309
+     - 6,977
+     - 699.0
+     - 976.4
+     - -30.0
+     - ``make synth UNIT=pra_dma``
 
 Every run above passes the removal check at the reset pins at the fast
-corner (6.2 ps for ``pra_asort`` and ``pra_engine``, 15.1 ps for the
-others).
+corner (6.2 ps for ``pra_asort``, ``pra_engine`` and ``pra_dma``, 15.1 ps
+for the others).
 
 The area of ``pra_asort`` splits into 2,377.5 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
@@ -251,42 +294,16 @@ no area. An engine adds 4 ``pra_extend``, 32 ``pra_asort`` (609,312 cells and
 91,200 square micrometres) and one ``pra_llr``, and the first and last of
 these have no result yet, so we give no engine total.
 
-Two units were run with the flow as it was before the macro mapping, with
-every array above 4,096 bits mocked (cut to one row). Their figures time the
-logic around the arrays but leave the arrays out of the area.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - area
-     - setup slack
-     - hold slack
-     - make target
-   * - ``pra_dma``
-     - 36,730
-     - 5,362
-     - 715.4
-     - 12.5
-     - ``make synth UNIT=pra_dma``
-   * - ``pra_pc`` (PC block of 19 stages)
-     - 95,060
-     - 12,403
-     - -176.8
-     - not reported
-     - ``make synth UNIT=pra_pc``
-
-``pra_dma`` is read through ``rtl/pra_lookaside.f``. Its worst setup path
-runs from the B response at ``axi_rsp_i`` through the write unit's event
-logic to ``events_o``, which is combinational, and its read buffer
-(128 x 512 bits) was mocked. The worst path of ``pra_pc`` starts at the input
-``token_room_i[1]`` after its 666 ps input delay and runs through the dealer
-and the ``advance`` enable down a ``MAJx2`` carry chain into
-``u_cordic.x_q[3]``. It is the input-to-register path of the earlier
-``pra_extend`` run, and the report gives only the worst path of each group,
-so the register-to-register slack of the PC block's stages S5, S16 and S17
-is not known. Neither unit has been run again with the macros.
+``pra_pc`` (the PC block of 19 stages) was run only with the flow as it was
+before the macro mapping, with every array above 4,096 bits mocked (cut to
+one row). It had 95,060 cells, 12,403 square micrometres and -176.8 ps of
+setup slack (``make synth UNIT=pra_pc``), and hold was not reported. Its
+worst path starts at the input ``token_room_i[1]`` after its 666 ps input
+delay and runs through the dealer and the ``advance`` enable down a
+``MAJx2`` carry chain into ``u_cordic.x_q[3]``. It is the input-to-register
+path of the earlier ``pra_extend`` run, and the report gives only the worst
+path of each group, so the register-to-register slack of the PC block's
+stages S5, S16 and S17 is not known.
 
 Paths
 -----
@@ -298,6 +315,17 @@ Paths
   boxes are not timed in this run.
 * The worst hold path (25.3 ps) runs from the input ``ctx_rsp_i`` to
   ``u_ctrl.qam_q`` of stage 0.
+
+``pra_dma`` (read through ``rtl/pra_lookaside.f``):
+
+* The worst setup path (699.0 ps) runs from the B handshake
+  (``axi_rsp_i[521]``, ``bvalid``) through the write unit's event logic to
+  ``events_o``, which is combinational. The worst register-to-register path
+  (976.4 ps) runs from the read pointer of the beat pairing,
+  ``u_pair.read_ptr_q``, to the count of free buffer entries,
+  ``u_read.free_q``.
+* Hold fails by 30.0 ps at all 512 write data pins of the read buffer, which
+  take the R data straight from ``axi_rsp_i`` (see below).
 
 ``pra_ingress``:
 
@@ -323,13 +351,7 @@ Paths
   ``latency_q``. The worst register-to-register path (527.6 ps) runs from
   ``release_ptr_q`` to ``count_q``.
 * Hold fails by 30.0 ps at the write address of the bank macros, which are
-  driven straight from ``wr_rec_i``. The fakeregfile Liberty gives a flat
-  hold time of 50 ps, which is more than the 20 ps minimum input delay and
-  more than the fast-corner clock-to-output delay of a flop (about 32 ps).
-  The hold repair of the flow after clock tree synthesis is expected to
-  add the delay. The same holds for every fakeregfile input driven straight
-  from a flop, which we have not timed yet in ``pra_gram`` and
-  ``pra_whiten``.
+  driven straight from ``wr_rec_i`` (see below).
 
 ``pra_asort``:
 
@@ -356,6 +378,36 @@ Paths
   choice (key comparison, selection and the multiplexers into the Newton
   steps) among them. The worst is inside the Newton steps, from
   ``newton_square_q`` to ``u_newton.b0_q``.
+
+Hold at the macro pins
+----------------------
+
+The fakeram and fakeregfile Liberty files give every input pin of a macro
+(addresses, data, enables and mask) a flat hold time of 50 ps, whatever the
+slews. At the fast corner a flop switches about 32 ps after the clock, and an
+input port has a minimum delay of 20 ps, so a macro pin driven straight from
+a flop or a port fails hold by 18 to 30 ps on the ideal clock. Any gate on
+the path reduces the failure, and most macro pins have at least an address
+sum or a write enable in front of them.
+
+We leave these paths to the flow and change no RTL for them:
+
+* The flow's CTS step (``cts.tcl``) runs ``repair_timing`` after clock tree
+  synthesis and detailed placement unless ``SKIP_CTS_REPAIR_TIMING`` is set,
+  and the global route step runs it again with the routing parasitics.
+* Without ``-setup`` or ``-hold``, ``repair_timing`` repairs both (we read
+  this in ``info body repair_timing`` of the installed OpenROAD). Hold repair
+  takes every endpoint with a hold check, and the ``hold_rising`` arcs of
+  the macro pins are such checks, so buffers are inserted in front of them up
+  to ``HOLD_SLACK_MARGIN``.
+* ``syn/orfs/config.mk`` sets neither variable, so the defaults (repair on,
+  margin 0) apply.
+
+Note that the clock tree also moves these figures, because the clock pins of
+the macros and of the flops get different insertion delays. The cost is a few
+buffers on each failing bit, which matters on the 1,024-bit write data of the
+channel and sample buffers if those fail. We have read the flow scripts but
+not run CTS on any unit, so the repair has not been seen in a run.
 
 RTL changes for timing
 ----------------------
