@@ -559,6 +559,10 @@ int Bench::run() {
       fail(text);
     }
   }
+  if (dl_scoreboard_.saturated() < options_.min_rails) {
+    fail(std::to_string(dl_scoreboard_.saturated()) + " downlink samples at the rails, fewer than " +
+         std::to_string(options_.min_rails));
+  }
   if (!options_.dump_dl.empty()) write_downlink_dump();
 
   if (!options_.dump.empty()) {
@@ -570,6 +574,10 @@ int Bench::run() {
 
   for (const std::string& problem : bound_.problems()) fail("latency bound: " + problem);
   if (scoreboard_.records() > 0 && bound_.checked() == 0) fail("latency bound: no ROB write was seen");
+  if (bound_.overlaps() < options_.require_overlap) {
+    fail("groups started with older vectors on every engine " + std::to_string(bound_.overlaps()) +
+         " times, fewer than " + std::to_string(options_.require_overlap));
+  }
   if (stages_full_ < options_.require_full) {
     fail("engines reached their stage limit " + std::to_string(stages_full_) + " times, fewer than " +
          std::to_string(options_.require_full));
@@ -578,6 +586,7 @@ int Bench::run() {
   report(phases - 1);
   report_downlink(phases - 1);
   std::printf("\nstage limit of %d vectors reached %ld times over the engines\n", kStageLimit, stages_full_);
+  std::printf("groups started with older vectors in flight on every engine: %ld\n", bound_.overlaps());
   std::printf("latency bound: %ld vectors checked, largest latency %ld cycles, largest latency / bound %.3f\n",
               bound_.checked(), bound_.largest_latency(), bound_.largest_ratio());
   std::printf("               %ld vectors of up to four layers with a longer one reserved behind them,\n"

@@ -69,6 +69,18 @@ void LatencyBound::allocate(int engine, const EnginePorts& port, long cycle) {
   for (const Entry& other : entries_[engine]) {
     if (!other.written) entry.older += other.own;
   }
+
+  // A new group counts when every engine still holds a vector of an older one
+  if (entry.plan > newest_plan_) {
+    newest_plan_ = entry.plan;
+    bool everywhere = true;
+    for (const auto& list : entries_) {
+      everywhere = everywhere && std::any_of(list.begin(), list.end(), [&](const Entry& other) {
+                     return !other.written && other.plan >= 0 && other.plan < entry.plan;
+                   });
+    }
+    overlaps_ += everywhere;
+  }
   entries_[engine].push_back(entry);
 }
 

@@ -24,6 +24,7 @@ class LatencyBound {
   long overtaken() const { return overtaken_; }
   long over_without_rule() const { return over_without_rule_; }
   long largest_latency() const { return largest_latency_; }
+  long overlaps() const { return overlaps_; }
   double largest_ratio() const { return largest_ratio_; }
   const std::vector<std::string>& problems() const { return problems_; }
 
@@ -53,6 +54,8 @@ class LatencyBound {
   long overtaken_ = 0;  // short vectors with a longer one reserved in their window
   long over_without_rule_ = 0;  // vectors only the longer-vector rule keeps within bound
   long largest_latency_ = 0;
+  int newest_plan_ = -1;
+  long overlaps_ = 0;  // groups whose first vector met older vectors on every engine
   double largest_ratio_ = 0.0;
   std::vector<std::string> problems_;
 };

@@ -16,9 +16,11 @@ namespace top {
                "               [--drop-tlast] [--spurious-tlast channel|sample] [--seq-gap] [--stale-group]\n"
                "               [--reset-mid] [--rank-deficient] [--all-fail] [--agree] [--noise-free]\n"
                "               [--slow-group] [--require-throughput] [--require-full N] [--watchdog N]\n"
+               "               [--require-overlap N]\n"
                "               [--dump FILE]\n"
                "               [--dl | --mix] [--tx N] [--cond C] [--dl-backpressure P] [--unit-symbols]\n"
-               "               [--example-channel] [--min-sqnr DB] [--check-precoded] [--dump-dl FILE]\n");
+               "               [--example-channel] [--min-sqnr DB] [--check-precoded] [--dump-dl FILE]\n"
+               "               [--symbol-scale S] [--min-rails N]\n");
   std::exit(2);
 }
 
@@ -95,6 +97,10 @@ bool parse_flag(Options& options, const std::string& flag, const std::function<s
     options.example_channel = true;
   } else if (flag == "--min-sqnr") {
     options.min_sqnr = std::atof(value().c_str());
+  } else if (flag == "--symbol-scale") {
+    options.symbol_scale = std::atof(value().c_str());
+  } else if (flag == "--min-rails") {
+    options.min_rails = std::atol(value().c_str());
   } else if (flag == "--check-precoded") {
     options.check_precoded = true;
   } else if (flag == "--dump-dl") {
@@ -170,6 +176,8 @@ bool parse_flag(Options& options, const std::string& flag, const std::function<s
     options.require_throughput = true;
   } else if (flag == "--require-full") {
     options.require_full = std::atoi(value().c_str());
+  } else if (flag == "--require-overlap") {
+    options.require_overlap = std::atoi(value().c_str());
   } else if (flag == "--watchdog") {
     options.watchdog = std::atol(value().c_str());
   } else if (flag == "--dump") {
@@ -215,6 +223,11 @@ void check_options(Options& options) {
   if ((options.unit_symbols || options.example_channel || options.min_sqnr >= 0.0 || !options.dump_dl.empty()) && !options.dl && !options.mix) {
     usage("--unit-symbols, --example-channel, --min-sqnr and --dump-dl need --dl or --mix");
   }
+  if ((options.symbol_scale != 0.0 || options.min_rails != 0) && !options.dl && !options.mix) {
+    usage("--symbol-scale and --min-rails need --dl or --mix");
+  }
+  if (options.symbol_scale < 0.0 || options.symbol_scale > 2.0) usage("--symbol-scale must lie in (0, 2]");
+  if (options.min_rails < 0) usage("--min-rails must not be negative");
   for (int k : options.k_list) {
     if (k < 1 || k > pra::kMaxK) usage("--k must be 1 to 64");
   }

@@ -60,11 +60,14 @@ struct Options {
   bool unit_symbols = false;
   bool example_channel = false;  // h proportional to [1, j] on every downlink group
   double min_sqnr = -1.0;   // dB, checked when not negative
+  double symbol_scale = 0.0;  // downlink symbol scale, 0 for the default rule
+  long min_rails = 0;       // output samples that must reach the rails
   bool check_precoded = false;
   std::string dump_dl;      // JSON lines of the downlink groups and output samples
 
   bool require_throughput = false;
   int require_full = 0;   // times the engines must reach their stage limit
+  int require_overlap = 0;  // groups that must start with older vectors on every engine
   long watchdog = 20000;  // cycles without progress
   int show = 5;           // mismatches printed as cases
   std::string dump;       // JSON lines of the contexts seen at the engines

@@ -88,6 +88,7 @@ Stimulus::Stimulus(const Options& options) : options_(options) {
   dl_n0_raw_ = static_cast<uint32_t>(
       std::clamp(std::round(n0 * dl_scale_ * dl_scale_ * 4294967296.0), 1.0, 4294967295.0));
   symbol_scale_ = std::min(0.5, 0.125 * std::sqrt(static_cast<double>(options.tx) / options.layers));
+  if (options.symbol_scale > 0.0) symbol_scale_ = options.symbol_scale;
 
   std::mt19937_64 rng(options.seed * 0x9e3779b97f4a7c15ull + 1);
   const int groups = static_cast<int>((options.vectors + options.group - 1) / options.group);
