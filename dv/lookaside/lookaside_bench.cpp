@@ -30,6 +30,12 @@ std::string hex(uint64_t value) {
   return text;
 }
 
+// Errors that abort the job and set BUS_ERROR in its status word
+bool aborts(const Descriptor& descriptor) {
+  return descriptor.injected && (descriptor.error == BusError::kColumns || descriptor.error == BusError::kSamples ||
+                                 descriptor.error == BusError::kWrite);
+}
+
 uint32_t status_word(int cause, bool bus_error, int records, int seq) {
   return (static_cast<uint32_t>(cause) << PRA_DSTAT_CAUSE_SHIFT) | (bus_error ? PRA_DSTAT_BUS_ERROR : 0u) |
          (static_cast<uint32_t>(records) << PRA_DSTAT_RECORDS_SHIFT) |
@@ -57,7 +63,8 @@ void Bench::fail(const std::string& text) {
 // LAYOUT
 // Good descriptors follow the stimulus plans of each phase. Refused ones are
 // placed after the first, third and fifth good one of the last phase, and
-// the bus error goes to the good descriptor in the middle of that phase.
+// the bus error goes to the good descriptor in the middle of that phase
+// unless --bus-errors draws the errors.
 void Bench::plan_descriptors() {
   const top::Options& stimulus = options_.stimulus;
   const int blocks = (stimulus.rx + top::kLanes - 1) / top::kLanes;
@@ -77,7 +84,8 @@ void Bench::plan_descriptors() {
       const size_t bad = position / 2;
       if (last && position % 2 == 0 && bad < options_.bad.size()) order.push_back(-1 - static_cast<int>(bad));
     }
-    const int error_plan = last && options_.bus_error != BusError::kNone ? plans[plans.size() / 2] : -1;
+    const bool fixed_error = last && options_.bus_errors == 0 && options_.bus_error != BusError::kNone;
+    const int error_plan = fixed_error ? plans[plans.size() / 2] : -1;
 
     int slot = 0;
     for (int entry : order) {
@@ -147,6 +155,7 @@ void Bench::plan_descriptors() {
 
       if (entry >= 0 && entry == error_plan) {
         descriptor.error = options_.bus_error;
+        descriptor.error_response = options_.stimulus.seed % 2 ? kSlvErr : kDecErr;
         switch (options_.bus_error) {
           case BusError::kColumns:
             descriptor.error_address = descriptor.h_addr + 64ull * (rng_() % descriptor.h_words);
@@ -160,6 +169,8 @@ void Bench::plan_descriptors() {
           case BusError::kWrite:
             descriptor.error_address = descriptor.llr_addr + 64ull * (rng_() % descriptor.records);
             break;
+          case BusError::kDescriptor:
+          case BusError::kStatus:
           case BusError::kNone:
             break;
         }
@@ -175,11 +186,72 @@ void Bench::plan_descriptors() {
       add_region(descriptor.status_addr, 64, Kind::kStatus, descriptor.index);
       descriptors_.push_back(descriptor);
       fill_buffers(descriptors_.back());
+      descriptors_.back().old_status = memory_.read32(descriptor.status_addr);
     }
+  }
+
+  if (options_.bus_errors > 0) {
+    std::vector<int> good;
+    for (const Descriptor& descriptor : descriptors_) {
+      if (descriptor.phase == phases - 1 && descriptor.plan >= 0) good.push_back(descriptor.index);
+    }
+    draw_errors(good);
   }
 
   ring_base_ = kRingBase + 64ull * (rng_() % 64);
   add_region(ring_base_, 64ull * options_.ring, Kind::kRing, -1);
+}
+
+// Each error takes its own good descriptor of the last batch. A read error
+// falls on the first, the last or a random beat of a drawn burst of its part,
+// which is fixed when that burst is issued, and a write error on the first,
+// the last or a random record. The draws use their own generator, so the
+// rest of the stimulus does not change with them.
+void Bench::draw_errors(const std::vector<int>& good) {
+  std::mt19937_64 draw(options_.stimulus.seed * 0x9e3779b97f4a7c15ull + 17);
+  std::vector<int> order = good;
+  std::shuffle(order.begin(), order.end(), draw);
+  const BusError kinds[] = {BusError::kColumns, BusError::kSamples, BusError::kWrite, BusError::kDescriptor,
+                            BusError::kStatus};
+  const int count = std::min<int>(options_.bus_errors, static_cast<int>(order.size()));
+
+  for (int error = 0; error < count; ++error) {
+    Descriptor& descriptor = descriptors_[order[error]];
+    descriptor.error = options_.bus_error_given ? options_.bus_error : kinds[draw() % 5];
+    descriptor.error_response = draw() % 2 ? kSlvErr : kDecErr;
+    descriptor.error_beat = static_cast<int>(draw() % 3);
+    switch (descriptor.error) {
+      case BusError::kColumns:
+        descriptor.error_burst = static_cast<int>(draw() % ((descriptor.h_words + 3) / 4));
+        break;
+      case BusError::kSamples:
+        descriptor.error_burst = static_cast<int>(draw() % ((descriptor.y_words + 3) / 4));
+        break;
+      case BusError::kWrite: {
+        const int last = descriptor.records - 1;
+        const int records[] = {0, last, static_cast<int>(draw() % descriptor.records)};
+        descriptor.error_address = descriptor.llr_addr + 64ull * records[descriptor.error_beat];
+        break;
+      }
+      case BusError::kDescriptor:
+      case BusError::kStatus:
+      case BusError::kNone:
+        break;
+    }
+    if (descriptor.error_beat == 2) descriptor.error_beat = 2 + static_cast<int>(draw() % 4);
+  }
+}
+
+void Bench::place_read_error(Descriptor& descriptor, uint64_t address, int beats, bool part_end) {
+  if (descriptor.error_burst < 0 || descriptor.error_address != 0) return;
+  if (descriptor.bursts_seen++ != descriptor.error_burst && !part_end) return;
+  const int beat = descriptor.error_beat == 0 ? 0 : descriptor.error_beat == 1 ? beats - 1 : (descriptor.error_beat - 2) % beats;
+  descriptor.error_address = address + 64ull * beat;
+  if (descriptor.error == BusError::kSamples) {
+    const int blocks = (options_.stimulus.rx + top::kLanes - 1) / top::kLanes;
+    const int word = static_cast<int>((descriptor.error_address - descriptor.y_addr) / 64);
+    descriptor.max_delivered = word / (blocks * kWordsPerBeat);
+  }
 }
 
 void Bench::add_region(uint64_t start, uint64_t bytes, Kind kind, int descriptor) {
@@ -280,6 +352,8 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
       fail("read for " + name + " after the reset");
     } else if (descriptor.plan < 0) {
       fail("data read for refused " + name + " (" + descriptor.fault + ")");
+    } else if (descriptor.skipped) {
+      fail("data read for " + name + ", whose descriptor read failed");
     } else if (!descriptor.fetched) {
       fail("data read for " + name + " before its descriptor was read");
     } else if (descriptor.error_cycle >= 0 && first_valid > descriptor.error_cycle + kReactCycles) {
@@ -288,6 +362,13 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
     if (beat > 0 || descriptor.plan < 0 || descriptor.dead || region->kind == Kind::kLlr ||
         region->kind == Kind::kStatus) {
       continue;
+    }
+
+    const bool channel = region->kind == Kind::kChannel;
+    if ((channel && descriptor.error == BusError::kColumns) || (!channel && descriptor.error == BusError::kSamples)) {
+      const uint64_t part_end = channel ? descriptor.h_addr + 64ull * descriptor.h_words
+                                        : descriptor.y_addr + 64ull * descriptor.y_words;
+      place_read_error(descriptor, word, beats, word + 64ull * beats >= part_end);
     }
 
     // Channel part, then sample part, each in address order, job after job
@@ -307,12 +388,21 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
 int Bench::read_response(uint64_t address) {
   uint64_t start = 0;
   const Region* region = find(address, &start);
+  if (region != nullptr && region->kind == Kind::kRing) {
+    const int owner = slot_owner_[(address - start) / 64];
+    if (owner < 0) return kOkay;
+    Descriptor& descriptor = descriptors_[owner];
+    if (descriptor.error != BusError::kDescriptor || descriptor.injected) return kOkay;
+    descriptor.injected = true;
+    descriptor.error_address = address;
+    return descriptor.error_response;
+  }
   if (region == nullptr || region->descriptor < 0) return kOkay;
   Descriptor& descriptor = descriptors_[region->descriptor];
   if (descriptor.injected || descriptor.error_address != address) return kOkay;
   if (descriptor.error != BusError::kColumns && descriptor.error != BusError::kSamples) return kOkay;
   descriptor.injected = true;
-  return options_.stimulus.seed % 2 ? kSlvErr : kDecErr;
+  return descriptor.error_response;
 }
 
 void Bench::read_beat(uint64_t address, int response, bool last) {
@@ -321,6 +411,18 @@ void Bench::read_beat(uint64_t address, int response, bool last) {
   const Region* region = find(address, &start);
   if (last && region != nullptr && region->kind == Kind::kRing) --descriptor_reads_;
   if (last && (region == nullptr || region->kind != Kind::kRing)) --data_reads_;
+
+  // A failed descriptor read skips the descriptor, which then has no status write
+  if (region != nullptr && region->kind == Kind::kRing && response != kOkay) {
+    const int owner = slot_owner_[(address - start) / 64];
+    if (owner < 0) return;
+    Descriptor& descriptor = descriptors_[owner];
+    descriptor.skipped = true;
+    descriptor.status_issued = true;
+    descriptor.status_done = true;
+    descriptor.error_cycle = dut_.cycle();
+    return;
+  }
   if (region == nullptr || region->descriptor < 0) return;
   Descriptor& descriptor = descriptors_[region->descriptor];
   const int word = static_cast<int>((address - start) / 64);
@@ -346,6 +448,7 @@ void Bench::write_burst(uint64_t address, int beats, long first_valid) {
   if (region->kind == Kind::kLlr) {
     const int record = static_cast<int>((address - descriptor.llr_addr) / 64);
     if (descriptor.plan < 0) fail("LLR write for refused " + name);
+    if (descriptor.skipped) fail("LLR write for " + name + ", whose descriptor read failed");
     if (record != descriptor.next_record) {
       fail("LLR record " + std::to_string(record) + " of " + name + " written where record " +
            std::to_string(descriptor.next_record) + " was due");
@@ -360,6 +463,7 @@ void Bench::write_burst(uint64_t address, int beats, long first_valid) {
 
   // Status word, in ring order
   if (address != descriptor.status_addr) fail("status write at " + hex(address) + " for " + name);
+  if (descriptor.skipped) fail("status written for " + name + ", whose descriptor read failed");
   for (int index : phase_descriptors_) {
     if (index >= descriptor.index) break;
     if (!descriptors_[index].status_issued) fail("status of " + name + " written before that of descriptor " + std::to_string(index));
@@ -413,7 +517,7 @@ void Bench::write_beat(uint64_t address, const Beat& data, uint64_t strobe) {
   if (region->kind != Kind::kStatus) return;
   if (strobe != 0xF) fail("status WSTRB " + hex(strobe) + " for " + name);
   const uint32_t value = data[0] | (data[1] << 8) | (data[2] << 16) | (static_cast<uint32_t>(data[3]) << 24);
-  const bool bus_error = descriptor.injected;
+  const bool bus_error = aborts(descriptor);
   const int records = descriptor.plan >= 0 ? descriptor.records_okay : 0;
   const uint32_t expected = status_word(descriptor.cause, bus_error, records, descriptor.seq);
   if (value != expected) {
@@ -427,11 +531,19 @@ void Bench::write_beat(uint64_t address, const Beat& data, uint64_t strobe) {
 int Bench::write_response(uint64_t address) {
   uint64_t start = 0;
   const Region* region = find(address, &start);
-  if (region == nullptr || region->descriptor < 0 || region->kind != Kind::kLlr) return kOkay;
+  if (region == nullptr || region->descriptor < 0) return kOkay;
   Descriptor& descriptor = descriptors_[region->descriptor];
-  if (descriptor.error != BusError::kWrite || descriptor.injected || descriptor.error_address != address) return kOkay;
+  if (descriptor.injected) return kOkay;
+  if (region->kind == Kind::kStatus && descriptor.error == BusError::kStatus && address == descriptor.status_addr) {
+    descriptor.injected = true;
+    descriptor.error_address = address;
+    return descriptor.error_response;
+  }
+  if (region->kind != Kind::kLlr || descriptor.error != BusError::kWrite || descriptor.error_address != address) {
+    return kOkay;
+  }
   descriptor.injected = true;
-  return options_.stimulus.seed % 2 ? kSlvErr : kDecErr;
+  return descriptor.error_response;
 }
 
 void Bench::write_done(uint64_t address, int response) {
@@ -684,6 +796,8 @@ void Bench::check_registers() {
   top::StatTotals expected;
   int refused = 0;
   int errors = 0;
+  int desc_errors = 0;
+  int skipped = 0;
   for (int index : phase_descriptors_) {
     const Descriptor& descriptor = descriptors_[index];
     if (descriptor.plan < 0) {
@@ -692,13 +806,18 @@ void Bench::check_registers() {
     }
     const top::GroupPlan& plan = stimulus_.plans()[descriptor.plan];
     errors += descriptor.injected;
-    if (!descriptor.injected || descriptor.error == BusError::kWrite) {
-      top::add_totals(expected, plan, plan.re_count);
-    } else if (descriptor.error == BusError::kSamples) {
+    desc_errors += aborts(descriptor) || descriptor.skipped;
+    skipped += descriptor.skipped;
+    if (descriptor.error != BusError::kNone && !descriptor.injected) {
+      fail("the bus error planned on descriptor " + std::to_string(index) + " was never injected");
+    }
+    if (descriptor.skipped || (descriptor.injected && descriptor.error == BusError::kColumns)) continue;
+    if (descriptor.injected && descriptor.error == BusError::kSamples) {
       top::add_totals(expected, plan, descriptor.max_delivered);
+    } else {
+      top::add_totals(expected, plan, plan.re_count);
     }
   }
-  if (options_.bus_error != BusError::kNone && errors == 0) fail("the bus error was never injected");
 
   auto expect_value = [this](uint32_t address, const char* name, long value) {
     apb_.read(address, [this, name, value](const top::ApbResponse& read) {
@@ -717,8 +836,8 @@ void Bench::check_registers() {
   expect_value(PRA_REG_CNT_FRAMING, "CNT_FRAMING", 0);
   expect_value(PRA_REG_CNT_REFUSED, "CNT_REFUSED", 1);
   expect_value(PRA_REG_CNT_BUS_ERROR, "CNT_BUS_ERROR", errors);
-  expect_value(PRA_REG_CNT_DESC_DONE, "CNT_DESC_DONE", descriptors);
-  expect_value(PRA_REG_CNT_DESC_ERROR, "CNT_DESC_ERROR", refused + errors);
+  expect_value(PRA_REG_CNT_DESC_DONE, "CNT_DESC_DONE", descriptors - skipped);
+  expect_value(PRA_REG_CNT_DESC_ERROR, "CNT_DESC_ERROR", refused + desc_errors);
   expect_value(PRA_REG_PUSH_CAUSE, "PUSH_CAUSE", PRA_CAUSE_NO_QUEUE);
   expect_value(PRA_REG_QUEUE, "QUEUE", 0);
   expect_value(PRA_REG_RING_HEAD, "RING_HEAD", tail_);
@@ -730,7 +849,7 @@ void Bench::check_registers() {
 
   // STATUS against the events, and irq_o against STATUS
   uint32_t status = PRA_ST_DESC_DONE | PRA_ST_PUSH_REFUSED;
-  if (refused + errors > 0) status |= PRA_ST_DESC_ERROR;
+  if (refused + desc_errors > 0) status |= PRA_ST_DESC_ERROR;
   if (errors > 0) status |= PRA_ST_BUS_ERROR;
   if (expected.retries > 0) status |= PRA_ST_RETRY;
   if (expected.fallbacks > 0) status |= PRA_ST_FALLBACK;
@@ -749,10 +868,14 @@ void Bench::check_buffers() {
   for (int index : phase_descriptors_) {
     const Descriptor& descriptor = descriptors_[index];
     const std::string name = "descriptor " + std::to_string(index);
-    if (descriptor.status_writes != 1) fail(name + " has " + std::to_string(descriptor.status_writes) + " status writes");
+    const int status_writes = descriptor.skipped ? 0 : 1;
+    if (descriptor.status_writes != status_writes) {
+      fail(name + " has " + std::to_string(descriptor.status_writes) + " status writes, expected " +
+           std::to_string(status_writes));
+    }
     if (descriptor.plan < 0) continue;
 
-    const bool complete = !descriptor.injected;
+    const bool complete = !aborts(descriptor) && !descriptor.skipped;
     for (int word = 0; word < descriptor.h_words; ++word) {
       const int reads = descriptor.h_reads[word];
       if (reads > 1 || (complete && reads != 1)) {
@@ -767,13 +890,24 @@ void Bench::check_buffers() {
         break;
       }
     }
+    if (descriptor.skipped) {
+      int reads = 0;
+      for (int count : descriptor.h_reads) reads += count;
+      for (int count : descriptor.y_reads) reads += count;
+      if (reads > 0 || descriptor.records_okay > 0) fail(name + " was skipped but has data reads or LLR writes");
+    }
     if (complete && descriptor.records_okay != descriptor.records) {
       fail(name + " has " + std::to_string(descriptor.records_okay) + " of " + std::to_string(descriptor.records) +
            " records");
     }
 
+    // A status write answered with an error leaves the old contents
     const uint32_t stored = memory_.read32(descriptor.status_addr);
-    if (!(stored & PRA_DSTAT_DONE)) fail(name + " status in memory lacks DONE: " + hex(stored));
+    if (descriptor.skipped || (descriptor.injected && descriptor.error == BusError::kStatus)) {
+      if (stored != descriptor.old_status) fail(name + " status buffer changed to " + hex(stored));
+    } else if (!(stored & PRA_DSTAT_DONE)) {
+      fail(name + " status in memory lacks DONE: " + hex(stored));
+    }
   }
 }
 
@@ -790,21 +924,23 @@ void Bench::report() {
   int done = 0;
   int refused = 0;
   int aborted = 0;
+  int skipped = 0;
   long vectors = 0;
   for (int index : phase_descriptors_) {
     const Descriptor& descriptor = descriptors_[index];
-    done += descriptor.status_done;
+    done += descriptor.status_writes;
     refused += descriptor.plan < 0;
-    aborted += descriptor.injected;
-    if (descriptor.plan >= 0 && !descriptor.injected) vectors += descriptor.records;
+    aborted += aborts(descriptor);
+    skipped += descriptor.skipped;
+    if (descriptor.plan >= 0 && !aborts(descriptor) && !descriptor.skipped) vectors += descriptor.records;
     if (descriptor.injected) {
-      std::printf("bus error on %s at %s, descriptor %d (seq %d), %d records written\n",
-                  bus_error_name(descriptor.error), hex(descriptor.error_address).c_str(), index, descriptor.seq,
-                  descriptor.records_okay);
+      std::printf("bus error (%s) on %s at %s, descriptor %d (seq %d), %d records written\n",
+                  descriptor.error_response == kSlvErr ? "SLVERR" : "DECERR", bus_error_name(descriptor.error),
+                  hex(descriptor.error_address).c_str(), index, descriptor.seq, descriptor.records_okay);
     }
   }
-  std::printf("descriptors: %zu, status written %d, refused %d, aborted %d\n", phase_descriptors_.size(), done,
-              refused, aborted);
+  std::printf("descriptors: %zu, status written %d, refused %d, aborted %d, skipped %d\n", phase_descriptors_.size(),
+              done, refused, aborted, skipped);
 
   // THROUGHPUT
   const long window = last_status_cycle_ > first_read_cycle_ ? last_status_cycle_ - first_read_cycle_ : 0;

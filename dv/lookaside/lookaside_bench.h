@@ -38,10 +38,16 @@ struct Descriptor {
   BusError error = BusError::kNone;
   uint64_t error_address = 0;
   int max_delivered = 0;  // REs that can reach the core before a sample error
+  int error_response = 0;
+  int error_burst = -1;   // burst of the part that takes a drawn read error
+  int error_beat = 0;     // 0 first beat, 1 last beat, 2 a random beat of that burst
+  int bursts_seen = 0;    // bursts of the erroring part issued so far
+  uint32_t old_status = 0;  // status buffer contents before the run
 
   bool fetched = false;
   bool dead = false;  // lost to a reset
   bool injected = false;
+  bool skipped = false;  // descriptor read answered with an error
   long error_cycle = -1;
   uint64_t next_read = 0;  // address the next data read must start at
   bool status_issued = false;
@@ -83,6 +89,8 @@ class Bench : public MemoryObserver {
   const Region* find(uint64_t address, uint64_t* start) const;
   void fill_buffers(const Descriptor& descriptor);
   void write_descriptor(const Descriptor& descriptor);
+  void draw_errors(const std::vector<int>& good);
+  void place_read_error(Descriptor& descriptor, uint64_t address, int beats, bool part_end);
 
   // CYCLE
   void step();

@@ -11,7 +11,8 @@ namespace {
   std::fprintf(stderr, "pra_sim: %s\n", message.c_str());
   std::fprintf(stderr,
                "usage: pra_sim --variant lookaside [--ring N] [--jobs N] [--backpressure P] [--mem-latency N]\n"
-               "               [--bus-error columns|samples|write|none] [--bad-descriptor field|align|downlink]\n"
+               "               [--bus-error columns|samples|write|descriptor|status|none] [--bus-errors N]\n"
+               "               [--bad-descriptor field|align|downlink]\n"
                "               [--batch N] [--starve N] [--near-4k] [--min-in-flight N] [--reset-mid]\n"
                "               [--rx N] [--layers N] [--qam q0,q1,..] [--k K] [--segments L] [--alpha A]\n"
                "               [--esn0 dB] [--group G] [--seed S] [--mmse] [--fill clamped|worst] [--gain G]\n"
@@ -27,6 +28,8 @@ const char* bus_error_name(BusError error) {
     case BusError::kColumns: return "R in the channel columns";
     case BusError::kSamples: return "R in the samples";
     case BusError::kWrite: return "B of an LLR write";
+    case BusError::kDescriptor: return "R of the descriptor";
+    case BusError::kStatus: return "B of the status write";
   }
   return "?";
 }
@@ -64,11 +67,17 @@ Options parse_options(int argc, char** argv) {
         options.bus_error = BusError::kSamples;
       } else if (kind == "write") {
         options.bus_error = BusError::kWrite;
+      } else if (kind == "descriptor") {
+        options.bus_error = BusError::kDescriptor;
+      } else if (kind == "status") {
+        options.bus_error = BusError::kStatus;
       } else if (kind == "none") {
         options.bus_error = BusError::kNone;
       } else {
-        usage("--bus-error takes columns, samples, write or none");
+        usage("--bus-error takes columns, samples, write, descriptor, status or none");
       }
+    } else if (flag == "--bus-errors") {
+      options.bus_errors = std::atoi(value().c_str());
     } else if (flag == "--bad-descriptor") {
       const std::string kind = value();
       if (kind == "field") {
@@ -103,12 +112,17 @@ Options parse_options(int argc, char** argv) {
   if (options.mem_latency < 1 || options.mem_latency > 5000) usage("--mem-latency must be 1 to 5000");
   if (options.batch < 0 || options.starve < 0) usage("--batch and --starve must not be negative");
 
-  // One bus error per run unless told otherwise, its kind drawn from the seed
-  if (!options.bus_error_given) {
+  // One bus error per run unless told otherwise, its kind drawn from the seed.
+  // With --bus-errors the bench draws a kind per error unless one is named.
+  if (options.bus_errors < 0) usage("--bus-errors must not be negative");
+  if (options.bus_errors > 0 && options.bus_error_given && options.bus_error == BusError::kNone) {
+    usage("--bus-errors needs a kind other than none");
+  }
+  if (!options.bus_error_given && options.bus_errors == 0) {
     options.bus_error = static_cast<BusError>(1 + options.stimulus.seed % 3);
   }
   const int good = options.jobs - static_cast<int>(options.bad.size());
-  const int needed = options.bus_error == BusError::kNone ? 1 : 2;
+  const int needed = options.bus_errors > 0 ? options.bus_errors + 1 : options.bus_error == BusError::kNone ? 1 : 2;
   if (good < needed) usage("--jobs leaves too few good descriptors");
   options.stimulus.vectors = static_cast<long>(good) * options.stimulus.group;
   top::check_options(options.stimulus);

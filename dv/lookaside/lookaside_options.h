@@ -7,7 +7,7 @@
 
 namespace lookaside {
 
-enum class BusError { kNone, kColumns, kSamples, kWrite };
+enum class BusError { kNone, kColumns, kSamples, kWrite, kDescriptor, kStatus };
 enum class BadDescriptor { kField, kAlign, kDownlink };
 
 struct Options {
@@ -17,6 +17,7 @@ struct Options {
   int mem_latency = 20;   // cycles from AR to the first R beat
   BusError bus_error = BusError::kNone;
   bool bus_error_given = false;
+  int bus_errors = 0;  // errors drawn over the last batch, 0 for the one fixed error
   std::vector<BadDescriptor> bad;
   int batch = 0;   // descriptors per tail write, 0 for as many as fit
   int starve = 0;  // idle cycles with the ring empty before each refill
