@@ -241,6 +241,9 @@ option                          meaning
 ``--require-throughput``        a throughput miss fails the run
 ``--require-full N``            fewer than N times an engine at its limit of
                                 vectors in the stages fails the run
+``--require-overlap N``         fewer than N groups whose first vector was
+                                taken while every engine still held a vector
+                                of an older group fails the run
 ``--dump FILE``                 context dump for the NumPy check
 ``--dl``                        every group is a downlink group
 ``--mix``                       uplink and downlink groups by turns
@@ -256,6 +259,11 @@ option                          meaning
 ``--check-precoded``            read and check ``CNT_PRECODED``
 ``--dump-dl FILE``              downlink groups and received samples for the
                                 NumPy check
+``--symbol-scale S``            downlink symbol scale in place of the rule
+                                above. Symbols beyond full scale are clamped
+                                to s0.15 before the model sees them
+``--min-rails N``               fewer than N output samples at the rails
+                                (a part at 32767 or -32768) fails the run
 ==============================  ==================================================
 
 The framing cases are placed on every third group from the second on, and
@@ -360,6 +368,40 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
      - 512 vectors at the throughput operating point
      - rate at group size 16 (DR-08), survivors, examinations and occupancy
        per stage (DR-06, DR-07)
+   * - ``engine_bank_wait``
+     - 512 vectors, groups of 16 by turns at K = 2 with alpha 0.25 and at
+       K = 64 with alpha 1, 20 percent backpressure, watchdog 5,000, at
+       least 100 times an engine at its stage limit
+     - long vectors of large K behind short ones and the reverse, so that
+       children wait for a bank held by an older vector, with the latency
+       bound
+   * - ``engine_eight_four_long``
+     - 2,048 vectors at full input rate, groups of eight, four and four
+       64-QAM layers by turns, 60 percent backpressure, watchdog 5,000, at
+       least 200 times an engine at its stage limit
+     - recirculating vectors at the admission limit mixed with four-layer
+       ones for many thousand cycles, no deadlock, the latency bound
+   * - ``engine_retry_overlap``
+     - groups of 8 with alpha 1/256, 0.25, 0.03 and 0.25 by turns, 384
+       vectors, 20 percent backpressure, watchdog 5,000, at least 50 times
+       an engine at its stage limit
+     - retries and fallbacks of a vector while the next vector of the stage
+       has set up or fetches, retry and fallback counters from the model.
+       The harness does not see the stages, so the overlap itself is not
+       measured
+   * - ``engine_group_overlap``
+     - 512 vectors in groups of 16, four layers at K = 32 and eight layers
+       at K = 64 by turns, 10 percent backpressure, at least 16 groups whose
+       first vector is taken while every engine holds a vector of an older
+       group
+     - a new channel group while the previous one is in flight on every
+       engine, context slots and dispatch across groups
+   * - ``engine_reset_mid``
+     - eight layers, and four layers at alpha 1/256, by turns, reset halfway
+       through the last group of a first batch, 30 percent backpressure,
+       then a fresh batch
+     - reset with recirculating and retrying vectors in the stages, the
+       access in the first cycle after reset, counters from 0
    * - ``dl_sqnr_cond1``, ``dl_sqnr_cond10``, ``dl_sqnr_cond100``
      - downlink, 64 antennas, eight layers, condition numbers 1, 10 and 100,
        128 to 256 REs, ``--min-sqnr 45``
@@ -402,6 +444,17 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
    * - ``dl_rank_deficient``
      - every third downlink group with two equal columns
      - samples still exact, flag and ``CNT_RANK_DEF`` from the model
+   * - ``dl_saturation``
+     - eight 256-QAM layers on 16 antennas at condition number 100 and
+       60 dB, every third group with two equal columns, symbol scale 0.9,
+       20 percent backpressure, at least 100 samples at the rails
+     - the saturation and rounding rules of the precoder at full scale,
+       including a rank-deficient group, bit-exact against the model
+   * - ``dl_full_scale``
+     - eight 256-QAM layers on 64 antennas at condition number 100 and
+       60 dB, symbol scale 1.0, at least one sample at the rails
+     - output saturation on a full-width RE beside exact samples, against
+       the model
 
 ``dv/py/test_top_factor.py`` runs ``pra_sim`` three times with ``--dump``
 (mixed orders at 64 antennas, eight layers with loading at 32 antennas, and
@@ -665,21 +718,48 @@ Injected faults
 
 One bus error is injected per run unless ``--bus-error none`` is given. It
 hits the good descriptor in the middle of the last batch, and its kind is
-drawn from the seed unless ``--bus-error`` names it.
+drawn from the seed (``columns``, ``samples`` or ``write``) unless
+``--bus-error`` names it.
 
-=============  ===================================================  ==================================
-kind           injection                                            expected
-=============  ===================================================  ==================================
-``columns``    error response on a random R beat of the channel     no RE, no LLR write, status with
-               part                                                 ``BUS_ERROR`` and 0 records
-``samples``    error response on a random R beat of the sample      exactly the REs whose beats all
-               part                                                 precede it reach the core, no LLR
-                                                                    write, status with ``BUS_ERROR``
-``write``      error response on the B of a random LLR record       no LLR write issued after it,
-                                                                    ``RECORDS`` counts the OKAY writes
-=============  ===================================================  ==================================
+==============  ===================================================  ==================================
+kind            injection                                            expected
+==============  ===================================================  ==================================
+``columns``     error response on a random R beat of the channel     no RE, no LLR write, status with
+                part                                                 ``BUS_ERROR`` and 0 records
+``samples``     error response on a random R beat of the sample      exactly the REs whose beats all
+                part                                                 precede it reach the core, no LLR
+                                                                     write, status with ``BUS_ERROR``
+``write``       error response on the B of a random LLR record       no LLR write issued after it,
+                                                                     ``RECORDS`` counts the OKAY writes
+``descriptor``  error response on the R beat of the descriptor read  no data read, no LLR write and no
+                                                                     status write, ``RING_HEAD`` passes
+                                                                     it, status buffer unchanged
+``status``      error response on the B of the status write          job complete, status buffer
+                                                                     unchanged, ``RING_HEAD`` passes it
+==============  ===================================================  ==================================
 
-The response is SLVERR on odd seeds and DECERR on even ones. Every
+The response is SLVERR on odd seeds and DECERR on even ones.
+
+With ``--bus-errors N`` the run instead injects N errors in the last batch,
+each on its own good descriptor drawn at random, with a kind drawn from all
+five unless ``--bus-error`` names one, and SLVERR or DECERR drawn per error.
+A read error falls on the first, the last or a random beat of a burst drawn
+from the bursts of its part, and the harness fixes the beat when that burst is
+issued, so it follows the DMA's own burst split. A write error falls on the
+first, the last or a random record. These draws use a generator of their
+own, so the rest of the stimulus is the same as without the option.
+
+The end-of-run registers follow from the errors that were injected. Each
+error counts one in ``CNT_BUS_ERROR``. An aborted job (``columns``,
+``samples``, ``write``) and a skipped descriptor count in
+``CNT_DESC_ERROR``, while a status write error does not, because its status
+word has neither a cause nor ``BUS_ERROR``. A skipped descriptor has no
+status write and does not count in ``CNT_DESC_DONE``. ``STATUS.BUS_ERROR``
+is expected with any error and ``STATUS.DESC_ERROR`` with any aborted,
+skipped or refused descriptor. Every error that was planned must have been
+injected.
+
+Every
 ``--bad-descriptor`` option adds one refused descriptor after the first,
 third, fifth and later good descriptors of the last batch. A refused
 descriptor must issue no data read and no LLR write, and only its status
@@ -787,7 +867,9 @@ option                      meaning
 ``--jobs N``                descriptors per batch, refused ones included (8)
 ``--backpressure P``        stalls on every AXI channel, percent of cycles
 ``--mem-latency N``         cycles from AR to the first R beat (20)
-``--bus-error KIND``        ``columns``, ``samples``, ``write`` or ``none``
+``--bus-error KIND``        ``columns``, ``samples``, ``write``, ``descriptor``,
+                            ``status`` or ``none``
+``--bus-errors N``          N errors on drawn descriptors, bursts and beats
 ``--bad-descriptor KIND``   ``field``, ``align`` or ``downlink``, repeatable
 ``--batch N``               descriptors per tail write
 ``--starve N``              let the ring run empty, then idle N cycles
@@ -860,6 +942,27 @@ of 16 and a memory latency of 20 cycles.
    * - ``client_command``
      - ``--ring 256 --jobs 40 --backpressure 30``
      - the client's command, with one bus error
+   * - ``bus_error_descriptor``
+     - 8 descriptors, error on the R beat of the middle descriptor, 10
+       percent stalls
+     - skipped descriptor without status write, ``RING_HEAD`` passes it,
+       ``CNT_DESC_DONE`` one short, later jobs run
+   * - ``bus_error_status``
+     - the same with the error on the B of the status write
+     - counted only, job complete, ``CNT_DESC_ERROR`` unchanged
+   * - ``bus_errors_drawn``
+     - 16 descriptors in groups of 8, 5 errors of drawn kinds on drawn
+       descriptors and beats, 20 percent stalls
+     - errors at any place of the ring and of a job, several per run,
+       counters and ``STATUS`` summed over them
+   * - ``bus_errors_samples_4k``
+     - 12 descriptors, 4 sample-part errors on drawn bursts and beats, parts
+       below 4 KB boundaries, 30 percent stalls
+     - exact RE counts with the error at the ends of bursts split at 4 KB
+   * - ``bus_errors_ring_wrap``
+     - a ring of 4 slots, 12 descriptors in tail writes of 2, 4 drawn
+       errors and a field error
+     - skips and aborts while the ring wraps with few slots
 
 The throughput case of the requirements runs through the DMA as ``make
 throughput-lookaside``: 4,096 vectors in 256 descriptors of 16 REs at 20 dB,
