@@ -963,6 +963,10 @@ of 16 and a memory latency of 20 cycles.
      - a ring of 4 slots, 12 descriptors in tail writes of 2, 4 drawn
        errors and a field error
      - skips and aborts while the ring wraps with few slots
+   * - ``bus_errors_reset_mid``
+     - reset in mid-job as in ``reset_mid_job``, then a batch of 10
+       descriptors in groups of 8 with 3 drawn errors
+     - error handling after a reset, counters and ``STATUS`` from 0
 
 The throughput case of the requirements runs through the DMA as ``make
 throughput-lookaside``: 4,096 vectors in 256 descriptors of 16 REs at 20 dB,
