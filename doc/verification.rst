@@ -45,7 +45,9 @@ vector. It takes each vector's reservation from the vector handshake at its
 engine, finds the vector by its group number and RE, forms T(v) from the
 model's counts per depth, and checks the latency when the engine writes the
 record. It also counts how often an engine reaches its limit of 7 vectors in
-the stages.
+the stages, and how many groups have their first vector taken by an engine
+while every engine still holds a vector of an older group, taken and not yet
+written.
 
 The model starts with every flop and memory at a random value
 (``+verilator+rand+reset+2``) and with assertions on. An assertion failure,
@@ -590,6 +592,34 @@ layers     group size  cycles per group  cycles per RE
 8          16          304.2             19.01
 =========  ==========  ================  ==============
 
+Engine stress and saturation results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The five ``engine_`` tests and the two saturation tests passed on the design
+of this commit with ``make run-top-<name>`` (seed 3), and again with seeds 1
+and 2 run directly through ``build/pra_sim``. Every run had zero LLR and
+sample mismatches, and the retry, fallback and rank-deficient counters
+matched the model. The engine redesign was not built when these runs were
+made, so none of them ran on it.
+
+============================  ========  ========  =============  ===========  ============
+test                          cycles    largest   latency over   stage limit  groups over
+                                        latency   bound, worst   reached      every engine
+============================  ========  ========  =============  ===========  ============
+``engine_bank_wait``          20,761    2,467     0.312          469          31
+``engine_eight_four_long``    39,501    829       0.024          1,444        127
+``engine_retry_overlap``      8,549     624       0.115          131          47
+``engine_group_overlap``      13,332    909       0.189          214          31
+``engine_reset_mid``          11,226    1,731     0.037          212          20
+============================  ========  ========  =============  ===========  ============
+
+``engine_retry_overlap`` made 255 retries and 97 fallbacks, and
+``engine_reset_mid`` 172 and 119 after its reset, which dropped 93 records of
+the first batch. ``dl_saturation`` put 221 of 3,072 samples at the rails and
+``dl_full_scale`` 19 of 8,192, with SQNRs of 14.51 dB and 33.99 dB that equal
+the model's own, so the rails set the error there and the 45 dB target does
+not apply.
+
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1121,3 +1151,12 @@ read bursts in flight, high-water mark  32 (``DMA_RD_HWM`` 32)
 
 The rate is close to the 49.44 of the inline build, so the engines still set
 it and the DMA adds little.
+
+The six bus error tests (``bus_error_descriptor``, ``bus_error_status`` and
+the four ``bus_errors_`` tests) passed with ``make run-top-<name>
+VARIANT=lookaside`` (seed 3), and ``bus_errors_drawn`` also passed with seeds
+1, 2 and 4 to 9. Over those nine runs the 45 drawn errors fell 10 times on
+a descriptor read, 9 times on a status write, 11 times on an LLR write, 8
+times in a channel part and 7 times in a sample part, with both responses.
+An error on the status write of a job that was already aborted is not
+drawn, because the interface note does not say whether it counts.
