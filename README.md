@@ -236,10 +236,6 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - The NumPy weight check of the precoder runs at condition numbers up to 3
   only. Saturation at full scale is checked against the bit-exact model
   (`top-dl_saturation`, `top-dl_full_scale`), not against NumPy.
-- The inline harness fails a run in which an engine holds more than 7
-  vectors in its stages. The engine redesign admits up to 11, so the check
-  must take the redesign's two limits (11, and 7 with a vector of more than
-  four layers) when it is built.
 - CI is above the ten-minute aim: `.ci/run` took 24.8 minutes on an idle
   8-core machine. The elaboration of each one-engine wrapper is a single
   Yosys run of 15 to 20 CPU-minutes at about 7 GB, and the mutants take
