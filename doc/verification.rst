@@ -997,6 +997,12 @@ of 16 and a memory latency of 20 cycles.
      - reset in mid-job as in ``reset_mid_job``, then a batch of 10
        descriptors in groups of 8 with 3 drawn errors
      - error handling after a reset, counters and ``STATUS`` from 0
+   * - ``bus_errors_in_flight``
+     - eight layers, 12 descriptors, memory latency 400, 4 sample-part
+       errors on drawn bursts and beats, 20 percent stalls, at least 32
+       read bursts in flight
+     - aborts with the read buffer full of later bursts, whose data must be
+       dropped, exact RE counts
 
 The throughput case of the requirements runs through the DMA as ``make
 throughput-lookaside``: 4,096 vectors in 256 descriptors of 16 REs at 20 dB,
@@ -1152,8 +1158,8 @@ read bursts in flight, high-water mark  32 (``DMA_RD_HWM`` 32)
 The rate is close to the 49.44 of the inline build, so the engines still set
 it and the DMA adds little.
 
-The six bus error tests (``bus_error_descriptor``, ``bus_error_status`` and
-the four ``bus_errors_`` tests) passed with ``make run-top-<name>
+The seven bus error tests (``bus_error_descriptor``, ``bus_error_status`` and
+the five ``bus_errors_`` tests) passed with ``make run-top-<name>
 VARIANT=lookaside`` (seed 3), and ``bus_errors_drawn`` also passed with seeds
 1, 2 and 4 to 9. Over those nine runs the 45 drawn errors fell 10 times on
 a descriptor read, 9 times on a status write, 11 times on an LLR write, 8
