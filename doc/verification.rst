@@ -1160,8 +1160,9 @@ it and the DMA adds little.
 
 The seven bus error tests (``bus_error_descriptor``, ``bus_error_status`` and
 the five ``bus_errors_`` tests) passed with ``make run-top-<name>
-VARIANT=lookaside`` (seed 3), and ``bus_errors_drawn`` also passed with seeds
-1, 2 and 4 to 9. Over those nine runs the 45 drawn errors fell 10 times on
+VARIANT=lookaside`` (seed 3). Each also passed with seeds 1, 2 and 4, and
+``bus_errors_drawn`` with seeds 5 to 9 as well, all run directly through
+``build/pra_sim_lookaside``. Over the nine runs of ``bus_errors_drawn`` the 45 drawn errors fell 10 times on
 a descriptor read, 9 times on a status write, 11 times on an LLR write, 8
 times in a channel part and 7 times in a sample part, with both responses.
 An error on the status write of a job that was already aborted is not
