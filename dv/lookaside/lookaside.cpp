@@ -27,7 +27,8 @@ int main(int argc, char** argv) {
               point.alpha, point.esn0, point.group, static_cast<unsigned long long>(point.seed));
   std::printf("         ring %d, %d descriptors, batch %d, starve %d, memory latency %d, stalls %d%%, bus error %s",
               options.ring, options.jobs, options.batch, options.starve, options.mem_latency, point.backpressure,
-              options.bus_errors > 0 && !options.bus_error_given ? "drawn" : lookaside::bus_error_name(options.bus_error));
+              options.bus_errors > 0 && !options.bus_error_given ? "drawn"
+                                                                 : lookaside::bus_error_name(options.bus_error));
   if (options.bus_errors > 0) std::printf(" x %d on drawn descriptors", options.bus_errors);
   for (lookaside::BadDescriptor bad : options.bad) std::printf(", bad %s", lookaside::bad_descriptor_name(bad));
   if (options.near_4k) std::printf(", buffers below 4 KB boundaries");

@@ -245,7 +245,9 @@ void Bench::draw_errors(const std::vector<int>& good) {
 void Bench::place_read_error(Descriptor& descriptor, uint64_t address, int beats, bool part_end) {
   if (descriptor.error_burst < 0 || descriptor.error_address != 0) return;
   if (descriptor.bursts_seen++ != descriptor.error_burst && !part_end) return;
-  const int beat = descriptor.error_beat == 0 ? 0 : descriptor.error_beat == 1 ? beats - 1 : (descriptor.error_beat - 2) % beats;
+  int beat = (descriptor.error_beat - 2) % beats;
+  if (descriptor.error_beat == 0) beat = 0;
+  if (descriptor.error_beat == 1) beat = beats - 1;
   descriptor.error_address = address + 64ull * beat;
   if (descriptor.error == BusError::kSamples) {
     const int blocks = (options_.stimulus.rx + top::kLanes - 1) / top::kLanes;
