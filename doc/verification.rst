@@ -596,8 +596,8 @@ Engine stress and saturation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The five ``engine_`` tests and the two saturation tests passed on the design
-of this commit with ``make run-top-<name>`` (seed 3), and again with seeds 1
-and 2 run directly through ``build/pra_sim``. Every run had zero LLR and
+of this commit with ``make run-top-<name>`` (seed 3), and again with seeds 1,
+2, 4 and 5 run directly through ``build/pra_sim``. Every run had zero LLR and
 sample mismatches, and the retry, fallback and rank-deficient counters
 matched the model. The engine redesign was not built when these runs were
 made, so none of them ran on it.
