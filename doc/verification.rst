@@ -372,8 +372,7 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
        per stage (DR-06, DR-07)
    * - ``engine_bank_wait``
      - 512 vectors, groups of 16 by turns at K = 2 with alpha 0.25 and at
-       K = 64 with alpha 1, 20 percent backpressure, watchdog 5,000, at
-       least 100 times an engine at its stage limit
+       K = 64 with alpha 1, 20 percent backpressure, watchdog 5,000
      - long vectors of large K behind short ones and the reverse, so that
        children wait for a bank held by an older vector, with the latency
        bound
@@ -385,8 +384,7 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
        ones for many thousand cycles, no deadlock, the latency bound
    * - ``engine_retry_overlap``
      - groups of 8 with alpha 1/256, 0.25, 0.03 and 0.25 by turns, 384
-       vectors, 20 percent backpressure, watchdog 5,000, at least 50 times
-       an engine at its stage limit
+       vectors, 20 percent backpressure, watchdog 5,000
      - retries and fallbacks of a vector while the next vector of the stage
        has set up or fetches, retry and fallback counters from the model.
        The harness does not see the stages, so the overlap itself is not
