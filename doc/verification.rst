@@ -597,8 +597,8 @@ The five ``engine_`` tests and the two saturation tests passed on the design
 of this commit with ``make run-top-<name>`` (seed 3), and again with seeds 1,
 2, 4 and 5 run directly through ``build/pra_sim``. Every run had zero LLR and
 sample mismatches, and the retry, fallback and rank-deficient counters
-matched the model. The engine redesign was not built when these runs were
-made, so none of them ran on it.
+matched the model. The engine redesign is not in this design, so none of
+these runs covers it.
 
 ============================  ========  ========  =============  ===========  ============
 test                          cycles    largest   latency over   stage limit  groups over
