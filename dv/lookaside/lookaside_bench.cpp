@@ -52,6 +52,10 @@ Bench::Bench(const Options& options, top::Stimulus& stimulus, VerilatedContext* 
               [this](const std::string& text) { fail("AXI: " + text); }),
       scoreboard_(options.stimulus.show),
       rng_(options.stimulus.seed * 0xd1b54a32d192ed03ull + 5) {
+  watchdog_ = options.stimulus.watchdog;
+  if (!options.stimulus.watchdog_given) {
+    watchdog_ = std::max(watchdog_, top::engine_quiet_cycles(stimulus.plans()) + options.mem_latency);
+  }
   plan_descriptors();
 }
 
@@ -672,8 +676,8 @@ void Bench::run_until(const std::function<bool()>& stop) {
   while (!stop()) {
     step();
     if (stopped_) return;
-    if (dut_.cycle() - progress_cycle_ > options_.stimulus.watchdog) {
-      fail("watchdog: no AXI progress for " + std::to_string(options_.stimulus.watchdog) + " cycles (head " +
+    if (dut_.cycle() - progress_cycle_ > watchdog_) {
+      fail("watchdog: no AXI progress for " + std::to_string(watchdog_) + " cycles (head " +
            std::to_string(head_) + ", tail " + std::to_string(tail_) + ")");
       stopped_ = true;
       return;
@@ -1008,7 +1012,9 @@ int Bench::run() {
 
   if (scoreboard_.mismatches() > 0) fail(std::to_string(scoreboard_.mismatches()) + " LLR mismatches");
   report();
-  std::printf("\ncycles simulated: %ld\n", dut_.cycle());
+  std::printf("\nwatchdog: %ld cycles without AXI progress (%s)\n", watchdog_,
+              options_.stimulus.watchdog_given ? "given" : "derived from the jobs");
+  std::printf("cycles simulated: %ld\n", dut_.cycle());
   if (failures_.empty()) {
     std::printf("pra_sim: PASS\n");
     return 0;

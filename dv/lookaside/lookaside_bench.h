@@ -135,6 +135,7 @@ class Bench : public MemoryObserver {
 
   // Progress and figures
   long progress_cycle_ = 0;
+  long watchdog_ = 0;
   long first_read_cycle_ = -1;
   long last_status_cycle_ = -1;
   bool stopped_ = false;

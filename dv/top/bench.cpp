@@ -32,7 +32,10 @@ Bench::Bench(const Options& options, Stimulus& stimulus, VerilatedContext* conte
       scoreboard_(options.show),
       dl_scoreboard_(options.show),
       bound_(stimulus.plans()),
-      rng_(options.seed * 0xbf58476d1ce4e5b9ull + 7) {}
+      rng_(options.seed * 0xbf58476d1ce4e5b9ull + 7) {
+  watchdog_ = options.watchdog;
+  if (!options.watchdog_given) watchdog_ = std::max(watchdog_, engine_quiet_cycles(stimulus.plans()));
+}
 
 void Bench::fail(const std::string& text) {
   if (failures_.size() < 20) std::printf("FAIL: cycle %ld: %s\n", dut_.cycle(), text.c_str());
@@ -150,13 +153,28 @@ void Bench::step() {
   }
   const std::array<EnginePorts, kEngines> ports = dut_.engine_ports();
   if (!options_.dump.empty()) dump_.observe(ports);
-  bound_.observe(ports, dut_.cycle());
+
+  // ADMISSION LIMITS
+  // The vectors in the stages are the oldest ones taken and not yet written,
+  // and the one after them heads the queue.
   for (int engine = 0; engine < kEngines; ++engine) {
-    if (ports[engine].in_stages > kStageLimit) fail("engine " + std::to_string(engine) + " holds more vectors than its limit");
-    stages_full_ += ports[engine].in_stages == kStageLimit && in_stages_[engine] < kStageLimit;
-    loop_full_ += ports[engine].in_stages == kLoopLimit && in_stages_[engine] < kLoopLimit;
-    in_stages_[engine] = ports[engine].in_stages;
+    const int in_stages = ports[engine].in_stages;
+    const std::string name = "engine " + std::to_string(engine);
+    if (in_stages > kStageLimit) fail(name + " holds more vectors than its limit");
+    if (in_stages > bound_.unwritten(engine)) {
+      fail(name + " counts " + std::to_string(in_stages) + " vectors in the stages but holds " +
+           std::to_string(bound_.unwritten(engine)) + " taken and not written");
+    }
+    if (in_stages > kLoopLimit && bound_.long_among(engine, in_stages)) {
+      fail(name + " holds " + std::to_string(in_stages) + " vectors in the stages with one of more than four layers");
+    }
+    const bool at_loop_limit = in_stages == kLoopLimit && bound_.long_among(engine, in_stages + 1);
+    stages_full_ += in_stages == kStageLimit && in_stages_[engine] < kStageLimit;
+    loop_full_ += at_loop_limit && !at_loop_limit_[engine];
+    at_loop_limit_[engine] = at_loop_limit;
+    in_stages_[engine] = in_stages;
   }
+  bound_.observe(ports, dut_.cycle());
   if (first_beat_cycle_ >= 0 && done_cycle_ < 0) {
     ++window_cycles_;
     for (int engine = 0; engine < kEngines; ++engine) queue_full_[engine] += !ports[engine].vec_ready;
@@ -185,8 +203,8 @@ void Bench::run_until(const std::function<bool()>& stop) {
   while (!stop()) {
     step();
     if (stopped_) return;
-    if (dut_.cycle() - progress_cycle_ > options_.watchdog) {
-      fail("watchdog: no progress for " + std::to_string(options_.watchdog) + " cycles (" +
+    if (dut_.cycle() - progress_cycle_ > watchdog_) {
+      fail("watchdog: no progress for " + std::to_string(watchdog_) + " cycles (" +
            std::to_string(scoreboard_.pending()) + " records and " + std::to_string(dl_scoreboard_.pending()) +
            " downlink REs pending)");
       stopped_ = true;
@@ -212,6 +230,8 @@ void Bench::reset() {
   bound_.clear();
   held_ = false;
   dl_held_ = false;
+  in_stages_.fill(0);
+  at_loop_limit_.fill(false);
   dut_.set_reset(true);
   dut_.set_rx(nullptr);
   dut_.set_llr_ready(true);
@@ -583,11 +603,18 @@ int Bench::run() {
     fail("engines reached the loop limit " + std::to_string(loop_full_) + " times, fewer than " +
          std::to_string(options_.require_full));
   }
+  if (stages_full_ < options_.require_stage_full) {
+    fail("engines reached the stage limit " + std::to_string(stages_full_) + " times, fewer than " +
+         std::to_string(options_.require_stage_full));
+  }
 
   report(phases - 1);
   report_downlink(phases - 1);
   std::printf("\nstage limit of %d vectors reached %ld times over the engines\n", kStageLimit, stages_full_);
-  std::printf("loop limit of %d vectors reached %ld times over the engines\n", kLoopLimit, loop_full_);
+  std::printf("loop limit of %d vectors, with one of more than four layers in the stages or next, reached %ld times\n",
+              kLoopLimit, loop_full_);
+  std::printf("watchdog: %ld cycles without progress (%s)\n", watchdog_,
+              options_.watchdog_given ? "given" : "derived from the jobs");
   std::printf("groups started with older vectors in flight on every engine: %ld\n", bound_.overlaps());
   std::printf("latency bound: %ld vectors checked, largest latency %ld cycles, largest latency / bound %.3f\n",
               bound_.checked(), bound_.largest_latency(), bound_.largest_ratio());

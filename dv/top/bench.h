@@ -83,8 +83,10 @@ class Bench {
   long window_cycles_ = 0;
   std::array<long, kEngines> queue_full_{};  // cycles with the engine input queue full
   std::array<int, kEngines> in_stages_{};
+  std::array<bool, kEngines> at_loop_limit_{};
   long stages_full_ = 0;  // times an engine reached its stage limit
-  long loop_full_ = 0;  // times an engine reached the loop limit
+  long loop_full_ = 0;    // times an engine reached the loop limit with a long vector in or next
+  long watchdog_ = 0;
   std::array<uint64_t, kEngines> completed_{};
   std::array<long, kEngines> last_completion_{};
   std::array<long, kEngines> worst_interval_{};

@@ -2,8 +2,6 @@
 
 #include <algorithm>
 
-#include "pra_qam.h"
-
 namespace top {
 
 namespace {
@@ -19,10 +17,6 @@ constexpr int kSeqW = 4;
 constexpr int kReW = 4;
 constexpr int kTagW = 4;
 
-// Fixed cycles of one attempt and of the LLR unit
-constexpr long kAttemptFixed = 128;
-constexpr long kLlrFixed = 64;
-
 }  // namespace
 
 void LatencyBound::clear() {
@@ -32,22 +26,6 @@ void LatencyBound::clear() {
 
 void LatencyBound::problem(const std::string& text) {
   if (problems_.size() < 10) problems_.push_back(text);
-}
-
-long LatencyBound::own_time(const GroupPlan& plan, int re, bool& extra) const {
-  const pra::Job& job = plan.job;
-  const pra::DetectResult& result = plan.detected[re];
-  long total = job.k + kLlrFixed;
-  extra = false;
-  for (int depth = 0; depth < job.n_layers; ++depth) {
-    const pra::StageStats& stage = result.stages[depth];
-    const long attempts = 1 + stage.retries + stage.fallbacks;
-    const long rings = static_cast<long>(pra::qam_rings(job.qam[plan.group.ctx.perm[depth]]).size());
-    extra = extra || attempts > 1;
-    total += attempts * (job.k + job.segments + kAttemptFixed) + 2L * stage.examined +
-             (stage.fetched + attempts) * (rings + 2);
-  }
-  return total;
 }
 
 void LatencyBound::allocate(int engine, const EnginePorts& port, long cycle) {
@@ -63,7 +41,7 @@ void LatencyBound::allocate(int engine, const EnginePorts& port, long cycle) {
             std::to_string(re) + ") that no group of the stream holds, so its bound cannot be formed");
   } else {
     entry.plan = found->second;
-    entry.own = own_time(plans_[entry.plan], re, entry.extra);
+    entry.own = vector_time(plans_[entry.plan], re, entry.extra);
     entry.long_vector = plans_[entry.plan].job.n_layers > 4;
   }
   for (const Entry& other : entries_[engine]) {
@@ -125,6 +103,21 @@ void LatencyBound::write(int engine, const EnginePorts& port, long cycle) {
             std::to_string(bound));
   }
   while (!list.empty() && list.front().written) list.pop_front();
+}
+
+int LatencyBound::unwritten(int engine) const {
+  return static_cast<int>(std::count_if(entries_[engine].begin(), entries_[engine].end(),
+                                        [](const Entry& entry) { return !entry.written; }));
+}
+
+bool LatencyBound::long_among(int engine, int count) const {
+  for (const Entry& entry : entries_[engine]) {
+    if (count <= 0) break;
+    if (entry.written) continue;
+    if (entry.long_vector) return true;
+    --count;
+  }
+  return false;
 }
 
 void LatencyBound::observe(const std::array<EnginePorts, kEngines>& ports, long cycle) {

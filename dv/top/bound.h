@@ -20,6 +20,12 @@ class LatencyBound {
   void clear();
   void observe(const std::array<EnginePorts, kEngines>& ports, long cycle);
 
+  // Vectors of an engine taken and not yet written, and whether one of the
+  // oldest count of them has more than four layers. Admission is in order, so
+  // the oldest ones are those in the stages.
+  int unwritten(int engine) const;
+  bool long_among(int engine, int count) const;
+
   long checked() const { return checked_; }
   long overtaken() const { return overtaken_; }
   long over_without_rule() const { return over_without_rule_; }
@@ -42,7 +48,6 @@ class LatencyBound {
     long write = 0;
   };
 
-  long own_time(const GroupPlan& plan, int re, bool& extra) const;
   void allocate(int engine, const EnginePorts& port, long cycle);
   void write(int engine, const EnginePorts& port, long cycle);
   void problem(const std::string& text);

@@ -16,7 +16,7 @@ namespace top {
                "               [--drop-tlast] [--spurious-tlast channel|sample] [--seq-gap] [--stale-group]\n"
                "               [--reset-mid] [--rank-deficient] [--all-fail] [--agree] [--noise-free]\n"
                "               [--slow-group] [--require-throughput] [--require-full N] [--watchdog N]\n"
-               "               [--require-overlap N]\n"
+               "               [--require-stage-full N] [--require-overlap N]\n"
                "               [--dump FILE]\n"
                "               [--dl | --mix] [--tx N] [--cond C] [--dl-backpressure P] [--unit-symbols]\n"
                "               [--example-channel] [--min-sqnr DB] [--check-precoded] [--dump-dl FILE]\n"
@@ -176,10 +176,13 @@ bool parse_flag(Options& options, const std::string& flag, const std::function<s
     options.require_throughput = true;
   } else if (flag == "--require-full") {
     options.require_full = std::atoi(value().c_str());
+  } else if (flag == "--require-stage-full") {
+    options.require_stage_full = std::atoi(value().c_str());
   } else if (flag == "--require-overlap") {
     options.require_overlap = std::atoi(value().c_str());
   } else if (flag == "--watchdog") {
     options.watchdog = std::atol(value().c_str());
+    options.watchdog_given = true;
   } else if (flag == "--dump") {
     options.dump = value();
   } else {
@@ -241,6 +244,7 @@ void check_options(Options& options) {
   if (options.vectors < 1) usage("--vectors must be positive");
   if (options.backpressure < 0 || options.backpressure > 95) usage("--backpressure must be 0 to 95");
   if (options.gap < 0) usage("--gap must not be negative");
+  if (options.watchdog < 1) usage("--watchdog must be positive");
   if (options.gain <= 0.0 || options.gain >= 16.0) usage("--gain must lie in (0, 16)");
   if (options.slow_group && options.group < 7) usage("--slow-group needs a group size of at least 7");
 }

@@ -66,9 +66,10 @@ struct Options {
   std::string dump_dl;      // JSON lines of the downlink groups and output samples
 
   bool require_throughput = false;
-  int require_full = 0;   // times the engines must reach their stage limit
+  int require_full = 0;        // times the engines must reach their loop limit
+  int require_stage_full = 0;  // times the engines must reach their stage limit
   int require_overlap = 0;  // groups that must start with older vectors on every engine
-  long watchdog = 20000;  // cycles without progress
+  long watchdog = 20000;  // cycles without progress, raised for long jobs unless given
   int show = 5;           // mismatches printed as cases
   std::string dump;       // JSON lines of the contexts seen at the engines
 
@@ -76,6 +77,7 @@ struct Options {
   bool k_given = false;
   bool esn0_given = false;
   bool alpha_given = false;
+  bool watchdog_given = false;
 };
 
 // Exits with status 2 on a bad option or an unbuilt variant

@@ -11,6 +11,14 @@ namespace top {
 
 namespace {
 
+// Fixed cycles of one attempt and of the LLR unit
+constexpr long kAttemptFixed = 128;
+constexpr long kLlrFixed = 64;
+
+// Admission limits of an engine
+constexpr long kStageVectors = 11;
+constexpr long kLoopVectors = 7;
+
 using Complex = std::complex<double>;
 
 constexpr int kSlowGroups = 5;
@@ -74,6 +82,36 @@ std::vector<std::vector<Complex>> conditioned_channel(int rx, int layers, double
 int stage_of_depth(int depth, int layers) {
   const int entry = layers <= 4 ? 4 - layers : 8 - layers;
   return (entry + depth) % 4;
+}
+
+long vector_time(const GroupPlan& plan, int re, bool& extra) {
+  const pra::Job& job = plan.job;
+  const pra::DetectResult& result = plan.detected[re];
+  long total = job.k + kLlrFixed;
+  extra = false;
+  for (int depth = 0; depth < job.n_layers; ++depth) {
+    const pra::StageStats& stage = result.stages[depth];
+    const long attempts = 1 + stage.retries + stage.fallbacks;
+    const long rings = static_cast<long>(pra::qam_rings(job.qam[plan.group.ctx.perm[depth]]).size());
+    extra = extra || attempts > 1;
+    total += attempts * (job.k + job.segments + kAttemptFixed) + 2L * stage.examined +
+             (stage.fetched + attempts) * (rings + 2);
+  }
+  return total;
+}
+
+// While no record is written the stages only fill, so at most 11 vectors (7
+// once one of more than four layers is among them) share the engine's work
+long engine_quiet_cycles(const std::vector<GroupPlan>& plans) {
+  long quiet = 0;
+  for (const GroupPlan& plan : plans) {
+    for (size_t re = 0; re < plan.detected.size(); ++re) {
+      bool extra = false;
+      const long time = vector_time(plan, static_cast<int>(re), extra);
+      quiet = std::max(quiet, time * (plan.job.n_layers > 4 ? kLoopVectors : kStageVectors));
+    }
+  }
+  return quiet;
 }
 
 Stimulus::Stimulus(const Options& options) : options_(options) {

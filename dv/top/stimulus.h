@@ -115,4 +115,12 @@ class Stimulus {
 
 int stage_of_depth(int depth, int layers);
 
+// T(v) of the engine note's latency bound, from the model's counts per depth.
+// extra is set when a depth took more than one attempt.
+long vector_time(const GroupPlan& plan, int re, bool& extra);
+
+// Longest stretch without a record that an engine can show for these plans:
+// the largest T(v) times the vectors that can sit in the stages together
+long engine_quiet_cycles(const std::vector<GroupPlan>& plans);
+
 }  // namespace top
