@@ -84,7 +84,8 @@ context c always writes bank c mod 2. Each vector runs this sequence:
    wait for the grant. The response is taken two cycles after the grant.
 #. Send the stage vector (context, root, nearest, depth, QAM order, z of the
    depth, row of L, radius) to ``pra_extend``, which forms the context's
-   tables. Only one context sends at a time, the oldest first.
+   tables. Only one context sends at a time, the oldest first, and a
+   vector on offer is held until ``pra_extend`` takes it.
 #. Start the attempt when the start rule below allows it. In the start cycle
    the stage sends the sorter configuration (context, nearest, radius, step,
    segment count) to the eight sorters and the fetch start (input bank,
@@ -621,7 +622,7 @@ Each rule below is checked by a concurrent assertion in the unit named.
   owner.
 * ``pra_stage``: the eight sorters agree on the owner of every bank.
 * Payloads are stable while valid is high and ready is low, on the token
-  ports, the ROB output and the stream.
+  ports, the stage vector, the ROB output and the stream.
 
 Not built yet
 -------------

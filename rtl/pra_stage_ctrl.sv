@@ -184,20 +184,29 @@ module pra_stage_ctrl #(
 
   // SET-UP OF AN ATTEMPT
   // The oldest context in set-up sends its stage vector, so the tables are
-  // formed while older vectors still run.
+  // formed while older vectors still run. A vector on offer is held until
+  // taken, even when an older context enters set-up for a retry meanwhile,
+  // because pra_extend requires a stable stage vector.
+  logic setup_oldest_any;
+  logic [CtxW-1:0] setup_oldest;
+  logic setup_lock_q;
+  logic [CtxW-1:0] setup_lock_ctx_q;
   logic setup_any;
   logic [CtxW-1:0] setup_ctx;
 
   always_comb begin
-    setup_any = 1'b0;
-    setup_ctx = '0;
+    setup_oldest_any = 1'b0;
+    setup_oldest = '0;
     for (int r = int'(Contexts) - 1; r >= 0; r--) begin
       if (state_q[CtxW'(r)+head_q] == CtxSetup) begin
-        setup_any = 1'b1;
-        setup_ctx = CtxW'(r) + head_q;
+        setup_oldest_any = 1'b1;
+        setup_oldest = CtxW'(r) + head_q;
       end
     end
   end
+
+  assign setup_any = setup_lock_q || setup_oldest_any;
+  assign setup_ctx = setup_lock_q ? setup_lock_ctx_q : setup_oldest;
 
   logic setup_done;
   logic [LayerIdxW-1:0] setup_depth;
@@ -430,6 +439,8 @@ module pra_stage_ctrl #(
       stream_q <= 1'b0;
       lock_q <= 1'b0;
       lock_ctx_q <= '0;
+      setup_lock_q <= 1'b0;
+      setup_lock_ctx_q <= '0;
       attempt_q <= '0;
       started_q <= '0;
       passed_q <= '0;
@@ -449,6 +460,10 @@ module pra_stage_ctrl #(
       end
 
       lock_q <= start_go && !start_done;
+      setup_lock_q <= setup_any && !setup_done;
+      if (setup_any) begin
+        setup_lock_ctx_q <= setup_ctx;
+      end
       if (start_done) begin
         cfg_done_q <= '0;
       end else if (start_go) begin
@@ -570,6 +585,13 @@ module pra_stage_ctrl #(
       waiting_count = waiting_count + 3'(waits_bank[c] && (state_q[c] != CtxFree));
     end
   end
+
+  stage_vec_stable_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      stage_vec_valid_o && !stage_vec_ready_i |=> stage_vec_valid_o && $stable(
+      stage_vec_o
+  ))
+  else $error("pra_stage_ctrl: stage vector changed while on offer");
 
   tok_out_stable_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
