@@ -35,8 +35,12 @@ run-unit-%:
 run-py-%: model-tools
 	@dv/run_one.sh $* $(PYTHON) dv/py/$*.py --seed $(SEED) --build $(BUILD)
 
+# The tests keep the fixed watchdog they were written with. A test that
+# needs another one gives its own --watchdog, which comes later and wins.
+TOP_WATCHDOG := 20000
+
 run-top-%: $(TOP_SIMS)
-	@dv/run_one.sh top-$* $(BUILD)/pra_sim --variant $(VARIANT) --seed $(SEED) \
+	@dv/run_one.sh top-$* $(BUILD)/pra_sim --variant $(VARIANT) --seed $(SEED) --watchdog $(TOP_WATCHDOG) \
 	  $$(cat $(TOP_TEST_DIR)/$*.args)
 
 run-lookaside-memory-test:

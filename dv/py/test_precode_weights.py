@@ -106,7 +106,7 @@ def main():
         os.makedirs(os.path.dirname(dump), exist_ok=True)
         if os.path.exists(dump):
             os.remove(dump)
-        command = [simulator, "--variant", "inline", "--seed", str(args.seed), "--dump-dl", dump] + COMMON + options
+        command = [simulator, "--variant", "inline", "--seed", str(args.seed), "--watchdog", "20000", "--dump-dl", dump] + COMMON + options
         run = subprocess.run(command, capture_output=True, text=True)
         last = run.stdout.strip().splitlines()[-1] if run.stdout.strip() else "no output"
         print(f"{title}: {last}")

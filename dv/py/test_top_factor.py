@@ -102,7 +102,7 @@ def main():
     for index, (title, options) in enumerate(RUNS):
         dump = os.path.join(build, "top", f"factor_{args.seed}_{index}.jsonl")
         os.makedirs(os.path.dirname(dump), exist_ok=True)
-        command = [simulator, "--variant", "inline", "--seed", str(args.seed), "--dump", dump] + options
+        command = [simulator, "--variant", "inline", "--seed", str(args.seed), "--watchdog", "20000", "--dump", dump] + options
         run = subprocess.run(command, capture_output=True, text=True)
         last = run.stdout.strip().splitlines()[-1] if run.stdout.strip() else "no output"
         print(f"{title}: {last}")
