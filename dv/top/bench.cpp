@@ -203,6 +203,7 @@ void Bench::run_until(const std::function<bool()>& stop) {
   while (!stop()) {
     step();
     if (stopped_) return;
+    longest_quiet_ = std::max(longest_quiet_, dut_.cycle() - progress_cycle_);
     if (dut_.cycle() - progress_cycle_ > watchdog_) {
       fail("watchdog: no progress for " + std::to_string(watchdog_) + " cycles (" +
            std::to_string(scoreboard_.pending()) + " records and " + std::to_string(dl_scoreboard_.pending()) +
@@ -613,8 +614,8 @@ int Bench::run() {
   std::printf("\nstage limit of %d vectors reached %ld times over the engines\n", kStageLimit, stages_full_);
   std::printf("loop limit of %d vectors, with one of more than four layers in the stages or next, reached %ld times\n",
               kLoopLimit, loop_full_);
-  std::printf("watchdog: %ld cycles without progress (%s)\n", watchdog_,
-              options_.watchdog_given ? "given" : "derived from the jobs");
+  std::printf("watchdog: %ld cycles without progress (%s), longest stretch seen %ld cycles\n", watchdog_,
+              options_.watchdog_given ? "given" : "derived from the jobs", longest_quiet_);
   std::printf("groups started with older vectors in flight on every engine: %ld\n", bound_.overlaps());
   std::printf("latency bound: %ld vectors checked, largest latency %ld cycles, largest latency / bound %.3f\n",
               bound_.checked(), bound_.largest_latency(), bound_.largest_ratio());

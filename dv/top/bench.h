@@ -87,6 +87,7 @@ class Bench {
   long stages_full_ = 0;  // times an engine reached its stage limit
   long loop_full_ = 0;    // times an engine reached the loop limit with a long vector in or next
   long watchdog_ = 0;
+  long longest_quiet_ = 0;  // cycles without progress, most seen
   std::array<uint64_t, kEngines> completed_{};
   std::array<long, kEngines> last_completion_{};
   std::array<long, kEngines> worst_interval_{};
