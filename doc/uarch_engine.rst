@@ -30,7 +30,7 @@ the previous stage's sorters, except for a root, which has no paths yet.
 ==============  ==========  =============================================
 field           width       meaning
 ==============  ==========  =============================================
-``vec``         pra_vec_t   z, layer count, context slot, ROB tag, RE, seq
+``vec``         pra_vec_t   K, z, layer count, context slot, ROB tag, RE, seq
 ``depth``       4           next depth to extend (0 for a root)
 ``radius``      24          current radius, u8.16
 ``seg_step``    24          current segment step, u8.16
@@ -62,11 +62,15 @@ The queue admits its head vector into its entry stage when all of these hold:
   recirculating or passing vector always goes first,
 * fewer than ``Cfg.engine_max_vectors`` (11) vectors are in the stages,
 * fewer than ``Cfg.engine_loop_vectors`` (7) vectors are in the stages when
-  the head vector or any vector in the stages has more than four layers.
+  the head vector or any vector in the stages has more than four layers,
+* fewer than 3 vectors are in the stages when, in addition, the head vector
+  or any vector in the stages has K above 43.
 
 A vector counts as in the stages from its admission until its LLR record is
-written, and it counts as having more than four layers for that whole time.
-Vectors are admitted in dispatch order, one per cycle at most.
+written, and it keeps its layer count and its K for that whole time. The
+whitening unit copies K from the job into every vector, because the context
+is read only after admission. Vectors are admitted in dispatch order, one
+per cycle at most. The deadlock section below derives the limits of 7 and 3.
 
 ``vec_ready_o`` is high when the queue has room. The queue is a flop FIFO, so
 a vector can be admitted in the cycle after it was taken.
@@ -124,23 +128,25 @@ attempt starts in stage order, and only when all of these hold:
 
 The second rule keeps at most one attempt in the PS blocks whose children can
 wait for a bank, and it is always the youngest there. Every older attempt
-drains, because its vector owns its bank, so the waiting attempt has the PS
-queues, the survivor slots and the PC pipeline to itself. They hold at least
-67 survivors, which is more than ``Cfg.max_k``:
+drains, because its vector owns its bank, so the waiting attempt has the
+survivor slots and the PC pipeline to itself. They hold 43 survivors:
 
-* 6 per PS block, 2 in its input queue and 4 in its survivor slots, which
-  stay taken while the merger waits, and the dealer fills the blocks in turn,
-  so all 48 are used before it stops,
+* 3 per PS block in its survivor slots, which stay taken while the merger
+  waits. There is no queue in front of the slots, and the dealer fills the
+  blocks in turn, so all 24 are used before it stops.
 * 19 in the PC block, which stalls as a whole only with a survivor in its
-  last stage, so bubbles in front of the attempt leave first and an
-  attempt's survivors follow each other without a gap, because the fetch
-  sends one a cycle.
+  last stage. Bubbles in front of the attempt leave first, and an attempt's
+  survivors follow each other without a gap, because the fetch sends one a
+  cycle.
 
-The eoa tokens of older attempts have left the queues by then, because those
-attempts drain. The fetch of the waiting attempt therefore always ends, and
-its input bank is released even while its children wait. The third rule
-keeps every attempt of a bank's earlier owner ahead of the children of its
-next owner in every PS block.
+The eoa tokens of older attempts have left the slots by then, because those
+attempts drain. With K at most 43 the fetch of the waiting attempt therefore
+always ends, and its input bank is released even while its children wait.
+With a larger K (up to ``Cfg.max_k``, 64) the fetch can stop with the slots
+full, and the input bank then stays taken until the earlier owner of the
+output bank is released. The deadlock section covers this case with a lower
+admission limit. The third rule keeps every attempt of a bank's earlier
+owner ahead of the children of its next owner in every PS block.
 
 Tokens leave a stage in the order they entered it. A younger vector whose
 report comes first waits for the older one and keeps its closed bank
@@ -220,39 +226,69 @@ A stage can stop a vector for one of these reasons:
 * its children wait for its output bank, whose earlier owner waits to be
   released by the next stage,
 * the start rule holds its attempt behind an older vector of the same stage,
-* the survivors of its retry or fallback wait in the PS blocks behind the
-  one younger attempt whose children wait for their bank,
+* its survivors wait in the PC block and the survivor slots behind the one
+  attempt whose children wait for their bank,
 * its token waits for an older token of the same stage.
 
-A wait inside a stage is on an older vector or on the one waiting attempt,
-whose own wait is on the next stage. Every other wait is on the next stage.
-Vectors of up to four layers never go from stage 3 back to stage 0, so for
-them every chain of waits ends at the LLR unit, which never waits on the ROB,
-and no deadlock is possible at any admission limit.
+A stage also takes no token while one of its context reads is outstanding,
+but a read ends within the arbiter's round over the 20 requesters whatever
+the vectors do, so it cannot be part of a cycle of waits. Vectors of up to
+four layers never go from stage 3 back to stage 0, so for them every chain
+of waits ends at the LLR unit, which never waits on the ROB, and no deadlock
+is possible at any admission limit. A cycle of waits must therefore pass
+from stage 3 into stage 0 through a recirculating vector, and it holds a
+vector in every stage.
 
-A cycle of waits must therefore pass from stage 3 into stage 0, through a
-recirculating vector, and it must hold every stage. Take a stage k on the
-cycle. It holds a vector x that either waits for its output bank or has its
-token waiting for a context of stage k + 1.
+We count the vectors of such a cycle at the point where it enters a stage k.
+There it meets a vector y of stage k that either keeps a bank of stage
+k - 1, as the earlier owner of the bank that a vector of stage k - 1 waits
+for, or cannot take a token because stage k is full.
 
-* In the first case the earlier owner of x's bank is a second vector, in
-  stage k + 1 or with its token still in stage k. It is not the vector of
-  stage k + 1 that waits for its own bank there, because that vector has
-  sent its last survivor (the capacity argument of the start rule) and
-  passed a point, so it has already released x's bank.
-* In the second case stage k + 1 is full, with four vectors.
+* A full stage holds four vectors.
+* A vector y that keeps its input bank has not yet both passed a point and
+  sent its last survivor in its current attempt. With K at most 43 y is not
+  the vector of stage k that waits for its own bank, because that vector
+  sends all its survivors (the capacity argument of the start rule), passes
+  a point once the older attempts ahead of it have drained and releases
+  its input bank. An empty attempt is followed by a retry with the same K,
+  and a fallback sends one survivor and always stores a child. So y waits
+  on the start rule or behind the waiting attempt, and both are waits on a
+  second vector of stage k (an older vector, or the waiting one).
 
-A stage full of vectors that all wait for their banks cannot occur, because
-at most one started vector of a stage waits for its bank
-(``one_waiting_vector_a``) and the others have not started and wait on the
-start rule. The four vectors of a full stage are then at most one waiting
-for its bank, at most two owners and the vectors behind them, and the
-owners wait on the next stage. Either way each stage on the cycle holds at
-least two vectors, none of them counted twice, so a deadlock needs at least
-eight vectors in the stages. The loop limit of seven applies whenever a
-vector of more than four layers is in the stages or is about to be admitted
-(``loop_limit_a`` in ``pra_engine``). The output stream does not reach the
-engine, so backpressure on the output cannot close the loop.
+Each stage on the cycle then holds at least two vectors, none counted twice,
+so with K at most 43 a deadlock needs at least eight vectors in the stages.
+The loop limit of 7 applies whenever a vector of more than four layers is in
+the stages or is about to be admitted.
+
+With K above 43 the capacity argument fails. The waiting vector of stage k
+can stop its fetch after 43 survivors and keep its input bank while it waits
+for its own bank, whose earlier owner sits in stage k + 1 in the same state.
+One vector per stage is then enough. For example, four vectors of eight
+layers and K = 64, one in each stage, each with its children waiting for the
+bank that the vector one stage ahead of it still reads, hold each other in a
+ring. So while a vector with K above 43 and a vector of more than four layers
+are both in the stages, or one of them is about to be admitted, the engine
+admits no more than three. A cycle needs a vector in every stage, so three
+vectors cannot form one. The limit costs nothing at the K of the throughput
+target.
+
+These assertions check the limits that the argument relies on:
+
+* ``loop_limit_a``, ``wide_loop_limit_a`` and ``vector_limit_a`` in
+  ``pra_engine`` (7, 3 and 11 vectors),
+* ``vector_k_a`` in ``pra_engine``, because the count of wide vectors is
+  taken from the vector's K and given back with the K of its context,
+* ``one_waiting_vector_a`` and ``first_start_rule_a`` in
+  ``pra_stage_ctrl``,
+* ``a_slot_no_overwrite`` in ``pra_ps`` and ``a_push_has_room`` in
+  ``pra_pc`` for the three survivor slots, whose count (``SurvSlots``) and
+  the PC depth (``PcStages``) come from ``pra_extend_pkg`` and set the 43,
+* ``a_report_no_overflow`` in ``pra_ps`` for the report queue of four. Each
+  context has at most one attempt in flight, and its next attempt starts
+  only after its report has left all eight queues.
+
+The output stream does not reach the engine, so backpressure on the output
+cannot close the loop.
 
 The limit of 11 for shorter vectors comes from the ROB. A bank of
 ``Cfg.rob_depth`` (16) slots holds the 4 queued vectors, the 11 in the

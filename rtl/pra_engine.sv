@@ -106,17 +106,32 @@ module pra_engine #(
   // A vector of n layers enters at stage 4 - n, or 8 - n when it recirculates.
   // While the head vector or a vector in the stages has more than four
   // layers, the loop limit applies, because only such a vector closes the
-  // ring of stages.
+  // ring of stages. A vector with more survivors than pra_extend holds can
+  // keep its input bank while it waits for its output bank, so a deadlock
+  // then needs only one vector per stage. The ring is kept one vector short
+  // of that while such a vector and a recirculating one meet.
+  localparam int unsigned HeldSurvivors = Cfg.ps_blocks * pra_extend_pkg::SurvSlots
+      + pra_extend_pkg::PcStages;
+  localparam int unsigned WideLoopVectors = Stages - 1;
+
   logic [InStagesW-1:0] in_stages_q;
   logic [InStagesW-1:0] long_q;  // vectors of more than four layers in the stages
+  logic [InStagesW-1:0] wide_q;  // vectors with K above HeldSurvivors in the stages
   logic [StageIdxW-1:0] entry_stage;
   pra_token_t root_tok;
   logic head_long;
+  logic head_wide;
+  logic loop_open;
+  logic wide_open;
   logic room;
 
   assign head_long = (head_vec.n_layers > LayerW'(Stages));
+  assign head_wide = (32'(head_vec.k) > HeldSurvivors);
+  assign loop_open = head_long || (long_q != '0);
+  assign wide_open = loop_open && (head_wide || (wide_q != '0));
   assign room = (queue_count_q != '0) && (32'(in_stages_q) < Cfg.engine_max_vectors)
-      && (!(head_long || (long_q != '0)) || (32'(in_stages_q) < Cfg.engine_loop_vectors));
+      && (!loop_open || (32'(in_stages_q) < Cfg.engine_loop_vectors))
+      && (!wide_open || (32'(in_stages_q) < WideLoopVectors));
   assign entry_stage = (head_vec.n_layers <= LayerW'(Stages))
       ? StageIdxW'(LayerW'(Stages) - head_vec.n_layers)
       : StageIdxW'(LayerW'(2 * Stages) - head_vec.n_layers);
@@ -300,10 +315,13 @@ module pra_engine #(
     if (!rst_ni) begin
       in_stages_q <= '0;
       long_q <= '0;
+      wide_q <= '0;
     end else begin
       in_stages_q <= in_stages_q + InStagesW'(admit) - InStagesW'(rec_valid);
       long_q <= long_q + InStagesW'(admit && head_long)
           - InStagesW'(rec_valid && (info_q[rec.tag].n_layers > LayerW'(Stages)));
+      wide_q <= wide_q + InStagesW'(admit && head_wide)
+          - InStagesW'(rec_valid && (32'(info_q[rec.tag].k) > HeldSurvivors));
     end
   end
 
@@ -419,6 +437,27 @@ module pra_engine #(
   long_count_a :
   assert property (@(posedge clk_i) disable iff (sva_off) long_q <= in_stages_q)
   else $error("pra_engine: more long vectors than vectors in the stages");
+
+  wide_loop_limit_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      (long_q != '0) && (wide_q != '0) |-> (32'(in_stages_q) <= WideLoopVectors))
+  else $error("pra_engine: %0d vectors in the stages with a long and a wide one", in_stages_q);
+
+  wide_count_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) wide_q <= in_stages_q)
+  else $error("pra_engine: more wide vectors than vectors in the stages");
+
+  // The wide count is taken from the vector at admission and given back with
+  // the K of the context, so both must agree.
+  vector_k_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      llr_take |-> (tok_out[Stages-1].k == tok_out[Stages-1].vec.k))
+  else
+    $error(
+        "pra_engine: vector K %0d differs from the K %0d of its context",
+        tok_out[Stages-1].vec.k,
+        tok_out[Stages-1].k
+    );
 
   // Every vector in the stages holds at most one context, and a vector
   // passing between stages holds none, so the contexts in use never exceed

@@ -12,6 +12,7 @@ package pra_extend_pkg;
   localparam int unsigned IndexW = 9;  // points of one survivor in one unit
   localparam int unsigned SurvSlots = 3;  // survivor slots of a PS block
   localparam int unsigned SurvSlotW = $clog2(SurvSlots);
+  localparam int unsigned PcStages = 19;  // S0 to S18 of the PC block
   localparam int unsigned LttW = 23;  // l_tt, u1.22
   localparam int unsigned L2W = 23;  // l_tt^2, u2.20
   localparam int unsigned PcW = 24;  // s5.18

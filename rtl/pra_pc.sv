@@ -25,7 +25,7 @@ module pra_pc
   localparam int unsigned TermW = LW + 5;
   localparam int unsigned SetupRounds = MaxRings / 4;
   localparam int unsigned RadicandW = 32;
-  localparam int unsigned Stages = 19;  // S0 to S18
+  localparam int unsigned Stages = PcStages;
   localparam int unsigned CordicOut = 16;
   localparam logic [MetricW-1:0] MetricMax = '1;
 

@@ -299,6 +299,7 @@ package pra_pkg;
   // DETECTION PAYLOADS
   // A whitened vector handed to an engine
   typedef struct packed {
+    logic [KW-1:0]               k;         // K of the group, for admission
     pra_cplx_z_t [MaxLayers-1:0] z;         // by depth
     logic [LayerW-1:0]           n_layers;
     logic [SlotW-1:0]            slot;

@@ -100,6 +100,7 @@ module pra_whiten #(
   logic        [ReCntW-1:0] re_count_q    [Banks];
   logic        [   RxW-1:0] n_rx_q        [Banks];
   logic        [LayerW-1:0] n_layers_q    [Banks];
+  logic        [    KW-1:0] k_q           [Banks];
   logic        [  SeqW-1:0] seq_q         [Banks];
   logic        [ SlotW-1:0] slot_q        [Banks];
   logic signed [  ExpW-1:0] exp_q         [Banks];
@@ -326,6 +327,7 @@ module pra_whiten #(
       re_count_q[wr_bank_q] <= beat_i.re_count;
       n_rx_q[wr_bank_q]     <= beat_i.job.n_rx;
       n_layers_q[wr_bank_q] <= beat_i.job.n_layers;
+      k_q[wr_bank_q]        <= beat_i.job.k;
       seq_q[wr_bank_q]      <= beat_i.job.seq;
     end
     if (load_valid && load_ready) begin
@@ -536,6 +538,7 @@ module pra_whiten #(
 
   always_ff @(posedge clk_i) begin
     if (out_alloc) begin
+      out_q[out_alloc_q].k        <= k_q[whiten_bank_q];
       out_q[out_alloc_q].z        <= '0;
       out_q[out_alloc_q].n_layers <= whiten_layers;
       out_q[out_alloc_q].slot     <= slot_q[whiten_bank_q];

@@ -372,6 +372,7 @@ bool drive_vec() {
     wide_set(top->vec_z_im_i, 24 * depth, 24, field(vector.z[depth].im, 24));
   }
   top->vec_n_layers_i = group.ctx.job.n_layers;
+  top->vec_k_i = group.ctx.job.k;
   top->vec_slot_i = group.slot;
   top->vec_tag_i = free_tags.front();
   top->vec_re_i = vector.re;

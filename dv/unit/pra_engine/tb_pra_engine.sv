@@ -6,6 +6,7 @@ module tb_pra_engine (
     input  logic [191:0] vec_z_re_i,
     input  logic [191:0] vec_z_im_i,
     input  logic [  3:0] vec_n_layers_i,
+    input  logic [  6:0] vec_k_i,
     input  logic [  1:0] vec_slot_i,
     input  logic [  3:0] vec_tag_i,
     input  logic [  3:0] vec_re_i,
@@ -83,6 +84,7 @@ module tb_pra_engine (
       vec.z[depth].im = vec_z_im_i[24*depth+:24];
     end
     vec.n_layers = vec_n_layers_i;
+    vec.k = vec_k_i;
     vec.slot = vec_slot_i;
     vec.tag = vec_tag_i;
     vec.re = vec_re_i;
