@@ -510,9 +510,9 @@ counter                 counts
 
 ``event_o`` (``pra_event_t``) carries ``vector_done`` with each record,
 ``retry`` and ``fallback`` once per occurrence and ``paths_dropped`` as the
-drops of the cycle. Occurrences that meet in one cycle are queued and given
-out one per cycle, and ``paths_dropped`` gives at most 15 per cycle and keeps
-the rest for later cycles. The other event fields are zero.
+drops of the previous cycle (0 to 32). Retries or fallbacks that meet in one
+cycle are queued and given out one per cycle. The other event fields are
+zero.
 
 Ports
 -----

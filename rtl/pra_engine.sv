@@ -328,16 +328,17 @@ module pra_engine #(
   assign in_stages_o = in_stages_q;
 
   // EVENTS
-  // Occurrences that meet in one cycle are handed out one per cycle.
+  // Retries and fallbacks that meet in one cycle are handed out one per
+  // cycle. Every sorter can drop a path in every cycle, so the drops of a
+  // cycle go out whole in the next one.
   logic [3:0] retry_pending_q;
   logic [3:0] fallback_pending_q;
-  logic [15:0] drop_pending_q;
+  logic [$bits(event_o.paths_dropped)-1:0] drop_q;
   logic [2:0] retry_sum;
   logic [2:0] fallback_sum;
   logic [7:0] drop_sum;
   logic retry_out;
   logic fallback_out;
-  logic [3:0] drop_out;
 
   always_comb begin
     retry_sum = '0;
@@ -352,24 +353,23 @@ module pra_engine #(
 
   assign retry_out = (retry_pending_q != '0);
   assign fallback_out = (fallback_pending_q != '0);
-  assign drop_out = (drop_pending_q > 16'd15) ? 4'd15 : drop_pending_q[3:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_pending_q <= '0;
       fallback_pending_q <= '0;
-      drop_pending_q <= '0;
+      drop_q <= '0;
     end else begin
       retry_pending_q <= retry_pending_q + 4'(retry_sum) - 4'(retry_out);
       fallback_pending_q <= fallback_pending_q + 4'(fallback_sum) - 4'(fallback_out);
-      drop_pending_q <= drop_pending_q + 16'(drop_sum) - 16'(drop_out);
+      drop_q <= ($bits(drop_q))'(drop_sum);
     end
   end
 
   always_comb begin
     event_o = '0;
     event_o.vector_done = rec_valid;
-    event_o.paths_dropped = drop_out;
+    event_o.paths_dropped = drop_q;
     event_o.retry = retry_out;
     event_o.fallback = fallback_out;
   end
@@ -474,8 +474,12 @@ module pra_engine #(
 
   pending_bound_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      (retry_pending_q != 4'hf) && (fallback_pending_q != 4'hf) && (drop_pending_q != 16'hffff))
+      (retry_pending_q != 4'hf) && (fallback_pending_q != 4'hf))
   else $error("pra_engine: event queue saturated");
+
+  drop_fits_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) 32'(drop_sum) < (32'd1 << $bits(drop_q)))
+  else $error("pra_engine: %0d drops in one cycle", drop_sum);
 
   layers_a :
   assert property (@(posedge clk_i) disable iff (sva_off)

@@ -368,7 +368,7 @@ package pra_pkg;
   // Events counted by the CSR, one cycle each
   typedef struct packed {
     logic            vector_done;
-    logic [3:0]      paths_dropped;   // this cycle, summed
+    logic [5:0]      paths_dropped;   // this cycle, summed over 32 sorters
     logic            retry;
     logic            fallback;
     logic            rank_deficient;

@@ -55,7 +55,7 @@ module tb_pra_engine (
     output logic [  3:0] info_n_layers_o,
     output logic [  4:0] info_attempts_o,
     output logic         event_vector_done_o,
-    output logic [  3:0] event_paths_dropped_o,
+    output logic [  5:0] event_paths_dropped_o,
     output logic         event_retry_o,
     output logic         event_fallback_o,
     output logic         event_other_o,
