@@ -316,37 +316,42 @@ pass and last survivor to the release at the sorters      2
 ownership hand-over to the next owner                     2
 ========================================================  ==========
 
+The survivor slots of three per PS block and the shorter PC block cut the
+line from the first survivor to its first child to 31 cycles (extend note).
+The estimate column below keeps the 34 cycles of the review.
+
 The throughput run (``make throughput``, 4,096 vectors, seed 11) measures
-the banks of each stage against the estimate of the review. The estimate
-left out the context read, which the row memories were to remove.
+the banks of each stage. Each stage has the budget of 90 bank-cycles per
+vector, which two banks need for 45 cycles per vector.
 
-=====  =========  ==========  ================  ======================
-stage  survivors  examined    estimate,         measured,
-       per vector per vector  bank-cycles       bank-cycles per vector
-=====  =========  ==========  ================  ======================
-0      1.00       14.92       58                67.70
-1      4.59       45.37       66                71.53
-2      10.54      89.39       79                73.73
-3      18.48      144.64      64                56.25
-=====  =========  ==========  ================  ======================
+=====  =========  ==========  ============  ===========  ======================
+stage  survivors  examined    budget,       estimate,    measured,
+       per vector per vector  bank-cycles   bank-cycles  bank-cycles per vector
+=====  =========  ==========  ============  ===========  ======================
+0      1.00       14.92       90            58           73.86
+1      4.59       45.37       90            66           72.51
+2      10.54      89.39       90            79           72.44
+3      18.48      144.64      90            64           56.43
+=====  =========  ==========  ============  ===========  ======================
 
-The worst stage keeps a bank for 73.73 cycles per vector, so the banks allow
-about 37 cycles per vector per engine. The same run gives 49.12 cycles per
-vector per engine with the engine input queues never full, so the engines
-no longer set the rate. The group pipeline does. With four QPSK layers, K =
-1 and l = 1, where the engines have almost no work, the rate is the same
-(``build/pra_sim --qam 4,4,4,4 --k 1 --segments 1`` with the other options
-of ``make throughput``, 49.03 cycles per vector per engine). That is about
-196 cycles per group of 16 against the 180 of the target.
+Every stage stays within its budget. The worst keeps a bank for 73.86
+cycles per vector, so the banks allow about 37 cycles per vector per engine.
+The estimate left out the context read, which the row memories were to
+remove.
 
-A vector needed at most 396 cycles from dispatch to its record in that run,
-and no engine reached its limit of 11 vectors in the stages. The whitening
-unit never waited for a context slot. We read its
-``stall_cycles_o`` from a copy of the design that printed it at the end of
-the same run, where it stayed at 0, so four context slots suffice at this
-rate. Once the group pipeline reaches 180 cycles per group the slots must
-be checked again, because groups then arrive faster while a slot is held
-as long as before.
+The same run gives 39.02 cycles per vector per engine against the target of
+45, with 0 LLR mismatches, and the engine input queues are never full. The
+group pipeline sets the rate at about 150 cycles per group of 16. With four
+QPSK layers, K = 1 and l = 1, where the engines have almost no work, the
+rate is 37.47 (``build/pra_sim --qam 4,4,4,4 --k 1 --segments 1`` with the
+other options of ``make throughput``).
+
+A vector needed at most 510 cycles from dispatch to its record in that run,
+and the engines reached their limit of 11 vectors in the stages 2,803 times.
+The whitening unit's context slot stalls were last read on the design
+before the three group banks of ``pra_whiten``, at a group rate of about
+196 cycles, where they stayed at 0. They have not been read at the present
+rate.
 
 Latency bound
 -------------

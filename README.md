@@ -177,13 +177,14 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 
 ## Known issues
 
-- Throughput misses the target: 49.12 cycles per vector per engine against
-  45 (`make throughput`). The engines no longer set the rate. With four
-  vector contexts per stage the worst stage keeps a bank for 73.7 cycles
-  per vector, which allows about 37, and the engine input queues are never
-  full. The group pipeline sets the rate at about 196 cycles per group of
-  16, and four QPSK layers at K = 1 run at the same rate. The figure of
-  53.01 through the DMA was measured before the four-context stage and not
+- While a vector with K above 43 and a vector of more than four layers are
+  in an engine's stages, the engine admits at most three vectors, because
+  the three survivor slots per PS block and the PC block hold only 43
+  survivors of an attempt that waits for its bank (engine note). Groups
+  of five to eight layers at such K therefore run at a lower rate than at
+  the loop limit of 7. The throughput target (K = 32) is not affected.
+- The throughput through the DMA (53.01 cycles per vector per engine, `make
+  throughput-lookaside`) was measured before the four-context stage and not
   again. The per-stage row memories of the engine redesign are not built.
 - The per-vector latency bound B(v) is checked in every top-level run, but
   under full load it reaches about 20,000 cycles, so a starve of a few
