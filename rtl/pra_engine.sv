@@ -106,17 +106,32 @@ module pra_engine #(
   // A vector of n layers enters at stage 4 - n, or 8 - n when it recirculates.
   // While the head vector or a vector in the stages has more than four
   // layers, the loop limit applies, because only such a vector closes the
-  // ring of stages.
+  // ring of stages. A vector with more survivors than pra_extend holds can
+  // keep its input bank while it waits for its output bank, so a deadlock
+  // then needs only one vector per stage. The ring is kept one vector short
+  // of that while such a vector and a recirculating one meet.
+  localparam int unsigned HeldSurvivors = Cfg.ps_blocks * pra_extend_pkg::SurvSlots
+      + pra_extend_pkg::PcStages;
+  localparam int unsigned WideLoopVectors = Stages - 1;
+
   logic [InStagesW-1:0] in_stages_q;
   logic [InStagesW-1:0] long_q;  // vectors of more than four layers in the stages
+  logic [InStagesW-1:0] wide_q;  // vectors with K above HeldSurvivors in the stages
   logic [StageIdxW-1:0] entry_stage;
   pra_token_t root_tok;
   logic head_long;
+  logic head_wide;
+  logic loop_open;
+  logic wide_open;
   logic room;
 
   assign head_long = (head_vec.n_layers > LayerW'(Stages));
+  assign head_wide = (32'(head_vec.k) > HeldSurvivors);
+  assign loop_open = head_long || (long_q != '0);
+  assign wide_open = loop_open && (head_wide || (wide_q != '0));
   assign room = (queue_count_q != '0) && (32'(in_stages_q) < Cfg.engine_max_vectors)
-      && (!(head_long || (long_q != '0)) || (32'(in_stages_q) < Cfg.engine_loop_vectors));
+      && (!loop_open || (32'(in_stages_q) < Cfg.engine_loop_vectors))
+      && (!wide_open || (32'(in_stages_q) < WideLoopVectors));
   assign entry_stage = (head_vec.n_layers <= LayerW'(Stages))
       ? StageIdxW'(LayerW'(Stages) - head_vec.n_layers)
       : StageIdxW'(LayerW'(2 * Stages) - head_vec.n_layers);
@@ -300,26 +315,30 @@ module pra_engine #(
     if (!rst_ni) begin
       in_stages_q <= '0;
       long_q <= '0;
+      wide_q <= '0;
     end else begin
       in_stages_q <= in_stages_q + InStagesW'(admit) - InStagesW'(rec_valid);
       long_q <= long_q + InStagesW'(admit && head_long)
           - InStagesW'(rec_valid && (info_q[rec.tag].n_layers > LayerW'(Stages)));
+      wide_q <= wide_q + InStagesW'(admit && head_wide)
+          - InStagesW'(rec_valid && (32'(info_q[rec.tag].k) > HeldSurvivors));
     end
   end
 
   assign in_stages_o = in_stages_q;
 
   // EVENTS
-  // Occurrences that meet in one cycle are handed out one per cycle.
+  // Retries and fallbacks that meet in one cycle are handed out one per
+  // cycle. Every sorter can drop a path in every cycle, so the drops of a
+  // cycle go out whole in the next one.
   logic [3:0] retry_pending_q;
   logic [3:0] fallback_pending_q;
-  logic [15:0] drop_pending_q;
+  logic [$bits(event_o.paths_dropped)-1:0] drop_q;
   logic [2:0] retry_sum;
   logic [2:0] fallback_sum;
   logic [7:0] drop_sum;
   logic retry_out;
   logic fallback_out;
-  logic [3:0] drop_out;
 
   always_comb begin
     retry_sum = '0;
@@ -334,24 +353,23 @@ module pra_engine #(
 
   assign retry_out = (retry_pending_q != '0);
   assign fallback_out = (fallback_pending_q != '0);
-  assign drop_out = (drop_pending_q > 16'd15) ? 4'd15 : drop_pending_q[3:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_pending_q <= '0;
       fallback_pending_q <= '0;
-      drop_pending_q <= '0;
+      drop_q <= '0;
     end else begin
       retry_pending_q <= retry_pending_q + 4'(retry_sum) - 4'(retry_out);
       fallback_pending_q <= fallback_pending_q + 4'(fallback_sum) - 4'(fallback_out);
-      drop_pending_q <= drop_pending_q + 16'(drop_sum) - 16'(drop_out);
+      drop_q <= ($bits(drop_q))'(drop_sum);
     end
   end
 
   always_comb begin
     event_o = '0;
     event_o.vector_done = rec_valid;
-    event_o.paths_dropped = drop_out;
+    event_o.paths_dropped = drop_q;
     event_o.retry = retry_out;
     event_o.fallback = fallback_out;
   end
@@ -420,6 +438,27 @@ module pra_engine #(
   assert property (@(posedge clk_i) disable iff (sva_off) long_q <= in_stages_q)
   else $error("pra_engine: more long vectors than vectors in the stages");
 
+  wide_loop_limit_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      (long_q != '0) && (wide_q != '0) |-> (32'(in_stages_q) <= WideLoopVectors))
+  else $error("pra_engine: %0d vectors in the stages with a long and a wide one", in_stages_q);
+
+  wide_count_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) wide_q <= in_stages_q)
+  else $error("pra_engine: more wide vectors than vectors in the stages");
+
+  // The wide count is taken from the vector at admission and given back with
+  // the K of the context, so both must agree.
+  vector_k_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      llr_take |-> (tok_out[Stages-1].k == tok_out[Stages-1].vec.k))
+  else
+    $error(
+        "pra_engine: vector K %0d differs from the K %0d of its context",
+        tok_out[Stages-1].vec.k,
+        tok_out[Stages-1].k
+    );
+
   // Every vector in the stages holds at most one context, and a vector
   // passing between stages holds none, so the contexts in use never exceed
   // the vectors in the stages.
@@ -435,8 +474,12 @@ module pra_engine #(
 
   pending_bound_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      (retry_pending_q != 4'hf) && (fallback_pending_q != 4'hf) && (drop_pending_q != 16'hffff))
+      (retry_pending_q != 4'hf) && (fallback_pending_q != 4'hf))
   else $error("pra_engine: event queue saturated");
+
+  drop_fits_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) 32'(drop_sum) < (32'd1 << $bits(drop_q)))
+  else $error("pra_engine: %0d drops in one cycle", drop_sum);
 
   layers_a :
   assert property (@(posedge clk_i) disable iff (sva_off)

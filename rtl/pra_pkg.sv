@@ -299,6 +299,7 @@ package pra_pkg;
   // DETECTION PAYLOADS
   // A whitened vector handed to an engine
   typedef struct packed {
+    logic [KW-1:0]               k;         // K of the group, for admission
     pra_cplx_z_t [MaxLayers-1:0] z;         // by depth
     logic [LayerW-1:0]           n_layers;
     logic [SlotW-1:0]            slot;
@@ -367,7 +368,7 @@ package pra_pkg;
   // Events counted by the CSR, one cycle each
   typedef struct packed {
     logic            vector_done;
-    logic [3:0]      paths_dropped;   // this cycle, summed
+    logic [5:0]      paths_dropped;   // this cycle, summed over 32 sorters
     logic            retry;
     logic            fallback;
     logic            rank_deficient;

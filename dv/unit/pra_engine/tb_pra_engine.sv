@@ -6,6 +6,7 @@ module tb_pra_engine (
     input  logic [191:0] vec_z_re_i,
     input  logic [191:0] vec_z_im_i,
     input  logic [  3:0] vec_n_layers_i,
+    input  logic [  6:0] vec_k_i,
     input  logic [  1:0] vec_slot_i,
     input  logic [  3:0] vec_tag_i,
     input  logic [  3:0] vec_re_i,
@@ -54,7 +55,7 @@ module tb_pra_engine (
     output logic [  3:0] info_n_layers_o,
     output logic [  4:0] info_attempts_o,
     output logic         event_vector_done_o,
-    output logic [  3:0] event_paths_dropped_o,
+    output logic [  5:0] event_paths_dropped_o,
     output logic         event_retry_o,
     output logic         event_fallback_o,
     output logic         event_other_o,
@@ -83,6 +84,7 @@ module tb_pra_engine (
       vec.z[depth].im = vec_z_im_i[24*depth+:24];
     end
     vec.n_layers = vec_n_layers_i;
+    vec.k = vec_k_i;
     vec.slot = vec_slot_i;
     vec.tag = vec_tag_i;
     vec.re = vec_re_i;
