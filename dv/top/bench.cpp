@@ -165,13 +165,23 @@ void Bench::step() {
       fail(name + " counts " + std::to_string(in_stages) + " vectors in the stages but holds " +
            std::to_string(bound_.unwritten(engine)) + " taken and not written");
     }
-    if (in_stages > kLoopLimit && bound_.long_among(engine, in_stages)) {
+    const LatencyBound::Kinds held = bound_.kinds_among(engine, in_stages);
+    if (in_stages > kLoopLimit && held.long_vector) {
       fail(name + " holds " + std::to_string(in_stages) + " vectors in the stages with one of more than four layers");
     }
-    const bool at_loop_limit = in_stages == kLoopLimit && bound_.long_among(engine, in_stages + 1);
+    if (in_stages > kLargeKLimit && held.long_vector && held.large_k) {
+      fail(name + " holds " + std::to_string(in_stages) + " vectors in the stages with one of more than four layers" +
+           " and one of K above " + std::to_string(kSlotSurvivors));
+    }
+
+    const LatencyBound::Kinds next = bound_.kinds_among(engine, in_stages + 1);
+    const bool at_loop_limit = in_stages == kLoopLimit && next.long_vector;
+    const bool at_large_k_limit = in_stages == kLargeKLimit && next.long_vector && next.large_k;
     stages_full_ += in_stages == kStageLimit && in_stages_[engine] < kStageLimit;
     loop_full_ += at_loop_limit && !at_loop_limit_[engine];
+    large_k_full_ += at_large_k_limit && !at_large_k_limit_[engine];
     at_loop_limit_[engine] = at_loop_limit;
+    at_large_k_limit_[engine] = at_large_k_limit;
     in_stages_[engine] = in_stages;
   }
   bound_.observe(ports, dut_.cycle());
@@ -233,6 +243,7 @@ void Bench::reset() {
   dl_held_ = false;
   in_stages_.fill(0);
   at_loop_limit_.fill(false);
+  at_large_k_limit_.fill(false);
   dut_.set_reset(true);
   dut_.set_rx(nullptr);
   dut_.set_llr_ready(true);
@@ -614,6 +625,9 @@ int Bench::run() {
   std::printf("\nstage limit of %d vectors reached %ld times over the engines\n", kStageLimit, stages_full_);
   std::printf("loop limit of %d vectors, with one of more than four layers in the stages or next, reached %ld times\n",
               kLoopLimit, loop_full_);
+  std::printf("limit of %d vectors, with one of more than four layers and one of K above %d in the stages or next, "
+              "reached %ld times\n",
+              kLargeKLimit, kSlotSurvivors, large_k_full_);
   std::printf("watchdog: %ld cycles without progress (%s), longest stretch seen %ld cycles\n", watchdog_,
               options_.watchdog_given ? "given" : "derived from the jobs", longest_quiet_);
   std::printf("groups started with older vectors in flight on every engine: %ld\n", bound_.overlaps());

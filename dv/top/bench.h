@@ -84,8 +84,10 @@ class Bench {
   std::array<long, kEngines> queue_full_{};  // cycles with the engine input queue full
   std::array<int, kEngines> in_stages_{};
   std::array<bool, kEngines> at_loop_limit_{};
+  std::array<bool, kEngines> at_large_k_limit_{};
   long stages_full_ = 0;  // times an engine reached its stage limit
   long loop_full_ = 0;    // times an engine reached the loop limit with a long vector in or next
+  long large_k_full_ = 0;  // times an engine reached the limit of long vectors at large K
   long watchdog_ = 0;
   long longest_quiet_ = 0;  // cycles without progress, most seen
   std::array<uint64_t, kEngines> completed_{};

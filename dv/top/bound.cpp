@@ -43,6 +43,7 @@ void LatencyBound::allocate(int engine, const EnginePorts& port, long cycle) {
     entry.plan = found->second;
     entry.own = vector_time(plans_[entry.plan], re, entry.extra);
     entry.long_vector = plans_[entry.plan].job.n_layers > 4;
+    entry.large_k = plans_[entry.plan].job.k > kSlotSurvivors;
   }
   for (const Entry& other : entries_[engine]) {
     if (!other.written) entry.older += other.own;
@@ -110,14 +111,16 @@ int LatencyBound::unwritten(int engine) const {
                                         [](const Entry& entry) { return !entry.written; }));
 }
 
-bool LatencyBound::long_among(int engine, int count) const {
+LatencyBound::Kinds LatencyBound::kinds_among(int engine, int count) const {
+  Kinds kinds;
   for (const Entry& entry : entries_[engine]) {
     if (count <= 0) break;
     if (entry.written) continue;
-    if (entry.long_vector) return true;
+    kinds.long_vector = kinds.long_vector || entry.long_vector;
+    kinds.large_k = kinds.large_k || entry.large_k;
     --count;
   }
-  return false;
+  return kinds;
 }
 
 void LatencyBound::observe(const std::array<EnginePorts, kEngines>& ports, long cycle) {

@@ -20,11 +20,16 @@ class LatencyBound {
   void clear();
   void observe(const std::array<EnginePorts, kEngines>& ports, long cycle);
 
-  // Vectors of an engine taken and not yet written, and whether one of the
-  // oldest count of them has more than four layers. Admission is in order, so
-  // the oldest ones are those in the stages.
+  struct Kinds {
+    bool long_vector = false;  // more than four layers
+    bool large_k = false;      // K above the limit of the survivor slots
+  };
+
+  // Vectors of an engine taken and not yet written, and the kinds among the
+  // oldest count of them. Admission is in order, so the oldest ones are those
+  // in the stages.
   int unwritten(int engine) const;
-  bool long_among(int engine, int count) const;
+  Kinds kinds_among(int engine, int count) const;
 
   long checked() const { return checked_; }
   long overtaken() const { return overtaken_; }
@@ -43,6 +48,7 @@ class LatencyBound {
     long own = 0;      // T(v)
     long older = 0;    // sum of T over older vectors not written at allocation
     bool long_vector = false;
+    bool large_k = false;
     bool extra = false;
     bool written = false;
     long write = 0;

@@ -15,7 +15,8 @@ constexpr int kEngines = 4;
 constexpr int kStages = 4;
 constexpr int kStageLimit = 11;  // Cfg.engine_max_vectors
 constexpr int kLoopLimit = 7;  // Cfg.engine_loop_vectors
-
+constexpr int kLargeKLimit = 3;  // with a long vector and one of K above kSlotSurvivors
+constexpr int kSlotSurvivors = 43;  // survivors an attempt can hold while it waits for its bank
 
 // Statistic signals of the top, one sample
 struct EngineStats {
