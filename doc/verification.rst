@@ -44,17 +44,45 @@ The harness also checks the latency bound B(v) of the engine note for every
 vector. It takes each vector's reservation from the vector handshake at its
 engine, finds the vector by its group number and RE, forms T(v) from the
 model's counts per depth, and checks the latency when the engine writes the
-record. It also counts how often an engine reaches its limit of 7 vectors in
-the stages, and how many groups have their first vector taken by an engine
-while every engine still holds a vector of an older group, taken and not yet
-written.
+record.
+
+The harness follows the admission limits of every engine through
+``in_stages_o``. Vectors are admitted in dispatch order, so the vectors in the
+stages are the oldest ones taken and not yet written, and the next one heads
+the queue. A run fails when ``in_stages_o`` is above 11 or above the vectors
+taken and not yet written. It also fails when ``in_stages_o`` is above 7 while
+a vector of more than four layers is among those in the stages, or above 3
+while, in addition, a vector with K above 43 is among them. The harness
+counts the times an engine reaches each of these limits with the vectors in
+the stages or at the head of the queue that the limit names. It also counts
+how many groups have their first vector taken by an engine while every
+engine still holds a vector of an older group, taken and not yet written.
 
 The model starts with every flop and memory at a random value
 (``+verilator+rand+reset+2``) and with assertions on. An assertion failure,
 an LLR mismatch, a protocol error, an APB error, a missing record, a vector
 over its latency bound, a reservation or write that cannot be matched to a
-vector of the stream, 20,000 cycles without progress or the overall cycle
-limit each fail the run with exit code 1.
+vector of the stream, a watchdog time without progress or the overall cycle
+limit (200,000 cycles plus 400 per vector) each fail the run with exit code 1.
+
+Progress is an input beat, an APB transfer, an output beat or a vector
+completed by an engine. The watchdog is ``--watchdog`` when it is given.
+Otherwise it is derived from the jobs, because a long vector can keep an
+engine busy for longer than a fixed limit allows. While an engine writes no
+record its stages only fill, so at most 11 vectors share its work, or 7 once
+one of more than four layers is among them. The watchdog is therefore the
+largest of 20,000 cycles, 11 times the largest T(v) of a vector of up to four
+layers and 7 times the largest T(v) of a longer vector. It comes to about
+30,000 cycles for ``make throughput`` and about 48,000 for eight 64-QAM
+layers. For eight 256-QAM layers at K = 64 and alpha 2 it is about 1.3
+million cycles, above the cycle limit of such a run, so there the cycle limit
+ends a hang.
+
+``make test`` passes ``--watchdog 20000`` to every top-level test ahead of
+the test's own arguments, and the NumPy checks pass it to their runs, so the
+tests keep the fixed limit they were written with. A test's own
+``--watchdog`` comes later and wins. Each run prints the watchdog it used and
+the longest stretch without progress that it saw.
 
 Downlink
 ~~~~~~~~
@@ -242,7 +270,12 @@ option                          meaning
 ``--slow-group``                the first five groups are slow groups
 ``--require-throughput``        a throughput miss fails the run
 ``--require-full N``            fewer than N times an engine at its loop limit
-                                of 7 vectors in the stages fails the run
+                                (7 vectors in the stages with one of more than
+                                four layers in the stages or next) fails the run
+``--require-stage-full N``      fewer than N times an engine at its stage limit
+                                of 11 vectors fails the run
+``--watchdog N``                cycles without progress before the run fails,
+                                derived from the jobs when not given
 ``--require-overlap N``         fewer than N groups whose first vector was
                                 taken while every engine still held a vector
                                 of an older group fails the run
@@ -275,7 +308,8 @@ Test plan
 ---------
 
 The tests below run in ``make test`` as ``build/pra_sim --variant inline
---seed $(SEED)`` followed by the line in ``dv/top/tests/<name>.args``, and
+--seed $(SEED) --watchdog 20000`` followed by the line in
+``dv/top/tests/<name>.args``, and
 pass when ``pra_sim`` exits with 0. Unless a line says otherwise they use 64
 antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
 
@@ -347,7 +381,7 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
    * - ``mixed_eight_four``
      - 768 vectors at full input rate, groups of eight and of four 64-QAM
        layers by turns, 40 percent output backpressure, at least 20 times an
-       engine at its stage limit
+       engine at its loop limit
      - the admission limit filled many times with recirculating and
        four-layer vectors mixed, no deadlock within the watchdog, the
        latency bound under both
@@ -379,9 +413,18 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
    * - ``engine_eight_four_long``
      - 2,048 vectors at full input rate, groups of eight, four and four
        64-QAM layers by turns, 60 percent backpressure, watchdog 5,000, at
-       least 200 times an engine at its stage limit
+       least 200 times an engine at its loop limit
      - recirculating vectors at the admission limit mixed with four-layer
        ones for many thousand cycles, no deadlock, the latency bound
+   * - ``engine_limits_long``
+     - 2,048 vectors at full input rate in groups of 16, one group of eight
+       64-QAM layers and five of four by turns, alpha 0.25 on the first two
+       groups of six and 1 on the other four, 60 percent backpressure,
+       watchdog 5,000, at least 200 times an engine at its loop limit and
+       200 times at its stage limit
+     - both admission limits filled many times in one run, four-layer
+       vectors filling the stages to 11 between the recirculating ones, no
+       deadlock, the latency bound
    * - ``engine_retry_overlap``
      - groups of 8 with alpha 1/256, 0.25, 0.03 and 0.25 by turns, 384
        vectors, 20 percent backpressure, watchdog 5,000
@@ -509,27 +552,25 @@ in the first cycle after each reset.
 Results
 -------
 
-Every top-level test of the plan above passed with ``SEED=3``
-(``make run-top-<name>``), with zero LLR mismatches and every vector within
-its latency bound. ``unit-pra_extend``, ``unit-pra_asort``,
-``unit-pra_engine`` and ``test_top_factor`` passed as well, and ``make
-lint`` and ``make elab`` are clean. The other unit and Python tests were not
-rerun after the PC block was shortened.
+``make test VARIANT=inline SEED=3`` passed on the design of this commit, 64
+of 64 tests (unit, Python, accuracy sweep and top level), with zero LLR and
+sample mismatches and every vector within its latency bound. ``make lint``
+and ``make elab`` were not run on this design.
 
 =========================  ===============  =============  ==================
-test                       largest latency  latency over   stage limit
-                           (cycles)         bound, worst   reached (times)
+test                       largest latency  latency over   limits of 11, 7
+                           (cycles)         bound, worst   and 3 reached
 =========================  ===============  =============  ==================
-``throughput_short``       530              0.188          not printed
-``eight_layers``           1,107            0.020          40
-``mixed_eight_four``       806              0.027          205
-``overtake_five_layers``   11,676           0.026          57
-``agree``                  281              0.349          0
+``throughput_short``       506              0.177          307, 0, 0
+``eight_layers``           1,152            0.019          0, 40, 0
+``mixed_eight_four``       1,058            0.020          0, 744, 0
+``overtake_five_layers``   15,134           0.038          0, 0, 243
+``agree``                  256              0.332          0, 0, 0
 =========================  ===============  =============  ==================
 
-In ``overtake_five_layers`` 102 vectors of four QPSK layers had a
-five-layer vector reserved behind them before their own record, which is the
-case of ER-01. None of them, and none of the 163 such vectors of
+In ``overtake_five_layers`` 112 vectors of four QPSK layers had a five-layer
+vector reserved behind them before their own record, which is the case of
+ER-01. None of them, and none of the 368 such vectors of
 ``mixed_eight_four``, would have exceeded a bound that charges later vectors
 only when they are written first. The harness prints both counts.
 
@@ -593,30 +634,42 @@ layers     group size  cycles per group  cycles per RE
 Engine stress and saturation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The five ``engine_`` tests and the two saturation tests passed on the design
-of this commit with ``make run-top-<name>`` (seed 3), and again with seeds 1,
-2, 4 and 5 run directly through ``build/pra_sim``. Every run had zero LLR and
-sample mismatches, and the retry, fallback and rank-deficient counters
-matched the model. The engine redesign is not in this design, so none of
-these runs covers it.
+The six ``engine_`` tests and the two saturation tests passed in the same
+``make test`` run (seed 3), with zero LLR and sample mismatches and with the
+retry, fallback and rank-deficient counters equal to the model's.
 
-============================  ========  ========  =============  ===========  ============
-test                          cycles    largest   latency over   stage limit  groups over
-                                        latency   bound, worst   reached      every engine
-============================  ========  ========  =============  ===========  ============
-``engine_bank_wait``          20,761    2,467     0.312          469          31
-``engine_eight_four_long``    39,501    829       0.024          1,444        127
-``engine_retry_overlap``      8,549     624       0.115          131          47
-``engine_group_overlap``      13,332    909       0.189          214          31
-``engine_reset_mid``          11,226    1,731     0.037          212          20
-============================  ========  ========  =============  ===========  ============
+============================  ========  ========  ============  ===============  ============
+test                          cycles    largest   latency over  limits of 11,    groups over
+                                        latency   bound, worst  7 and 3 reached  every engine
+============================  ========  ========  ============  ===============  ============
+``engine_bank_wait``          20,247    2,462     0.293         345, 0, 0        31
+``engine_eight_four_long``    34,976    990       0.021         0, 1,963, 0      127
+``engine_limits_long``        55,595    1,848     0.027         501, 1,184, 0    127
+``engine_retry_overlap``      7,773     514       0.085         0, 0, 0          47
+``engine_group_overlap``      22,989    1,866     0.178         0, 0, 476        31
+``engine_reset_mid``          9,451     1,430     0.028         0, 272, 0        19
+============================  ========  ========  ============  ===============  ============
 
+``engine_eight_four_long`` never reached the stage limit. Dispatch is
+round-robin over the ready engines, so an engine gets about eight four-layer
+vectors between two eight-layer ones, and an eight-layer vector is nearly
+always in its stages or queue. ``engine_limits_long`` has five four-layer
+groups between the eight-layer ones, four of them at alpha 1, and reaches
+both limits. In ``engine_group_overlap`` the eight-layer groups run at K =
+64, so the limit of 3 applies there instead of the loop limit.
 ``engine_retry_overlap`` made 255 retries and 97 fallbacks, and
-``engine_reset_mid`` 172 and 119 after its reset, which dropped 93 records of
+``engine_reset_mid`` 172 and 119 after its reset, which dropped 96 records of
 the first batch. ``dl_saturation`` put 221 of 3,072 samples at the rails and
-``dl_full_scale`` 19 of 8,192, with SQNRs of 14.51 dB and 33.99 dB that equal
+``dl_full_scale`` 18 of 8,192, with SQNRs of 14.51 dB and 35.40 dB that equal
 the model's own, so the rails set the error there and the 45 dB target does
 not apply.
+
+The six ``engine_`` tests also passed with seeds 1, 2, 4 and 5, run directly
+through ``build/pra_sim`` with ``--watchdog 20000`` and the arguments of
+``make test``, with zero LLR mismatches. ``engine_limits_long`` reached the
+stage limit 502 to 503 times and the loop limit 1,184 times with each seed.
+The worst latency over its bound in these runs was 0.301
+(``engine_bank_wait``, seed 1).
 
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
@@ -645,31 +698,31 @@ four-layer 64-QAM vector reaches about 20,000 cycles, so a starve of a few
 thousand cycles is caught only at light load.
 
 The throughput run (``make throughput``, 4,096 vectors, seed 11) gives these
-figures on the design with four vector contexts per stage.
+figures on the design of this commit, with four vector contexts per stage and
+three group banks in ``pra_whiten``.
 
 ======================================  ===========================
 figure                                  value
 ======================================  ===========================
 LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
-cycles per vector per engine, average   49.12 against 45 (MISS)
-cycles per vector per engine, worst     49.12
-cycles per vector, all engines          12.28
-input beats refused (TREADY low)        39,331 cycles for 10,240 beats
+cycles per vector per engine, average   39.02 against 45 (PASS)
+cycles per vector per engine, worst     39.02
+cycles per vector, all engines          9.75
+input beats refused (TREADY low)        28,847 cycles for 10,240 beats
 engine input queue full                 0 percent of the window
-ROB high-water mark                     33
-largest dispatch-to-write latency       396 cycles
-largest latency over its bound B(v)     0.222
+stage limit reached                     2,803 times over the engines
+ROB high-water mark                     52
+largest dispatch-to-write latency       510 cycles
+largest latency over its bound B(v)     0.213
 ======================================  ===========================
 
 The engine input queues were never full, so the engines did not set the
 rate. The same run with four QPSK layers, K = 1 and l = 1
 (``build/pra_sim --qam 4,4,4,4 --k 1 --segments 1`` with the other options
-of ``make throughput``) gives 49.03 cycles per vector per engine, so the
-group pipeline limits both runs at about 196 cycles per group of 16. The
-design with two vids per stage gave 49.44 with its input queues full in 41
-to 44 percent of the window, and the same per-group limit was hidden behind
-the engines then.
+of ``make throughput``) gives 37.47 cycles per vector per engine, which puts
+the limit of the group pipeline at about 150 cycles per group of 16. The
+64-QAM run is 4 percent slower than that limit.
 
 The per-stage figures of the same run follow. The estimate is the one of
 the engine note's cycle budget, and the budget is 90 bank-cycles per vector
@@ -679,24 +732,44 @@ for a pair of banks at 45 cycles per vector.
 stage       survivors (model,   examined (model,    estimate    bank-cycles per
             RTL)                RTL)                            vector (budget 90)
 ==========  ==================  ==================  ==========  ==================
-0           1.00, 1.00          14.92, 14.92        58          67.70
-1           4.59, 4.59          45.37, 45.37        66          71.53
-2           10.54, 10.54        89.39, 89.39        79          73.73
-3           18.48, 18.48        144.64, 144.64      64          56.25
+0           1.00, 1.00          14.92, 14.92        58          73.86
+1           4.59, 4.59          45.37, 45.37        66          72.51
+2           10.54, 10.54        89.39, 89.39        79          72.44
+3           18.48, 18.48        144.64, 144.64      64          56.43
 ==========  ==================  ==================  ==========  ==================
 
 At smaller groups the factorization sets the rate, as the group-pipeline
 note predicts. We measured it with 256 vectors at seed 11 and the other
 options of ``make throughput`` (``build/pra_sim ... --vectors 256 --group
-N``) on the design with four vector contexts per stage.
+N``) on the design of this commit.
 
 ==========  ======================  ===============================
 group size  cycles per vector       cycles per vector per engine
 ==========  ======================  ===============================
-1           148.60                  594.41
-4           38.58                   154.31
-16          14.05                   56.20
+1           148.54                  594.17
+4           38.52                   154.08
+16          11.64                   46.58
 ==========  ======================  ===============================
+
+A run of eight 256-QAM layers at K = 64 and alpha 2 shows how far a long
+job gets from the fixed watchdog of 20,000 cycles. We ran ``build/pra_sim
+--variant inline --seed 3 --layers 8 --qam 256 --k 64 --alpha 2 --vectors
+128`` with the watchdog derived from the jobs.
+
+=====  ================  ================  ================  ================
+seed   limit of 3        longest interval  longest stretch   derived
+       reached           of one engine     without progress  watchdog
+=====  ================  ================  ================  ================
+3      120               7,966             7,922             1,284,542
+11     120               8,712             7,373             1,296,246
+=====  ================  ================  ================  ================
+
+The fixed 20,000 cycles of the tests leave a margin of about 2.5 on this job.
+Before the limit of three vectors was added, the same run with seed 3 went
+16,384 cycles without progress. The derived watchdog is far above what the
+runs show, because T(v) adds up the examined points of every PS block of a
+depth. It is also above the cycle limit of the run (251,200), so the cycle
+limit is what would stop a hang in this job.
 
 Lookaside harness
 -----------------
@@ -845,9 +918,11 @@ On every cycle the harness checks the AXI4 master:
   response, and never passes the tail.
 * No AXI request in the 300 cycles after the ring has drained.
 
-A run fails on an assertion in the RTL, any check above, an LLR mismatch,
-20,000 cycles without an AXI handshake (``--watchdog``) or the overall cycle
-limit. After the last status write the harness reads the registers below.
+A run fails on an assertion in the RTL, any check above, an LLR mismatch, a
+watchdog time without an AXI handshake or the overall cycle limit. The
+watchdog is ``--watchdog`` when given, and otherwise the one the inline
+harness derives from the jobs plus the memory latency. After the last status
+write the harness reads the registers below.
 
 =====================  ========================================================
 register               expected
@@ -914,7 +989,7 @@ Test plan
 ~~~~~~~~~
 
 ``make test VARIANT=lookaside`` runs the tests below as ``build/pra_sim
---variant lookaside --seed $(SEED)`` followed by the line in
+--variant lookaside --seed $(SEED) --watchdog 20000`` followed by the line in
 ``dv/lookaside/tests/<name>.args``, together with the unit tests, the Python
 checks and the memory model test. Unless a line says otherwise they use 64
 antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25, 20 dB, groups
@@ -1134,31 +1209,33 @@ elaborations ran side by side at about 7 GB each and took about 18 minutes.
 Results
 ~~~~~~~
 
-``make lookaside-memory-test`` passes. Every test of the plan passed on the
-four-engine build with seed 3, and every test except ``client_command`` also
-passed with seeds 1, 2 and 4, each with zero LLR mismatches. The runs used
-``pra_sim_lookaside`` directly with the arguments that ``make test
-VARIANT=lookaside`` passes. ``make test VARIANT=lookaside`` as a whole, which
-also needs the inline harness ``build/pra_sim``, has not been run. Read
-bursts in flight peaked at 32 in every run, at a memory latency of 20 cycles
-as well as at 400, and ``DMA_RD_HWM`` agreed with the harness each time.
+``make test VARIANT=lookaside SEED=3`` passed on the design of this commit,
+41 of 41 tests including ``lookaside-memory-test``, with zero LLR mismatches.
+On an earlier four-engine design every test of the plan except
+``client_command`` also passed with seeds 1, 2 and 4, run through
+``pra_sim_lookaside`` directly, and those seeds were not repeated. Read
+bursts in flight peaked at 32 in every run of that design, at a memory
+latency of 20 cycles as well as at 400, and ``DMA_RD_HWM`` agreed with the
+harness each time.
 
 The throughput case (the command of ``make throughput-lookaside``, 4,096
-vectors, seed 11, memory latency 100 cycles) gave these figures.
+vectors, seed 11, memory latency 100 cycles) gave these figures on the design
+of this commit.
 
 ======================================  ===========================
 figure                                  value
 ======================================  ===========================
 LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
-cycles per vector per engine            53.01 against 45 (MISS)
+cycles per vector per engine            39.27 against 45 (PASS)
 vectors per engine                      1,024 each
-window, first AR to last status write   54,279 cycles
-read bursts in flight, high-water mark  32 (``DMA_RD_HWM`` 32)
+window, first AR to last status write   40,212 cycles
+read bursts in flight, high-water mark  33 (``DMA_RD_HWM`` 33)
 ======================================  ===========================
 
-The rate is close to the 49.44 of the inline build, so the engines still set
-it and the DMA adds little.
+The rate is within 1 percent of the 39.02 of the inline build, so the DMA
+adds little. The high-water mark counts descriptor reads as well, and the
+harness checks that data reads alone never exceed 32.
 
 The seven bus error tests (``bus_error_descriptor``, ``bus_error_status`` and
 the five ``bus_errors_`` tests) passed with ``make run-top-<name>

@@ -135,10 +135,10 @@ antennas, condition number 100.
 | figure | target | measured | make target |
 |---|---|---|---|
 | LLR mismatches against the model, 4,096 vectors at 20 dB | 0 | 0 | `make throughput` |
-| cycles per vector per engine, average | at most 45 | 49.12 (missed, the group pipeline sets it) | `make throughput` |
+| cycles per vector per engine, average | at most 45 | 39.02 | `make throughput` |
 | LLR mismatches through the DMA, same case | 0 | 0 | `make throughput-lookaside` |
-| cycles per vector per engine through the DMA | at most 45 | 53.01 (missed) | `make throughput-lookaside` |
-| read bursts of 256 bytes in flight | at least 32 | 32 | `make throughput-lookaside` |
+| cycles per vector per engine through the DMA | at most 45 | 39.27 | `make throughput-lookaside` |
+| read bursts in flight (`DMA_RD_HWM`, descriptor reads included) | at least 32 | 33 | `make throughput-lookaside` |
 | gap to double-precision strict-sort K-best at BER 1e-3 | at most 0.3 dB | 0.000 dB | `make ber` |
 | L against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 4.1e-6 | `make unit-pra_chol` |
 | A against NumPy, contexts of the top | 2^-10 | 1.9e-5 | `make test` (`test_top_factor`) |
@@ -147,14 +147,23 @@ antennas, condition number 100.
 | factorization cycles, four layers | at most 150 | 147 | `make unit-pra_chol` |
 | factorization cycles, eight layers | stated | 291 | `make unit-pra_chol` |
 | whitening cycles per four-layer 64-antenna group | 180 | 148 | `make unit-pra_whiten` |
-| ROB high-water mark | reported | 33 | `make throughput` |
-| largest latency over its bound B(v) | at most 1 | 0.222 | `make throughput` |
-| bank-pair occupancy, worst stage | at most 90 cycles | 73.7 | `make throughput` |
+| ROB high-water mark | reported | 52 | `make throughput` |
+| largest latency over its bound B(v) | at most 1 | 0.213 | `make throughput` |
+| bank-pair occupancy, worst stage | at most 90 cycles | 73.9 | `make throughput` |
 
 Uplink rate by group size (DR-08), 256 vectors at seed 11, from
-`build/pra_sim --group N` with the other options of `make throughput`:
-148.6, 38.6 and 14.1 cycles per vector at group sizes 1, 4 and 16 (the
-factorization sets the rate at the small sizes). The downlink rate from the
+`build/pra_sim --variant inline --rx 64 --layers 4 --qam 64,64,64,64 --k 32
+--segments 16 --esn0 20 --vectors 256 --seed 11 --group N`:
+
+| group size | cycles per vector | cycles per vector per engine |
+|---|---|---|
+| 1 | 148.54 | 594.17 |
+| 4 | 38.52 | 154.08 |
+| 16 | 11.64 | 46.58 |
+
+The factorization sets the rate at the small sizes. At group size 16 the
+short run includes the fill of the first group, which the 4,096 vectors of
+`make throughput` spread out. The downlink rate from the
 `make precode-sqnr` run is 304.2 cycles per group of 16 REs, 19.0 per RE, and
 `doc/verification.rst` tables it by layers and group size. Survivors,
 examinations and bank occupancy per stage are tabled there too.
@@ -183,9 +192,14 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   survivors of an attempt that waits for its bank (engine note). Groups
   of five to eight layers at such K therefore run at a lower rate than at
   the loop limit of 7. The throughput target (K = 32) is not affected.
-- The throughput through the DMA (53.01 cycles per vector per engine, `make
-  throughput-lookaside`) was measured before the four-context stage and not
-  again. The per-stage row memories of the engine redesign are not built.
+- The per-stage row memories of the engine redesign are not built.
+- The top-level tests use a fixed watchdog of 20,000 cycles without
+  progress. Eight 256-QAM layers at K = 64 and alpha 2 went 7,922 cycles
+  without progress (seed 3), and 16,384 before the limit of three vectors
+  was added. A run that does not give `--watchdog` derives it from the jobs
+  instead (11 or 7 vectors times the largest T(v)), which comes to about 1.3
+  million cycles for that job, so there the run's cycle limit is what stops
+  a hang.
 - The per-vector latency bound B(v) is checked in every top-level run, but
   under full load it reaches about 20,000 cycles, so a starve of a few
   thousand cycles is caught only at light load. The ROB's own late flag
