@@ -618,26 +618,30 @@ the first batch. ``dl_saturation`` put 221 of 3,072 samples at the rails and
 the model's own, so the rails set the error there and the 45 dB target does
 not apply.
 
-Deliberate test bug
-~~~~~~~~~~~~~~~~~~~
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
 
-To show that the bound check catches a starved vector, we applied one bug
-to a copy of the RTL, built ``pra_sim`` from the copy and ran it once. The
-product RTL has no such switch.
+The bugs in this table are deliberate test bugs. Each was applied to a copy
+of the tree under ``build/``, never to the product RTL, which has no such
+switch. ``pra_sim`` was built in the copy with ``make sim`` and run once
+with the command given.
 
-==================================  ======================================
-item                                value
-==================================  ======================================
-bug                                 ``pra_stage_ctrl`` holds ``tok_valid_o``
-                                    low for 5,000 cycles for the token of
-                                    group 2, RE 5 leaving the stage of
-                                    depth 1
-run                                 ``--vectors 64 --gap 60``, seed 3
-result                              FAIL, group 2 RE 5 on engine 1 written
-                                    after 5,342 cycles against its bound of
-                                    3,767
-other checks                        0 LLR mismatches, no other failure
-==================================  ======================================
+=====================================  ==========================================
+item                                   value
+=====================================  ==========================================
+bug                                    ``pra_stage_ctrl`` holds ``tok_valid_o``
+                                       low for 5,000 cycles while the token of
+                                       group 2, RE 5 waits to leave the stage
+                                       of depth 1
+command                                ``build/pra_sim --variant inline --seed 3
+                                       --vectors 64 --gap 60``
+result with the bug                    FAIL at cycle 9,877. Group 2 RE 5 on
+                                       engine 1 was written 5,313 cycles after
+                                       its dispatch against its bound of 3,767.
+                                       No other failure, 0 LLR mismatches
+result without the bug                 PASS, largest latency 364 cycles, largest
+                                       latency over its bound 0.196
+=====================================  ==========================================
 
 The input gaps keep the engines lightly loaded, so few older vectors are in
 C(v). Under full load C(v) holds up to 14 vectors and the bound of a
