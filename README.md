@@ -221,7 +221,8 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   proof. All three are listed in `dv/mutants/open.tsv` and reported by
   `make mutants` without failing it. M02 and M13 are waived with reasons
   (`dv/mutants/waivers.tsv`). M07 left the table when the context arbiter
-  was rewritten and M32 was drawn in its place. The table has more mutants
+  was rewritten and M32 was drawn in its place, and M27 left when the stage
+  sequencer was rewritten and M37 was drawn in its place. The table has more mutants
   on control lines than on data lines, because each unit's odd share went
   to control.
 - `pra_inline` and `pra_lookaside` each instantiate the shared units
