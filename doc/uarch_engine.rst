@@ -63,8 +63,8 @@ The queue admits its head vector into its entry stage when all of these hold:
 * fewer than ``Cfg.engine_max_vectors`` (11) vectors are in the stages,
 * fewer than ``Cfg.engine_loop_vectors`` (7) vectors are in the stages when
   the head vector or any vector in the stages has more than four layers,
-* fewer than 3 vectors are in the stages when, in addition, the head vector
-  or any vector in the stages has K above 43.
+* fewer than 3 vectors are in the stages when the loop limit applies and
+  the head vector or any vector in the stages has K above 43.
 
 A vector counts as in the stages from its admission until its LLR record is
 written, and it keeps its layer count and its K for that whole time. The
@@ -179,6 +179,21 @@ bank's thresholds. The start rule never sends a third context.
 The sorters keep the configuration of every context and the 16 thresholds
 of each bank. The occupancy counter counts a bank as claimed from its
 owner's first child write until its release.
+
+The sequencer takes the owner of each bank from sorter 0 alone. This holds
+because all eight sorters take every configuration, release and close in
+the same cycle, which ``owners_agree_a`` in ``pra_stage`` checks.
+
+A sorter takes a configuration only while no beat of its context is in S1
+to S3 and no close of it is pending (``cfg_ready_o``), and the sequencer
+never offers one earlier. A first attempt uses a context whose earlier
+vector left the stage after its close. A retry or fallback is offered its
+configuration at least 5 cycles after the sorters took the eoa beat of the
+empty attempt (report queue, two report stages, stage vector, start), and
+that beat has left S3 4 cycles after it was taken, because only a child
+waits in S1. The margin is one cycle. The attempt word of the redesign
+would drop the stage vector cycle, so it must come with the ready or one
+more cycle. ``sort_cfg_ready_a`` checks the rule in every run.
 
 Retry and fallback
 ------------------
@@ -303,41 +318,46 @@ one, so we budget the time a vector keeps a bank, from its owner's first
 child write to its release by the next stage (or the LLR unit). Two banks
 turn a vector every 45 cycles when this time stays within 90 cycles.
 
-========================================================  ==========
-item                                                      cycles
-========================================================  ==========
-write span, first to last child (W)                       stage dependent
-last child to readable (eoa, report, close, placement)    7
-token to the next stage and taken                         1
-context read in the next stage, grant to response         3 to 22
-fetch start to first survivor                             5
-first survivor to its first child at the PS output        34
-pass and last survivor to the release at the sorters      2
-ownership hand-over to the next owner                     2
-========================================================  ==========
+=====================================================================  ===============
+item                                                                   cycles
+=====================================================================  ===============
+write span, first to last child (W)                                    stage dependent
+last child to readable (eoa, report, close, placement)                 7
+token to the next stage, once no context read is outstanding there     1 to 23
+context read in the next stage, grant to response                      3 to 22
+stage vector and tables in ``pra_pc``, behind another set-up            10 to 20
+fetch start to first survivor                                          5
+first survivor to its first child at the PS output, with its S0 wait   31 to 35
+later of pass and last survivor to the release at the sorters          2
+ownership hand-over to the next owner                                  2
+=====================================================================  ===============
 
-The survivor slots of three per PS block and the shorter PC block cut the
-line from the first survivor to its first child to 31 cycles (extend note).
-The estimate column below keeps the 34 cycles of the review.
+At K = 32 the last survivor enters the PC block before the first child
+leaves a PS block, but at K = 64 it comes about 30 cycles later and delays
+the release. The eoa token of an attempt is dealt only in a cycle in which
+all eight blocks have a free slot, and the PC block stalls until then,
+which is not in the table. The fixed part thus runs from about 61 to 116
+cycles plus the write span. The table is an estimate, and the measured
+occupancy below is the figure we go by.
 
 The throughput run (``make throughput``, 4,096 vectors, seed 11) measures
 the banks of each stage. Each stage has the budget of 90 bank-cycles per
-vector, which two banks need for 45 cycles per vector.
+vector, which two banks need for 45 cycles per vector. The estimate column
+is the one of the first review, made with the older PC block and without
+the context read.
 
-=====  =========  ==========  ============  ===========  ======================
-stage  survivors  examined    budget,       estimate,    measured,
-       per vector per vector  bank-cycles   bank-cycles  bank-cycles per vector
-=====  =========  ==========  ============  ===========  ======================
-0      1.00       14.92       90            58           73.86
-1      4.59       45.37       90            66           72.51
-2      10.54      89.39       90            79           72.44
-3      18.48      144.64      90            64           56.43
-=====  =========  ==========  ============  ===========  ======================
+=====  ==========  ==========  ============  ===========  ======================
+stage  survivors   examined    budget,       estimate,    measured,
+       per vector  per vector  bank-cycles   bank-cycles  bank-cycles per vector
+=====  ==========  ==========  ============  ===========  ======================
+0      1.00        14.92       90            58           73.86
+1      4.59        45.37       90            66           72.51
+2      10.54       89.39       90            79           72.44
+3      18.48       144.64      90            64           56.43
+=====  ==========  ==========  ============  ===========  ======================
 
 Every stage stays within its budget. The worst keeps a bank for 73.86
 cycles per vector, so the banks allow about 37 cycles per vector per engine.
-The estimate left out the context read, which the row memories were to
-remove.
 
 The same run gives 39.02 cycles per vector per engine against the target of
 45, with 0 LLR mismatches, and the engine input queues are never full. The
@@ -668,11 +688,21 @@ Each rule below is checked by a concurrent assertion in the unit named.
 Not built yet
 -------------
 
-The per-stage row memories of the redesign are not built. Each stage still
-reads its row through the shared context port, with 20 requesters over four
-engines, and takes no new token while one of its reads is outstanding. The
-stage vector is also still sent with every attempt instead of once per
-vector with an attempt word, and a pass is taken at the PS block output
-rather than at the compare. These three parts would shorten the time a
-vector keeps a bank by the context read (3 to 22 cycles), a retry's table
-time (9 cycles) and about five cycles.
+These parts of the engine redesign are not built. The stage uses the
+simpler forms described above, which need no change to the context store
+or to the interface between the stage and ``pra_extend``, and the merged
+design meets the throughput target without them.
+
+* Per-stage row memories. Each stage reads its row through the shared
+  context port, with 20 requesters over four engines, and takes no new
+  token while one of its reads is outstanding. The memories would take the
+  context read (3 to 22 cycles) and the intake wait out of the time a
+  vector keeps a bank.
+* The attempt word. The stage vector is sent with every attempt, so a retry
+  sets up the tables again (about 10 cycles). The attempt word has to keep
+  the one-cycle margin of the sorter configuration (output banks section).
+* The pass at the compare. A pass is taken when a child of the attempt is
+  at a PS block output, about five cycles after the compare.
+* The owner in the token. Context c always writes bank c mod 2, and the
+  sorters learn the owner from the configuration, so the token carries no
+  owner field.

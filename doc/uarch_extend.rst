@@ -308,8 +308,9 @@ Not built yet
 
 ``pra_extend`` holds the tables of four contexts, and every PS block queues
 up to four attempt reports, one per context, because a block that is quick
-with its eoa beats can run that far ahead of the slowest one. These parts
-of the engine redesign are specified but not in the RTL.
+with its eoa beats can run that far ahead of the slowest one. Both are
+built. The parts of the engine redesign below are specified but not in the
+RTL.
 
 * The stage vector is sent once per vector, and an attempt word (context,
   radius, nearest) comes with the start of every attempt, without a ready.

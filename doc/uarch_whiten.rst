@@ -18,7 +18,9 @@ Group flow
 
 We keep three group banks, used in turn. A group bank holds one group's
 samples and A matrix. The channel columns sit in three channel banks of
-their own, which are freed as soon as A is formed. The next group's channel
+their own, which are freed as soon as A is formed. A group uses the channel
+bank with the index of its group bank, so group n of the stream has group
+bank and channel bank n mod 3. The next group's channel
 part can therefore reach the factorization while the previous group is
 still being whitened, which hides the factorization latency. Every stage
 below takes the groups in arrival order.
@@ -47,8 +49,10 @@ a third is whitened, so the factorization (147 cycles) and the multipliers
 
 The special cases are handled as follows.
 
-* A close beat with ``drop`` set frees its group and channel banks. No factorization is
-  expected for it, and none is consumed.
+* A close beat with ``drop`` set frees its channel bank at once and marks
+  its group bank to be skipped. The forming and whitening pointers pass the
+  skipped bank in turn, and it is free again once the whitening pointer has
+  passed it. No factorization is expected for it, and none is consumed.
 * A close beat with ``re_count`` = 0 and ``drop`` clear waits for its
   factorization, which is acknowledged and discarded. No A is formed, no
   context is loaded and its group and channel banks are freed.
