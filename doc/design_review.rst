@@ -280,3 +280,89 @@ a simpler form.
      - stage 3 measures 56.25 bank-cycles per vector with four contexts per
        stage (``make throughput``), and the engine note's budget table now
        gives the measured occupancy of every stage
+
+Merged engine review
+--------------------
+
+The engine as built departs from the reviewed redesign (see the engine
+note's "Not built yet" section), and the extend area work cut the survivor
+slots of a PS block to three with no queue in front of them. The merged
+design was reviewed again in the same way, against the notes and the RTL,
+without simulation. The rows below are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 24 16 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - ER-04
+     - Deadlock within the loop limit. The slots and the PC block hold only
+       43 survivors of an attempt whose children wait for their bank, so at
+       K = 64 its fetch stops and its input bank is never released. Four
+       eight-layer vectors of K = 64, one per stage, each waiting for the
+       bank that the vector one stage ahead still reads, hold each other,
+       with seven vectors in the stages.
+     - high
+     - While a vector with K above 43 and a vector of more than four layers
+       are in the stages or at the head of the queue, at most three vectors
+       are admitted, so no cycle can hold a vector in every stage. K is
+       carried in the vector for this. Waiting for bank ownership before
+       the start, as proposed, was not taken, because a vector that has not
+       started keeps its input bank as well, so the same ring of four
+       remains.
+     - ``wide_loop_limit_a`` and ``vector_k_a`` in every run,
+       ``top-engine_wide_drops``, ``top-engine_group_overlap``,
+       ``unit-pra_engine`` (K up to 64, up to 8 layers)
+     - passed: the named tests (seed 3). The ring was not reproduced in
+       simulation on the design before the fix, so no run shows the hang
+   * - ER-05
+     - The deadlock count of two vectors per stage rested on a vector that
+       can leave through the LLR unit.
+     - low
+     - The argument now counts, in every stage, the vector where the cycle
+       enters and the vector that holds it, and ties that count to K of at
+       most 43.
+     - reasoning only
+     - engine note rewritten
+   * - ER-06
+     - The cycle budget left out the intake wait behind another context
+       read, the table set-up of every attempt, the S0 wait and the later
+       release at K = 64, so it ran 61 to 116 cycles plus the write span
+       against 54 to 73.
+     - low
+     - The table gives those items and is labelled an estimate. The
+       measured occupancy stands.
+     - ``make throughput`` occupancy per stage
+     - 73.86, 72.51, 72.44 and 56.43 bank-cycles per vector against 90
+   * - ER-07
+     - The rate figures predate the three group banks of ``pra_whiten``, and
+       the context slots were not checked at the faster group rate.
+     - low
+     - ``make throughput`` was run again, and the slot stalls were read from
+       a copy that printed ``stall_cycles_o``.
+     - ``make throughput``
+     - 39.02 cycles per vector per engine against 45, 0 mismatches, 15,297
+       stall cycles, about 156 cycles per group
+   * - ER-08
+     - Notes disagreed with the RTL: the capacity list of the start rule,
+       the not-built section of the extend note, the dropped group of the
+       whitening note and the intake wait of the deadlock section.
+     - low
+     - All four corrected.
+     - reading only
+     - notes corrected
+   * - ER-09
+     - Decisions left to the implementer: the capacity as a rule with its
+       parameters, the eoa dealing, the one-cycle margin of a retry
+       configuration, the owner taken from sorter 0 and the pairing of
+       channel and group banks in ``pra_whiten``.
+     - low
+     - Each is stated in the engine, extend or whitening note. The capacity
+       comes from ``SurvSlots`` and ``PcStages`` of ``pra_extend_pkg``.
+     - ``sort_cfg_ready_a`` and ``owners_agree_a`` in every run
+     - notes corrected

@@ -360,18 +360,21 @@ Every stage stays within its budget. The worst keeps a bank for 73.86
 cycles per vector, so the banks allow about 37 cycles per vector per engine.
 
 The same run gives 39.02 cycles per vector per engine against the target of
-45, with 0 LLR mismatches, and the engine input queues are never full. The
-group pipeline sets the rate at about 150 cycles per group of 16. With four
-QPSK layers, K = 1 and l = 1, where the engines have almost no work, the
-rate is 37.47 (``build/pra_sim --qam 4,4,4,4 --k 1 --segments 1`` with the
-other options of ``make throughput``).
+45, with 0 LLR mismatches, and the engine input queues are never full. That
+is about 156 cycles per group of 16. With four QPSK layers, K = 1 and l = 1,
+where the engines have almost no work, the rate is 37.47, or 150 cycles per
+group (``build/pra_sim --qam 4,4,4,4 --k 1 --segments 1`` with the other
+options of ``make throughput``). The whitening multipliers need 148 cycles
+per group, so the group pipeline sets the rate, and the engines add about 6
+cycles per group at 64-QAM.
 
 A vector needed at most 510 cycles from dispatch to its record in that run,
 and the engines reached their limit of 11 vectors in the stages 2,803 times.
-The whitening unit's context slot stalls were last read on the design
-before the three group banks of ``pra_whiten``, at a group rate of about
-196 cycles, where they stayed at 0. They have not been read at the present
-rate.
+The whitening unit waited for a free context slot in 15,297 cycles of the
+run. We read ``stall_cycles_o`` from a copy of the design that printed it at
+the end of the same run. A slot is held until the last vector of its group
+has its record, so at this rate the four slots are often the wait, although
+the rate stays within 8 cycles per group of the multiplier time.
 
 Latency bound
 -------------

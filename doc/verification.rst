@@ -402,6 +402,13 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
        then a fresh batch
      - reset with recirculating and retrying vectors in the stages, the
        access in the first cycle after reset, counters from 0
+   * - ``engine_wide_drops``
+     - 256 vectors of 64-QAM at K = 64, alpha 4 and 10 dB, groups of four
+       with eight, eight, one and seven layers by turns, watchdog 30,000
+     - recirculating vectors with K above 43 beside short ones under the
+       admission limit of 3, and more than 15 dropped paths per cycle in
+       an engine for thousands of cycles, with ``CNT_DROPPED`` from the
+       model
    * - ``dl_sqnr_cond1``, ``dl_sqnr_cond10``, ``dl_sqnr_cond100``
      - downlink, 64 antennas, eight layers, condition numbers 1, 10 and 100,
        128 to 256 REs, ``--min-sqnr 45``
