@@ -672,7 +672,9 @@ Each rule below is checked by a concurrent assertion in the unit named.
   yet full.
 * ``pra_engine``: at most ``Cfg.engine_max_vectors`` vectors are in the
   stages, at most ``Cfg.engine_loop_vectors`` while one of them has more than
-  four layers, and the contexts in use over the four stages never exceed the
+  four layers, and at most 3 while there is also one with K above 43. The K
+  of a vector agrees with the K of its context, the drops of a cycle fit the
+  event field, and the contexts in use over the four stages never exceed the
   vectors in the stages.
 * ``pra_stage_ctrl``: contexts are taken in turn, at most one started vector
   waits for its bank, a first attempt starts only when the start rule holds,
