@@ -271,7 +271,8 @@ for, or cannot take a token because stage k is full.
   second vector of stage k (an older vector, or the waiting one).
 
 Each stage on the cycle then holds at least two vectors, none counted twice,
-so with K at most 43 a deadlock needs at least eight vectors in the stages.
+so while every vector in the stages has K at most 43 a deadlock needs at
+least eight vectors there.
 The loop limit of 7 applies whenever a vector of more than four layers is in
 the stages or is about to be admitted.
 
