@@ -445,6 +445,13 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
        then a fresh batch
      - reset with recirculating and retrying vectors in the stages, the
        access in the first cycle after reset, counters from 0
+   * - ``engine_wide_drops``
+     - 256 vectors of 64-QAM at K = 64, alpha 4 and 10 dB, groups of four
+       with eight, eight, one and seven layers by turns, watchdog 30,000
+     - recirculating vectors with K above 43 beside short ones under the
+       admission limit of 3, and more than 15 dropped paths per cycle in
+       an engine for thousands of cycles, with ``CNT_DROPPED`` from the
+       model
    * - ``dl_sqnr_cond1``, ``dl_sqnr_cond10``, ``dl_sqnr_cond100``
      - downlink, 64 antennas, eight layers, condition numbers 1, 10 and 100,
        128 to 256 REs, ``--min-sqnr 45``
@@ -671,26 +678,30 @@ stage limit 502 to 503 times and the loop limit 1,184 times with each seed.
 The worst latency over its bound in these runs was 0.301
 (``engine_bank_wait``, seed 1).
 
-Deliberate test bug
-~~~~~~~~~~~~~~~~~~~
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
 
-To show that the bound check catches a starved vector, we applied one bug
-to a copy of the RTL, built ``pra_sim`` from the copy and ran it once. The
-product RTL has no such switch.
+The bugs in this table are deliberate test bugs. Each was applied to a copy
+of the tree under ``build/``, never to the product RTL, which has no such
+switch. ``pra_sim`` was built in the copy with ``make sim`` and run once
+with the command given.
 
-==================================  ======================================
-item                                value
-==================================  ======================================
-bug                                 ``pra_stage_ctrl`` holds ``tok_valid_o``
-                                    low for 5,000 cycles for the token of
-                                    group 2, RE 5 leaving the stage of
-                                    depth 1
-run                                 ``--vectors 64 --gap 60``, seed 3
-result                              FAIL, group 2 RE 5 on engine 1 written
-                                    after 5,342 cycles against its bound of
-                                    3,767
-other checks                        0 LLR mismatches, no other failure
-==================================  ======================================
+=====================================  ==========================================
+item                                   value
+=====================================  ==========================================
+bug                                    ``pra_stage_ctrl`` holds ``tok_valid_o``
+                                       low for 5,000 cycles while the token of
+                                       group 2, RE 5 waits to leave the stage
+                                       of depth 1
+command                                ``build/pra_sim --variant inline --seed 3
+                                       --vectors 64 --gap 60``
+result with the bug                    FAIL at cycle 9,877. Group 2 RE 5 on
+                                       engine 1 was written 5,313 cycles after
+                                       its dispatch against its bound of 3,767.
+                                       No other failure, 0 LLR mismatches
+result without the bug                 PASS, largest latency 364 cycles, largest
+                                       latency over its bound 0.196
+=====================================  ==========================================
 
 The input gaps keep the engines lightly loaded, so few older vectors are in
 C(v). Under full load C(v) holds up to 14 vectors and the bound of a
