@@ -559,9 +559,10 @@ in the first cycle after each reset.
 Results
 -------
 
-``make test VARIANT=inline SEED=3`` passed on the design of this commit, 64
-of 64 tests (unit, Python, accuracy sweep and top level), with zero LLR and
-sample mismatches and every vector within its latency bound. ``make lint``
+``make test VARIANT=inline SEED=3`` passed on the RTL of this commit, 64 of
+64 tests (unit, Python, accuracy sweep and top level), with zero LLR and
+sample mismatches and every vector within its latency bound. The run came
+before ``engine_wide_drops`` was added, which passed on its own (below). ``make lint``
 and ``make elab`` were not run on this design.
 
 =========================  ===============  =============  ==================
@@ -641,9 +642,11 @@ layers     group size  cycles per group  cycles per RE
 Engine stress and saturation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The six ``engine_`` tests and the two saturation tests passed in the same
+Six ``engine_`` tests and the two saturation tests passed in the same
 ``make test`` run (seed 3), with zero LLR and sample mismatches and with the
-retry, fallback and rank-deficient counters equal to the model's.
+retry, fallback, dropped-path and rank-deficient counters equal to the
+model's. ``engine_wide_drops`` came with a later merge and passed with
+``make run-top-engine_wide_drops`` (seed 3) on the same RTL.
 
 ============================  ========  ========  ============  ===============  ============
 test                          cycles    largest   latency over  limits of 11,    groups over
@@ -655,6 +658,7 @@ test                          cycles    largest   latency over  limits of 11,   
 ``engine_retry_overlap``      7,773     514       0.085         0, 0, 0          47
 ``engine_group_overlap``      22,989    1,866     0.178         0, 0, 476        31
 ``engine_reset_mid``          9,451     1,430     0.028         0, 272, 0        19
+``engine_wide_drops``         74,808    8,303     0.025         0, 0, 248        63
 ============================  ========  ========  ============  ===============  ============
 
 ``engine_eight_four_long`` never reached the stage limit. Dispatch is
@@ -671,7 +675,7 @@ the first batch. ``dl_saturation`` put 221 of 3,072 samples at the rails and
 the model's own, so the rails set the error there and the 45 dB target does
 not apply.
 
-The six ``engine_`` tests also passed with seeds 1, 2, 4 and 5, run directly
+The seven ``engine_`` tests also passed with seeds 1, 2, 4 and 5, run directly
 through ``build/pra_sim`` with ``--watchdog 20000`` and the arguments of
 ``make test``, with zero LLR mismatches. ``engine_limits_long`` reached the
 stage limit 502 to 503 times and the loop limit 1,184 times with each seed.
