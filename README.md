@@ -195,11 +195,11 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - The per-stage row memories of the engine redesign are not built.
 - The top-level tests use a fixed watchdog of 20,000 cycles without
   progress. Eight 256-QAM layers at K = 64 and alpha 2 went 7,922 cycles
-  without progress (seed 3), and 16,384 before the limit of three vectors
-  was added. A run that does not give `--watchdog` derives it from the jobs
-  instead (11 or 7 vectors times the largest T(v)), which comes to about 1.3
-  million cycles for that job, so there the run's cycle limit is what stops
-  a hang.
+  without progress (`build/pra_sim --variant inline --seed 3 --layers 8
+  --qam 256 --k 64 --alpha 2 --vectors 128`). A run that does not give
+  `--watchdog` derives it from the jobs instead (11 or 7 vectors times the
+  largest T(v)), which comes to about 1.3 million cycles for that job, so
+  there the run's cycle limit is what stops a hang.
 - The per-vector latency bound B(v) is checked in every top-level run, but
   under full load it reaches about 20,000 cycles, so a starve of a few
   thousand cycles is caught only at light load. The ROB's own late flag
