@@ -318,8 +318,9 @@ without simulation. The rows below are its findings.
      - ``wide_loop_limit_a`` and ``vector_k_a`` in every run,
        ``top-engine_wide_drops``, ``top-engine_group_overlap``,
        ``unit-pra_engine`` (K up to 64, up to 8 layers)
-     - passed: the named tests (seed 3). The ring was not reproduced in
-       simulation on the design before the fix, so no run shows the hang
+     - passed: the named tests (seed 3). Eight runs at K = 64 with eight,
+       seven, five and one layers on a copy without the limit of 3 did not
+       hang, so no run shows the ring
    * - ER-05
      - The deadlock count of two vectors per stage rested on a vector that
        can leave through the LLR unit.
