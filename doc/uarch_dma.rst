@@ -149,11 +149,11 @@ overlap with the LLR writes of earlier jobs, so we expect no gap between
 groups while the ring holds work.
 
 ``make throughput-lookaside`` (4,096 vectors in 256 descriptors, memory
-latency of 100 cycles, seed 11) gives 53.01 cycles per vector per engine
-against the target of 45, with no LLR mismatch and 32 read bursts in flight
-at the high-water mark. The inline build gives 49.44 on the same case, where
-the engines set the rate, and the lookaside window also holds the first
-reads and the last status write.
+latency of 100 cycles, seed 11) gives 39.27 cycles per vector per engine
+against the target of 45, with no LLR mismatch. The inline build gives 39.02
+on the same case (``make throughput``), where the group pipeline sets the
+rate, and the lookaside window also holds the first reads and the last
+status write.
 
 Ports
 -----
