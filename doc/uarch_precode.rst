@@ -233,7 +233,7 @@ Sharing with the uplink
 -----------------------
 
 The ingress, the Gram unit and the factorization take uplink and downlink
-groups in stream order. After the factorization, ``pra_inline`` sends each
+groups in stream order. After the factorization, ``pra_core`` sends each
 factor to the whitening unit or to the precoder by ``job.downlink``, in
 order. An uplink factor goes through a one-entry register in front of the
 whitening unit, and a downlink factor goes straight into the precoder's

@@ -49,4 +49,5 @@ rtl/pra_egress.sv
 rtl/pra_precode_form.sv
 rtl/pra_precode_apply.sv
 rtl/pra_precode.sv
+rtl/pra_core.sv
 rtl/pra_inline.sv

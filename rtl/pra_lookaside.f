@@ -51,4 +51,5 @@ rtl/pra_stage_ctrl.sv
 rtl/pra_stage.sv
 rtl/pra_engine.sv
 rtl/pra_rob.sv
+rtl/pra_core.sv
 rtl/pra_lookaside.sv

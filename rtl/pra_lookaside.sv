@@ -18,8 +18,6 @@ module pra_lookaside #(
   import pra_pkg::*;
 
   localparam int unsigned Engines = Cfg.num_engines;
-  localparam int unsigned ReqPerEngine = 5;
-  localparam int unsigned NumReq = Engines * ReqPerEngine;
   localparam int unsigned QueueDepth = Cfg.job_queue_depth;
   localparam int unsigned DmaEvents = 3;
   localparam int unsigned NumEvents = QueueDepth + 1 + Engines + DmaEvents;
@@ -203,152 +201,42 @@ module pra_lookaside #(
   assign whiten_beat_valid = route_valid[OutWhiten];
   assign whiten_beat = route_beat[OutWhiten];
 
-  // GRAM AND FACTORIZATION
-  pra_gram_t gram;
-  logic      gram_valid;
-  logic      gram_ready;
-  pra_fact_t fact;
-  logic      fact_valid;
-  logic      fact_ready;
-
-  pra_gram #(
-      .Cfg(Cfg)
-  ) u_gram (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .beat_valid_i(gram_beat_valid),
-      .beat_ready_o(gram_beat_ready),
-      .beat_i(gram_beat),
-      .gram_valid_o(gram_valid),
-      .gram_ready_i(gram_ready),
-      .gram_o(gram)
-  );
-
-  pra_chol #(
-      .Cfg(Cfg)
-  ) u_chol (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .gram_valid_i(gram_valid),
-      .gram_ready_o(gram_ready),
-      .gram_i(gram),
-      .fact_valid_o(fact_valid),
-      .fact_ready_i(fact_ready),
-      .fact_o(fact),
-      .event_o(chol_event)
-  );
-
-  // WHITENING, CONTEXTS AND DISPATCH
-  logic         [Engines-1:0]              vec_valid;
-  pra_vec_t                                vec           [Engines];
-  logic         [Engines-1:0]              vec_ready;
-  logic         [Engines-1:0]              rob_free;
-  logic         [Engines-1:0][RobIdxW-1:0] rob_tag;
-  logic         [Engines-1:0]              rob_alloc;
-  logic         [ NumReq-1:0]              ctx_req_valid;
-  pra_ctx_req_t                            ctx_req       [ NumReq];
-  logic         [ NumReq-1:0]              ctx_req_ready;
-  logic         [ NumReq-1:0]              ctx_rsp_valid;
-  pra_ctx_rsp_t                            ctx_rsp;
-  logic         [Engines-1:0]              release_valid;
-  logic         [Engines-1:0][  SlotW-1:0] release_slot;
-
-  pra_whiten #(
-      .Cfg(Cfg)
-  ) u_whiten (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .beat_valid_i(whiten_beat_valid),
-      .beat_i(whiten_beat),
-      .beat_ready_o(whiten_beat_ready),
-      .fact_valid_i(fact_valid),
-      .fact_i(fact),
-      .fact_ready_o(fact_ready),
-      .vec_valid_o(vec_valid),
-      .vec_o(vec),
-      .vec_ready_i(vec_ready),
-      .rob_free_i(rob_free),
-      .rob_tag_i(rob_tag),
-      .rob_alloc_o(rob_alloc),
-      .ctx_req_valid_i(ctx_req_valid),
-      .ctx_req_i(ctx_req),
-      .ctx_req_ready_o(ctx_req_ready),
-      .ctx_rsp_valid_o(ctx_rsp_valid),
-      .ctx_rsp_o(ctx_rsp),
-      .ctx_release_valid_i(release_valid),
-      .ctx_release_slot_i(release_slot),
-      .stall_cycles_o()
-  );
-
-  // ENGINES
+  // DETECTION CORE
   // The statistics are read by the testbench only and left to synthesis
   // to remove.
-  logic                          [Engines-1:0][ 3:0][31:0] engine_survivors;
-  logic                          [Engines-1:0][ 3:0][31:0] engine_examined;
-  logic                          [Engines-1:0][ 3:0][31:0] engine_occupancy;
-  logic                          [Engines-1:0][31:0]       engine_vectors;
-  logic                          [       31:0]             rob_max_latency;
-  pra_llr_rec_t                  [Engines-1:0]             llr_rec;
-  pra_engine_pkg::pra_rob_info_t [Engines-1:0]             llr_info;
-  logic                          [Engines-1:0]             llr_valid;
+  logic [Engines-1:0][ 3:0][31:0] engine_survivors;
+  logic [Engines-1:0][ 3:0][31:0] engine_examined;
+  logic [Engines-1:0][ 3:0][31:0] engine_occupancy;
+  logic [Engines-1:0][31:0]       engine_vectors;
+  logic [       31:0]             rob_max_latency;
 
-  for (genvar e = 0; e < Engines; e++) begin : g_engine
-    logic         [ReqPerEngine-1:0] engine_req_valid;
-    pra_ctx_req_t [ReqPerEngine-1:0] engine_req;
-
-    for (genvar r = 0; r < ReqPerEngine; r++) begin : g_request
-      assign ctx_req_valid[e*ReqPerEngine+r] = engine_req_valid[r];
-      assign ctx_req[e*ReqPerEngine+r] = engine_req[r];
-    end
-
-    pra_engine #(
-        .Cfg(Cfg)
-    ) u_engine (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .vec_valid_i(vec_valid[e]),
-        .vec_i(vec[e]),
-        .vec_ready_o(vec_ready[e]),
-        .ctx_req_valid_o(engine_req_valid),
-        .ctx_req_o(engine_req),
-        .ctx_req_ready_i(ctx_req_ready[e*ReqPerEngine+:ReqPerEngine]),
-        .ctx_rsp_valid_i(ctx_rsp_valid[e*ReqPerEngine+:ReqPerEngine]),
-        .ctx_rsp_i(ctx_rsp),
-        .ctx_release_valid_o(release_valid[e]),
-        .ctx_release_slot_o(release_slot[e]),
-        .llr_valid_o(llr_valid[e]),
-        .llr_rec_o(llr_rec[e]),
-        .llr_info_o(llr_info[e]),
-        .event_o(engine_events[e]),
-        .retries_o(),
-        .fallbacks_o(),
-        .dropped_o(),
-        .vectors_o(engine_vectors[e]),
-        .survivors_o(engine_survivors[e]),
-        .examined_o(engine_examined[e]),
-        .occupancy_o(engine_occupancy[e]),
-        .in_stages_o()
-    );
-  end
-
-  // REORDER BUFFER
-  pra_rob #(
-      .Cfg(Cfg)
-  ) u_rob (
+  pra_core #(
+      .Cfg(Cfg),
+      .HasPrecoder(1'b0)
+  ) u_core (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .rob_free_o(rob_free),
-      .rob_tag_o(rob_tag),
-      .rob_alloc_i(rob_alloc),
-      .wr_valid_i(llr_valid),
-      .wr_rec_i(llr_rec),
-      .wr_info_i(llr_info),
+      .gram_beat_valid_i(gram_beat_valid),
+      .gram_beat_ready_o(gram_beat_ready),
+      .gram_beat_i(gram_beat),
+      .whiten_beat_valid_i(whiten_beat_valid),
+      .whiten_beat_ready_o(whiten_beat_ready),
+      .whiten_beat_i(whiten_beat),
+      .precode_fact_valid_o(),
+      .precode_fact_ready_i(1'b0),
+      .precode_fact_o(),
       .out_valid_o(out_valid),
-      .out_rec_o(out_rec),
       .out_ready_i(out_ready),
-      .high_water_o(rob_high_water),
-      .max_latency_o(rob_max_latency),
-      .late_o(rob_late)
+      .out_rec_o(out_rec),
+      .chol_event_o(chol_event),
+      .engine_events_o(engine_events),
+      .rob_late_o(rob_late),
+      .rob_high_water_o(rob_high_water),
+      .engine_vectors_o(engine_vectors),
+      .engine_survivors_o(engine_survivors),
+      .engine_examined_o(engine_examined),
+      .engine_occupancy_o(engine_occupancy),
+      .rob_max_latency_o(rob_max_latency)
   );
 
   // ASSERTIONS

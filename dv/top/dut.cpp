@@ -146,10 +146,10 @@ std::array<EnginePorts, kEngines> Dut::engine_ports() const {
     port.llr_low = engine.llr_rec_o[0];
     port.in_stages = engine.in_stages_o;
   };
-  read(syms->TOP__pra_inline__DOT__g_engine__BRA__0__KET____DOT__u_engine, ports[0]);
-  read(syms->TOP__pra_inline__DOT__g_engine__BRA__1__KET____DOT__u_engine, ports[1]);
-  read(syms->TOP__pra_inline__DOT__g_engine__BRA__2__KET____DOT__u_engine, ports[2]);
-  read(syms->TOP__pra_inline__DOT__g_engine__BRA__3__KET____DOT__u_engine, ports[3]);
+  read(syms->TOP__pra_inline__DOT__u_core__DOT__g_engine__BRA__0__KET____DOT__u_engine, ports[0]);
+  read(syms->TOP__pra_inline__DOT__u_core__DOT__g_engine__BRA__1__KET____DOT__u_engine, ports[1]);
+  read(syms->TOP__pra_inline__DOT__u_core__DOT__g_engine__BRA__2__KET____DOT__u_engine, ports[2]);
+  read(syms->TOP__pra_inline__DOT__u_core__DOT__g_engine__BRA__3__KET____DOT__u_engine, ports[3]);
   return ports;
 }
 

@@ -14,3 +14,5 @@ lint_off -rule UNUSEDSIGNAL -file "*pra_lookaside.sv" -match "*rob_max_latency*"
 // The DMA package helpers take whole pointers and entries.
 lint_off -rule UNUSEDSIGNAL -file "*pra_dma_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*pra_dma_pkg.sv"
+// The lookaside core has no precoder, so nothing reads its factor ready.
+lint_off -rule UNUSEDSIGNAL -file "*pra_core.sv" -match "*precode_fact_ready_i*"
