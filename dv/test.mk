@@ -1,5 +1,6 @@
 # TEST TARGETS
-RESULTS_DIR := $(BUILD)/results
+# Each build keeps its results apart, so both test lists can run at once
+RESULTS_DIR := $(BUILD)/results_$(VARIANT)
 export RESULTS_DIR
 
 # The lookaside tests run through pra_sim, which hands them to its own build
@@ -17,11 +18,12 @@ TOP_TESTS := $(sort $(notdir $(wildcard $(TOP_TEST_DIR)/*.args)))
 TOP_TESTS := $(TOP_TESTS:.args=)
 PY_NAMES := $(patsubst dv/py/%.py,%,$(PY_TESTS))
 
-RUN_TARGETS := run-ber-quick $(addprefix run-unit-,$(UNIT_TESTS)) \
-	$(addprefix run-py-,$(PY_NAMES)) \
-	$(addprefix run-top-,$(TOP_TESTS)) $(LOOKASIDE_RUNS)
+# The top-level tests come first, so that make starts the harness build, the
+# longest of all, before the unit testbenches.
+RUN_TARGETS := $(addprefix run-top-,$(TOP_TESTS)) $(LOOKASIDE_RUNS) \
+	$(addprefix run-unit-,$(UNIT_TESTS)) $(addprefix run-py-,$(PY_NAMES)) run-ber-quick
 
-.PHONY: test run-tests
+.PHONY: test run-tests test-build
 test:
 	@rm -rf $(RESULTS_DIR)
 	@$(MAKE) --no-print-directory -j$(JOBS) -k run-tests
@@ -44,3 +46,8 @@ run-lookaside-memory-test:
 
 run-ber-quick: model-tools
 	@dv/run_one.sh ber-quick $(MAKE) --no-print-directory ber-quick
+
+# Everything that the test lists of both builds compile, for CI to build in
+# one make before it runs the lists
+test-build: sim sim-lookaside model-tools $(LA_OBJ)/axi_memory_test \
+	$(foreach unit,$(UNIT_TESTS),$(BUILD)/unit/$(unit)/Vtb)
