@@ -19,6 +19,9 @@ VERILATOR_SIM_FLAGS := --timing --assert -Wno-fatal -Werror-USERFATAL -Wno-lint 
 # Constructors run once, so they are compiled without optimization
 UNIT_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# COVERAGE=1 moves every build to $(BUILD)/cov and adds the coverage flags
+include dv/coverage/coverage.mk
+
 # Every unit and mutant build compiles the same Verilator runtime, so
 # ccache keeps it once for the whole tree. Without ccache the builds still run.
 # Paths are hashed relative to the tree, so the mutant copies share entries.

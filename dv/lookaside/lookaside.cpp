@@ -5,6 +5,9 @@
 #include "lookaside_options.h"
 #include "stimulus.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 int main(int argc, char** argv) {
   const lookaside::Options options = lookaside::parse_options(argc, argv);
@@ -40,6 +43,9 @@ int main(int argc, char** argv) {
 
   lookaside::Bench bench(options, stimulus, context.get());
   const int status = bench.run();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   std::fflush(stdout);
   return status;
 }

@@ -8,6 +8,9 @@
 #include "options.h"
 #include "stimulus.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -80,6 +83,9 @@ int main(int argc, char** argv) {
 
   top::Bench bench(options, stimulus, context.get());
   const int status = bench.run();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   std::fflush(stdout);
   return status;
 }

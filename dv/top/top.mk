@@ -1,6 +1,6 @@
 # TOP-LEVEL HARNESS
 HARNESS_VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal -Werror-USERFATAL \
-	-Wno-lint -Wno-style -Irtl
+	-Wno-lint -Wno-style -Irtl $(COVERAGE_VFLAGS)
 
 # Generated model code is built at -O1 and its constructors at -O0, which
 # saves about a third of the compile time. The simulation still runs faster
@@ -24,10 +24,10 @@ $(1)_HDRS := $$(wildcard $$(addsuffix /*.h,$$($(1)_DIRS)) include/*.h)
 $(1)_CFLAGS := $$(addprefix -I,$$($(1)_DIRS)) -I$$(abspath include)
 
 # A harness change recompiles only the harness and never verilates again.
-$$($(1)_OBJ)/V$(1).mk: $$($(1)_RTL) $(2) $(3) $$(STAGE_OBJ)/pra_stage.sv
+$$($(1)_OBJ)/V$(1).mk: $$($(1)_RTL) $(2) $(3) $$(STAGE_OBJ)/pra_stage.sv $$(COVERAGE_BIND_$(1))
 	@mkdir -p $$(@D)
 	$$(VERILATOR) --cc --exe $$(HARNESS_VFLAGS) $(3) \
-	  $$(filter-out rtl/pra_stage.sv,$$($(1)_RTL)) $$(STAGE_OBJ)/pra_stage.sv \
+	  $$(filter-out rtl/pra_stage.sv,$$($(1)_RTL)) $$(STAGE_OBJ)/pra_stage.sv $$(COVERAGE_BIND_$(1)) \
 	  --top-module $(1) --prefix V$(1) -Mdir $$($(1)_OBJ) -o $$(notdir $(6)) \
 	  -CFLAGS "$$($(1)_CFLAGS)" $$(abspath $(4) $$(STAGE_OBJ)/libpra_stage_lib.a) \
 	  > $$($(1)_OBJ)/verilate.log 2>&1 || { tail -30 $$($(1)_OBJ)/verilate.log; exit 1; }

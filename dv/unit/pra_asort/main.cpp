@@ -12,6 +12,9 @@
 #include "../../../model/pra_detect_model.h"
 #include "Vtb_pra_asort.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 using namespace pra;
 
@@ -671,6 +674,9 @@ int main(int argc, char** argv) {
   }
 
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   top.reset();
   std::printf("tb_pra_asort: PASS (%ld checks)\n", checks);
   return 0;

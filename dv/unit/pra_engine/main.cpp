@@ -18,6 +18,9 @@
 #include "../../../model/pra_group_model.h"
 #include "Vtb_pra_engine.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 using namespace pra;
 
@@ -823,6 +826,9 @@ int main(int argc, char** argv) {
   }
 
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   top.reset();
   std::printf("%ld records, %ld cycles\n", records, cycle);
   std::printf("tb_pra_engine: PASS (%ld checks)\n", checks);

@@ -11,6 +11,9 @@
 #include "../pra_chol/tb_util.h"
 #include "Vtb_pra_group.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -890,5 +893,8 @@ int main(int argc, char** argv) {
 
   std::printf("tb_pra_group: PASS (%ld checks)\n", chain.checks());
   chain.top()->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   return 0;
 }

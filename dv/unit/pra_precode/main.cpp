@@ -14,6 +14,9 @@
 #include "../../../model/pra_precode_model.h"
 #include "Vtb_pra_precode.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -525,5 +528,8 @@ int main(int argc, char** argv) {
               bench.worst_sqnr(), bench.worst_cond_sqnr());
   std::printf("tb_pra_precode: PASS (%ld beats checked)\n", bench.checks());
   bench.top()->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   return 0;
 }

@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Merges the Verilator coverage files of a coverage run and prints the
+line, branch and cover point figures against their targets.
+
+A missed target prints MISS and exits 0. A missing data file, a failing
+tool, an exclusion without a reason or a line that cannot be parsed exits 1.
+"""
+import argparse
+import collections
+import os
+import re
+import subprocess
+import sys
+
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def fail(message):
+    print(f"coverage: ERROR: {message}")
+    sys.exit(1)
+
+
+def run(command):
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        fail(f"{' '.join(command)} failed:\n{result.stdout}{result.stderr}")
+
+
+def check_exclusions(path):
+    reason = False
+    count = 0
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if text.startswith("//"):
+                reason = True
+            elif text.startswith("coverage_off"):
+                if not reason:
+                    fail(f"{path}:{number}: exclusion without a reason")
+                count += 1
+            elif text and text != "`verilator_config":
+                fail(f"{path}:{number}: unexpected line: {text}")
+            if not text:
+                reason = False
+    return count
+
+
+def line_numbers(spec):
+    numbers = set()
+    for part in spec.split(","):
+        if not part:
+            continue
+        low, _, high = part.partition("-")
+        numbers.update(range(int(low), int(high or low) + 1))
+    return numbers
+
+
+def read_points(path, root):
+    points = []
+    with open(path) as handle:
+        header = handle.readline().strip()
+        if header != "# SystemC::Coverage-3":
+            fail(f"{path}: unknown header {header!r}")
+        for number, line in enumerate(handle, 2):
+            match = POINT.match(line.rstrip("\n"))
+            if not match:
+                fail(f"{path}:{number}: cannot parse {line.strip()!r}")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if item:
+                    key, _, value = item.partition("\x02")
+                    fields[key] = value
+            for key in ("f", "l", "t"):
+                if key not in fields:
+                    fail(f"{path}:{number}: point without {key}")
+            fields["f"] = os.path.relpath(os.path.abspath(fields["f"]), root)
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.vlt")
+    parser.add_argument("--expect", nargs="+", required=True)
+    args = parser.parse_args()
+    root = os.getcwd()
+
+    # INPUTS
+    excluded = check_exclusions(args.exclusions)
+    files = []
+    for name in args.expect:
+        path = os.path.join(args.data, name + ".dat")
+        if not os.path.isfile(path) or os.path.getsize(path) == 0:
+            fail(f"no coverage data from {name} ({path})")
+        files.append(path)
+
+    # MERGE
+    merged = os.path.join(args.out, "merged.dat")
+    run(["verilator_coverage", "--write", merged] + files)
+    run(["verilator_coverage", "--write-info", os.path.join(args.out, "merged.info"), merged])
+    run(["verilator_coverage", "--annotate", os.path.join(args.out, "annotated"), "--annotate-min", "1", merged])
+    points = read_points(merged, root)
+
+    # LINES AND BRANCHES PER RTL FILE
+    # Instances of one module are merged, so a line counts once per file.
+    lines = collections.defaultdict(lambda: collections.defaultdict(int))
+    branches = collections.defaultdict(lambda: collections.defaultdict(int))
+    covers = collections.defaultdict(int)
+    for fields, count in points:
+        source = fields["f"]
+        if fields["t"] == "user":
+            if os.path.dirname(source) == "dv/coverage":
+                hier = fields.get("h", "")
+                name = hier[hier.find("u_pra_cover_") + len("u_pra_cover_"):] if "u_pra_cover_" in hier else hier
+                covers[name] += count
+            continue
+        if fields["t"] != "line" or not source.startswith("rtl/"):
+            continue
+        for number in line_numbers(fields.get("S", fields["l"])):
+            lines[source][number] += count
+        kind = fields.get("o", "")
+        if kind in BRANCH_KINDS:
+            branches[source][(fields["l"], fields.get("n", ""), kind)] += count
+
+    if not lines:
+        fail("no RTL line points in the merged data")
+
+    print(f"{'file':36s} {'lines':>15s} {'branches':>15s}")
+    totals = [0, 0, 0, 0]
+    for source in sorted(lines):
+        line_hit = sum(1 for count in lines[source].values() if count)
+        line_all = len(lines[source])
+        branch_hit = sum(1 for count in branches[source].values() if count)
+        branch_all = len(branches[source])
+        totals = [a + b for a, b in zip(totals, (line_hit, line_all, branch_hit, branch_all))]
+        print(f"{source:36s} {line_hit:5d}/{line_all:5d} {percent(line_hit, line_all):5.1f}% "
+              f"{branch_hit:5d}/{branch_all:5d} {percent(branch_hit, branch_all):5.1f}%")
+    line_total = percent(totals[0], totals[1])
+    branch_total = percent(totals[2], totals[3])
+    print(f"{'total':36s} {totals[0]:5d}/{totals[1]:5d} {line_total:5.1f}% "
+          f"{totals[2]:5d}/{totals[3]:5d} {branch_total:5.1f}%")
+    print(f"exclusions: {excluded}")
+
+    # COVER POINTS
+    if not covers:
+        fail("no cover points in the merged data")
+    print()
+    print(f"{'cover point':48s} {'hits':>10s}")
+    for name in sorted(covers):
+        print(f"{name:48s} {covers[name]:10d}")
+    missed = sorted(name for name, count in covers.items() if count == 0)
+
+    # VERDICT
+    print()
+    verdict = lambda ok: "PASS" if ok else "MISS"
+    print(f"line coverage {line_total:.1f}% against {args.target:.0f}%: {verdict(line_total >= args.target)}")
+    print(f"branch coverage {branch_total:.1f}% against {args.target:.0f}%: {verdict(branch_total >= args.target)}")
+    print(f"cover points {len(covers) - len(missed)} of {len(covers)} hit: {verdict(not missed)}")
+    for name in missed:
+        print(f"  not hit: {name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
