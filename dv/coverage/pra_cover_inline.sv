@@ -262,17 +262,49 @@ module pra_cover_inline
   mmse_uplink: cover property (@(posedge clk_i) disable iff (!rst_ni)
       push_accepted && !push_downlink && job_search_q[17]);
 
-  for (genvar order = 0; order < 4; order++) begin : g_qam
-    uplink_order: cover property (@(posedge clk_i) disable iff (!rst_ni)
-        push_accepted && !push_downlink && push_orders[order]);
-  end
+  // Written out one by one, because the points of a generate loop are merged
+  uplink_qpsk: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_orders[0]);
+  uplink_qam16: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_orders[1]);
+  uplink_qam64: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_orders[2]);
+  uplink_qam256: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_orders[3]);
 
-  for (genvar layers = 1; layers <= 8; layers++) begin : g_layers
-    uplink_layers: cover property (@(posedge clk_i) disable iff (!rst_ni)
-        push_accepted && !push_downlink && push_layers == 4'(layers));
-    downlink_rank: cover property (@(posedge clk_i) disable iff (!rst_ni)
-        push_accepted && push_downlink && push_layers == 4'(layers));
-  end
+  uplink_layers_1: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_layers == 4'd1);
+  uplink_layers_2: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_layers == 4'd2);
+  uplink_layers_3: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_layers == 4'd3);
+  uplink_layers_4: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_layers == 4'd4);
+  uplink_layers_5: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_layers == 4'd5);
+  uplink_layers_6: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_layers == 4'd6);
+  uplink_layers_7: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_layers == 4'd7);
+  uplink_layers_8: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && !push_downlink && push_layers == 4'd8);
+
+  downlink_rank_1: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && push_downlink && push_layers == 4'd1);
+  downlink_rank_2: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && push_downlink && push_layers == 4'd2);
+  downlink_rank_3: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && push_downlink && push_layers == 4'd3);
+  downlink_rank_4: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && push_downlink && push_layers == 4'd4);
+  downlink_rank_5: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && push_downlink && push_layers == 4'd5);
+  downlink_rank_6: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && push_downlink && push_layers == 4'd6);
+  downlink_rank_7: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && push_downlink && push_layers == 4'd7);
+  downlink_rank_8: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accepted && push_downlink && push_layers == 4'd8);
 
 endmodule
 

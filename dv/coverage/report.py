@@ -7,6 +7,7 @@ tool, an exclusion without a reason or a line that cannot be parsed exits 1.
 """
 import argparse
 import collections
+import glob
 import os
 import re
 import subprocess
@@ -103,6 +104,7 @@ def main():
         files.append(path)
 
     # MERGE
+    os.makedirs(args.out, exist_ok=True)
     merged = os.path.join(args.out, "merged.dat")
     run(["verilator_coverage", "--write", merged] + files)
     run(["verilator_coverage", "--write-info", os.path.join(args.out, "merged.info"), merged])
@@ -120,6 +122,8 @@ def main():
             if os.path.dirname(source) == "dv/coverage":
                 hier = fields.get("h", "")
                 name = hier[hier.find("u_pra_cover_") + len("u_pra_cover_"):] if "u_pra_cover_" in hier else hier
+                if "*" in name:
+                    fail(f"cover point {name} merges the instances of a generate loop")
                 covers[name] += count
             continue
         if fields["t"] != "line" or not source.startswith("rtl/"):
@@ -148,6 +152,8 @@ def main():
     print(f"{'total':36s} {totals[0]:5d}/{totals[1]:5d} {line_total:5.1f}% "
           f"{totals[2]:5d}/{totals[3]:5d} {branch_total:5.1f}%")
     print(f"exclusions: {excluded}")
+    silent = sorted(set(glob.glob("rtl/*.sv")) - set(lines))
+    print(f"RTL files without line points: {' '.join(os.path.basename(name) for name in silent) or 'none'}")
 
     # COVER POINTS
     if not covers:
