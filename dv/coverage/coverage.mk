@@ -1,10 +1,11 @@
 # COVERAGE BUILDS
 # With COVERAGE=1 every build and result moves to $(BUILD)/cov, so the normal
 # builds are never touched, and Verilator adds line, branch and user
-# coverage. The exclusions and the cover point binds are read only here.
+# coverage. The cover point binds are read only in these builds, and the
+# report applies dv/coverage/exclusions.txt.
 ifeq ($(COVERAGE),1)
 override BUILD := $(BUILD)/cov
-COVERAGE_VFLAGS := --coverage-line --coverage-user $(abspath dv/coverage/exclusions.vlt)
+COVERAGE_VFLAGS := --coverage-line --coverage-user
 VERILATOR_SIM_FLAGS += $(COVERAGE_VFLAGS)
 COVERAGE_BIND_pra_inline := dv/coverage/pra_cover_inline.sv
 COVERAGE_BIND_pra_lookaside := dv/coverage/pra_cover_lookaside.sv

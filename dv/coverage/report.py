@@ -13,7 +13,6 @@ import re
 import subprocess
 import sys
 
-BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
@@ -28,23 +27,25 @@ def run(command):
         fail(f"{' '.join(command)} failed:\n{result.stdout}{result.stderr}")
 
 
-def check_exclusions(path):
-    reason = False
-    count = 0
+def read_exclusions(path):
+    excluded = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
-            text = line.strip()
-            if text.startswith("//"):
-                reason = True
-            elif text.startswith("coverage_off"):
-                if not reason:
-                    fail(f"{path}:{number}: exclusion without a reason")
-                count += 1
-            elif text and text != "`verilator_config":
-                fail(f"{path}:{number}: unexpected line: {text}")
+            text = line.split("#", 1)[0].strip()
             if not text:
-                reason = False
-    return count
+                continue
+            match = re.match(r"^(rtl/\S+\.sv):(\d+)\s+(\S.*)$", text)
+            if not match:
+                fail(f"{path}:{number}: expected 'file:line reason', found {text!r}")
+            source, line_number = match.group(1), int(match.group(2))
+            if not os.path.isfile(source):
+                fail(f"{path}:{number}: {source} is missing")
+            with open(source) as rtl:
+                lines = rtl.read().splitlines()
+            if line_number > len(lines):
+                fail(f"{path}:{number}: {source} has no line {line_number}")
+            excluded[(source, line_number)] = lines[line_number - 1].strip()
+    return excluded
 
 
 def line_numbers(spec):
@@ -89,13 +90,13 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--exclusions", default="dv/coverage/exclusions.vlt")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--expect", nargs="+", required=True)
     args = parser.parse_args()
     root = os.getcwd()
 
     # INPUTS
-    excluded = check_exclusions(args.exclusions)
+    excluded = read_exclusions(args.exclusions)
     files = []
     for name in args.expect:
         path = os.path.join(args.data, name + ".dat")
@@ -126,12 +127,15 @@ def main():
                     fail(f"cover point {name} merges the instances of a generate loop")
                 covers[name] += count
             continue
-        if fields["t"] != "line" or not source.startswith("rtl/"):
+        if fields["t"] not in ("line", "branch") or not source.startswith("rtl/"):
             continue
-        for number in line_numbers(fields.get("S", fields["l"])):
-            lines[source][number] += count
+        if (source, int(fields["l"])) in excluded:
+            continue
         kind = fields.get("o", "")
-        if kind in BRANCH_KINDS:
+        if fields["t"] == "line":
+            for number in line_numbers(fields.get("S", fields["l"])):
+                lines[source][number] += count
+        if fields["t"] == "branch" or kind == "case":
             branches[source][(fields["l"], fields.get("n", ""), kind)] += count
 
     if not lines:
@@ -151,7 +155,9 @@ def main():
     branch_total = percent(totals[2], totals[3])
     print(f"{'total':36s} {totals[0]:5d}/{totals[1]:5d} {line_total:5.1f}% "
           f"{totals[2]:5d}/{totals[3]:5d} {branch_total:5.1f}%")
-    print(f"exclusions: {excluded}")
+    print(f"exclusions: {len(excluded)}")
+    for (source, number), text in sorted(excluded.items()):
+        print(f"  {source}:{number}: {text}")
     silent = sorted(set(glob.glob("rtl/*.sv")) - set(lines))
     print(f"RTL files without line points: {' '.join(os.path.basename(name) for name in silent) or 'none'}")
 
