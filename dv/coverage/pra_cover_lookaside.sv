@@ -104,8 +104,9 @@ module pra_cover_lookaside
       reads_out_q >= 8'(BurstsInFlight));
   read_hwm_32: cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_read && apb_req_i.paddr == AddrDmaRdHwm && apb_rsp_o.prdata[7:0] >= 8'(BurstsInFlight));
-  burst_ends_at_4k: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_taken && ar_end == 13'h1000);
+  // A burst shorter than 256 bytes that ends on a 4 KB boundary was split there
+  burst_split_at_4k: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_taken && ar_end == 13'h1000 && (int'(axi_req_o.arlen) + 1) * BeatBytes < 256);
   read_stall: cover property (@(posedge clk_i) disable iff (!rst_ni)
       reads_out_q != 0 && !axi_rsp_i.rvalid);
   write_backpressure: cover property (@(posedge clk_i) disable iff (!rst_ni)
