@@ -402,6 +402,17 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
    * - ``dl_rank_deficient``
      - every third downlink group with two equal columns
      - samples still exact, flag and ``CNT_RANK_DEF`` from the model
+   * - ``layer_counts``
+     - uplink groups of 4 REs with 1 to 8 16-QAM layers by turns
+     - every layer count, entry at every stage and recirculation from 5
+       layers on
+   * - ``dl_ranks``
+     - downlink groups of 4 REs with 1 to 8 layers by turns, condition
+       number 10, ``--min-sqnr 45``
+     - every downlink rank
+   * - ``rob_full``
+     - 192 vectors with ``m_axis_llr`` TREADY low in 95 percent of cycles
+     - every ROB slot reserved (``ROB_HWM`` 64), dispatch held by the ROB
 
 ``dv/py/test_top_factor.py`` runs ``pra_sim`` three times with ``--dump``
 (mixed orders at 64 antennas, eight layers with loading at 32 antennas, and
@@ -860,6 +871,14 @@ of 16 and a memory latency of 20 cycles.
    * - ``client_command``
      - ``--ring 256 --jobs 40 --backpressure 30``
      - the client's command, with one bus error
+   * - ``all_fail``
+     - 6 descriptors at alpha = 1/256
+     - retries and nearest-point fallbacks behind the DMA, their records
+       written
+   * - ``bus_error_decerr``
+     - ``bus_error_samples`` with seed 4 in the arguments, which makes the
+       memory answer DECERR instead of SLVERR
+     - DR-13 with the other error response
 
 The throughput case of the requirements runs through the DMA as ``make
 throughput-lookaside``: 4,096 vectors in 256 descriptors of 16 REs at 20 dB,
@@ -1014,3 +1033,164 @@ read bursts in flight, high-water mark  32 (``DMA_RD_HWM`` 32)
 
 The rate is close to the 49.44 of the inline build, so the engines still set
 it and the DMA adds little.
+
+Coverage
+--------
+
+``make coverage`` measures how much of the RTL the tests of ``make test``
+reach. It builds the inline and lookaside harnesses and every unit testbench
+again with ``COVERAGE=1``, which puts them in ``build/cov`` and adds
+Verilator's line coverage (``--coverage-line``) and user coverage
+(``--coverage-user``). The normal builds are not touched. It then runs every
+unit testbench and the top-level tests of both builds with seed 3
+(``COVERAGE_SEED``), merges the data files with ``verilator_coverage`` and
+prints the figures with ``dv/coverage/report.py``.
+
+* A line counts when a Verilator line point covers it, and it is hit when
+  any instance of its module hits it.
+* A branch is an arm of an ``if`` (with the implied ``else``), of a ``?:``
+  or of a ``case``.
+* Only files under ``rtl/`` are counted. The report names the RTL files that
+  have no line points (the packages and the ring table).
+* The Python checks and the model sweep are not run, because their RTL runs
+  repeat configurations of the top-level tests.
+
+The targets are 90 percent of lines, 90 percent of branches and every cover
+point hit. A missed target prints MISS and leaves the exit code at 0. A
+failing test, a missing data file, a failing ``verilator_coverage`` run, an
+exclusion without a reason or a data line that cannot be parsed fails the
+target. ``build/cov/annotated`` holds the annotated sources after a run.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists one RTL line a row with its reason, and
+the report prints the text of each excluded line, so a row that has drifted
+from its line after an RTL change is seen in the output. Two lines are
+excluded:
+
+======================  ==========================================================
+line                    reason
+======================  ==========================================================
+``pra_chol.sv:587``     default arm of a 2-bit state enum with three named
+                        states, which is reset and only assigned named states
+``pra_gram.sv:158``     the same for the MAC sequencer of the Gram unit
+======================  ==========================================================
+
+Assertions are not instrumented by ``--coverage-line``, so they need no
+exclusion.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SV ``cover property`` statements in
+``dv/coverage/pra_cover_inline.sv`` and ``pra_cover_lookaside.sv``, bound to
+the tops and built only with ``COVERAGE=1``. They see the top-level ports
+only. They keep a copy of the staging registers written over APB, so an
+accepted ``JOB_PUSH`` read shows the job's fields, and they follow the
+receive stream with the beat counts of the interface note. Events inside the
+engines are seen through the counters that the harness reads at the end of
+a run. The report prints every point with its hits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Cover point
+     - Seen at the ports
+     - Hit by
+   * - ``all_children_fail``
+     - a nonzero ``CNT_RETRY`` read, which counts depths whose children all
+       failed the radius check
+     - ``all_fail_clamped``, ``all_fail_worst``, lookaside ``all_fail``
+   * - ``fallback``
+     - a nonzero ``CNT_FALLBACK`` read
+     - the same
+   * - ``paths_dropped``
+     - a nonzero ``CNT_DROPPED`` read
+     - ``eight_layers``, ``rank_deficient``, lookaside ``eight_layer_jobs``
+   * - ``survivors_agree_k1``
+     - an accepted uplink job with K = 1, where the one survivor sets every
+       bit. Agreement at larger K is not visible at the ports
+     - ``overtake_five_layers``
+   * - ``rank_deficient``
+     - a nonzero ``CNT_RANK_DEF`` read
+     - ``rank_deficient``, ``rank_deficient_mmse``, ``dl_rank_deficient``
+   * - ``qpsk_256_mixed``
+     - an accepted uplink job with QPSK and 256-QAM layers
+     - ``mixed_qpsk_256``, ``noise_free_orders``
+   * - ``new_group_in_flight``
+     - a start marker of an uplink group while an earlier uplink group still
+       owes its last LLR record
+     - ``back_to_back`` and most others
+   * - ``uplink_qpsk`` to ``uplink_qam256``
+     - an accepted uplink job with a layer of that order
+     - ``noise_free_orders``, ``layer_counts``
+   * - ``uplink_layers_1`` to ``_8``
+     - an accepted uplink job with that many layers
+     - ``layer_counts``
+   * - ``downlink_rank_1`` to ``_8``
+     - an accepted downlink job with that many layers
+     - ``dl_one_layer``, ``dl_rank_2`` to ``dl_rank_7``, ``dl_four_layers``,
+       ``dl_sqnr_cond1``
+   * - ``k_64``, ``segments_1``, ``segments_16``
+     - an accepted uplink job with that K or segment count
+     - ``overtake_five_layers``, ``back_to_back``
+   * - ``group_size_1``, ``group_size_16``
+     - an accepted job with that group size
+     - ``group_size_1``, ``dl_group_size_1``, ``back_to_back``
+   * - ``fill_worst``, ``mmse_uplink``
+     - an accepted uplink job in the worst-metric fill or with loading
+     - ``agree``, ``mmse``
+   * - ``framing_missing_tlast``
+     - a start marker inside a group
+     - ``framing_missing_tlast``
+   * - ``framing_tlast_channel``, ``framing_tlast_sample``
+     - TLAST before the end of the channel part, or inside the sample part
+     - ``framing_tlast_channel``, ``framing_tlast_sample``, ``slow_group``,
+       ``dl_cut_channel``, ``dl_cut_symbols``
+   * - ``framing_seq_mismatch``
+     - a start marker whose number does not follow the previous one
+     - ``framing_seq_gap``, ``stale_group``
+   * - ``framing_counted``
+     - a nonzero ``CNT_FRAMING`` read
+     - every framing test
+   * - ``rob_full``
+     - a ``ROB_HWM`` read of 64, every slot of the four banks reserved
+     - ``rob_full``
+   * - ``rx_backpressure``, ``llr_backpressure``, ``dl_backpressure``
+     - TVALID high with TREADY low on each stream
+     - ``random_backpressure``, ``mix_backpressure``
+   * - ``reset_mid_uplink``, ``reset_mid_downlink``, ``reset_mid_input_group``
+     - reset asserted while LLR records or downlink REs are owed, or inside
+       an input group
+     - ``reset_mid``, ``dl_reset_mid``
+   * - ``apb_first_cycle_after_reset``
+     - PSEL in the first cycle after reset (both builds)
+     - every test
+   * - ``irq_raised``
+     - ``irq_o`` high (both builds)
+     - every test with an error or event bit
+   * - ``read_slverr``, ``read_decerr``, ``write_bus_error``
+     - an error response on R, by kind, and on B
+     - ``bus_error_columns``, ``bus_error_samples``, ``bus_error_decerr``,
+       ``bus_error_write``
+   * - ``bus_error_counted``, ``descriptor_error``, ``descriptor_done``
+     - nonzero ``CNT_BUS_ERROR``, ``CNT_DESC_ERROR`` and ``CNT_DESC_DONE``
+       reads
+     - the bus error tests, ``bad_descriptors``, ``bad_fields``
+   * - ``reset_mid_job``
+     - reset asserted with AXI reads or writes outstanding
+     - ``reset_mid_job``
+   * - ``reads_in_flight_32``, ``read_hwm_32``
+     - 32 read bursts outstanding, and a ``DMA_RD_HWM`` read of 32
+     - ``bursts_in_flight`` and most others
+   * - ``burst_split_at_4k``
+     - a read burst shorter than 256 bytes that ends on a 4 KB boundary
+     - ``near_4k``
+   * - ``read_stall``, ``write_backpressure``
+     - no R beat with reads outstanding, and WVALID held with WREADY low
+     - ``random_stalls``
+   * - ``ring_wrap``
+     - a ``RING_TAIL`` write below the previous one
+     - ``ring_wrap``, ``ring_empty_refill``

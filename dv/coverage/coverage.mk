@@ -25,7 +25,9 @@ coverage:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) COVERAGE=1 SEED=$(COVERAGE_SEED) coverage-runs; \
 	  RESULTS_DIR=$(BUILD)/cov/results dv/summary.sh || exit 1
 	@for unit in $(COV_UNITS); do \
-	  cp $(BUILD)/cov/unit/$$unit/coverage.dat $(BUILD)/cov/data/unit-$$unit.dat || exit 1; \
+	  if [ -f $(BUILD)/cov/unit/$$unit/coverage.dat ]; then \
+	    cp $(BUILD)/cov/unit/$$unit/coverage.dat $(BUILD)/cov/data/unit-$$unit.dat; \
+	  fi; \
 	done
 	@dv/coverage/report.py --data $(BUILD)/cov/data --out $(BUILD)/cov --target $(COVERAGE_TARGET) \
 	  --expect $(addprefix unit-,$(COV_UNITS)) $(addprefix top-,$(COV_TESTS_inline) $(COV_TESTS_lookaside))

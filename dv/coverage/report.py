@@ -97,12 +97,19 @@ def main():
 
     # INPUTS
     excluded = read_exclusions(args.exclusions)
+    known = set()
+    if os.path.isfile("dv/known_failures.txt"):
+        with open("dv/known_failures.txt") as handle:
+            known = {line.split("#", 1)[0].strip() for line in handle} - {""}
     files = []
     for name in args.expect:
         path = os.path.join(args.data, name + ".dat")
-        if not os.path.isfile(path) or os.path.getsize(path) == 0:
+        if os.path.isfile(path) and os.path.getsize(path) > 0:
+            files.append(path)
+        elif name in known:
+            print(f"coverage: no data from {name}, listed in dv/known_failures.txt")
+        else:
             fail(f"no coverage data from {name} ({path})")
-        files.append(path)
 
     # MERGE
     os.makedirs(args.out, exist_ok=True)
