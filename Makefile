@@ -78,35 +78,56 @@ clean:
 	rm -rf $(BUILD)
 
 # LINT AND ELABORATION
-# Each shipped build is linted through its top; FILELIST lists its sources.
+# Each shipped build is linted through its top, with rtl/pra_<build>.f as its file list.
 LINT_BUILDS ?= inline lookaside
 
+# The four runs are independent, and each is one single-threaded process.
+LINT_RUNS := $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build))
+
 .PHONY: lint lint-verilator lint-slang
-lint: lint-verilator lint-slang
+lint:
+	@$(MAKE) --no-print-directory --output-sync=target -j$(JOBS) $(LINT_RUNS)
 
-lint-verilator:
-	@for build in $(LINT_BUILDS); do \
-	  echo "verilator -Wall: pra_$$build"; \
-	  $(VERILATOR) --lint-only -Wall --timing syn/lint/verilator.vlt -f rtl/pra_$$build.f \
-	    --top-module pra_$$build || exit 1; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(LINT_BUILDS))
+lint-slang: $(addprefix lint-slang-,$(LINT_BUILDS))
 
-lint-slang:
-	@for build in $(LINT_BUILDS); do \
-	  echo "slang: pra_$$build"; \
-	  $(SLANG) -q -f rtl/pra_$$build.f --top pra_$$build -Werror || exit 1; \
-	done
+lint-verilator-%:
+	@echo "verilator -Wall: pra_$*"
+	@$(VERILATOR) --lint-only -Wall --timing syn/lint/verilator.vlt -f rtl/pra_$*.f \
+	  --top-module pra_$*
 
-# The whole design is elaborated through a one-engine wrapper of the top, and
-# every unit below the engines' generate loop is also elaborated on its own
-# at the full configuration. The units shared by both builds are elaborated
-# with the inline build only. A flat run of the four-engine top takes over
-# half an hour, and the engines are identical instances.
-ELAB_UNITS_inline := pra_csr pra_ingress pra_gram pra_chol pra_whiten pra_rob pra_egress pra_precode
-ELAB_UNITS_lookaside := pra_dma
-ELAB_UNITS := $(ELAB_UNITS_$(VARIANT)) \
-	pra_$(VARIANT)_one_engine
-ELAB_FILES := -f rtl/pra_$(VARIANT).f syn/wrappers/pra_$(VARIANT)_one_engine.sv
+lint-slang-%:
+	@echo "slang: pra_$*"
+	@$(SLANG) -q -f rtl/pra_$*.f --top pra_$* -Werror
+
+# Each run reads its top at the full configuration with the hierarchy kept,
+# empties the units listed in ELAB_EMPTY_<top>, flattens the rest and asserts
+# that Yosys finds no latch, combinational loop, undriven or multiply driven
+# net (syn/elab.tcl). The four engines and the four stages of an engine are
+# identical instances, so each is checked once, by a run of its own at its
+# default parameters, which are the ones its parent passes.
+#
+# The loop check cannot see through an emptied unit. The unit's own run
+# asserts that no output other than those in ELAB_PATHS is reached from an
+# input without a register, and the parent's run asserts that those outputs
+# reach no input of an emptied unit without a register. The engine and its
+# stages are checked with the inline build only, because the two builds
+# differ in Cfg.variant, which only pra_csr reads.
+ELAB_RUNS_inline := pra_inline pra_engine pra_stage
+ELAB_RUNS_lookaside := pra_lookaside
+ELAB_RUNS := $(ELAB_RUNS_$(VARIANT))
+ELAB_EMPTY_pra_inline := pra_engine
+ELAB_EMPTY_pra_lookaside := pra_engine
+ELAB_EMPTY_pra_engine := pra_stage
+# The retry and fallback pulses of a stage feed the engine's counters
+ELAB_PATHS := pra_stage:retry_o,fallback_o
+# Runs that keep slang's memories, because their arrays are mostly the
+# sorter banks, which are synchronous
+ELAB_MEMORIES := pra_stage
+ELAB_EMPTIED := $(sort $(foreach run,$(ELAB_RUNS_inline) $(ELAB_RUNS_lookaside),$(ELAB_EMPTY_$(run))))
+ifneq ($(filter-out $(ELAB_RUNS_inline),$(ELAB_EMPTIED)),)
+$(error emptied units without a run of their own: $(filter-out $(ELAB_RUNS_inline),$(ELAB_EMPTIED)))
+endif
 
 # Each build keeps its results apart, so both can run at once
 ELAB_DIR := $(BUILD)/elab_$(VARIANT)
@@ -114,20 +135,20 @@ ELAB_DIR := $(BUILD)/elab_$(VARIANT)
 .PHONY: elab
 elab:
 	@rm -f $(ELAB_DIR)/*.status
-	@$(MAKE) --no-print-directory -j$(JOBS) -k $(addprefix elab-,$(ELAB_UNITS)); \
+	@$(MAKE) --no-print-directory -j$(JOBS) -k $(addprefix elab-,$(ELAB_RUNS)); \
 	  failed=$$(grep -L PASS $(ELAB_DIR)/*.status 2>/dev/null | wc -l); \
 	  ran=$$(ls $(ELAB_DIR)/*.status 2>/dev/null | wc -l); \
-	  echo "elaboration: $$ran units, $$failed failed"; \
-	  [ $$ran = $(words $(ELAB_UNITS)) ] && [ $$failed = 0 ]
+	  echo "elaboration: $$ran runs, $$failed failed"; \
+	  [ $$ran = $(words $(ELAB_RUNS)) ] && [ $$failed = 0 ]
 
 elab-%:
 	@mkdir -p $(ELAB_DIR)
-	@if TMPDIR=/tmp $(YOSYS) -q -l $(ELAB_DIR)/$*.log -p "read_slang -DSYNTHESIS \
-	    $(ELAB_FILES) --top $*; \
-	    hierarchy -check -top $*; proc; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
-	    check -assert" >/dev/null 2>&1; then \
-	  echo PASS >$(ELAB_DIR)/$*.status; echo "elab $*: PASS"; \
+	@start=$$(date +%s); \
+	if TMPDIR=/tmp ELAB_TOP=$* ELAB_FILELIST=rtl/pra_$(VARIANT).f ELAB_EMPTY="$(ELAB_EMPTY_$*)" \
+	    ELAB_BOUNDARY=$(if $(filter $*,$(ELAB_EMPTIED)),1,0) ELAB_PATHS="$(ELAB_PATHS)" \
+	    ELAB_MEMORIES=$(if $(filter $*,$(ELAB_MEMORIES)),1,0) \
+	    $(YOSYS) -q -l $(ELAB_DIR)/$*.log -c syn/elab.tcl >/dev/null 2>&1; then \
+	  echo PASS >$(ELAB_DIR)/$*.status; echo "elab $*: PASS ($$(( $$(date +%s) - start )) s)"; \
 	else \
 	  echo FAIL >$(ELAB_DIR)/$*.status; echo "elab $*: FAIL"; \
 	  grep -iE "warning|error" $(ELAB_DIR)/$*.log | head -20; \

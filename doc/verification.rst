@@ -1150,6 +1150,188 @@ elaboration), ``.ci/run`` on a clean clone with ``CI=true`` and an empty
 8-core machine, which other builds no longer shared. The two one-engine
 elaborations ran side by side at about 7 GB each and took about 18 minutes.
 
+Elaboration
+~~~~~~~~~~~
+
+``make elab`` must show that Yosys reads the whole design and finds no
+unintended latch, combinational loop, undriven or multiply driven net. We
+profiled the one-engine run of the inline build with ``yosys -t`` at a load
+average near 25, so the wall times below are long and only their ratios
+count:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Pass
+     - Wall (s)
+     - Note
+   * - ``read_slang``
+     - 68
+     - includes its own ``proc_mux`` and ``opt_expr``
+   * - ``proc``
+     - 102
+     - ``proc_dlatch`` 58 s, ``proc_dff`` 20 s, ``opt_expr`` 22 s
+   * - ``opt_clean``
+     - 160
+     - removed 11,305 cells and 149,223 wires
+   * - ``check``
+     - 1,290, unfinished
+     - stopped there, after 8.8 CPU minutes for the whole run, at 4.9 GB
+
+Every pass grows with the flat size of the design, and more than half of it
+is 32 copies of ``pra_asort`` and 64 of ``pra_psk`` inside the four depth
+stages of the engine. ``check`` was also slow for a second reason, which
+``perf`` showed on a run of ``pra_llr`` alone: more than 90 % of its time
+went into ``SigSpec::unpack``. ``check`` copies the whole port for every
+edge it adds to its loop graph, and slang turns every indexed array into a
+memory whose asynchronous read ports are up to thousands of bits wide, so
+the cost grew with the square of the port width. Read with
+``--no-implicit-memories``, the same ``pra_llr`` run took 3 CPU seconds. With
+memories it had used 42 CPU seconds and was still in ``check`` when we
+stopped it. ``perf`` on the stage run then showed the same for wide
+``$demux`` cells, which are therefore split into gates before ``check``.
+
+The checks themselves stay as they were. What changed is how much of the
+design each Yosys run holds and how arrays are read:
+
+* Each run reads its top with ``read_slang --keep-hierarchy --no-proc
+  --no-implicit-memories`` at the shipped configuration (four engines) and
+  turns the units listed for it into black boxes before ``proc``
+  (``syn/elab.tcl``). slang refuses a black box with type parameters, so the
+  bodies are still read, but nothing else is done with them. Arrays become
+  registers and multiplexers, which ``check`` follows bit by bit, so a loop
+  or a latch through an array is seen as well. The run of ``pra_stage`` is
+  the exception (``ELAB_MEMORIES``): its arrays are mostly the sorter banks,
+  which are synchronous RAMs, and as registers they tripled its memory and
+  doubled its time.
+* The rest of the run is flattened and lowered with ``proc``. The run then
+  asserts that no ``$dlatch``, ``$adlatch`` or ``$dlatchsr`` cell is left,
+  splits ``$demux``, ``$bmux`` and the simple cells into gates
+  (``demuxmap``, ``bmuxmap``, ``simplemap``, which keep every connection) and
+  runs ``check -assert`` (undriven bits, multiple drivers, combinational
+  loops). Connections to a black box are checked in the parent, because its
+  port directions are known there.
+* ``pra_inline`` and ``pra_lookaside`` are checked with their four engines
+  emptied, ``pra_engine`` with its four stages emptied, and ``pra_stage``
+  in full (eight sorters, eight PS blocks and the PC block). The engines are
+  identical instances from the generate loop of ``pra_core``, and so are the
+  stages of an engine. Each emptied unit is therefore checked once, by its
+  own run at its default parameters, which are the ones its parent passes in
+  the inline build. The engines of the lookaside build get
+  ``FullLookasideCfg``, which differs from ``FullCfg`` only in
+  ``variant``, and only ``pra_csr`` reads that field.
+* The loop check cannot see through a black box. The run of an emptied unit
+  therefore asserts that no output is reached from an input (other than
+  ``clk_i`` and ``rst_ni``, which no logic drives) through combinational
+  cells alone, except the outputs listed in ``ELAB_PATHS``. The parent
+  asserts that the combinational fan-out of those listed outputs reaches no
+  input of an emptied unit. No loop can then pass through an emptied unit.
+  The only listed outputs are ``retry_o`` and ``fallback_o`` of
+  ``pra_stage``, which feed the engine's counters.
+* ``opt_clean`` is no longer run. The checks do not need it, and without it
+  ``check`` also looks at logic that nothing reads.
+* A run that fails, crashes or leaves no status fails ``make elab``, and an
+  emptied unit without a run of its own stops the Makefile.
+
+A variable that is never assigned is read by slang as its default value, so
+``check`` sees a constant driver and does not report it. This was the same
+before the change. Verilator's ``UNDRIVEN`` warning in ``make lint`` covers
+it. An undriven net (``wire``) is reported by ``check``.
+
+The path rule works per wire, not per bit, so it can reject a design with
+no loop (an output reaching another unit's input through parent logic is
+refused even when that unit registers it). It passes on the present design.
+A unit that is emptied at a parameter set other than its defaults would be
+checked at the wrong configuration, so a new entry in ``ELAB_EMPTY_<top>``
+needs the same argument as above. The one-engine wrappers are no longer
+used and have been removed.
+
+Order of the CI run
+~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` used to run the two test lists one after the other, each with
+its own harness build, and the proofs and mutants only after both. It now
+runs as follows:
+
+* lint (four runs, two builds by two tools), both elaborations and the
+  proofs start at once in the background;
+* ``make test-build`` compiles both harnesses, the unit testbenches and the
+  model tools in one make, so the stage library and the compiler cache are
+  shared;
+* the mutants start next in the background, on a warm compiler cache;
+* ``make test VARIANT=inline SEED=3`` and then ``VARIANT=lookaside`` run,
+  which now only run tests. They run one after the other because both run
+  the unit and Python tests, which write into the same build folders;
+* every status is collected, every log is printed, and any failure fails the
+  run.
+
+Each test list keeps its results in ``build/results_<variant>``, and the
+top-level tests come first in the list so that ``make test`` alone also
+starts the harness build before the unit builds.
+
+Times after the split
+~~~~~~~~~~~~~~~~~~~~~
+
+These figures come from the same 8-core machine at a load average of 20 to
+25 from other builds, with ``JOBS=2``. Wall times are therefore several times
+those of an idle machine, and the CPU minutes (user plus system) are the
+figures to compare. ``.ci/run`` itself was not run, and ``make formal`` and
+``make mutants`` were not timed again (only their start in ``.ci/run``
+changed).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Command
+     - Before
+     - After (wall, CPU, peak memory)
+   * - ``make elab VARIANT=inline``
+     - one-engine wrapper of 15 to 20 CPU min at 7 GB, plus eight unit runs
+     - ELAB_INLINE
+   * - ``make elab VARIANT=lookaside``
+     - one-engine wrapper of about 18 min at 7 GB, plus ``pra_dma``
+     - ELAB_LOOKASIDE
+   * - ``make lint``
+     - four runs one after the other
+     - 12.2 min, 4.3 min, four runs two at a time
+   * - ``make sim sim-lookaside``
+     - two harnesses, each built by its own ``make test``
+     - 26.7 min, 10.5 min
+   * - ``make test VARIANT=inline SEED=3``
+     - not timed alone
+     - 38.3 min, 17.9 min, 56 passed (harness built, unit testbenches from
+       an empty compiler cache)
+   * - ``make test VARIANT=lookaside SEED=3``
+     - not timed alone
+     - 1.7 min, 1.4 min, 34 passed (everything already built)
+
+The elaboration runs, one by one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Run
+     - Emptied
+     - CPU
+     - Peak memory
+   * - ``pra_inline``
+     - ``pra_engine``
+     - RUN_INLINE
+   * - ``pra_lookaside``
+     - ``pra_engine``
+     - RUN_LOOKASIDE
+   * - ``pra_engine``
+     - ``pra_stage``
+     - 0.28 min
+     - 0.53 GB
+   * - ``pra_stage``
+     - none
+     - 0.74 min
+     - 2.65 GB
+
 Results
 ~~~~~~~
 

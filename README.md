@@ -14,6 +14,9 @@ configuration struct:
 - the lookaside build (`pra_lookaside`) does detection only and reads its
   jobs from a descriptor ring over a 512-bit AXI4 master (`pra_dma`).
 
+Both tops place the same detection core (`pra_core`: Gram, factorization,
+whitening, engines and reorder buffer) behind their own front end.
+
 ```
             APB4 --> pra_csr (job queue, descriptor ring, status, counters, irq_o)
                         |
@@ -105,13 +108,13 @@ separately (the list is empty now).
 | `make ber` | the full accuracy sweep of `model/pra_ber` |
 | `make synth UNIT=...` | ASAP7 synthesis and timing of one unit |
 
-`make elab` elaborates the units with their full configuration one by one,
-and the whole design through a one-engine wrapper of the top
-(`syn/wrappers/pra_inline_one_engine.sv` or `pra_lookaside_one_engine.sv`),
-because a flat run of the four-engine top takes over half an hour and its
-engines are identical instances. The harness builds verilate `pra_stage`
-once as a library and link it into every stage instance
-(`dv/stage_lib.mk`).
+`make elab` reads each top at the full configuration with Yosys and checks
+it flat, with the engines emptied. The engine (with its stages emptied) and
+one stage are checked by runs of their own, because the four engines and the
+four stages of each are identical instances. The runs also rule out a
+combinational loop through an emptied unit (`doc/verification.rst`, CI
+time). The harness builds verilate `pra_stage` once as a library and link it
+into every stage instance (`dv/stage_lib.mk`).
 
 The harness takes the options of the requirements, for example:
 
@@ -223,10 +226,6 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   was rewritten and M32 was drawn in its place. The table has more mutants
   on control lines than on data lines, because each unit's odd share went
   to control.
-- `pra_inline` and `pra_lookaside` each instantiate the shared units
-  (Gram, factorization, whitening, engines, ROB) themselves instead of one
-  common core module, so about 70 lines of instances are repeated. The beat
-  router is shared (`pra_beat_route`).
 - `pra_llr` and `pra_fetch` have no unit testbench of their own. They are
   checked through the engine testbench (`unit-pra_engine`) and the tops.
 - The ingress testbench watches the framer input inside the DUT since the
@@ -236,7 +235,9 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - The NumPy weight check of the precoder runs at condition numbers up to 3
   only. Saturation at full scale is checked against the bit-exact model
   (`top-dl_saturation`, `top-dl_full_scale`), not against NumPy.
-- CI is above the ten-minute aim: `.ci/run` took 24.8 minutes on an idle
-  8-core machine. The elaboration of each one-engine wrapper is a single
-  Yosys run of 15 to 20 CPU-minutes at about 7 GB, and the mutants take
-  about 28 CPU-minutes (`doc/verification.rst`, CI time).
+- CI was above the ten-minute aim: `.ci/run` took 24.8 minutes on an idle
+  8-core machine, most of it in two one-engine elaborations of about 18
+  minutes each. The elaboration is now split into runs of at most a few
+  CPU-minutes and the two test lists share one build, but `.ci/run` has not
+  been timed since, and the mutants still take about 28 CPU-minutes
+  (`doc/verification.rst`, CI time).
