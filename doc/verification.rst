@@ -1408,7 +1408,7 @@ excluded:
 ======================  ==========================================================
 line                    reason
 ======================  ==========================================================
-``pra_chol.sv:587``     default arm of a 2-bit state enum with three named
+``pra_chol.sv:602``     default arm of a 2-bit state enum with three named
                         states, which is reset and only assigned named states
 ``pra_gram.sv:158``     the same for the MAC sequencer of the Gram unit
 ======================  ==========================================================

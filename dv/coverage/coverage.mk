@@ -22,7 +22,8 @@ coverage:
 	@rm -rf $(BUILD)/cov/results $(BUILD)/cov/data
 	@mkdir -p $(BUILD)/cov/data
 	@rm -f $(BUILD)/cov/unit/*/coverage.dat
-	@$(MAKE) --no-print-directory -k -j$(JOBS) COVERAGE=1 SEED=$(COVERAGE_SEED) coverage-runs; \
+	@$(MAKE) --no-print-directory -k -j$(JOBS) COVERAGE=1 SEED=$(COVERAGE_SEED) \
+	  RESULTS_DIR=$(abspath $(BUILD))/cov/results coverage-runs; \
 	  RESULTS_DIR=$(BUILD)/cov/results dv/summary.sh || exit 1
 	@for unit in $(COV_UNITS); do \
 	  if [ -f $(BUILD)/cov/unit/$$unit/coverage.dat ]; then \
