@@ -6,6 +6,17 @@ PYTHON ?= python3
 NPROC := $(shell nproc 2>/dev/null || echo 2)
 JOBS ?= $(NPROC)
 
+# Under a parallel make the nested C++ builds take their jobs from its job
+# server, so a whole tree of builds keeps to one -j. Run alone, a build
+# starts JOBS compiles of its own.
+ifneq ($(filter -j%,$(MAKEFLAGS))$(findstring jobserver,$(MAKEFLAGS)),)
+NESTED_MAKE_JOBS :=
+NESTED_BUILD_JOBS :=
+else
+NESTED_MAKE_JOBS := -j$(JOBS)
+NESTED_BUILD_JOBS := --build-jobs $(JOBS)
+endif
+
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
@@ -52,13 +63,13 @@ $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/
 	$$(wildcard model/*.h model/*.cpp) $$(call unit_stage,$$*)
 	@mkdir -p $(@D)
 	@grep -vx 'rtl/pra_stage.sv' dv/unit/$*/files.f > $(@D)/files.f
-	@if [ -f dv/unit/$*/main.cpp ]; then \
+	+@if [ -f dv/unit/$*/main.cpp ]; then \
 	  $(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -f $(@D)/files.f $(abspath $(call unit_stage,$*)) \
-	    dv/unit/$*/main.cpp --top-module tb_$* -Mdir $(@D) -o Vtb --build-jobs $(JOBS) \
+	    dv/unit/$*/main.cpp --top-module tb_$* -Mdir $(@D) -o Vtb $(NESTED_BUILD_JOBS) \
 	    $(addprefix -MAKEFLAGS ,$(UNIT_OPT)) > $(@D)/build.log 2>&1; \
 	else \
 	  $(VERILATOR) --binary $(VERILATOR_SIM_FLAGS) -f $(@D)/files.f $(abspath $(call unit_stage,$*)) \
-	    --top-module tb_$* -Mdir $(@D) -o Vtb --build-jobs $(JOBS) \
+	    --top-module tb_$* -Mdir $(@D) -o Vtb $(NESTED_BUILD_JOBS) \
 	    $(addprefix -MAKEFLAGS ,$(UNIT_OPT)) > $(@D)/build.log 2>&1; \
 	fi || { tail -40 $(@D)/build.log; exit 1; }
 

@@ -31,7 +31,7 @@ $(1)/pra_stage.sv: $(1)/Vpra_stage_lib.mk rtl/pra_stage.sv dv/stage_cfg_check.sv
 	  $(1)/pra_stage_lib.sv > $$@
 
 $(1)/libpra_stage_lib.a: $(1)/Vpra_stage_lib.mk
-	@$$(MAKE) --no-print-directory -j$$(JOBS) -C $(1) -f Vpra_stage_lib.mk \
+	@$$(MAKE) --no-print-directory $$(NESTED_MAKE_JOBS) -C $(1) -f Vpra_stage_lib.mk \
 	  $(3) libpra_stage_lib.a > $(1)/build.log 2>&1 \
 	  || { grep -m 20 -A6 'error' $(1)/build.log; exit 1; }
 endef

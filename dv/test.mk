@@ -23,7 +23,7 @@ PY_NAMES := $(patsubst dv/py/%.py,%,$(PY_TESTS))
 RUN_TARGETS := $(addprefix run-top-,$(TOP_TESTS)) $(LOOKASIDE_RUNS) \
 	$(addprefix run-unit-,$(UNIT_TESTS)) $(addprefix run-py-,$(PY_NAMES)) run-ber-quick
 
-.PHONY: test run-tests test-build
+.PHONY: test run-tests test-build test-build-all
 test:
 	@rm -rf $(RESULTS_DIR)
 	@$(MAKE) --no-print-directory -j$(JOBS) -k run-tests
@@ -49,5 +49,8 @@ run-ber-quick: model-tools
 
 # Everything that the test lists of both builds compile, for CI to build in
 # one make before it runs the lists
-test-build: sim sim-lookaside model-tools $(LA_OBJ)/axi_memory_test \
+test-build:
+	@$(MAKE) --no-print-directory -j$(JOBS) test-build-all
+
+test-build-all: sim sim-lookaside model-tools $(LA_OBJ)/axi_memory_test \
 	$(foreach unit,$(UNIT_TESTS),$(BUILD)/unit/$(unit)/Vtb)

@@ -33,7 +33,7 @@ $$($(1)_OBJ)/V$(1).mk: $$($(1)_RTL) $(2) $(3) $$(STAGE_OBJ)/pra_stage.sv $$(COVE
 	  > $$($(1)_OBJ)/verilate.log 2>&1 || { tail -30 $$($(1)_OBJ)/verilate.log; exit 1; }
 
 $(6): $$($(1)_OBJ)/V$(1).mk $$(STAGE_OBJ)/libpra_stage_lib.a $(4) $(5) $$($(1)_HDRS)
-	@$$(MAKE) --no-print-directory -j$$(JOBS) -C $$($(1)_OBJ) -f V$(1).mk \
+	@$$(MAKE) --no-print-directory $$(NESTED_MAKE_JOBS) -C $$($(1)_OBJ) -f V$(1).mk \
 	  VM_USER_CLASSES="$$(basename $$(notdir $(4) $(5)))" VM_USER_DIR="$$($(1)_DIRS)" \
 	  $$(HARNESS_OPT) $$(notdir $(6)) > $$($(1)_OBJ)/build.log 2>&1 \
 	  || { grep -m 20 -A6 'error' $$($(1)_OBJ)/build.log; exit 1; }
