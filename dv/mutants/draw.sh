@@ -42,6 +42,8 @@ apply_operator() {
   chosen=$(printf '%s\n' "${applicable[@]}" | shuf -n 1 --random-source=<(seeded "op$pick"))
   local pattern=${chosen%%$'\t'*}
   local replacement=${chosen#*$'\t'}
+  # An & in the replacement would stand for the matched text in sed
+  replacement=${replacement//&/\\&}
   printf '%s\n' "$text" | sed -E "s/$pattern/$replacement/"
 }
 
