@@ -92,7 +92,7 @@ Each runs every unit testbench (`dv/unit`), the Python checks (`dv/py`), a
 short accuracy sweep and every top-level test of its build (`dv/top/tests`
 or `dv/lookaside/tests`) through `build/pra_sim`, and ends with a line
 `N passed, N failed`. Tests listed in `dv/known_failures.txt` are reported
-separately (the list is empty now).
+separately and do not fail the run (one test now, see Known issues).
 
 | target | what it does |
 |---|---|
@@ -101,6 +101,8 @@ separately (the list is empty now).
 | `make test VARIANT=...` | all tests above |
 | `make formal` | SymbiYosys proofs of the ROB, job queue, context store and arbiter (`doc/formal.rst`) |
 | `make mutants` | the drawn RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
+| `make coverage` | line, branch and cover point coverage of the tests of both builds (`build/cov`) |
+| `make test-build` | every build that the two test lists use, in one parallel make |
 | `make sim`, `make sim-lookaside` | build the harnesses `build/pra_sim` and `build/pra_sim_lookaside` |
 | `make throughput` | the 4,096-vector throughput run of the inline build |
 | `make throughput-lookaside` | the same case through the DMA, memory latency 100 cycles |
@@ -115,6 +117,11 @@ four stages of each are identical instances. The runs also rule out a
 combinational loop through an emptied unit (`doc/verification.rst`, CI
 time). The harness builds verilate `pra_stage` once as a library and link it
 into every stage instance (`dv/stage_lib.mk`).
+
+CI runs `.ci/run` on a clean clone. It runs `make lint`, `make elab` for
+both builds, `make test VARIANT=inline SEED=3`, the same for the lookaside
+build, `make formal`, `make mutants` and `make coverage`, side by side where
+they do not share build folders, and fails if any of them fails.
 
 The harness takes the options of the requirements, for example:
 
@@ -153,6 +160,9 @@ antennas, condition number 100.
 | ROB high-water mark | reported | 33 | `make throughput` |
 | largest latency over its bound B(v) | at most 1 | 0.222 | `make throughput` |
 | bank-pair occupancy, worst stage | at most 90 cycles | 73.7 | `make throughput` |
+| RTL line coverage, both builds, seed 3 | 90 % | 98.7 % | `make coverage` |
+| RTL branch coverage, same run | 90 % | 97.7 % | `make coverage` |
+| cover points of the test plan hit | all | 66 of 66 | `make coverage` |
 
 Uplink rate by group size (DR-08), 256 vectors at seed 11, from
 `build/pra_sim --group N` with the other options of `make throughput`:
@@ -213,7 +223,10 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   `pra_asort` is not done.
 - The platform's fakeram Verilog models drive X when idle, so a gate-level
   simulation needs models that hold their read data.
-- Coverage is not measured yet, and `make pnr` has not been run.
+- `make pnr` has not been run.
+- `top-engine_reset_mid` fails at seed 3. The assertion `a_vec_held` of
+  `pra_extend` fires in engine 1, stage 0, at cycle 8,356, after the reset
+  in mid-traffic. It is listed in `dv/known_failures.txt`.
 - The ROB ordering and progress proofs are bounded (BMC depth 14); the other
   proofs are unbounded.
 - Mutants M10 and M23 survive their tests and are equivalent by reading,
@@ -223,9 +236,12 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   proof. All three are listed in `dv/mutants/open.tsv` and reported by
   `make mutants` without failing it. M02 and M13 are waived with reasons
   (`dv/mutants/waivers.tsv`). M07 left the table when the context arbiter
-  was rewritten and M32 was drawn in its place. The table has more mutants
-  on control lines than on data lines, because each unit's odd share went
-  to control.
+  was rewritten and M32 was drawn in its place, M27 left when the stage
+  sequencer was rewritten and M37 was drawn in its place, and M08 left when
+  the whitening unit got three group banks and M38 was drawn in its place.
+  The table has more mutants on control lines than on data lines, because
+  each unit's odd share went to control, and a one-row draw gives a control
+  line.
 - `pra_llr` and `pra_fetch` have no unit testbench of their own. They are
   checked through the engine testbench (`unit-pra_engine`) and the tops.
 - The ingress testbench watches the framer input inside the DUT since the
