@@ -505,6 +505,17 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
        60 dB, symbol scale 1.0, at least one sample at the rails
      - output saturation on a full-width RE beside exact samples, against
        the model
+   * - ``layer_counts``
+     - uplink groups of 4 REs with 1 to 8 16-QAM layers by turns
+     - every layer count, entry at every stage and recirculation from 5
+       layers on
+   * - ``dl_rank_2``, ``_3``, ``_5``, ``_6``, ``_7``
+     - 16 downlink REs in groups of 4 with that many layers, condition
+       number 10, ``--min-sqnr 45``
+     - the downlink ranks that no other test uses
+   * - ``rob_full``
+     - 192 vectors with ``m_axis_llr`` TREADY low in 95 percent of cycles
+     - every ROB slot reserved (``ROB_HWM`` 64), dispatch held by the ROB
 
 ``dv/py/test_top_factor.py`` runs ``pra_sim`` three times with ``--dump``
 (mixed orders at 64 antennas, eight layers with loading at 32 antennas, and
@@ -1093,6 +1104,14 @@ of 16 and a memory latency of 20 cycles.
        read bursts in flight
      - aborts with the read buffer full of later bursts, whose data must be
        dropped, exact RE counts
+   * - ``all_fail``
+     - 6 descriptors at alpha = 1/256
+     - retries and nearest-point fallbacks behind the DMA, their records
+       written
+   * - ``bus_error_decerr``
+     - ``bus_error_samples`` with seed 4 in the arguments, which makes the
+       memory answer DECERR instead of SLVERR
+     - DR-13 with the other error response
 
 The throughput case of the requirements runs through the DMA as ``make
 throughput-lookaside``: 4,096 vectors in 256 descriptors of 16 REs at 20 dB,
@@ -1219,6 +1238,188 @@ elaboration), ``.ci/run`` on a clean clone with ``CI=true`` and an empty
 8-core machine, which other builds no longer shared. The two one-engine
 elaborations ran side by side at about 7 GB each and took about 18 minutes.
 
+Elaboration
+~~~~~~~~~~~
+
+``make elab`` must show that Yosys reads the whole design and finds no
+unintended latch, combinational loop, undriven or multiply driven net. We
+profiled the one-engine run of the inline build with ``yosys -t`` at a load
+average near 25, so the wall times below are long and only their ratios
+count:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Pass
+     - Wall (s)
+     - Note
+   * - ``read_slang``
+     - 68
+     - includes its own ``proc_mux`` and ``opt_expr``
+   * - ``proc``
+     - 102
+     - ``proc_dlatch`` 58 s, ``proc_dff`` 20 s, ``opt_expr`` 22 s
+   * - ``opt_clean``
+     - 160
+     - removed 11,305 cells and 149,223 wires
+   * - ``check``
+     - 1,290, unfinished
+     - stopped there, after 8.8 CPU minutes for the whole run, at 4.9 GB
+
+Every pass grows with the flat size of the design, and more than half of it
+is 32 copies of ``pra_asort`` and 64 of ``pra_psk`` inside the four depth
+stages of the engine. ``check`` was also slow for a second reason, which
+``perf`` showed on a run of ``pra_llr`` alone: more than 90 % of its time
+went into ``SigSpec::unpack``. ``check`` copies the whole port for every
+edge it adds to its loop graph, and slang turns every indexed array into a
+memory whose asynchronous read ports are up to thousands of bits wide, so
+the cost grew with the square of the port width. Read with
+``--no-implicit-memories``, the same ``pra_llr`` run took 3 CPU seconds. With
+memories it had used 42 CPU seconds and was still in ``check`` when we
+stopped it. ``perf`` on the stage run then showed the same for wide
+``$demux`` cells, which are therefore split into gates before ``check``.
+
+The checks themselves stay as they were. What changed is how much of the
+design each Yosys run holds and how arrays are read:
+
+* Each run reads its top with ``read_slang --keep-hierarchy --no-proc
+  --no-implicit-memories`` at the shipped configuration (four engines) and
+  turns the units listed for it into black boxes before ``proc``
+  (``syn/elab.tcl``). slang refuses a black box with type parameters, so the
+  bodies are still read, but nothing else is done with them. Arrays become
+  registers and multiplexers, which ``check`` follows bit by bit, so a loop
+  or a latch through an array is seen as well. The run of ``pra_stage`` is
+  the exception (``ELAB_MEMORIES``): its arrays are mostly the sorter banks,
+  which are synchronous RAMs, and as registers they tripled its memory and
+  doubled its time.
+* The rest of the run is flattened and lowered with ``proc``. The run then
+  asserts that no ``$dlatch``, ``$adlatch`` or ``$dlatchsr`` cell is left,
+  splits ``$demux``, ``$bmux`` and the simple cells into gates
+  (``demuxmap``, ``bmuxmap``, ``simplemap``, which keep every connection) and
+  runs ``check -assert`` (undriven bits, multiple drivers, combinational
+  loops). Connections to a black box are checked in the parent, because its
+  port directions are known there.
+* ``pra_inline`` and ``pra_lookaside`` are checked with their four engines
+  emptied, ``pra_engine`` with its four stages emptied, and ``pra_stage``
+  in full (eight sorters, eight PS blocks and the PC block). The engines are
+  identical instances from the generate loop of ``pra_core``, and so are the
+  stages of an engine. Each emptied unit is therefore checked once, by its
+  own run at its default parameters, which are the ones its parent passes in
+  the inline build. The engines of the lookaside build get
+  ``FullLookasideCfg``, which differs from ``FullCfg`` only in
+  ``variant``, and only ``pra_csr`` reads that field.
+* The loop check cannot see through a black box. The run of an emptied unit
+  therefore asserts that no output is reached from an input (other than
+  ``clk_i`` and ``rst_ni``, which no logic drives) through combinational
+  cells alone, except the outputs listed in ``ELAB_PATHS``. The parent
+  asserts that the combinational fan-out of those listed outputs reaches no
+  input of an emptied unit. No loop can then pass through an emptied unit.
+  The only listed outputs are ``retry_o`` and ``fallback_o`` of
+  ``pra_stage``, which feed the engine's counters.
+* ``opt_clean`` is no longer run. The checks do not need it, and without it
+  ``check`` also looks at logic that nothing reads.
+* A run that fails, crashes or leaves no status fails ``make elab``, and an
+  emptied unit without a run of its own stops the Makefile.
+
+A variable that is never assigned is read by slang as its default value, so
+``check`` sees a constant driver and does not report it. This was the same
+before the change. Verilator's ``UNDRIVEN`` warning in ``make lint`` covers
+it. An undriven net (``wire``) is reported by ``check``.
+
+The path rule works per wire, not per bit, so it can reject a design with
+no loop (an output reaching another unit's input through parent logic is
+refused even when that unit registers it). It passes on the present design.
+A unit that is emptied at a parameter set other than its defaults would be
+checked at the wrong configuration, so a new entry in ``ELAB_EMPTY_<top>``
+needs the same argument as above. The one-engine wrappers are no longer
+used and have been removed.
+
+Order of the CI run
+~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` used to run the two test lists one after the other, each with
+its own harness build, and the proofs and mutants only after both. It now
+runs as follows:
+
+* lint (four runs, two builds by two tools), both elaborations and the
+  proofs start at once in the background;
+* ``make test-build`` compiles both harnesses, the unit testbenches and the
+  model tools in one make, so the stage library and the compiler cache are
+  shared;
+* the mutants start next in the background, on a warm compiler cache;
+* ``make test VARIANT=inline SEED=3`` and then ``VARIANT=lookaside`` run,
+  which now only run tests. They run one after the other because both run
+  the unit and Python tests, which write into the same build folders;
+* every status is collected, every log is printed, and any failure fails the
+  run.
+
+Each test list keeps its results in ``build/results_<variant>``, and the
+top-level tests come first in the list so that ``make test`` alone also
+starts the harness build before the unit builds.
+
+Times after the split
+~~~~~~~~~~~~~~~~~~~~~
+
+These figures come from the same 8-core machine at a load average of 20 to
+25 from other builds, with ``JOBS=2``. Wall times are therefore several times
+those of an idle machine, and the CPU minutes (user plus system) are the
+figures to compare. ``.ci/run`` itself was not run, and ``make formal`` and
+``make mutants`` were not timed again (only their start in ``.ci/run``
+changed).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Command
+     - Before
+     - After (wall, CPU, peak memory)
+   * - ``make elab VARIANT=inline``
+     - one-engine wrapper of 15 to 20 CPU min at 7 GB, plus eight unit runs
+     - ELAB_INLINE
+   * - ``make elab VARIANT=lookaside``
+     - one-engine wrapper of about 18 min at 7 GB, plus ``pra_dma``
+     - ELAB_LOOKASIDE
+   * - ``make lint``
+     - four runs one after the other
+     - 12.2 min, 4.3 min, four runs two at a time
+   * - ``make sim sim-lookaside``
+     - two harnesses, each built by its own ``make test``
+     - 26.7 min, 10.5 min
+   * - ``make test VARIANT=inline SEED=3``
+     - not timed alone
+     - 38.3 min, 17.9 min, 56 passed (harness built, unit testbenches from
+       an empty compiler cache)
+   * - ``make test VARIANT=lookaside SEED=3``
+     - not timed alone
+     - 1.7 min, 1.4 min, 34 passed (everything already built)
+
+The elaboration runs, one by one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Run
+     - Emptied
+     - CPU
+     - Peak memory
+   * - ``pra_inline``
+     - ``pra_engine``
+     - RUN_INLINE
+   * - ``pra_lookaside``
+     - ``pra_engine``
+     - RUN_LOOKASIDE
+   * - ``pra_engine``
+     - ``pra_stage``
+     - 0.28 min
+     - 0.53 GB
+   * - ``pra_stage``
+     - none
+     - 0.74 min
+     - 2.65 GB
+
 Results
 ~~~~~~~
 
@@ -1259,3 +1460,163 @@ a descriptor read, 9 times on a status write, 11 times on an LLR write, 8
 times in a channel part and 7 times in a sample part, with both responses.
 An error on the status write of a job that was already aborted is not
 drawn, because the interface note does not say whether it counts.
+Coverage
+--------
+
+``make coverage`` measures how much of the RTL the tests of ``make test``
+reach. It builds the inline and lookaside harnesses and every unit testbench
+again with ``COVERAGE=1``, which puts them in ``build/cov`` and adds
+Verilator's line coverage (``--coverage-line``) and user coverage
+(``--coverage-user``). The normal builds are not touched. It then runs every
+unit testbench and the top-level tests of both builds with seed 3
+(``COVERAGE_SEED``), merges the data files with ``verilator_coverage`` and
+prints the figures with ``dv/coverage/report.py``.
+
+* A line counts when a Verilator line point covers it, and it is hit when
+  any instance of its module hits it.
+* A branch is an arm of an ``if`` (with the implied ``else``), of a ``?:``
+  or of a ``case``.
+* Only files under ``rtl/`` are counted. The report names the RTL files that
+  have no line points (the packages and the ring table).
+* The Python checks and the model sweep are not run, because their RTL runs
+  repeat configurations of the top-level tests.
+
+The targets are 90 percent of lines, 90 percent of branches and every cover
+point hit. A missed target prints MISS and leaves the exit code at 0. A
+failing test, a missing data file, a failing ``verilator_coverage`` run, an
+exclusion without a reason or a data line that cannot be parsed fails the
+target. ``build/cov/annotated`` holds the annotated sources after a run.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists one RTL line a row with its reason, and
+the report prints the text of each excluded line, so a row that has drifted
+from its line after an RTL change is seen in the output. Two lines are
+excluded:
+
+======================  ==========================================================
+line                    reason
+======================  ==========================================================
+``pra_chol.sv:602``     default arm of a 2-bit state enum with three named
+                        states, which is reset and only assigned named states
+``pra_gram.sv:158``     the same for the MAC sequencer of the Gram unit
+======================  ==========================================================
+
+Assertions are not instrumented by ``--coverage-line``, so they need no
+exclusion.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SV ``cover property`` statements in
+``dv/coverage/pra_cover_inline.sv`` and ``pra_cover_lookaside.sv``, bound to
+the tops and built only with ``COVERAGE=1``. They see the top-level ports
+only. They keep a copy of the staging registers written over APB, so an
+accepted ``JOB_PUSH`` read shows the job's fields, and they follow the
+receive stream with the beat counts of the interface note. Events inside the
+engines are seen through the counters that the harness reads at the end of
+a run. The report prints every point with its hits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Cover point
+     - Seen at the ports
+     - Hit by
+   * - ``all_children_fail``
+     - a nonzero ``CNT_RETRY`` read, which counts depths whose children all
+       failed the radius check
+     - ``all_fail_clamped``, ``all_fail_worst``, lookaside ``all_fail``
+   * - ``fallback``
+     - a nonzero ``CNT_FALLBACK`` read
+     - the same
+   * - ``paths_dropped``
+     - a nonzero ``CNT_DROPPED`` read
+     - ``eight_layers``, ``rank_deficient``, lookaside ``eight_layer_jobs``
+   * - ``survivors_agree_k1``
+     - an accepted uplink job with K = 1, where the one survivor sets every
+       bit. Agreement at larger K is not visible at the ports
+     - ``overtake_five_layers``
+   * - ``rank_deficient``
+     - a nonzero ``CNT_RANK_DEF`` read
+     - ``rank_deficient``, ``rank_deficient_mmse``, ``dl_rank_deficient``
+   * - ``qpsk_256_mixed``
+     - an accepted uplink job with QPSK and 256-QAM layers
+     - ``mixed_qpsk_256``, ``noise_free_orders``
+   * - ``new_group_in_flight``
+     - a start marker of an uplink group while an earlier uplink group still
+       owes its last LLR record
+     - ``back_to_back`` and most others
+   * - ``uplink_qpsk`` to ``uplink_qam256``
+     - an accepted uplink job with a layer of that order
+     - ``noise_free_orders``, ``layer_counts``
+   * - ``uplink_layers_1`` to ``_8``
+     - an accepted uplink job with that many layers
+     - ``layer_counts``
+   * - ``downlink_rank_1`` to ``_8``
+     - an accepted downlink job with that many layers
+     - ``dl_one_layer``, ``dl_rank_2`` to ``dl_rank_7``, ``dl_four_layers``,
+       ``dl_sqnr_cond1``
+   * - ``k_64``, ``segments_1``, ``segments_16``
+     - an accepted uplink job with that K or segment count
+     - ``overtake_five_layers``, ``back_to_back``
+   * - ``group_size_1``, ``group_size_16``
+     - an accepted job with that group size
+     - ``group_size_1``, ``dl_group_size_1``, ``back_to_back``
+   * - ``fill_worst``, ``mmse_uplink``
+     - an accepted uplink job in the worst-metric fill or with loading
+     - ``agree``, ``mmse``
+   * - ``framing_missing_tlast``
+     - a start marker inside a group
+     - ``framing_missing_tlast``
+   * - ``framing_tlast_channel``, ``framing_tlast_sample``
+     - TLAST before the end of the channel part, or inside the sample part
+     - ``framing_tlast_channel``, ``framing_tlast_sample``, ``slow_group``,
+       ``dl_cut_channel``, ``dl_cut_symbols``
+   * - ``framing_seq_mismatch``
+     - a start marker whose number does not follow the previous one
+     - ``framing_seq_gap``, ``stale_group``
+   * - ``framing_counted``
+     - a nonzero ``CNT_FRAMING`` read
+     - every framing test
+   * - ``rob_full``
+     - a ``ROB_HWM`` read of 64, every slot of the four banks reserved
+     - ``rob_full``
+   * - ``rx_backpressure``, ``llr_backpressure``, ``dl_backpressure``
+     - TVALID high with TREADY low on each stream
+     - ``random_backpressure``, ``mix_backpressure``
+   * - ``reset_mid_uplink``, ``reset_mid_downlink``, ``reset_mid_input_group``
+     - reset asserted while LLR records or downlink REs are owed, or inside
+       an input group
+     - ``reset_mid``, ``dl_reset_mid``
+   * - ``apb_first_cycle_after_reset``
+     - PSEL in the first cycle after reset (both builds)
+     - every test
+   * - ``irq_raised``
+     - ``irq_o`` high (both builds)
+     - every test with an error or event bit
+   * - ``read_slverr``, ``read_decerr``, ``write_bus_error``
+     - an error response on R, by kind, and on B
+     - ``bus_error_columns``, ``bus_error_samples``, ``bus_error_decerr``,
+       ``bus_error_write``
+   * - ``bus_error_counted``, ``descriptor_error``, ``descriptor_done``
+     - nonzero ``CNT_BUS_ERROR``, ``CNT_DESC_ERROR`` and ``CNT_DESC_DONE``
+       reads
+     - the bus error tests, ``bad_descriptors``, ``bad_fields``
+   * - ``reset_mid_job``
+     - reset asserted with AXI reads or writes outstanding
+     - ``reset_mid_job``
+   * - ``reads_in_flight_32``, ``read_hwm_32``
+     - 32 read bursts outstanding, and a ``DMA_RD_HWM`` read of 32
+     - ``bursts_in_flight`` and most others
+   * - ``burst_split_at_4k``
+     - a read burst shorter than 256 bytes that ends on a 4 KB boundary
+     - ``near_4k``
+   * - ``read_stall``, ``write_backpressure``
+     - no R beat with reads outstanding, and WVALID held with WREADY low
+     - ``random_stalls``
+   * - ``ring_wrap``
+     - a ``RING_TAIL`` write below the previous one
+     - ``ring_wrap``, ``ring_empty_refill``

@@ -14,6 +14,9 @@ configuration struct:
 - the lookaside build (`pra_lookaside`) does detection only and reads its
   jobs from a descriptor ring over a 512-bit AXI4 master (`pra_dma`).
 
+Both tops place the same detection core (`pra_core`: Gram, factorization,
+whitening, engines and reorder buffer) behind their own front end.
+
 ```
             APB4 --> pra_csr (job queue, descriptor ring, status, counters, irq_o)
                         |
@@ -89,7 +92,7 @@ Each runs every unit testbench (`dv/unit`), the Python checks (`dv/py`), a
 short accuracy sweep and every top-level test of its build (`dv/top/tests`
 or `dv/lookaside/tests`) through `build/pra_sim`, and ends with a line
 `N passed, N failed`. Tests listed in `dv/known_failures.txt` are reported
-separately (the list is empty now).
+separately and do not fail the run (the list is empty now).
 
 | target | what it does |
 |---|---|
@@ -98,6 +101,8 @@ separately (the list is empty now).
 | `make test VARIANT=...` | all tests above |
 | `make formal` | SymbiYosys proofs of the ROB, job queue, context store and arbiter (`doc/formal.rst`) |
 | `make mutants` | the drawn RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
+| `make coverage` | line, branch and cover point coverage of the tests of both builds (`build/cov`) |
+| `make test-build` | every build that the two test lists use, in one parallel make |
 | `make sim`, `make sim-lookaside` | build the harnesses `build/pra_sim` and `build/pra_sim_lookaside` |
 | `make throughput` | the 4,096-vector throughput run of the inline build |
 | `make throughput-lookaside` | the same case through the DMA, memory latency 100 cycles |
@@ -105,13 +110,18 @@ separately (the list is empty now).
 | `make ber` | the full accuracy sweep of `model/pra_ber` |
 | `make synth UNIT=...` | ASAP7 synthesis and timing of one unit |
 
-`make elab` elaborates the units with their full configuration one by one,
-and the whole design through a one-engine wrapper of the top
-(`syn/wrappers/pra_inline_one_engine.sv` or `pra_lookaside_one_engine.sv`),
-because a flat run of the four-engine top takes over half an hour and its
-engines are identical instances. The harness builds verilate `pra_stage`
-once as a library and link it into every stage instance
-(`dv/stage_lib.mk`).
+`make elab` reads each top at the full configuration with Yosys and checks
+it flat, with the engines emptied. The engine (with its stages emptied) and
+one stage are checked by runs of their own, because the four engines and the
+four stages of each are identical instances. The runs also rule out a
+combinational loop through an emptied unit (`doc/verification.rst`, CI
+time). The harness builds verilate `pra_stage` once as a library and link it
+into every stage instance (`dv/stage_lib.mk`).
+
+CI runs `.ci/run` on a clean clone. It runs `make lint`, `make elab` for
+both builds, `make test VARIANT=inline SEED=3`, the same for the lookaside
+build, `make formal`, `make mutants` and `make coverage`, side by side where
+they do not share build folders, and fails if any of them fails.
 
 The harness takes the options of the requirements, for example:
 
@@ -150,6 +160,9 @@ antennas, condition number 100.
 | ROB high-water mark | reported | 52 | `make throughput` |
 | largest latency over its bound B(v) | at most 1 | 0.213 | `make throughput` |
 | bank-pair occupancy, worst stage | at most 90 cycles | 73.9 | `make throughput` |
+| RTL line coverage, both builds, seed 3 | 90 % | 98.7 % | `make coverage` |
+| RTL branch coverage, same run | 90 % | 97.7 % | `make coverage` |
+| cover points of the test plan hit | all | 66 of 66 | `make coverage` |
 
 Uplink rate by group size (DR-08), 256 vectors at seed 11, from
 `build/pra_sim --variant inline --rx 64 --layers 4 --qam 64,64,64,64 --k 32
@@ -225,7 +238,7 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   `pra_asort` is not done.
 - The platform's fakeram Verilog models drive X when idle, so a gate-level
   simulation needs models that hold their read data.
-- Coverage is not measured yet, and `make pnr` has not been run.
+- `make pnr` has not been run.
 - The ROB ordering and progress proofs are bounded (BMC depth 14); the other
   proofs are unbounded.
 - Mutants M10 and M23 survive their tests and are equivalent by reading,
@@ -235,14 +248,12 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   proof. All three are listed in `dv/mutants/open.tsv` and reported by
   `make mutants` without failing it. M02 and M13 are waived with reasons
   (`dv/mutants/waivers.tsv`). M07 left the table when the context arbiter
-  was rewritten and M32 was drawn in its place, and M27 left when the stage
-  sequencer was rewritten and M37 was drawn in its place. The table has more mutants
-  on control lines than on data lines, because each unit's odd share went
-  to control.
-- `pra_inline` and `pra_lookaside` each instantiate the shared units
-  (Gram, factorization, whitening, engines, ROB) themselves instead of one
-  common core module, so about 70 lines of instances are repeated. The beat
-  router is shared (`pra_beat_route`).
+  was rewritten and M32 was drawn in its place, M27 left when the stage
+  sequencer was rewritten and M37 was drawn in its place, and M08 left when
+  the whitening unit got three group banks and M38 was drawn in its place.
+  The table has more mutants on control lines than on data lines, because
+  each unit's odd share went to control, and a one-row draw gives a control
+  line.
 - `pra_llr` and `pra_fetch` have no unit testbench of their own. They are
   checked through the engine testbench (`unit-pra_engine`) and the tops.
 - The ingress testbench watches the framer input inside the DUT since the
@@ -252,7 +263,9 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - The NumPy weight check of the precoder runs at condition numbers up to 3
   only. Saturation at full scale is checked against the bit-exact model
   (`top-dl_saturation`, `top-dl_full_scale`), not against NumPy.
-- CI is above the ten-minute aim: `.ci/run` took 24.8 minutes on an idle
-  8-core machine. The elaboration of each one-engine wrapper is a single
-  Yosys run of 15 to 20 CPU-minutes at about 7 GB, and the mutants take
-  about 28 CPU-minutes (`doc/verification.rst`, CI time).
+- CI was above the ten-minute aim: `.ci/run` took 24.8 minutes on an idle
+  8-core machine, most of it in two one-engine elaborations of about 18
+  minutes each. The elaboration is now split into runs of at most a few
+  CPU-minutes and the two test lists share one build, but `.ci/run` has not
+  been timed since, and the mutants still take about 28 CPU-minutes
+  (`doc/verification.rst`, CI time).
