@@ -121,7 +121,8 @@ lint-slang-%:
 # The loop check cannot see through an emptied unit. The unit's own run
 # asserts that no output other than those in ELAB_PATHS is reached from an
 # input without a register, and the parent's run asserts that those outputs
-# reach no input of an emptied unit without a register. The engine and its
+# reach no input of an emptied unit, and no output of the parent when it is
+# emptied in turn, without a register. The engine and its
 # stages are checked with the inline build only, because the two builds
 # differ in Cfg.variant, which only pra_csr reads.
 ELAB_RUNS_inline := pra_inline pra_engine pra_stage

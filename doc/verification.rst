@@ -1031,307 +1031,6 @@ seed 11, a ring of 256 and a memory latency of 100 cycles (222 ns at 450
 MHz), without a bus error. It prints the cycles per vector per engine against
 the target of 45 and is kept out of ``make test`` for its run time.
 
-CI time
--------
-
-Most of the time of ``.ci/run`` went into the Verilator build of the
-four-engine top. Verilator schedules the code of every concurrent assertion
-per instance, so the flat model carried sixteen copies of the depth stage and
-128 of the sorter, about 242 MB of C++. We now verilate ``pra_stage`` once
-with ``--lib-create`` (``dv/stage_lib.mk``) and link it into ``pra_sim`` and
-the engine testbench, where the DPI wrapper that Verilator writes takes the
-place of ``rtl/pra_stage.sv``. The top model shrinks to 26 MB of C++ and the
-library to 14 MB. The harness still reads the engine ports by name, because
-``pra_engine`` stays in the top model.
-
-The 21 top-level tests print the same output, byte for byte, as the flat
-build of the same commit, and the engine testbench prints the same records.
-The top-level tests also run faster, because the smaller model fits the
-caches better.
-
-Verilator's own hierarchical mode (``--hierarchical`` with ``hier_block``)
-was tried first. In version 5.052 it stops with an internal error as soon as
-a hierarchical block has a struct type parameter, and every block of the
-engine has one. The wrapper checks at elaboration that the top gives the
-stage a configuration that differs from ``FullCfg`` only in the fields that
-``derive_cfg`` sets, which the stage does not read. Any other configuration
-fails the build.
-
-The other changes are smaller:
-
-* generated code is compiled at -O1 and its constructors at -O0;
-* unit testbenches are built with ``--build-jobs`` and through ccache, which
-  keeps the Verilator runtime and unchanged model files once for every unit
-  and mutant build of the tree;
-* ``make formal`` runs its proofs ``JOBS`` at a time.
-
-Every check of CI still runs and still fails the run when it fails.
-
-Measurements
-~~~~~~~~~~~~
-
-The figures below come from one 8-core machine that other builds shared
-during the runs (load average 15 to 28), so wall times are longer than on an
-idle machine and CPU minutes (user plus system) are the better guide. The
-before column is the commit this work starts from.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 30 23 23
-
-   * - Part
-     - Command
-     - Before (wall, CPU)
-     - After (wall, CPU)
-   * - lint
-     - ``make lint``
-     - not measured
-     - 5.7 min, 2.0 min
-   * - top harness build
-     - ``make sim``
-     - 14.9 min, 43.7 min (``JOBS=6``)
-     - 24.3 min, 7.3 min (``JOBS=2``)
-   * - top-level tests (21)
-     - ``make -j2 run-top-<name>...``
-     - 4.6 min, 1.8 min
-     - 0.9 min, 0.7 min
-   * - unit testbench builds (11)
-     - ``make -j2 build/unit/<name>/Vtb...``
-     - 22.5 min, 15.2 min
-     - 21.3 min, 11.8 min
-   * - unit test runs (11)
-     - ``make unit-<name>``, two at a time
-     - 0.3 min CPU
-     - 0.3 min CPU
-   * - elaboration
-     - ``make elab JOBS=2``
-     - 74.3 min, 32.3 min
-     - unchanged
-   * - proofs (6)
-     - ``make formal JOBS=2``
-     - not measured
-     - 3.0 min, see below
-   * - mutants (30)
-     - ``make mutants JOBS=2``
-     - not measured
-     - 56.2 min, 28.3 min
-
-Notes on the table:
-
-* The after build of the top ran at a load average near 25. An earlier
-  build of the same model, at a load near 18, took 5.2 min and 4.8 CPU
-  minutes.
-* The after unit builds started from an empty compiler cache, as in a fresh
-  clone. A second build of ``pra_csr`` from a warm cache took 0.05 CPU
-  minutes instead of 0.7.
-* The engine testbench build went from 5.1 to 2.4 CPU minutes, including
-  its own stage library.
-* ``pra_rob_order`` reached its 180-second limit under this load, so the
-  proof run failed. It takes 53 seconds on an idle machine (see the formal
-  note), so it passes there, but a loaded two-core machine can fail it.
-* Elaboration was not changed. The runs of ``pra_chol`` and of the
-  one-engine wrapper spent most of their time in the Yosys ``check`` pass.
-  They run beside the tests.
-* The mutant run started with a warm cache for ``pra_csr`` only, and its two
-  ``pra_csr`` mutants took about 20 seconds each. In CI the unit builds of
-  ``make test`` fill the cache before the mutants run. All 30 mutants gave
-  the known results (25 killed, 2 waived, 3 open).
-* The Python checks and ``ber-quick`` were not timed.
-
-The after figures add up to about 84 CPU minutes without the Python checks.
-A two-core machine therefore needs roughly 45 minutes, well inside the CI
-limit of 120 minutes. On eight cores the elaboration of the one-engine
-wrapper, a single Yosys process of more than 15 CPU minutes, now sets the
-length of the run, so the ten-minute aim is not reached yet.
-
-With the lookaside build added (its harness, tests and one-engine
-elaboration), ``.ci/run`` on a clean clone with ``CI=true`` and an empty
-``HOME`` took 24.8 minutes of wall time and 103 CPU minutes on the same
-8-core machine, which other builds no longer shared. The two one-engine
-elaborations ran side by side at about 7 GB each and took about 18 minutes.
-
-Elaboration
-~~~~~~~~~~~
-
-``make elab`` must show that Yosys reads the whole design and finds no
-unintended latch, combinational loop, undriven or multiply driven net. We
-profiled the one-engine run of the inline build with ``yosys -t`` at a load
-average near 25, so the wall times below are long and only their ratios
-count:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Pass
-     - Wall (s)
-     - Note
-   * - ``read_slang``
-     - 68
-     - includes its own ``proc_mux`` and ``opt_expr``
-   * - ``proc``
-     - 102
-     - ``proc_dlatch`` 58 s, ``proc_dff`` 20 s, ``opt_expr`` 22 s
-   * - ``opt_clean``
-     - 160
-     - removed 11,305 cells and 149,223 wires
-   * - ``check``
-     - 1,290, unfinished
-     - stopped there, after 8.8 CPU minutes for the whole run, at 4.9 GB
-
-Every pass grows with the flat size of the design, and more than half of it
-is 32 copies of ``pra_asort`` and 64 of ``pra_psk`` inside the four depth
-stages of the engine. ``check`` was also slow for a second reason, which
-``perf`` showed on a run of ``pra_llr`` alone: more than 90 % of its time
-went into ``SigSpec::unpack``. ``check`` copies the whole port for every
-edge it adds to its loop graph, and slang turns every indexed array into a
-memory whose asynchronous read ports are up to thousands of bits wide, so
-the cost grew with the square of the port width. Read with
-``--no-implicit-memories``, the same ``pra_llr`` run took 3 CPU seconds. With
-memories it had used 42 CPU seconds and was still in ``check`` when we
-stopped it. ``perf`` on the stage run then showed the same for wide
-``$demux`` cells, which are therefore split into gates before ``check``.
-
-The checks themselves stay as they were. What changed is how much of the
-design each Yosys run holds and how arrays are read:
-
-* Each run reads its top with ``read_slang --keep-hierarchy --no-proc
-  --no-implicit-memories`` at the shipped configuration (four engines) and
-  turns the units listed for it into black boxes before ``proc``
-  (``syn/elab.tcl``). slang refuses a black box with type parameters, so the
-  bodies are still read, but nothing else is done with them. Arrays become
-  registers and multiplexers, which ``check`` follows bit by bit, so a loop
-  or a latch through an array is seen as well. The run of ``pra_stage`` is
-  the exception (``ELAB_MEMORIES``): its arrays are mostly the sorter banks,
-  which are synchronous RAMs, and as registers they tripled its memory and
-  doubled its time.
-* The rest of the run is flattened and lowered with ``proc``. The run then
-  asserts that no ``$dlatch``, ``$adlatch`` or ``$dlatchsr`` cell is left,
-  splits ``$demux``, ``$bmux`` and the simple cells into gates
-  (``demuxmap``, ``bmuxmap``, ``simplemap``, which keep every connection) and
-  runs ``check -assert`` (undriven bits, multiple drivers, combinational
-  loops). Connections to a black box are checked in the parent, because its
-  port directions are known there.
-* ``pra_inline`` and ``pra_lookaside`` are checked with their four engines
-  emptied, ``pra_engine`` with its four stages emptied, and ``pra_stage``
-  in full (eight sorters, eight PS blocks and the PC block). The engines are
-  identical instances from the generate loop of ``pra_core``, and so are the
-  stages of an engine. Each emptied unit is therefore checked once, by its
-  own run at its default parameters, which are the ones its parent passes in
-  the inline build. The engines of the lookaside build get
-  ``FullLookasideCfg``, which differs from ``FullCfg`` only in
-  ``variant``, and only ``pra_csr`` reads that field.
-* The loop check cannot see through a black box. The run of an emptied unit
-  therefore asserts that no output is reached from an input (other than
-  ``clk_i`` and ``rst_ni``, which no logic drives) through combinational
-  cells alone, except the outputs listed in ``ELAB_PATHS``. The parent
-  asserts that the combinational fan-out of those listed outputs reaches no
-  input of an emptied unit. No loop can then pass through an emptied unit.
-  The only listed outputs are ``retry_o`` and ``fallback_o`` of
-  ``pra_stage``, which feed the engine's counters.
-* ``opt_clean`` is no longer run. The checks do not need it, and without it
-  ``check`` also looks at logic that nothing reads.
-* A run that fails, crashes or leaves no status fails ``make elab``, and an
-  emptied unit without a run of its own stops the Makefile.
-
-A variable that is never assigned is read by slang as its default value, so
-``check`` sees a constant driver and does not report it. This was the same
-before the change. Verilator's ``UNDRIVEN`` warning in ``make lint`` covers
-it. An undriven net (``wire``) is reported by ``check``.
-
-The path rule works per wire, not per bit, so it can reject a design with
-no loop (an output reaching another unit's input through parent logic is
-refused even when that unit registers it). It passes on the present design.
-A unit that is emptied at a parameter set other than its defaults would be
-checked at the wrong configuration, so a new entry in ``ELAB_EMPTY_<top>``
-needs the same argument as above. The one-engine wrappers are no longer
-used and have been removed.
-
-Order of the CI run
-~~~~~~~~~~~~~~~~~~~
-
-``.ci/run`` used to run the two test lists one after the other, each with
-its own harness build, and the proofs and mutants only after both. It now
-runs as follows:
-
-* lint (four runs, two builds by two tools), both elaborations and the
-  proofs start at once in the background;
-* ``make test-build`` compiles both harnesses, the unit testbenches and the
-  model tools in one make, so the stage library and the compiler cache are
-  shared;
-* the mutants start next in the background, on a warm compiler cache;
-* ``make test VARIANT=inline SEED=3`` and then ``VARIANT=lookaside`` run,
-  which now only run tests. They run one after the other because both run
-  the unit and Python tests, which write into the same build folders;
-* every status is collected, every log is printed, and any failure fails the
-  run.
-
-Each test list keeps its results in ``build/results_<variant>``, and the
-top-level tests come first in the list so that ``make test`` alone also
-starts the harness build before the unit builds.
-
-Times after the split
-~~~~~~~~~~~~~~~~~~~~~
-
-These figures come from the same 8-core machine at a load average of 20 to
-25 from other builds, with ``JOBS=2``. Wall times are therefore several times
-those of an idle machine, and the CPU minutes (user plus system) are the
-figures to compare. ``.ci/run`` itself was not run, and ``make formal`` and
-``make mutants`` were not timed again (only their start in ``.ci/run``
-changed).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Command
-     - Before
-     - After (wall, CPU, peak memory)
-   * - ``make elab VARIANT=inline``
-     - one-engine wrapper of 15 to 20 CPU min at 7 GB, plus eight unit runs
-     - ELAB_INLINE
-   * - ``make elab VARIANT=lookaside``
-     - one-engine wrapper of about 18 min at 7 GB, plus ``pra_dma``
-     - ELAB_LOOKASIDE
-   * - ``make lint``
-     - four runs one after the other
-     - 12.2 min, 4.3 min, four runs two at a time
-   * - ``make sim sim-lookaside``
-     - two harnesses, each built by its own ``make test``
-     - 26.7 min, 10.5 min
-   * - ``make test VARIANT=inline SEED=3``
-     - not timed alone
-     - 38.3 min, 17.9 min, 56 passed (harness built, unit testbenches from
-       an empty compiler cache)
-   * - ``make test VARIANT=lookaside SEED=3``
-     - not timed alone
-     - 1.7 min, 1.4 min, 34 passed (everything already built)
-
-The elaboration runs, one by one:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 25 25 25
-
-   * - Run
-     - Emptied
-     - CPU
-     - Peak memory
-   * - ``pra_inline``
-     - ``pra_engine``
-     - RUN_INLINE
-   * - ``pra_lookaside``
-     - ``pra_engine``
-     - RUN_LOOKASIDE
-   * - ``pra_engine``
-     - ``pra_stage``
-     - 0.28 min
-     - 0.53 GB
-   * - ``pra_stage``
-     - none
-     - 0.74 min
-     - 2.65 GB
-
 Results
 ~~~~~~~
 
@@ -1370,6 +1069,312 @@ a descriptor read, 9 times on a status write, 11 times on an LLR write, 8
 times in a channel part and 7 times in a sample part, with both responses.
 An error on the status write of a job that was already aborted is not
 drawn, because the interface note does not say whether it counts.
+
+CI time
+-------
+
+``.ci/run`` installs the packages it uses and then runs every check of CI.
+Each check writes its own log, and any failure fails the run. The checks
+run side by side as follows:
+
+* lint, the elaboration of both builds and the proofs start at once in the
+  background. The inline elaboration runs before the lookaside one, because
+  the run of each top takes 8 to 9 GB;
+* ``make test-build`` compiles both harnesses, the stage libraries, every
+  unit testbench and the model tools in one parallel make;
+* the mutants start next in the background, on a warm compiler cache, and
+  ``make coverage`` beside them in ``build/cov``. Both run at a lower
+  priority (``nice``), because the elaboration of the two tops is the
+  longest path of the run;
+* ``make test VARIANT=inline SEED=3`` and then ``VARIANT=lookaside`` run.
+  They run one after the other because both run the unit and Python tests,
+  which write into the same build folders;
+* every status is collected, and the logs are printed with the wall time
+  and exit status of each check (``build-times.log``).
+
+Each test list keeps its results in ``build/results_<variant>``, and the
+top-level tests come first in the list so that ``make test`` alone also
+starts the harness build before the unit builds.
+
+C++ builds
+~~~~~~~~~~
+
+Verilator schedules the code of every concurrent assertion per instance, so
+a flat model of the four-engine top carried sixteen copies of the depth
+stage and 128 of the sorter, about 242 MB of C++. We verilate ``pra_stage``
+once with ``--lib-create`` (``dv/stage_lib.mk``) and link it into
+``pra_sim`` and the engine testbench, where the DPI wrapper that Verilator
+writes takes the place of ``rtl/pra_stage.sv``. The top model is now 29.5
+MB of C++ in 32 files, and its verilation takes 22 seconds. The harness
+still reads the engine ports by name, because ``pra_engine`` stays in the
+top model. The top-level tests printed the same output, byte for byte, as
+the flat build when the library was introduced.
+
+Verilator's own hierarchical mode (``--hierarchical`` with ``hier_block``)
+stops with an internal error in version 5.052 as soon as a hierarchical
+block has a struct type parameter, and every block of the engine has one.
+The wrapper checks at elaboration that the top gives the stage a
+configuration that differs from ``FullCfg`` only in the fields that
+``derive_cfg`` sets, which the stage does not read. Any other configuration
+fails the build. We did not make the engine a library as well, because the
+top harness now builds in about 3 minutes at ``-j3`` on the loaded machine
+and no longer sets the length of the run.
+
+The other build settings:
+
+* generated code is compiled at -O1 and its constructors at -O0;
+* Verilator's default ``--output-split`` already splits the models into
+  files of about 1 MB, which the nested makes compile in parallel;
+* ccache keeps the Verilator runtime and unchanged model files once for
+  every unit, coverage and mutant build of the tree;
+* a nested build (``verilator --build`` of a unit testbench, the make of a
+  harness or stage library) takes its jobs from the job server of the make
+  that starts it, so ``make -jN`` keeps to N compiles in all. Run alone, a
+  build starts ``JOBS`` compiles of its own. ``make test-build`` used to
+  build one target after the other, which left most cores idle during the
+  verilation of each unit.
+
+Elaboration
+~~~~~~~~~~~
+
+``make elab`` must show that Yosys reads the whole design and finds no
+unintended latch, combinational loop, undriven or multiply driven net. A
+flat run of a one-engine wrapper of the top took 15 to 20 CPU minutes at
+about 7 GB. Every pass grows with the flat size of the design, and more than
+half of it is the 32 copies of ``pra_asort`` and 64 of ``pra_psk`` in the
+four stages of the engine. ``check`` was also slow for a second reason, which
+``perf`` showed on a run of ``pra_llr`` alone: more than 90 % of its time
+went into ``SigSpec::unpack``. ``check`` copies the whole port for every
+edge it adds to its loop graph, and slang turns every indexed array into a
+memory whose asynchronous read ports are up to thousands of bits wide, so
+the cost grew with the square of the port width. Read with
+``--no-implicit-memories``, the same run took 3 CPU seconds instead of more
+than 42.
+
+The checks stay as they were. What changed is how much of the design each
+Yosys run holds and how arrays are read (``syn/elab.tcl``):
+
+* Each run reads its top with ``read_slang --keep-hierarchy --no-proc
+  --no-implicit-memories`` at the shipped configuration (four engines) and
+  turns the units listed for it into black boxes before ``proc``. slang
+  refuses a black box with type parameters, so the bodies are still read,
+  but nothing else is done with them. Arrays become registers and
+  multiplexers, which ``check`` follows bit by bit. The run of
+  ``pra_stage`` keeps slang's memories (``ELAB_MEMORIES``), because its
+  arrays are mostly the sorter banks, and as registers they tripled its
+  memory and doubled its time.
+* The rest of the run is flattened and lowered with ``proc``. The run then
+  asserts that no ``$dlatch``, ``$adlatch`` or ``$dlatchsr`` cell is left,
+  splits ``$demux``, ``$bmux`` and the simple cells into gates
+  (``demuxmap``, ``bmuxmap``, ``simplemap``, which keep every connection)
+  and runs ``check -assert`` (undriven bits, multiple drivers, combinational
+  loops). Connections to a black box are checked in the parent, where its
+  port directions are known.
+* ``pra_inline`` and ``pra_lookaside`` are checked with their four engines
+  emptied, ``pra_engine`` with its four stages emptied, and ``pra_stage``
+  in full (eight sorters, eight PS blocks and the PC block). The engines are
+  identical instances from the generate loop of ``pra_core``, and so are the
+  stages of an engine. Each emptied unit is therefore checked once, by its
+  own run at its default parameters, which are the ones its parent passes in
+  the inline build. The engines of the lookaside build get
+  ``FullLookasideCfg``, which differs from ``FullCfg`` only in ``variant``,
+  and only ``pra_csr`` reads that field.
+* The loop check cannot see through a black box. The run of an emptied unit
+  therefore asserts that no output is reached from an input (other than
+  ``clk_i`` and ``rst_ni``, which no logic drives) through combinational
+  cells alone, except the outputs listed in ``ELAB_PATHS``. The parent
+  asserts that the combinational fan-out of those listed outputs reaches no
+  input of an emptied unit and, when the parent is emptied in turn, none of
+  its own outputs. No loop can then pass through an emptied unit. The only
+  listed outputs are ``retry_o`` and ``fallback_o`` of ``pra_stage``, which
+  feed the engine's counters.
+* Yosys ``select`` does not count an asynchronous array read as
+  combinational. The fan-out is therefore also taken through
+  ``$memrd_v2`` cells, in up to four rounds, and the run fails if a fifth
+  round would still add to it. slang reads every array with asynchronous
+  read ports and separate registers, so a synchronous read is never crossed.
+* ``opt_clean`` is not run, so ``check`` also looks at logic that nothing
+  reads.
+* A run that fails, crashes or leaves no status fails ``make elab``, and an
+  emptied unit without a run of its own stops the Makefile.
+
+A variable that is never assigned is read by slang as its default value, so
+``check`` sees a constant driver and does not report it. Verilator's
+``UNDRIVEN`` warning in ``make lint`` covers it. An undriven net (``wire``)
+is reported by ``check``.
+
+The path rule works per wire, not per bit, so it can reject a design with
+no loop. It passes on the present design. A unit that is emptied at a
+parameter set other than its defaults would be checked at the wrong
+configuration, so a new entry in ``ELAB_EMPTY_<top>`` needs the same
+argument as above. We also tried emptying the large units of the top
+(``pra_precode``, ``pra_chol``, ``pra_whiten``, ``pra_csr``, ``pra_ingress``
+and ``pra_egress``). Each has outputs that follow an input within the cycle,
+so each would need its own list of paths, and we kept them in the top runs.
+
+To show that every run still finds each kind of fault, we planted faults in
+copies of the tree and ran the one run that holds each of them. These are
+deliberate test faults and are not part of the repository. Every planted
+fault failed its run:
+
+=====================================  ================  ==============================
+fault and place                        run               reported as
+=====================================  ================  ==============================
+latch (``always @*`` with an ``if``)   ``pra_stage``     ``$dlatch`` left after
+in ``pra_psk``                                           ``proc``
+latch in ``pra_engine``                ``pra_engine``    the same
+loop of two gates in ``pra_asort``     ``pra_stage``     logic loop
+loop of two gates in ``pra_engine``    ``pra_engine``    logic loop
+loop through an array read in          ``pra_stage``     logic loop
+``pra_asort`` (memories kept)
+loop through an array read in          ``pra_engine``    logic loop
+``pra_engine``
+undriven ``wire`` read by a gate in    ``pra_stage``     used but has no driver
+``pra_stage_ctrl``
+undriven ``wire`` in ``pra_engine``    ``pra_engine``    used but has no driver
+net with two drivers in ``pra_fetch``  ``pra_stage``     multiple conflicting drivers
+net with two drivers in ``pra_llr``    ``pra_engine``    multiple conflicting drivers
+``examined_valid_o`` of the stage      ``pra_stage``     path assertion
+also driven by ``tok_ready_i``
+the same path through an array read    ``pra_stage``     path assertion
+``retries_o`` of the engine also       ``pra_engine``    path assertion
+driven by the ``retry_o`` of a stage
+=====================================  ================  ==============================
+
+Before the last two rules were added, the array read path and the
+``retry_o`` path both passed. No fault was planted in the runs of the two
+tops, which take 8 to 9 GB each. They use the same script and the same
+checks.
+
+Measurements
+~~~~~~~~~~~~
+
+The figures come from one 8-core machine that other builds shared during
+every run (load average 12 to 20), so wall times are longer than on an idle
+machine, and CPU minutes (user plus system) are the better guide. Every
+command ran with ``JOBS=3``, some of them beside each other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Command
+     - Wall
+     - CPU
+     - Peak memory
+   * - ``make lint``
+     - 7.1 min
+     - 4.2 min
+     - 1.5 GB a run
+   * - ``make elab VARIANT=inline``
+     - 7.9 min
+     - 3.8 min
+     - 8.7 GB
+   * - ``make elab VARIANT=lookaside``
+     - 8.6 min
+     - 3.2 min
+     - 7.8 GB
+   * - ``make test-build``, before it ran in parallel
+     - 15.0 min
+     - 15.0 min
+     - 0.6 GB a compile
+   * - ``make test VARIANT=inline SEED=3``, built
+     - 5.3 min
+     - 4.1 min
+     - 0.3 GB
+   * - ``make test VARIANT=lookaside SEED=3``, built
+     - 1.5 min
+     - 1.2 min
+     - 0.1 GB
+   * - ``make coverage``
+     - 15.9 min
+     - 24.8 min
+     - 0.5 GB a compile
+
+The elaboration runs, one by one:
+
+=================  ==============  =======  ===========  =======
+run                emptied         CPU      peak memory  wall
+=================  ==============  =======  ===========  =======
+``pra_inline``     ``pra_engine``  3.0 min  8.7 GB       7.9 min
+``pra_lookaside``  ``pra_engine``  3.2 min  7.8 GB       8.6 min
+``pra_engine``     ``pra_stage``   0.2 min  0.5 GB       0.4 min
+``pra_stage``      none            0.6 min  1.9 GB       1.3 min
+=================  ==============  =======  ===========  =======
+
+CI runs
+~~~~~~~
+
+We timed ``.ci/run`` on a clean clone with ``CI=true``, an empty ``HOME``
+and no standard input. Other builds, syntheses and elaborations shared
+the machine during both runs, at a load average of 13 to 35 in the first
+and 5 to 25 in the second, so the
+times below are longer than on a machine of its own. Each figure is the wall
+time of one check from ``build-times.log``, and the checks overlap as
+described above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Check
+     - First run
+     - Second run
+   * - ``make lint``
+     - 10.3 min
+     - 5.0 min
+   * - ``make elab VARIANT=inline``
+     - 20.3 min
+     - 7.6 min
+   * - ``make elab VARIANT=lookaside``, after the inline one
+     - 5.3 min
+     - 2.8 min
+   * - ``make formal``
+     - 4.4 min
+     - 2.2 min
+   * - ``make test-build``
+     - 10.0 min
+     - 4.9 min
+   * - ``make test VARIANT=inline SEED=3``
+     - 8.7 min
+     - 2.1 min
+   * - ``make test VARIANT=lookaside SEED=3``
+     - 0.9 min
+     - 0.4 min
+   * - ``make mutants``
+     - 11.2 min, failed
+     - 9.6 min
+   * - ``make coverage``
+     - 15.1 min
+     - 11.6 min
+   * - ``.ci/run`` in all
+     - 25.7 min, failed
+     - 16.5 min, passed
+
+The first run failed in ``make mutants`` alone. M08 and M27 had lost their
+lines when the whitening unit got three group banks and the stage sequencer
+was rewritten, and a row whose line is gone fails the target. Both rows
+were replaced by new draws (M38 and M37), which their unit tests kill
+(``dv/mutants/run.sh "M37 M38"``). Every other check passed: 69 and 43
+tests passed with ``top-engine_reset_mid`` as the one known failure, the six
+proofs passed, 27 mutants were killed, and the coverage figures were those
+of the table above.
+
+The second run passed every check: 69 and 43 tests passed with
+``top-engine_reset_mid`` as the one known failure, the elaboration and the
+six proofs passed, 29 mutants were killed with 2 waived and 3 open, and
+coverage was again 98.7 % of lines, 97.7 % of branches and 66 of 66 cover
+points. It took 16.5 minutes, inside the half-hour aim for all six checks.
+The first three checks took 10.3 minutes for the two elaborations in a row,
+7.4 minutes for the build and the two test lists, and 5.0 minutes for lint,
+so the elaboration is just above the ten-minute aim at this load.
+
+Without the proofs, which were not timed alone, the checks add up to about
+85 CPU minutes (the measurements above, and about 28 CPU minutes for the
+mutants from an earlier run), so an 8-core machine of its own cannot finish
+in less than about 11 minutes. The mutants and the coverage build,
+which run at a lower priority, were the last to finish in the second run.
+
 Coverage
 --------
 
@@ -1530,3 +1535,37 @@ a run. The report prints every point with its hits.
    * - ``ring_wrap``
      - a ``RING_TAIL`` write below the previous one
      - ``ring_wrap``, ``ring_empty_refill``
+
+Results
+~~~~~~~
+
+``make coverage JOBS=3`` (seed 3) gave these figures against the targets:
+
+=================  ======  ================  ======
+figure             target  measured          result
+=================  ======  ================  ======
+lines              90 %    98.7 % (2,605 of  met
+                           2,640)
+branches           90 %    97.7 % (1,874 of  met
+                           1,918)
+cover points       all     66 of 66          met
+=================  ======  ================  ======
+
+The run took 15.9 minutes of wall time and 24.8 CPU minutes on the shared
+8-core machine. ``top-engine_reset_mid``, a known failure, failed and was
+reported as such. Its data file was still written at the failure and is
+counted with the others. The files below 90 % in either figure are all in
+the factorization:
+
+========================  ==========  ==========
+file                      lines       branches
+========================  ==========  ==========
+``pra_chol_pivot.sv``     89.7 %      77.8 %
+``pra_chol_subst.sv``     93.0 %      80.8 %
+``pra_chol_rows.sv``      100.0 %     83.3 %
+``pra_chol_scalars.sv``   92.7 %      85.7 %
+========================  ==========  ==========
+
+Coverage runs in CI beside the mutants and the test lists. It builds and
+runs every test a second time, and we kept it apart from ``make test`` so
+that the README's test command runs on the same build that users get.

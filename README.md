@@ -251,9 +251,11 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - The NumPy weight check of the precoder runs at condition numbers up to 3
   only. Saturation at full scale is checked against the bit-exact model
   (`top-dl_saturation`, `top-dl_full_scale`), not against NumPy.
-- CI was above the ten-minute aim: `.ci/run` took 24.8 minutes on an idle
-  8-core machine, most of it in two one-engine elaborations of about 18
-  minutes each. The elaboration is now split into runs of at most a few
-  CPU-minutes and the two test lists share one build, but `.ci/run` has not
-  been timed since, and the mutants still take about 28 CPU-minutes
+- CI: `.ci/run` on a clean clone took 16.5 minutes and passed, on the
+  8-core machine shared with other builds (load average 5 to 25). That is
+  inside the half-hour aim for all six checks. The elaboration of the two
+  tops, run one after the other because each takes 8 to 9 GB, took 10.3
+  minutes, just above the ten-minute aim of lint, test and elab. An earlier
+  run at a load of 13 to 35 took 25.7 minutes and failed on two mutant rows
+  whose lines were gone, which have since been replaced
   (`doc/verification.rst`, CI time).
