@@ -1307,49 +1307,60 @@ CI runs
 
 We timed ``.ci/run`` on a clean clone with ``CI=true``, an empty ``HOME``
 and no standard input. Other builds, syntheses and elaborations shared
-the machine during both runs, at a load average of 13 to 35 in the first
-and 5 to 25 in the second, so the
+the machine during all three runs, at a load average of 13 to 35 in the
+first, 5 to 25 in the second and 5 to 23 in the third, so the
 times below are longer than on a machine of its own. Each figure is the wall
 time of one check from ``build-times.log``, and the checks overlap as
 described above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 27 27
+   :widths: 40 20 20 20
 
    * - Check
      - First run
      - Second run
+     - Third run
    * - ``make lint``
      - 10.3 min
      - 5.0 min
+     - 3.9 min
    * - ``make elab VARIANT=inline``
      - 20.3 min
      - 7.6 min
+     - 5.3 min
    * - ``make elab VARIANT=lookaside``, after the inline one
      - 5.3 min
      - 2.8 min
+     - 2.4 min
    * - ``make formal``
      - 4.4 min
      - 2.2 min
+     - 1.5 min
    * - ``make test-build``
      - 10.0 min
      - 4.9 min
+     - 3.6 min
    * - ``make test VARIANT=inline SEED=3``
      - 8.7 min
      - 2.1 min
+     - 1.1 min
    * - ``make test VARIANT=lookaside SEED=3``
      - 0.9 min
+     - 0.4 min
      - 0.4 min
    * - ``make mutants``
      - 11.2 min, failed
      - 9.6 min
+     - 6.8 min
    * - ``make coverage``
      - 15.1 min
      - 11.6 min
+     - 8.4 min
    * - ``.ci/run`` in all
      - 25.7 min, failed
      - 16.5 min, passed
+     - 12.0 min, passed
 
 The first run failed in ``make mutants`` alone. M08 and M27 had lost their
 lines when the whitening unit got three group banks and the stage sequencer
@@ -1360,20 +1371,23 @@ tests passed with ``top-engine_reset_mid`` as the one known failure, the six
 proofs passed, 27 mutants were killed, and the coverage figures were those
 of the table above.
 
-The second run passed every check: 69 and 43 tests passed with
+The second and the third run passed every check. 69 and 43 tests passed
+with
 ``top-engine_reset_mid`` as the one known failure, the elaboration and the
 six proofs passed, 29 mutants were killed with 2 waived and 3 open, and
 coverage was again 98.7 % of lines, 97.7 % of branches and 66 of 66 cover
-points. It took 16.5 minutes, inside the half-hour aim for all six checks.
-The first three checks took 10.3 minutes for the two elaborations in a row,
-7.4 minutes for the build and the two test lists, and 5.0 minutes for lint,
-so the elaboration is just above the ten-minute aim at this load.
+points. The third run took 12.0 minutes, inside the half-hour aim for all
+six checks. Of the first three checks, the two elaborations in a row took
+7.8 minutes, the build and the two test lists 5.1 minutes and lint 3.9
+minutes, inside the ten-minute aim. In the second run, at a higher load, the
+elaborations took 10.3 minutes and the whole run 16.5 minutes.
 
 Without the proofs, which were not timed alone, the checks add up to about
 85 CPU minutes (the measurements above, and about 28 CPU minutes for the
 mutants from an earlier run), so an 8-core machine of its own cannot finish
 in less than about 11 minutes. The mutants and the coverage build,
-which run at a lower priority, were the last to finish in the second run.
+which run at a lower priority, were the last to finish in both passing
+runs.
 
 Coverage
 --------

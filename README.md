@@ -251,11 +251,10 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - The NumPy weight check of the precoder runs at condition numbers up to 3
   only. Saturation at full scale is checked against the bit-exact model
   (`top-dl_saturation`, `top-dl_full_scale`), not against NumPy.
-- CI: `.ci/run` on a clean clone took 16.5 minutes and passed, on the
-  8-core machine shared with other builds (load average 5 to 25). That is
+- CI: `.ci/run` on a clean clone took 12.0 minutes and passed, on the
+  8-core machine shared with other builds (load average 5 to 23). That is
   inside the half-hour aim for all six checks. The elaboration of the two
-  tops, run one after the other because each takes 8 to 9 GB, took 10.3
-  minutes, just above the ten-minute aim of lint, test and elab. An earlier
-  run at a load of 13 to 35 took 25.7 minutes and failed on two mutant rows
-  whose lines were gone, which have since been replaced
-  (`doc/verification.rst`, CI time).
+  tops runs one after the other because each takes 8 to 9 GB, and it took
+  7.8 minutes. At a higher load the same checks took 16.5 minutes, with
+  10.3 minutes of elaboration, just above the ten-minute aim of lint, test
+  and elab (`doc/verification.rst`, CI time).
