@@ -1372,9 +1372,8 @@ proofs passed, 27 mutants were killed, and the coverage figures were those
 of the table above.
 
 The second and the third run passed every check. 69 and 43 tests passed
-with
-``top-engine_reset_mid`` as the one known failure, the elaboration and the
-six proofs passed, 29 mutants were killed with 2 waived and 3 open, and
+with ``top-engine_reset_mid`` as the one known failure, the elaboration and
+the six proofs passed, 29 mutants were killed with 2 waived and 3 open, and
 coverage was again 98.7 % of lines, 97.7 % of branches and 66 of 66 cover
 points. The third run took 12.0 minutes, inside the half-hour aim for all
 six checks. Of the first three checks, the two elaborations in a row took
