@@ -263,9 +263,10 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - The NumPy weight check of the precoder runs at condition numbers up to 3
   only. Saturation at full scale is checked against the bit-exact model
   (`top-dl_saturation`, `top-dl_full_scale`), not against NumPy.
-- CI was above the ten-minute aim: `.ci/run` took 24.8 minutes on an idle
-  8-core machine, most of it in two one-engine elaborations of about 18
-  minutes each. The elaboration is now split into runs of at most a few
-  CPU-minutes and the two test lists share one build, but `.ci/run` has not
-  been timed since, and the mutants still take about 28 CPU-minutes
-  (`doc/verification.rst`, CI time).
+- CI: `.ci/run` on a clean clone took 12.0 minutes and passed, on the
+  8-core machine shared with other builds (load average 5 to 23). That is
+  inside the half-hour aim for all six checks. The elaboration of the two
+  tops runs one after the other because each takes 8 to 9 GB, and it took
+  7.8 minutes. At a higher load the same checks took 16.5 minutes, with
+  10.3 minutes of elaboration, just above the ten-minute aim of lint, test
+  and elab (`doc/verification.rst`, CI time).
