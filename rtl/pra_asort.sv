@@ -101,7 +101,9 @@ module pra_asort #(
   logic [1:0][StageCtxW-1:0] owner_q;
   logic [1:0] next_valid_q;
   logic [1:0][StageCtxW-1:0] next_q;
-  logic [1:0][Segments-1:0][ThrW-1:0] thr_q;
+  logic [1:0][MetricW-1:0] thr_step_q;  // threshold terms of the owner
+  logic [1:0][MetricW-1:0] thr_radius_q;
+  logic [1:0][SegW-1:0] thr_segments_q;
   logic [1:0] thr_pending_q;
 
   // PIPELINE REGISTERS
@@ -328,23 +330,30 @@ module pra_asort #(
     end
     for (int b = 0; b < 2; b++) begin
       if (thr_pending_q[b]) begin
-        for (int i = 0; i < int'(Segments); i++) begin
-          if (i + 1 < int'(segments_q[owner_q[b]])) begin
-            thr_q[b][i] <= ThrW'(i + 1) * ThrW'(step_q[owner_q[b]]);
-          end else begin
-            thr_q[b][i] <= ThrW'(radius_q[owner_q[b]]);
-          end
-        end
+        thr_step_q[b] <= step_q[owner_q[b]];
+        thr_radius_q[b] <= radius_q[owner_q[b]];
+        thr_segments_q[b] <= segments_q[owner_q[b]];
       end
     end
   end
+
+  // Threshold i is (i + 1) * step below the last segment and the radius from
+  // there on. It is formed from the bank's step where it is compared, because
+  // 32 stored thresholds and their products cost more than 16 small adders.
+  function automatic logic [ThrW-1:0] threshold(logic [MetricW-1:0] step,
+                                                logic [MetricW-1:0] radius,
+                                                logic [SegW-1:0] segments, int unsigned i);
+    if (i + 1 < int'(segments)) return ThrW'(i + 1) * ThrW'(step);
+    return ThrW'(radius);
+  endfunction
 
   // S1: THRESHOLD COMPARE
   logic [Segments-1:0] s1_le;
 
   always_comb begin
     for (int i = 0; i < int'(Segments); i++) begin
-      s1_le[i] = (ThrW'(s1_q.path.metric) <= thr_q[s1_bank][i]);
+      s1_le[i] = (ThrW'(s1_q.path.metric) <= threshold(thr_step_q[s1_bank], thr_radius_q[s1_bank],
+                                                       thr_segments_q[s1_bank], i));
     end
   end
 
@@ -563,12 +572,14 @@ module pra_asort #(
   logic s2_has_lower;
 
   always_comb begin
-    s2_upper = thr_q[s2_bank][s2_seg];
+    s2_upper =
+        threshold(thr_step_q[s2_bank], thr_radius_q[s2_bank], thr_segments_q[s2_bank], 32'(s2_seg));
     s2_lower = '0;
     s2_has_lower = 1'b0;
     for (int i = 0; i < int'(Segments); i++) begin
       if ((i < int'(s2_seg)) && s2_free[i]) begin
-        s2_lower = thr_q[s2_bank][i];
+        s2_lower =
+            threshold(thr_step_q[s2_bank], thr_radius_q[s2_bank], thr_segments_q[s2_bank], i);
         s2_has_lower = 1'b1;
       end
     end
