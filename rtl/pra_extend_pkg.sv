@@ -98,26 +98,15 @@ package pra_extend_pkg;
     logic signed [QW-1:0] im;
   } pra_ext_q_t;
 
-  // Odd multiples 1q, 3q, ..., 15q of both parts
+  // Multiples of both parts of q by the point magnitudes of the ring
   typedef struct packed {
-    logic signed [7:0][MultW-1:0] re;
-    logic signed [7:0][MultW-1:0] im;
+    logic signed [3:0][MultW-1:0] re;
+    logic signed [3:0][MultW-1:0] im;
   } pra_ext_mult_t;
 
-  function automatic logic signed [MultW-1:0] odd_times(logic signed [QW-1:0] value,
-                                                        int unsigned odd);
-    logic signed [MultW-1:0] v;
-    v = MultW'(value);
-    unique case (odd)
-      1: return v;
-      3: return (v <<< 1) + v;
-      5: return (v <<< 2) + v;
-      7: return (v <<< 3) - v;
-      9: return (v <<< 3) + v;
-      11: return (v <<< 3) + (v <<< 1) + v;
-      13: return (v <<< 4) - (v <<< 1) - v;
-      default: return (v <<< 4) - v;
-    endcase
+  function automatic logic signed [MultW-1:0] times(logic signed [QW-1:0] value,
+                                                    logic [3:0] magnitude);
+    return MultW'(value) * $signed({1'b0, magnitude});
   endfunction
 
   // One ring, or the end of a survivor, for the walk

@@ -385,6 +385,9 @@ module pra_psk
   logic [3:0] coord_b;
   logic [3:0] mag_re;
   logic [3:0] mag_im;
+  logic [1:0] mirror;
+  logic [1:0] pick_re;
+  logic [1:0] pick_im;
   logic sign_re;
   logic sign_im;
 
@@ -426,6 +429,9 @@ module pra_psk
     coord_b = base_im_q[index];
     mag_re  = quad[0] ? coord_b : coord_a;
     mag_im  = quad[0] ? coord_a : coord_b;
+    mirror  = 2'(walk_ring_q.quarter - 3'd1) - index;
+    pick_re = quad[0] ? mirror : index;
+    pick_im = quad[0] ? index : mirror;
     sign_re = quad == 2'd1 || quad == 2'd2;
     sign_im = quad[1];
   end
@@ -445,6 +451,31 @@ module pra_psk
     return from_index == 2'd0 ? {from_quad - 2'd1, 2'(points - 3'd1)} :
         {from_quad, from_index - 2'd1};
   endfunction
+
+  // RING POINTS AT LOAD
+  // A ring is symmetric about the diagonal, so point j of the first quadrant
+  // is (a_j, a_{m-1-j}). Only the a_j are looked up, and four multiples per
+  // part cover every point. The nearest point keeps one multiple per part,
+  // for its own quadrant.
+  logic [3:0][3:0] ring_re;
+  logic [3:0][3:0] ring_im;
+  logic [3:0][3:0] load_mag_re;
+  logic [3:0][3:0] load_mag_im;
+
+  always_comb begin
+    ring_re = pra_ring_table::ring_base_re(setup_i[desc_head.slot].qam, RingW'(desc_head.key));
+    ring_im = '0;
+    for (int j = 0; j < 4; j++) begin
+      if (3'(j) < desc_head.quarter) ring_im[j] = ring_re[2'(desc_head.quarter-3'd1-3'(j))];
+    end
+    if (desc_head.point) begin
+      load_mag_re = {12'b0, desc_head.quad0[0] ? desc_head.key[3:0] : desc_head.key[7:4]};
+      load_mag_im = {12'b0, desc_head.quad0[0] ? desc_head.key[7:4] : desc_head.key[3:0]};
+    end else begin
+      load_mag_re = ring_re;
+      load_mag_im = ring_re;
+    end
+  end
 
   assign load_ring = desc_count_q != 0 && !desc_head.done && (!ring_valid_q || ring_done);
   assign emit_done = !ring_valid_q && desc_count_q != 0 && desc_head.done && done_credit;
@@ -477,18 +508,14 @@ module pra_psk
         base_re_q <= {12'b0, desc_head.key[7:4]};
         base_im_q <= {12'b0, desc_head.key[3:0]};
       end else begin
-        base_re_q <= pra_ring_table::ring_base_re(
-            setup_i[desc_head.slot].qam, RingW'(desc_head.key)
-        );
-        base_im_q <= pra_ring_table::ring_base_im(
-            setup_i[desc_head.slot].qam, RingW'(desc_head.key)
-        );
+        base_re_q <= ring_re;
+        base_im_q <= ring_im;
       end
       walk_bias_q <= ThrW'(1) -
           ((ThrW'(desc_head.energy) - ThrW'(setup_i[desc_head.slot].margin)) <<< 1);
-      for (int m = 0; m < 8; m++) begin
-        mult_q.re[m] <= odd_times(q_i[desc_head.slot].re, 2 * m + 1);
-        mult_q.im[m] <= odd_times(q_i[desc_head.slot].im, 2 * m + 1);
+      for (int j = 0; j < 4; j++) begin
+        mult_q.re[j] <= times(q_i[desc_head.slot].re, load_mag_re[j]);
+        mult_q.im[j] <= times(q_i[desc_head.slot].im, load_mag_im[j]);
       end
       first_q <= 1'b1;
       plus_next_q <= 1'b1;
@@ -526,8 +553,8 @@ module pra_psk
     end
     if (select) begin
       side_q <= side;
-      term_re_q <= sign_re ? ~mult_q.re[mag_re[3:1]] : mult_q.re[mag_re[3:1]];
-      term_im_q <= sign_im ? ~mult_q.im[mag_im[3:1]] : mult_q.im[mag_im[3:1]];
+      term_re_q <= sign_re ? ~mult_q.re[pick_re] : mult_q.re[pick_re];
+      term_im_q <= sign_im ? ~mult_q.im[pick_im] : mult_q.im[pick_im];
       carry_re_q <= sign_re;
       carry_im_q <= sign_im;
       sym_q <= {sym_index(mag_re, sign_re), sym_index(mag_im, sign_im)};
@@ -643,6 +670,12 @@ module pra_psk
     else if (select) seen_q[point_index] <= 1'b1;
   end
 
+  a_multiple_of_point :
+  assert property (@(posedge clk_i) disable iff (sva_off) select |-> mult_q.re[pick_re] == times(
+      q_i[walk_ring_q.slot].re, mag_re
+  ) && mult_q.im[pick_im] == times(
+      q_i[walk_ring_q.slot].im, mag_im
+  ));
   a_point_once :
   assert property (@(posedge clk_i) disable iff (sva_off) select |-> !seen_q[point_index]);
   a_desc_no_overflow :

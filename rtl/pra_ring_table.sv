@@ -226,62 +226,6 @@ package pra_ring_table;
     return value;
   endfunction
 
-  // first-quadrant points, counter-clockwise
-  function automatic logic [3:0][3:0] ring_base_im(logic [1:0] qam, logic [4:0] ring);
-    logic [3:0][3:0] value;
-    unique case ({
-      qam, ring
-    })
-      {2'd0, 5'd0} : value = {4'd0, 4'd0, 4'd0, 4'd1};
-      {2'd1, 5'd0} : value = {4'd0, 4'd0, 4'd0, 4'd1};
-      {2'd1, 5'd1} : value = {4'd0, 4'd0, 4'd3, 4'd1};
-      {2'd1, 5'd2} : value = {4'd0, 4'd0, 4'd0, 4'd3};
-      {2'd2, 5'd0} : value = {4'd0, 4'd0, 4'd0, 4'd1};
-      {2'd2, 5'd1} : value = {4'd0, 4'd0, 4'd3, 4'd1};
-      {2'd2, 5'd2} : value = {4'd0, 4'd0, 4'd0, 4'd3};
-      {2'd2, 5'd3} : value = {4'd0, 4'd0, 4'd5, 4'd1};
-      {2'd2, 5'd4} : value = {4'd0, 4'd0, 4'd5, 4'd3};
-      {2'd2, 5'd5} : value = {4'd0, 4'd7, 4'd5, 4'd1};
-      {2'd2, 5'd6} : value = {4'd0, 4'd0, 4'd7, 4'd3};
-      {2'd2, 5'd7} : value = {4'd0, 4'd0, 4'd7, 4'd5};
-      {2'd2, 5'd8} : value = {4'd0, 4'd0, 4'd0, 4'd7};
-      {2'd3, 5'd0} : value = {4'd0, 4'd0, 4'd0, 4'd1};
-      {2'd3, 5'd1} : value = {4'd0, 4'd0, 4'd3, 4'd1};
-      {2'd3, 5'd2} : value = {4'd0, 4'd0, 4'd0, 4'd3};
-      {2'd3, 5'd3} : value = {4'd0, 4'd0, 4'd5, 4'd1};
-      {2'd3, 5'd4} : value = {4'd0, 4'd0, 4'd5, 4'd3};
-      {2'd3, 5'd5} : value = {4'd0, 4'd7, 4'd5, 4'd1};
-      {2'd3, 5'd6} : value = {4'd0, 4'd0, 4'd7, 4'd3};
-      {2'd3, 5'd7} : value = {4'd0, 4'd0, 4'd7, 4'd5};
-      {2'd3, 5'd8} : value = {4'd0, 4'd0, 4'd9, 4'd1};
-      {2'd3, 5'd9} : value = {4'd0, 4'd0, 4'd9, 4'd3};
-      {2'd3, 5'd10} : value = {4'd0, 4'd0, 4'd0, 4'd7};
-      {2'd3, 5'd11} : value = {4'd0, 4'd0, 4'd9, 4'd5};
-      {2'd3, 5'd12} : value = {4'd0, 4'd0, 4'd11, 4'd1};
-      {2'd3, 5'd13} : value = {4'd11, 4'd9, 4'd7, 4'd3};
-      {2'd3, 5'd14} : value = {4'd0, 4'd0, 4'd11, 4'd5};
-      {2'd3, 5'd15} : value = {4'd0, 4'd0, 4'd0, 4'd9};
-      {2'd3, 5'd16} : value = {4'd13, 4'd11, 4'd7, 4'd1};
-      {2'd3, 5'd17} : value = {4'd0, 4'd0, 4'd13, 4'd3};
-      {2'd3, 5'd18} : value = {4'd0, 4'd0, 4'd13, 4'd5};
-      {2'd3, 5'd19} : value = {4'd0, 4'd0, 4'd11, 4'd9};
-      {2'd3, 5'd20} : value = {4'd0, 4'd0, 4'd13, 4'd7};
-      {2'd3, 5'd21} : value = {4'd0, 4'd0, 4'd15, 4'd1};
-      {2'd3, 5'd22} : value = {4'd0, 4'd0, 4'd15, 4'd3};
-      {2'd3, 5'd23} : value = {4'd0, 4'd0, 4'd0, 4'd11};
-      {2'd3, 5'd24} : value = {4'd15, 4'd13, 4'd9, 4'd5};
-      {2'd3, 5'd25} : value = {4'd0, 4'd0, 4'd15, 4'd7};
-      {2'd3, 5'd26} : value = {4'd0, 4'd0, 4'd13, 4'd11};
-      {2'd3, 5'd27} : value = {4'd0, 4'd0, 4'd15, 4'd9};
-      {2'd3, 5'd28} : value = {4'd0, 4'd0, 4'd0, 4'd13};
-      {2'd3, 5'd29} : value = {4'd0, 4'd0, 4'd15, 4'd11};
-      {2'd3, 5'd30} : value = {4'd0, 4'd0, 4'd15, 4'd13};
-      {2'd3, 5'd31} : value = {4'd0, 4'd0, 4'd0, 4'd15};
-      default: value = '0;
-    endcase
-    return value;
-  endfunction
-
   // sector bounds, 2^14 units per quarter turn
   function automatic logic [2:0][13:0] ring_mid(logic [1:0] qam, logic [4:0] ring);
     logic [2:0][13:0] value;

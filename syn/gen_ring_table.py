@@ -42,7 +42,6 @@ FIELDS = (
     ("ring_quarter", "logic [2:0]", "points per quadrant"),
     ("ring_sqrt", "logic [20:0]", "sqrt(|x|^2), u5.16"),
     ("ring_base_re", "logic [3:0][3:0]", "first-quadrant points, counter-clockwise"),
-    ("ring_base_im", "logic [3:0][3:0]", "first-quadrant points, counter-clockwise"),
     ("ring_mid", "logic [2:0][13:0]", "sector bounds, 2^14 units per quarter turn"),
 )
 
@@ -52,8 +51,10 @@ def ring_values(order, index, rho2, points):
     if abs(scaled - math.floor(scaled) - 0.5) < 1e-6:
         sys.exit("ring radius too close to a rounding tie")
     quarter = len(points)
+    # The walk takes the imaginary parts as the real parts in reverse order.
+    if [p[1] for p in points] != [p[0] for p in reversed(points)]:
+        sys.exit("ring not symmetric about the diagonal")
     base_re = [p[0] for p in points] + [0] * (4 - quarter)
-    base_im = [p[1] for p in points] + [0] * (4 - quarter)
     mids = mids_of(points) + [0] * (3 - len(mids_of(points)))
 
     def packed(values, width):
@@ -64,7 +65,6 @@ def ring_values(order, index, rho2, points):
         "ring_quarter": f"3'd{quarter}",
         "ring_sqrt": f"21'd{round_half_up(scaled)}",
         "ring_base_re": packed(base_re, 4),
-        "ring_base_im": packed(base_im, 4),
         "ring_mid": packed(mids[:3], 14),
     }
 
