@@ -235,12 +235,22 @@ pipeline of four stages (ring choice, sector bounds and start point,
 l2 * rho2, pc2 + ring_k) that runs ahead of its walk into a four-entry
 descriptor queue. A descriptor carries the ring number rather than its
 points. When the walk loads a descriptor it looks up the ring's points,
-forms the loop bias from the slot's margin and forms the odd multiples 1q to
-15q of each part of the slot's q. The multiples are therefore kept once per
+forms the loop bias from the slot's margin and multiplies each part of the
+slot's q by the ring's coordinates. The multiples are therefore kept once per
 unit and not once per slot.
 
+A ring is symmetric about the diagonal, so its first-quadrant points
+(a_0, b_0), ..., (a_{m-1}, b_{m-1}) have b_j = a_{m-1-j}. The table holds
+only the a_j, and a unit keeps the four products a_j * q.re and a_j * q.im.
+A point of an odd quadrant swaps its parts, so it reads index m - 1 - j for
+the real part and j for the imaginary part, and a point of an even quadrant
+the other way round. The nearest point is a ring of one point, for which the
+unit keeps the two products of its own quadrant. ``syn/gen_ring_table.py``
+stops when a ring is not symmetric, and an assertion compares every selected
+multiple with its coordinate times q.
+
 The walk has a select cycle and a compare cycle. The select cycle picks the
-point and selects its two odd multiples, inverting them for negative
+point and selects its two multiples, inverting them for negative
 coordinates, and the compare cycle adds them to the ring bias in one
 carry-save level and one adder and tests the sign. The plus and minus sides
 of a ring are independent chains, so we select a point of one side while the
