@@ -65,7 +65,7 @@ module pra_pc
   logic [Contexts-1:0] table_ready_q;
   logic [Contexts-1:0][LttW-1:0] table_l_q;
   logic [Contexts-1:0][L2W-1:0] table_l2_q;
-  logic [Contexts-1:0][NearCount-1:0][NearW-1:0] table_near_q;
+  logic [Contexts-1:0][2:0][NearW-2:0] table_odd_q;  // 3 l, 5 l and 7 l
   logic [Contexts-1:0][MaxRings-1:0][MagW-1:0] table_radius_q;
 
   logic setup_busy_q;
@@ -117,13 +117,9 @@ module pra_pc
       table_row_q[vec_i.vid] <= vec_i.row[MaxLayers-2:0];
       table_rad_q[vec_i.vid] <= vec_i.radius;
       table_l_q[vec_i.vid] <= vec_l;
-      table_near_q[vec_i.vid][0] <= NearW'(vec_l) << 1;
-      table_near_q[vec_i.vid][1] <= NearW'(vec_l) << 2;
-      table_near_q[vec_i.vid][2] <= (NearW'(vec_l) << 2) + (NearW'(vec_l) << 1);
-      table_near_q[vec_i.vid][3] <= NearW'(vec_l) << 3;
-      table_near_q[vec_i.vid][4] <= (NearW'(vec_l) << 3) + (NearW'(vec_l) << 1);
-      table_near_q[vec_i.vid][5] <= (NearW'(vec_l) << 3) + (NearW'(vec_l) << 2);
-      table_near_q[vec_i.vid][6] <= (NearW'(vec_l) << 4) - (NearW'(vec_l) << 1);
+      table_odd_q[vec_i.vid][0] <= ((NearW - 1)'(vec_l) << 1) + (NearW - 1)'(vec_l);
+      table_odd_q[vec_i.vid][1] <= ((NearW - 1)'(vec_l) << 2) + (NearW - 1)'(vec_l);
+      table_odd_q[vec_i.vid][2] <= ((NearW - 1)'(vec_l) << 3) - (NearW - 1)'(vec_l);
     end
     if (setup_busy_q) begin
       for (int i = 0; i < 4; i++) begin
@@ -268,7 +264,16 @@ module pra_pc
   logic signed [ShiftedW-1:0] shifted_re;
   logic signed [ShiftedW-1:0] shifted_im;
 
+  logic [NearCount-1:0][NearW-1:0] near4;  // l times 2, 4, ..., 14
+
   assign l4 = table_l_q[vid_q[4]];
+  assign near4[0] = NearW'(l4) << 1;
+  assign near4[1] = NearW'(l4) << 2;
+  assign near4[2] = NearW'(table_odd_q[vid_q[4]][0]) << 1;
+  assign near4[3] = NearW'(l4) << 3;
+  assign near4[4] = NearW'(table_odd_q[vid_q[4]][1]) << 1;
+  assign near4[5] = NearW'(table_odd_q[vid_q[4]][0]) << 2;
+  assign near4[6] = NearW'(table_odd_q[vid_q[4]][2]) << 1;
   assign shifted_re = ShiftedW'(pc_re_q) <<< 4;
   assign shifted_im = ShiftedW'(pc_im_q) <<< 4;
 
@@ -281,10 +286,10 @@ module pra_pc
       zero_re_q   <= pc_re_q >= 0;
       zero_im_q   <= pc_im_q >= 0;
       for (int m = 0; m < NearCount; m++) begin
-        above_re_q[m] <= shifted_re >= $signed({1'b0, table_near_q[vid_q[4]][m]});
-        above_im_q[m] <= shifted_im >= $signed({1'b0, table_near_q[vid_q[4]][m]});
-        below_re_q[m] <= shifted_re >= -$signed({1'b0, table_near_q[vid_q[4]][m]});
-        below_im_q[m] <= shifted_im >= -$signed({1'b0, table_near_q[vid_q[4]][m]});
+        above_re_q[m] <= shifted_re >= $signed({1'b0, near4[m]});
+        above_im_q[m] <= shifted_im >= $signed({1'b0, near4[m]});
+        below_re_q[m] <= shifted_re >= -$signed({1'b0, near4[m]});
+        below_im_q[m] <= shifted_im >= -$signed({1'b0, near4[m]});
       end
     end
   end
