@@ -63,6 +63,7 @@ module pra_pc
   pra_cplx_l_t [Contexts-1:0][MaxLayers-2:0] table_row_q;  // off-diagonal part
   logic [Contexts-1:0][MetricW-1:0] table_rad_q;
   logic [Contexts-1:0] table_ready_q;
+  logic [Contexts-1:0] table_ready_d;
   logic [Contexts-1:0][LttW-1:0] table_l_q;
   logic [Contexts-1:0][L2W-1:0] table_l2_q;
   logic [Contexts-1:0][2:0][NearW-2:0] table_odd_q;  // 3 l, 5 l and 7 l
@@ -76,6 +77,7 @@ module pra_pc
   logic [3:0][LttW+SqrtTabW-1:0] setup_product_q;
   logic [2*LttW-1:0] setup_square_q;
   logic vec_take;
+  logic [NearW-2:0] setup_odd_l;
   logic signed [LW-1:0] vec_diag;
   logic [LttW-1:0] vec_l;
 
@@ -83,6 +85,13 @@ module pra_pc
   assign vec_take = vec_valid_i && vec_ready_o;
   assign vec_diag = vec_i.row[vec_i.depth].re;
   assign vec_l = vec_diag < 0 ? '0 : LttW'(vec_diag);
+  assign setup_odd_l = (NearW - 1)'(table_l_q[setup_vid_q]);
+
+  always_comb begin
+    table_ready_d = table_ready_q;
+    if (vec_take) table_ready_d[vec_i.vid] = 1'b0;
+    if (setup_write_q && !setup_busy_q) table_ready_d[setup_vid_q] = 1'b1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,17 +101,16 @@ module pra_pc
       setup_round_q <= '0;
       setup_write_q <= 1'b0;
     end else begin
+      table_ready_q <= table_ready_d;
       setup_write_q <= setup_busy_q;
       if (vec_take) begin
-        table_ready_q[vec_i.vid] <= 1'b0;
-        setup_busy_q <= 1'b1;
-        setup_vid_q <= vec_i.vid;
+        setup_busy_q  <= 1'b1;
+        setup_vid_q   <= vec_i.vid;
         setup_round_q <= '0;
       end else if (setup_busy_q) begin
         setup_round_q <= setup_round_q + 1'b1;
         if (setup_round_q == ($bits(setup_round_q))'(SetupRounds - 1)) setup_busy_q <= 1'b0;
       end
-      if (setup_write_q && !setup_busy_q) table_ready_q[setup_vid_q] <= 1'b1;
     end
   end
 
@@ -117,9 +125,6 @@ module pra_pc
       table_row_q[vec_i.vid] <= vec_i.row[MaxLayers-2:0];
       table_rad_q[vec_i.vid] <= vec_i.radius;
       table_l_q[vec_i.vid] <= vec_l;
-      table_odd_q[vec_i.vid][0] <= ((NearW - 1)'(vec_l) << 1) + (NearW - 1)'(vec_l);
-      table_odd_q[vec_i.vid][1] <= ((NearW - 1)'(vec_l) << 2) + (NearW - 1)'(vec_l);
-      table_odd_q[vec_i.vid][2] <= ((NearW - 1)'(vec_l) << 3) - (NearW - 1)'(vec_l);
     end
     if (setup_busy_q) begin
       for (int i = 0; i < 4; i++) begin
@@ -130,6 +135,9 @@ module pra_pc
       setup_write_round_q <= ($clog2(SetupRounds))'(setup_round_q);
       if (setup_round_q == 0) begin
         setup_square_q <= (2 * LttW)'(table_l_q[setup_vid_q]) * (2 * LttW)'(table_l_q[setup_vid_q]);
+        table_odd_q[setup_vid_q][0] <= (setup_odd_l << 1) + setup_odd_l;
+        table_odd_q[setup_vid_q][1] <= (setup_odd_l << 2) + setup_odd_l;
+        table_odd_q[setup_vid_q][2] <= (setup_odd_l << 3) - setup_odd_l;
       end
       if (setup_round_q == 1) begin
         table_l2_q[setup_vid_q] <= L2W'((setup_square_q + (2 * LttW)'(1 << 23)) >> 24);
@@ -150,16 +158,26 @@ module pra_pc
   logic [Stages-1:0] last_q;
   pra_path_t [Stages-1:0] path_q;
   logic s0_move;
+  logic s0_ready_q;
+  logic surv_take;
+  logic [StageCtxW-1:0] s0_vid_next;
   logic dealt;
 
+  // The table ready bit of the survivor in S0 is kept in a flop of its own.
+  // Selecting it with vid_q[0], which also selects the S1 tables, put the
+  // fanout buffers of vid_q[0] on the path to surv_ready_o.
   assign advance = !valid_q[Stages-1] || dealt;
-  assign s0_move = advance && valid_q[0] && table_ready_q[vid_q[0]];
+  assign s0_move = advance && valid_q[0] && s0_ready_q;
   assign surv_ready_o = live_q && (!valid_q[0] || s0_move);
+  assign surv_take = surv_ready_o && surv_valid_i;
+  assign s0_vid_next = surv_take ? surv_i.vid : vid_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      s0_ready_q <= 1'b0;
     end else begin
+      s0_ready_q <= table_ready_d[s0_vid_next];
       if (surv_ready_o) valid_q[0] <= surv_valid_i;
       if (advance) begin
         valid_q[1] <= s0_move;
@@ -169,7 +187,7 @@ module pra_pc
   end
 
   always_ff @(posedge clk_i) begin
-    if (surv_ready_o && surv_valid_i) begin
+    if (surv_take) begin
       vid_q[0]  <= surv_i.vid;
       last_q[0] <= surv_i.last;
       path_q[0] <= surv_i.path;
@@ -529,6 +547,9 @@ module pra_pc
 
   a_push_has_room :
   assert property (@(posedge clk_i) disable iff (sva_off) (token_push_o & ~token_room_i) == '0);
+  a_s0_ready_tracks_table :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      valid_q[0] |-> s0_ready_q == table_ready_q[vid_q[0]]);
   a_table_ready_at_use :
   assert property (@(posedge clk_i) disable iff (sva_off) s0_move |-> table_ready_q[vid_q[0]]);
   a_setup_not_overlapped :
