@@ -224,12 +224,26 @@ the macros.
      - hold slack
      - make target
    * - ``pra_asort``
-     - 19,041
-     - 2,850
-     - 611.0
-     - 672.5
+     - 14,070
+     - 2,200
+     - 418.2
+     - 695.2
      - 1.4
      - ``make synth UNIT=pra_asort``
+   * - ``pra_extend``
+     - 359,753
+     - 47,027
+     - 225.7
+     - 225.7
+     - 22.9
+     - ``make synth UNIT=pra_extend``
+   * - ``pra_psk``
+     - 13,334
+     - 1,677
+     - 173.5
+     - 668.3
+     - 17.8
+     - ``make synth UNIT=pra_psk``
    * - ``pra_chol_pivot``
      - 65,173
      - 7,707
@@ -266,11 +280,11 @@ the macros.
      - -30.0
      - ``make synth UNIT=pra_rob``
    * - ``pra_engine``, without its black boxes
-     - 105,922
-     - 12,826
-     - 1,036.0
-     - 1,036.0
-     - 25.3
+     - 163,593
+     - 20,246
+     - 1,007.7
+     - 1,007.7
+     - 36.2
      - ``make synth UNIT=pra_engine``
    * - ``pra_dma``
      - 33,309
@@ -284,37 +298,73 @@ Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine`` and ``pra_dma``, 15.1 ps
 for the others).
 
-The area of ``pra_asort`` splits into 2,377.5 of logic and 473.0 for its two
+The area of ``pra_asort`` splits into 1,726.8 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
-``fakeregfile_32x46`` (3,956 of its area).
+``fakeregfile_32x46`` (3,956 of its area). ``pra_extend`` and ``pra_asort``
+are split by submodule under "Engine area" below. ``pra_psk`` is one PSK
+unit run on its own, so the cost of a change inside it can be seen in a few
+minutes. Its 173.5 ps of setup slack is at an input, and inside
+``pra_extend`` those inputs come from the survivor slot flops.
 
 The ``pra_engine`` row counts the engine's own logic (four stage controls,
 four fetch units and the engine control) and the 37 black boxes as cells of
-no area. An engine adds 4 ``pra_extend``, 32 ``pra_asort`` (609,312 cells and
-91,200 square micrometres) and one ``pra_llr``, and the first and last of
-these have no result yet, so we give no engine total.
+no area. The engine total is under "Engine area".
 
-``pra_pc`` (the PC block of 19 stages) was run only with the flow as it was
-before the macro mapping, with every array above 4,096 bits mocked (cut to
-one row). It had 95,060 cells, 12,403 square micrometres and -176.8 ps of
-setup slack (``make synth UNIT=pra_pc``), and hold was not reported. Its
-worst path starts at the input ``token_room_i[1]`` after its 666 ps input
-delay and runs through the dealer and the ``advance`` enable down a
-``MAJx2`` carry chain into ``u_cordic.x_q[3]``. It is the input-to-register
-path of the earlier ``pra_extend`` run, and the report gives only the worst
-path of each group, so the register-to-register slack of the PC block's
-stages S5, S16 and S17 is not known.
+PC block
+--------
+
+``pra_pc`` is no longer run on its own. Its earlier run (95,060 cells and
+-176.8 ps with every array mocked, ``make synth UNIT=pra_pc``) failed at the
+input ``token_room_i[1]``, after the 666 ps input delay, through the dealer
+and the ``advance`` enable into ``u_cordic.x_q[3]``. Inside ``pra_extend``
+``token_room_i`` comes from the survivor slot flops of the PS blocks, so that
+path is a register-to-register path there, and the ``pra_extend`` run gives
+its slack. We timed it with OpenSTA on the netlist of the run, with the
+libraries and constraints of ``syn/orfs/timing.tcl`` and
+``report_checks -through [get_pins u_pc/token_room_i*]``.
+
+The PC block's figures below come from the ``pra_extend`` runs of commit
+715f13e and of commit 21dfcaf.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - 715f13e
+     - 21dfcaf
+   * - slot flops of a PS block through ``token_room_i``, the dealer and
+       ``advance`` into ``u_cordic.x_q``
+     - 1,213.9
+     - 1,165.9
+   * - worst register-to-register path of the PC block
+     - 194.4
+     - 225.7
+   * - ``vid_q[0]`` to the output ``surv_ready_o``
+     - -343.6
+     - 892.2
+   * - input ``vec_i`` to the nearest-point multiples of l
+     - -90.1
+     - no such path
+
+The dealer path is short, and the enable ``advance`` reaches every stage of
+the PC block in time. The worst register-to-register path of the PC block,
+in both runs, is the ring radius product of the table setup (l times the
+table's sqrt(rho2_k), from ``setup_vid_q`` or ``table_qam_q`` to
+``setup_product_q``). The same path had -2.1 ps in the run of commit 4144077,
+so it is the PC block's tightest path and moves by about 200 ps between runs.
+Splitting the table lookup from the product would settle it. The two RTL
+changes behind the last two rows are listed under "RTL changes for timing".
 
 Paths
 -----
 
 ``pra_engine``:
 
-* The worst path (1,036.0 ps) runs from ``u_ctrl.state_q`` of stage 2 to
-  the registered output ``survivors_o``. Paths into and out of the black
+* The worst path (1,007.7 ps) runs from ``u_ctrl.state_q`` of stage 0 to
+  the registered output ``fallbacks_o``. Paths into and out of the black
   boxes are not timed in this run.
-* The worst hold path (25.3 ps) runs from the input ``ctx_rsp_i`` to
-  ``u_ctrl.qam_q`` of stage 0.
+* The worst hold path (36.2 ps) runs from ``u_ctrl.released_q`` of stage 0
+  back to itself.
 
 ``pra_dma`` (read through ``rtl/pra_lookaside.f``):
 
@@ -355,11 +405,23 @@ Paths
 
 ``pra_asort``:
 
-* The worst setup path (611.0 ps) runs from ``s1_vid`` through a buffer
+* The worst setup path (418.2 ps) runs from ``s1_vid`` through a buffer
   chain of its fanout to the output ``child_ready_o``.
-* The worst register-to-register path (672.5 ps) runs from ``s1_vid`` to
-  ``near_product_q``.
+* The worst register-to-register path (695.2 ps) runs from ``s1_vid`` to
+  ``near_product_q``. The threshold compare of S1, which now forms
+  (i + 1) * step itself, has 719.7 ps into ``s2_le_q`` (OpenSTA on the run's netlist,
+  ``report_checks -to [get_pins s2_le_q*/D]``).
 * The worst hold path (1.4 ps) ends at a data pin of a bank macro.
+
+``pra_extend``:
+
+* The worst setup path is also the worst register-to-register path
+  (225.7 ps). It runs from ``u_pc.setup_vid_q`` through the ring table
+  lookup and the radius product to ``u_pc.setup_product_q`` (see "PC
+  block").
+* ``surv_ready_o`` has 892.2 ps, and no input or output path fails.
+* The worst hold path (22.9 ps) runs from the input ``vec_i`` to
+  ``u_pc.setup_vid_q``.
 
 ``pra_chol_scalars``:
 
@@ -429,6 +491,163 @@ RTL changes for timing
   ``make unit-pra_whiten`` and ``make unit-pra_group`` pass.
 * ``pra_chol`` is unchanged, so its latency stays at 147 cycles for four
   layers, within the 150-cycle budget.
+* ``pra_pc`` keeps the table ready bit of the survivor in S0 in a flop of its
+  own (``s0_ready_q``). It was selected by ``vid_q[0]``, which also selects
+  the S1 tables, and the synthesized buffer chain of that net put about
+  1.6 ns in front of ``surv_ready_o`` (-343.6 ps at the output). The bit
+  follows the table ready flags each cycle, so no survivor waits longer,
+  and an assertion checks it against the flags.
+* ``pra_pc`` forms 3 l, 5 l and 7 l in the first round of the table setup
+  instead of forming the bounds 2 l to 14 l from the input ``vec_i``. The
+  adders sat behind the 666 ps input delay (-90.1 ps at ``table_near_q``).
+  The setup takes 9 cycles and the survivors of a context wait for it, so
+  the values are ready in time.
+
+Engine area
+-----------
+
+An engine holds four ``pra_extend`` and 32 ``pra_asort``, so these two units
+set most of its area. Both keep their hierarchy in the netlist, and the
+tables below take the area of each kept module from ``synth_stat.txt``. The
+dealer is part of ``pra_pc``, and the ring tables are functions inside
+``pra_psk`` and ``pra_pc``, so neither has a row of its own. Every column is
+one run of the named RTL with every table in place. Areas are in square
+micrometres.
+
+``pra_extend`` (``make synth UNIT=pra_extend``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - instances
+     - before the area work
+     - slots and queues cut
+     - now
+   * - PC block and dealer (``pra_pc`` without its CORDIC)
+     - 1
+     - 12,603.7
+     - 12,508.1
+     - 12,399.0
+   * - CORDIC (``pra_cordic``)
+     - 1
+     - 1,701.7
+     - 1,701.7
+     - 1,701.7
+   * - PS blocks (survivor slots, merger, attempt reports)
+     - 8
+     - 24,010.2
+     - 5,984.2
+     - 5,991.8
+   * - PSK units (ring setup and tables, descriptor queue, walk and
+       multiples, result queue)
+     - 16
+     - 29,119.9
+     - 27,153.7
+     - 26,765.5
+   * - attempt report sums (``pra_extend``)
+     - 1
+     - 169.4
+     - 169.4
+     - 169.4
+   * - total
+     -
+     - 67,605.0
+     - 47,517.1
+     - 47,027.4
+   * - cells
+     -
+     - 520,344
+     - 360,859
+     - 359,753
+
+The columns are the RTL before the area work (commit 4144077), the RTL with
+the merged area work (commit 715f13e) and the RTL with the cuts below
+(commit 21dfcaf). The earlier figure of 47,375 square micrometres came
+from a run with the ring tables mocked and is not comparable.
+
+The merged area work cut the PS blocks to a quarter:
+
+* A PS block has three survivor slots and no token queue in front of them,
+  so the dealer writes a survivor straight into a slot.
+* A PSK unit forms the odd multiples of q at ring load, once per unit and
+  not once per slot, looks up the ring's points at load instead of carrying
+  them in the descriptors, and keeps six result entries. q is 25 bits wide.
+* The PC block forms the survivor margin again at S18 instead of carrying
+  it beside the square root.
+
+We then made these cuts. Each keeps the child order and every value, and
+``make unit-pra_extend`` runs the same 96,726 cycles as before.
+
+* A ring is symmetric about the diagonal, so a PSK unit keeps four
+  multiples per part, a_j * q, indexed by point rather than by coordinate,
+  and looks up only the real parts of the ring's points. The imaginary parts
+  are the real parts in reverse order. This trades 232 flops per unit for
+  eight small products at ring load. It saved 24.3 per unit (1.4 percent),
+  and the sequential area of the 16 units fell from 8,112.0 to 7,105.2.
+* The PC block keeps 3 l, 5 l and 7 l per context and takes the seven
+  nearest-point bounds 2 l to 14 l from them and from l by shifts. With the
+  two timing changes above the PC block fell by 109.1.
+
+``pra_asort`` (``make synth UNIT=pra_asort``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - instances
+     - before
+     - now
+   * - sorter logic
+     - 1
+     - 2,478.5
+     - 1,726.8
+   * - bank (4 ``fakeram_64x22``)
+     - 2
+     - 236.5
+     - 236.5
+   * - total
+     -
+     - 2,951.4
+     - 2,199.7
+   * - cells
+     -
+     - 19,527
+     - 14,070
+
+The columns are commit 715f13e and commit d1c7d53. A bank kept 16
+thresholds of 28 bits, formed by 16 products whenever its owner changed.
+It now keeps the owner's step, radius and segment count, taken in the same
+cycle, and S1 forms (i + 1) * step where it compares. The compare results
+are the same in every cycle. This removes 896 flops and 16 of the 32
+products, and the sequential area falls from 691.3 to 414.2.
+
+Engine total
+~~~~~~~~~~~~
+
+=======================================  =========  ===========
+part                                     instances  area
+=======================================  =========  ===========
+engine logic (``pra_engine`` row)        1          20,245.6
+``pra_extend``                           4          188,109.6
+``pra_asort``                            32         70,390.4
+``pra_llr``                              1          no result
+total without ``pra_llr``                           278,745.6
+=======================================  =========  ===========
+
+The aim was to halve both units. ``pra_extend`` is at 69.6 percent of its
+area before the area work, and ``pra_asort`` at 74.5 percent (69.7 percent
+for its logic), so neither aim is met. We see these further candidates and
+have not tried them:
+
+* The PSK units read the survivor slots with five 3-to-1 selects of about
+  250 bits in all (by ``seq_slot_q``, the setup stages and the descriptor's
+  slot). A unit could copy the few fields it needs at survivor start.
+* The PC block carries q, pc2 and the nearest symbol from S6 to S17 (86
+  bits a stage). Forming them at S16 and S17 from Pc would carry 48 bits.
+* The nearest-point radius of a sorter uses a 24 x 17 product that is
+  needed at most once per attempt. A serial product would change the
+  four-cycle wait of the nearest-point child in the sort note.
 
 Not run
 -------
@@ -455,11 +674,16 @@ took far longer than on an idle machine.
   inferred as a memory, but the gate count did not change, so the memory was
   not what made the run slow. The metric table and the scaling are now split
   off (``SYNTH_BLACKBOXES_pra_llr``), and neither part has been run.
-* ``pra_extend`` was not run again with its tables in place, so its area by
-  submodule (PC block, dealer, PS blocks, PSK units, tables) is not
-  available. Its last run took 37 minutes on a quieter machine.
-* ``pra_gram``, ``pra_whiten`` and the reduced top
-  (``make synth UNIT=pra_inline CONFIG=reduced``) were not run.
+* ``pra_gram`` and ``pra_whiten`` were not run.
+* The reduced top (``make synth UNIT=pra_inline CONFIG=reduced``) was
+  stopped after 3 minutes of Yosys, in the coarse passes, at 5.6 GB and
+  rising. The machine had 3 GB left at that time and the ``pra_extend`` run
+  needed the synthesis slot. Only ``pra_engine`` and ``pra_chol`` are black
+  boxes in it, so it elaborates the Gram unit, the whitening, the precoder
+  and the ROB flat, and the precoder alone was killed at 6.3 GB when run
+  flat at full size. It needs the same black boxes as the full units, with
+  runs of those blocks at the reduced configuration.
+* ``pra_pc`` was not run on its own again (see "PC block").
 * ``pra_whiten`` has not been synthesized, so the operand register below
   has no timing result yet.
 * ``pra_precode`` has no result. A run with mocking stopped on a Yosys

@@ -165,13 +165,14 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 
 | unit | cells | setup slack (register to register) | hold slack |
 |---|---|---|---|
-| `pra_asort` | 19,041 (8 macros) | +611.0 ps (+672.5 ps) | +1.4 ps |
+| `pra_asort` | 14,070 (8 macros) | +418.2 ps (+695.2 ps) | +1.4 ps |
+| `pra_extend` | 359,753 | +225.7 ps (+225.7 ps) | +22.9 ps |
 | `pra_chol_pivot` | 65,173 | -34.2 ps at an input (+535.7 ps) | +12.1 ps |
 | `pra_chol_scalars` | 21,543 | +290.8 ps (+827.3 ps) | +10.0 ps |
 | `pra_ctx_store` | 14,144 (9 macros) | +185.6 ps (+1,009.2 ps) | -11.8 ps at the macros |
 | `pra_ingress` | 22,800 | +193.1 ps (+1,331.1 ps) | +15.7 ps |
 | `pra_rob` | 29,083 (48 macros) | +185.9 ps (+527.6 ps) | -30.0 ps at the macros |
-| `pra_engine`, without extend, sorters and LLR unit | 105,922 | +1,036.0 ps | +25.3 ps |
+| `pra_engine`, without extend, sorters and LLR unit | 163,593 | +1,007.7 ps | +36.2 ps |
 
 `make pnr` has not been run.
 
@@ -194,20 +195,25 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- Synthesis is incomplete. `pra_extend`, `pra_llr`, `pra_chol` (whole, and
+- Synthesis is incomplete. `pra_llr`, `pra_chol` (whole, and
   its substitution and matrix blocks), `pra_gram`, `pra_whiten`,
   `pra_precode`, `pra_dma` with its macros and the reduced top have no
-  result with the current flow, so there is no engine or top total.
+  result with the current flow, so there is no top total, and the engine
+  total (278,746 square micrometres, the sum of the `pra_engine`,
+  `pra_extend` and `pra_asort` runs) leaves out `pra_llr`.
   `pra_chol_subst` alone is about 600,000 generic gates and `pra_llr` did
-  not finish ABC in an hour, so both need smaller logic. The PC block alone
-  (`make synth UNIT=pra_pc`, mocked tables) fails setup by 176.8 ps on the
-  input path through `advance` into the CORDIC, and its register-to-register
-  slack is not known. `pra_dma` had +715.4 ps with its read buffer mocked.
+  not finish ABC in an hour, so both need smaller logic. The reduced top
+  was stopped in Yosys at 5.6 GB and rising. Only the engines and the
+  factorization are black boxes in it, so it needs more of them. `pra_dma` had +715.4 ps with its
+  read buffer mocked.
 - Hold fails by up to 30 ps at fakeregfile macro inputs before placement.
   The flow's hold repair after clock tree synthesis was not run.
-- Area: one `pra_extend` was about 350,000 cells in a run with its tables
-  mocked, and an engine has four. The area reduction of `pra_extend` and
-  `pra_asort` is not done.
+- Area: the aim of halving `pra_extend` and `pra_asort` is not met. With
+  every table in place `pra_extend` went from 67,605 to 47,027 square
+  micrometres and `pra_asort` from 2,951 to 2,200 (`make synth
+  UNIT=pra_extend`, `make synth UNIT=pra_asort`, see "Engine area" in
+  `doc/synthesis.rst`). An engine holds four of the first and 32 of the
+  second.
 - The platform's fakeram Verilog models drive X when idle, so a gate-level
   simulation needs models that hold their read data.
 - Coverage is not measured yet, and `make pnr` has not been run.
