@@ -69,6 +69,12 @@ module pra_asort #(
     return size;
   endfunction
 
+  // First entry of a segment, formed where it is used rather than kept per
+  // segment, because the product is narrow and the paths have slack.
+  function automatic logic [AddrW-1:0] seg_base(logic [SegIdxW-1:0] seg, logic [CountW-1:0] size);
+    return AddrW'(seg * size);
+  endfunction
+
   // RESET RELEASE
   // Ready outputs stay low in the first cycle after reset.
   logic live_q;
@@ -96,7 +102,6 @@ module pra_asort #(
   logic [1:0][Segments-1:0][CountW-1:0] count_q;
   logic [1:0][SegW-1:0] bank_segments_q;
   logic [1:0][CountW-1:0] bank_size_q;
-  logic [1:0][Segments-1:0][AddrW-1:0] bank_base_q;
   logic [1:0] owner_valid_q;
   logic [1:0][StageCtxW-1:0] owner_q;
   logic [1:0] next_valid_q;
@@ -418,7 +423,7 @@ module pra_asort #(
       end
     end
     s2_write = s2_child && s2_found;
-    s2_addr  = bank_base_q[s2_bank][s2_seg] + AddrW'(count_q[s2_bank][s2_seg]);
+    s2_addr  = seg_base(s2_seg, bank_size_q[s2_bank]) + AddrW'(count_q[s2_bank][s2_seg]);
   end
 
   assign drop_o = s2_child && !s2_found;
@@ -464,7 +469,6 @@ module pra_asort #(
       close_pending_q <= '0;
       bank_segments_q <= '0;
       bank_size_q <= '0;
-      bank_base_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (release_now[b]) begin
@@ -479,9 +483,6 @@ module pra_asort #(
         if (claim[b] || (close_now[b] && (bank_state_q[b] == BankFree))) begin
           bank_segments_q[b] <= segments_q[owner_q[b]];
           bank_size_q[b] <= seg_size(segments_q[owner_q[b]]);
-          for (int i = 0; i < int'(Segments); i++) begin
-            bank_base_q[b][i] <= AddrW'(i * int'(seg_size(segments_q[owner_q[b]])));
-          end
         end
       end
 
@@ -516,7 +517,7 @@ module pra_asort #(
     assign wr_hit   = s3_valid_q && (s3_bank_q == 1'(b));
     assign rd_seg   = rd_hit1 ? rd_seg_i[1] : rd_seg_i[0];
     assign rd_index = rd_hit1 ? rd_index_i[1] : rd_index_i[0];
-    assign rd_addr  = bank_base_q[b][rd_seg] + rd_index;
+    assign rd_addr  = seg_base(rd_seg, bank_size_q[b]) + rd_index;
 
     pra_ram_1p #(
         .Depth (Depth),
