@@ -224,10 +224,10 @@ the macros.
      - hold slack
      - make target
    * - ``pra_asort``
-     - 14,070
-     - 2,200
-     - 418.2
-     - 695.2
+     - 13,445
+     - 2,123
+     - 425.7
+     - 762.8
      - 1.4
      - ``make synth UNIT=pra_asort``
    * - ``pra_extend``
@@ -298,7 +298,7 @@ Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine`` and ``pra_dma``, 15.1 ps
 for the others).
 
-The area of ``pra_asort`` splits into 1,726.8 of logic and 473.0 for its two
+The area of ``pra_asort`` splits into 1,650.1 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
 ``fakeregfile_32x46`` (3,956 of its area). ``pra_extend`` and ``pra_asort``
 are split by submodule under "Engine area" below. ``pra_psk`` is one PSK
@@ -405,12 +405,17 @@ Paths
 
 ``pra_asort``:
 
-* The worst setup path (418.2 ps) runs from ``s1_vid`` through a buffer
+* The worst setup path (425.7 ps) runs from ``s1_vid`` through a buffer
   chain of its fanout to the output ``child_ready_o``.
-* The worst register-to-register path (695.2 ps) runs from ``s1_vid`` to
-  ``near_product_q``. The threshold compare of S1, which now forms
-  (i + 1) * step itself, has 719.7 ps into ``s2_le_q`` (OpenSTA on the run's netlist,
-  ``report_checks -to [get_pins s2_le_q*/D]``).
+* The worst register-to-register path (762.8 ps) runs from ``s1_vid`` to
+  ``near_product_q``.
+* The threshold compare of S1, which now forms (i + 1) * step itself, has
+  788.5 ps into ``s2_le_q``. The segment base is now a product of the
+  segment and its size, and the write address into ``s3_addr_q`` has
+  885.9 ps and the read address from the input ``rd_seg_i`` into the bank
+  macros 783.4 ps. We timed these with OpenSTA on the run's netlist
+  (``report_checks -to [get_pins s2_le_q*/D]``, ``-to [get_pins
+  s3_addr_q*/D]`` and ``-from [get_ports rd_seg_i*]``).
 * The worst hold path (1.4 ps) ends at a data pin of a bank macro.
 
 ``pra_extend``:
@@ -601,7 +606,7 @@ We then made these cuts. Each keeps the child order and every value, and
    * - sorter logic
      - 1
      - 2,478.5
-     - 1,726.8
+     - 1,650.1
    * - bank (4 ``fakeram_64x22``)
      - 2
      - 236.5
@@ -609,18 +614,25 @@ We then made these cuts. Each keeps the child order and every value, and
    * - total
      -
      - 2,951.4
-     - 2,199.7
+     - 2,123.1
    * - cells
      -
      - 19,527
-     - 14,070
+     - 13,445
 
-The columns are commit 715f13e and commit d1c7d53. A bank kept 16
-thresholds of 28 bits, formed by 16 products whenever its owner changed.
-It now keeps the owner's step, radius and segment count, taken in the same
-cycle, and S1 forms (i + 1) * step where it compares. The compare results
-are the same in every cycle. This removes 896 flops and 16 of the 32
-products, and the sequential area falls from 691.3 to 414.2.
+The columns are commit 715f13e and commit 70681f1. We made two cuts, and
+each leaves the sorter's outputs the same in every cycle:
+
+* A bank kept 16 thresholds of 28 bits, formed by 16 products whenever its
+  owner changed. It now keeps the owner's step, radius and segment count,
+  taken in the same cycle, and S1 forms (i + 1) * step where it compares.
+  This removes 896 flops and 16 of the 32 products. The sorter came to
+  2,199.7 (1,726.8 of logic) with this cut alone (commit d1c7d53).
+* A bank kept the first entry of each of its 16 segments. The base is now
+  the segment times the segment size, formed at the write and read
+  addresses, which removes 192 flops.
+
+The sequential area fell from 691.3 to 395.3.
 
 Engine total
 ~~~~~~~~~~~~
@@ -630,13 +642,13 @@ part                                     instances  area
 =======================================  =========  ===========
 engine logic (``pra_engine`` row)        1          20,245.6
 ``pra_extend``                           4          188,109.6
-``pra_asort``                            32         70,390.4
+``pra_asort``                            32         67,939.2
 ``pra_llr``                              1          no result
-total without ``pra_llr``                           278,745.6
+total without ``pra_llr``                           276,294.4
 =======================================  =========  ===========
 
 The aim was to halve both units. ``pra_extend`` is at 69.6 percent of its
-area before the area work, and ``pra_asort`` at 74.5 percent (69.7 percent
+area before the area work, and ``pra_asort`` at 71.9 percent (66.6 percent
 for its logic), so neither aim is met. We see these further candidates and
 have not tried them:
 

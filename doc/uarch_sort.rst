@@ -80,7 +80,9 @@ S1 in the cycle after a configuration of c is taken.
 The thresholds of a bank come from its owner's configuration. They are t_i
 = i * step for i < l and t_l = radius, with l = ``segments`` (1 to 16). The
 products i * step are kept at 28 bits without saturation, so a comparison
-with a 24-bit metric is exact. A segment holds floor(64 / l) entries, and
+with a 24-bit metric is exact. A bank registers its owner's step, radius
+and segment count, and S1 forms the thresholds from them where it compares.
+A segment holds floor(64 / l) entries, and
 segment i (1-based) starts at address (i - 1) * floor(64 / l). The segment
 count and size of a bank are latched from its owner's configuration at the
 claim, or at the close of a bank that was never claimed, and stay until the
