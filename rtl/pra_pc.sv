@@ -87,6 +87,7 @@ module pra_pc
   assign vec_l = vec_diag < 0 ? '0 : LttW'(vec_diag);
   assign setup_odd_l = (NearW - 1)'(table_l_q[setup_vid_q]);
 
+  // Flags after this edge, for the S0 ready bit
   always_comb begin
     table_ready_d = table_ready_q;
     if (vec_take) table_ready_d[vec_i.vid] = 1'b0;
@@ -101,16 +102,17 @@ module pra_pc
       setup_round_q <= '0;
       setup_write_q <= 1'b0;
     end else begin
-      table_ready_q <= table_ready_d;
       setup_write_q <= setup_busy_q;
       if (vec_take) begin
-        setup_busy_q  <= 1'b1;
-        setup_vid_q   <= vec_i.vid;
+        table_ready_q[vec_i.vid] <= 1'b0;
+        setup_busy_q <= 1'b1;
+        setup_vid_q <= vec_i.vid;
         setup_round_q <= '0;
       end else if (setup_busy_q) begin
         setup_round_q <= setup_round_q + 1'b1;
         if (setup_round_q == ($bits(setup_round_q))'(SetupRounds - 1)) setup_busy_q <= 1'b0;
       end
+      if (setup_write_q && !setup_busy_q) table_ready_q[setup_vid_q] <= 1'b1;
     end
   end
 
