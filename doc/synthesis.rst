@@ -568,8 +568,10 @@ micrometres.
 
 The columns are the RTL before the area work (commit 4144077), the RTL with
 the merged area work (commit 715f13e) and the RTL with the cuts below
-(commit 21dfcaf). The earlier figure of 47,375 square micrometres came
-from a run with the ring tables mocked and is not comparable.
+(commit 21dfcaf). ``pra_pc`` was edited after that run without a change of
+logic, so that its table ready updates keep their old statements. The
+earlier figure of 47,375 square micrometres came from a run with the ring
+tables mocked and is not comparable.
 
 The merged area work cut the PS blocks to a quarter:
 
