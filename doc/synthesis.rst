@@ -573,7 +573,7 @@ logic, so that its table ready updates keep their old statements. The
 earlier figure of 47,375 square micrometres came from a run with the ring
 tables mocked and is not comparable.
 
-The merged area work cut the PS blocks to a quarter:
+The merged area work made these cuts, and the PS blocks fell to a quarter:
 
 * A PS block has three survivor slots and no token queue in front of them,
   so the dealer writes a survivor straight into a slot.
@@ -593,8 +593,9 @@ We then made these cuts. Each keeps the child order and every value, and
   eight small products at ring load. It saved 24.3 per unit (1.4 percent),
   and the sequential area of the 16 units fell from 8,112.0 to 7,105.2.
 * The PC block keeps 3 l, 5 l and 7 l per context and takes the seven
-  nearest-point bounds 2 l to 14 l from them and from l by shifts. With the
-  two timing changes above the PC block fell by 109.1.
+  nearest-point bounds 2 l to 14 l from them and from l by shifts. With
+  the two changes under "RTL changes for timing", the PC block fell by
+  109.1.
 
 ``pra_asort`` (``make synth UNIT=pra_asort``):
 
