@@ -69,6 +69,12 @@ module pra_asort #(
     return size;
   endfunction
 
+  // First entry of a segment, formed where it is used rather than kept per
+  // segment, because the product is narrow and the paths have slack.
+  function automatic logic [AddrW-1:0] seg_base(logic [SegIdxW-1:0] seg, logic [CountW-1:0] size);
+    return AddrW'(seg * size);
+  endfunction
+
   // RESET RELEASE
   // Ready outputs stay low in the first cycle after reset.
   logic live_q;
@@ -96,12 +102,13 @@ module pra_asort #(
   logic [1:0][Segments-1:0][CountW-1:0] count_q;
   logic [1:0][SegW-1:0] bank_segments_q;
   logic [1:0][CountW-1:0] bank_size_q;
-  logic [1:0][Segments-1:0][AddrW-1:0] bank_base_q;
   logic [1:0] owner_valid_q;
   logic [1:0][StageCtxW-1:0] owner_q;
   logic [1:0] next_valid_q;
   logic [1:0][StageCtxW-1:0] next_q;
-  logic [1:0][Segments-1:0][ThrW-1:0] thr_q;
+  logic [1:0][MetricW-1:0] thr_step_q;  // threshold terms of the owner
+  logic [1:0][MetricW-1:0] thr_radius_q;
+  logic [1:0][SegW-1:0] thr_segments_q;
   logic [1:0] thr_pending_q;
 
   // PIPELINE REGISTERS
@@ -328,23 +335,30 @@ module pra_asort #(
     end
     for (int b = 0; b < 2; b++) begin
       if (thr_pending_q[b]) begin
-        for (int i = 0; i < int'(Segments); i++) begin
-          if (i + 1 < int'(segments_q[owner_q[b]])) begin
-            thr_q[b][i] <= ThrW'(i + 1) * ThrW'(step_q[owner_q[b]]);
-          end else begin
-            thr_q[b][i] <= ThrW'(radius_q[owner_q[b]]);
-          end
-        end
+        thr_step_q[b] <= step_q[owner_q[b]];
+        thr_radius_q[b] <= radius_q[owner_q[b]];
+        thr_segments_q[b] <= segments_q[owner_q[b]];
       end
     end
   end
+
+  // Threshold i is (i + 1) * step below the last segment and the radius from
+  // there on. It is formed from the bank's step where it is compared, because
+  // 32 stored thresholds and their products cost more than 16 small adders.
+  function automatic logic [ThrW-1:0] threshold(logic [MetricW-1:0] step,
+                                                logic [MetricW-1:0] radius,
+                                                logic [SegW-1:0] segments, int unsigned i);
+    if (i + 1 < int'(segments)) return ThrW'(i + 1) * ThrW'(step);
+    return ThrW'(radius);
+  endfunction
 
   // S1: THRESHOLD COMPARE
   logic [Segments-1:0] s1_le;
 
   always_comb begin
     for (int i = 0; i < int'(Segments); i++) begin
-      s1_le[i] = (ThrW'(s1_q.path.metric) <= thr_q[s1_bank][i]);
+      s1_le[i] = (ThrW'(s1_q.path.metric) <= threshold(thr_step_q[s1_bank], thr_radius_q[s1_bank],
+                                                       thr_segments_q[s1_bank], i));
     end
   end
 
@@ -409,7 +423,7 @@ module pra_asort #(
       end
     end
     s2_write = s2_child && s2_found;
-    s2_addr  = bank_base_q[s2_bank][s2_seg] + AddrW'(count_q[s2_bank][s2_seg]);
+    s2_addr  = seg_base(s2_seg, bank_size_q[s2_bank]) + AddrW'(count_q[s2_bank][s2_seg]);
   end
 
   assign drop_o = s2_child && !s2_found;
@@ -455,7 +469,6 @@ module pra_asort #(
       close_pending_q <= '0;
       bank_segments_q <= '0;
       bank_size_q <= '0;
-      bank_base_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (release_now[b]) begin
@@ -470,9 +483,6 @@ module pra_asort #(
         if (claim[b] || (close_now[b] && (bank_state_q[b] == BankFree))) begin
           bank_segments_q[b] <= segments_q[owner_q[b]];
           bank_size_q[b] <= seg_size(segments_q[owner_q[b]]);
-          for (int i = 0; i < int'(Segments); i++) begin
-            bank_base_q[b][i] <= AddrW'(i * int'(seg_size(segments_q[owner_q[b]])));
-          end
         end
       end
 
@@ -507,7 +517,7 @@ module pra_asort #(
     assign wr_hit   = s3_valid_q && (s3_bank_q == 1'(b));
     assign rd_seg   = rd_hit1 ? rd_seg_i[1] : rd_seg_i[0];
     assign rd_index = rd_hit1 ? rd_index_i[1] : rd_index_i[0];
-    assign rd_addr  = bank_base_q[b][rd_seg] + rd_index;
+    assign rd_addr  = seg_base(rd_seg, bank_size_q[b]) + rd_index;
 
     pra_ram_1p #(
         .Depth (Depth),
@@ -563,12 +573,14 @@ module pra_asort #(
   logic s2_has_lower;
 
   always_comb begin
-    s2_upper = thr_q[s2_bank][s2_seg];
+    s2_upper =
+        threshold(thr_step_q[s2_bank], thr_radius_q[s2_bank], thr_segments_q[s2_bank], 32'(s2_seg));
     s2_lower = '0;
     s2_has_lower = 1'b0;
     for (int i = 0; i < int'(Segments); i++) begin
       if ((i < int'(s2_seg)) && s2_free[i]) begin
-        s2_lower = thr_q[s2_bank][i];
+        s2_lower =
+            threshold(thr_step_q[s2_bank], thr_radius_q[s2_bank], thr_segments_q[s2_bank], i);
         s2_has_lower = 1'b1;
       end
     end
