@@ -231,10 +231,10 @@ the macros.
      - 1.4
      - ``make synth UNIT=pra_asort``
    * - ``pra_extend``
-     - 359,753
-     - 47,027
-     - 225.7
-     - 225.7
+     - 361,813
+     - 47,228
+     - 204.3
+     - 204.3
      - 22.9
      - ``make synth UNIT=pra_extend``
    * - ``pra_psk``
@@ -324,35 +324,38 @@ libraries and constraints of ``syn/orfs/timing.tcl`` and
 ``report_checks -through [get_pins u_pc/token_room_i*]``.
 
 The PC block's figures below come from the ``pra_extend`` runs of commit
-715f13e and of commit 21dfcaf.
+715f13e and of commit 5e7dfae.
 
 .. list-table::
    :header-rows: 1
 
    * - path
      - 715f13e
-     - 21dfcaf
+     - 5e7dfae
    * - slot flops of a PS block through ``token_room_i``, the dealer and
        ``advance`` into ``u_cordic.x_q``
      - 1,213.9
-     - 1,165.9
+     - 1,187.0
    * - worst register-to-register path of the PC block
      - 194.4
-     - 225.7
-   * - ``vid_q[0]`` to the output ``surv_ready_o``
+     - 204.3
+   * - worst path to the output ``surv_ready_o``
      - -343.6
-     - 892.2
+     - 942.5
    * - input ``vec_i`` to the nearest-point multiples of l
      - -90.1
      - no such path
 
 The dealer path is short, and the enable ``advance`` reaches every stage of
-the PC block in time. The worst register-to-register path of the PC block,
-in both runs, is the ring radius product of the table setup (l times the
-table's sqrt(rho2_k), from ``setup_vid_q`` or ``table_qam_q`` to
-``setup_product_q``). The same path had -2.1 ps in the run of commit 4144077,
-so it is the PC block's tightest path and moves by about 200 ps between runs.
-Splitting the table lookup from the product would settle it. The two RTL
+the PC block in time. The worst register-to-register paths of the PC block
+are the products of the table setup. In the run of commit 715f13e it is the
+ring radius product (l times the table's sqrt(rho2_k), from
+``table_qam_q`` to ``setup_product_q``), and in the run of commit 5e7dfae
+it is l^2 (``setup_vid_q`` to ``setup_square_q``, 204.3 ps), with the ring
+radius product at 218.6 ps. The ring radius product had -2.1 ps in the run
+of commit 4144077, so these products are the PC block's tightest paths and
+move by about 200 ps between runs. Registering ``table_l_q[setup_vid_q]``
+and the table value before the products would settle them. The two RTL
 changes behind the last two rows are listed under "RTL changes for timing".
 
 Paths
@@ -421,10 +424,9 @@ Paths
 ``pra_extend``:
 
 * The worst setup path is also the worst register-to-register path
-  (225.7 ps). It runs from ``u_pc.setup_vid_q`` through the ring table
-  lookup and the radius product to ``u_pc.setup_product_q`` (see "PC
-  block").
-* ``surv_ready_o`` has 892.2 ps, and no input or output path fails.
+  (204.3 ps). It runs from ``u_pc.setup_vid_q`` through the selection of l
+  and the product l^2 to ``u_pc.setup_square_q`` (see "PC block").
+* ``surv_ready_o`` has 942.5 ps, and no input or output path fails.
 * The worst hold path (22.9 ps) runs from the input ``vec_i`` to
   ``u_pc.setup_vid_q``.
 
@@ -533,7 +535,7 @@ micrometres.
      - 1
      - 12,603.7
      - 12,508.1
-     - 12,399.0
+     - 12,381.0
    * - CORDIC (``pra_cordic``)
      - 1
      - 1,701.7
@@ -543,13 +545,13 @@ micrometres.
      - 8
      - 24,010.2
      - 5,984.2
-     - 5,991.8
+     - 6,027.8
    * - PSK units (ring setup and tables, descriptor queue, walk and
        multiples, result queue)
      - 16
      - 29,119.9
      - 27,153.7
-     - 26,765.5
+     - 26,947.8
    * - attempt report sums (``pra_extend``)
      - 1
      - 169.4
@@ -559,19 +561,21 @@ micrometres.
      -
      - 67,605.0
      - 47,517.1
-     - 47,027.4
+     - 47,227.7
    * - cells
      -
      - 520,344
      - 360,859
-     - 359,753
+     - 361,813
 
 The columns are the RTL before the area work (commit 4144077), the RTL with
 the merged area work (commit 715f13e) and the RTL with the cuts below
-(commit 21dfcaf). ``pra_pc`` was edited after that run without a change of
-logic, so that its table ready updates keep their old statements. The
-earlier figure of 47,375 square micrometres came from a run with the ring
-tables mocked and is not comparable.
+(commit 5e7dfae). A run of commit 21dfcaf, whose logic is the same as that
+of 5e7dfae, gave 47,027.4 (PSK units 26,765.5, PS blocks 5,991.8, PC block
+12,399.0), so two runs of the same logic differ by about 200 and the small
+changes below are of that order. The earlier figure of 47,375 square
+micrometres came from a run with the ring tables mocked and is not
+comparable.
 
 The merged area work made these cuts, and the PS blocks fell to a quarter:
 
@@ -590,12 +594,13 @@ We then made these cuts. Each keeps the child order and every value, and
   multiples per part, a_j * q, indexed by point rather than by coordinate,
   and looks up only the real parts of the ring's points. The imaginary parts
   are the real parts in reverse order. This trades 232 flops per unit for
-  eight small products at ring load. It saved 24.3 per unit (1.4 percent),
-  and the sequential area of the 16 units fell from 8,112.0 to 7,105.2.
+  eight small products at ring load. The sequential area of the 16 units
+  fell from 8,112.0 to 7,105.2, but the whole unit fell only by 12.9 (0.8
+  percent), because the products cost almost what the flops did.
 * The PC block keeps 3 l, 5 l and 7 l per context and takes the seven
   nearest-point bounds 2 l to 14 l from them and from l by shifts. With
   the two changes under "RTL changes for timing", the PC block fell by
-  109.1.
+  127.1.
 
 ``pra_asort`` (``make synth UNIT=pra_asort``):
 
@@ -644,13 +649,13 @@ Engine total
 part                                     instances  area
 =======================================  =========  ===========
 engine logic (``pra_engine`` row)        1          20,245.6
-``pra_extend``                           4          188,109.6
+``pra_extend``                           4          188,910.8
 ``pra_asort``                            32         67,939.2
 ``pra_llr``                              1          no result
-total without ``pra_llr``                           276,294.4
+total without ``pra_llr``                           277,095.6
 =======================================  =========  ===========
 
-The aim was to halve both units. ``pra_extend`` is at 69.6 percent of its
+The aim was to halve both units. ``pra_extend`` is at 69.9 percent of its
 area before the area work, and ``pra_asort`` at 71.9 percent (66.6 percent
 for its logic), so neither aim is met. We see these further candidates and
 have not tried them:

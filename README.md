@@ -166,7 +166,7 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 | unit | cells | setup slack (register to register) | hold slack |
 |---|---|---|---|
 | `pra_asort` | 13,445 (8 macros) | +425.7 ps (+762.8 ps) | +1.4 ps |
-| `pra_extend` | 359,753 | +225.7 ps (+225.7 ps) | +22.9 ps |
+| `pra_extend` | 361,813 | +204.3 ps (+204.3 ps) | +22.9 ps |
 | `pra_chol_pivot` | 65,173 | -34.2 ps at an input (+535.7 ps) | +12.1 ps |
 | `pra_chol_scalars` | 21,543 | +290.8 ps (+827.3 ps) | +10.0 ps |
 | `pra_ctx_store` | 14,144 (9 macros) | +185.6 ps (+1,009.2 ps) | -11.8 ps at the macros |
@@ -199,7 +199,7 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   its substitution and matrix blocks), `pra_gram`, `pra_whiten`,
   `pra_precode`, `pra_dma` with its macros and the reduced top have no
   result with the current flow, so there is no top total, and the engine
-  total (276,294 square micrometres, the sum of the `pra_engine`,
+  total (277,096 square micrometres, the sum of the `pra_engine`,
   `pra_extend` and `pra_asort` runs) leaves out `pra_llr`.
   `pra_chol_subst` alone is about 600,000 generic gates and `pra_llr` did
   not finish ABC in an hour, so both need smaller logic. The reduced top
@@ -209,7 +209,7 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - Hold fails by up to 30 ps at fakeregfile macro inputs before placement.
   The flow's hold repair after clock tree synthesis was not run.
 - Area: the aim of halving `pra_extend` and `pra_asort` is not met. With
-  every table in place `pra_extend` went from 67,605 to 47,027 square
+  every table in place `pra_extend` went from 67,605 to 47,228 square
   micrometres and `pra_asort` from 2,951 to 2,123 (`make synth
   UNIT=pra_extend`, `make synth UNIT=pra_asort`, see "Engine area" in
   `doc/synthesis.rst`). An engine holds four of the first and 32 of the
