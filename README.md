@@ -159,7 +159,7 @@ antennas, condition number 100.
 | whitening cycles per four-layer 64-antenna group | 180 | 148 | `make unit-pra_whiten` |
 | ROB high-water mark | reported | 52 | `make throughput` |
 | largest latency over its bound B(v) | at most 1 | 0.213 | `make throughput` |
-| bank-pair occupancy, worst stage | at most 90 cycles | 73.9 | `make throughput` |
+| bank-pair occupancy per vector, stages 0 to 3 | at most 90 cycles each | 73.9, 72.5, 72.4, 56.4 | `make throughput` |
 | RTL line coverage, both builds, seed 3 | 90 % | 98.7 % | `make coverage` |
 | RTL branch coverage, same run | 90 % | 97.7 % | `make coverage` |
 | cover points of the test plan hit | all | 66 of 66 | `make coverage` |
