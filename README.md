@@ -207,6 +207,11 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   of five to eight layers at such K therefore run at a lower rate than at
   the loop limit of 7. The throughput target (K = 32) is not affected.
 - The per-stage row memories of the engine redesign are not built.
+- The group pipeline, not the engines, sets the uplink rate: in the
+  `make throughput` run `pra_whiten` waited 15,297 cycles for a free
+  context slot (read from a copy of the design that printed
+  `stall_cycles_o`), about 156 cycles per group against 148 of multiplier
+  time. A faster rate needs more context slots or shorter slot holds.
 - The top-level tests use a fixed watchdog of 20,000 cycles without
   progress. Eight 256-QAM layers at K = 64 and alpha 2 went 7,922 cycles
   without progress (`build/pra_sim --variant inline --seed 3 --layers 8
