@@ -38,19 +38,14 @@ module pra_chol_subst #(
   import pra_pkg::*;
 
   localparam int unsigned LpW = 33;  // s2.30
-  localparam int unsigned AccW = XW + LpW + 5;
   localparam int unsigned TermLanes = (Layers > 1) ? Layers - 1 : 1;
   localparam int unsigned DiagW = YW + 32;
   localparam int unsigned ConstW = 25;
   localparam int unsigned ConvW = LpW + ConstW + 1;
 
-  localparam logic signed [AccW-1:0] WideMax = {{(AccW - XW + 1) {1'b0}}, {(XW - 1) {1'b1}}};
-  localparam logic signed [AccW-1:0] WideMin = {{(AccW - XW + 1) {1'b1}}, {(XW - 1) {1'b0}}};
   localparam logic signed [ConvW-1:0] LMax = {{(ConvW - LW + 1) {1'b0}}, {(LW - 1) {1'b1}}};
   localparam logic signed [ConvW-1:0] LMin = {{(ConvW - LW + 1) {1'b1}}, {(LW - 1) {1'b0}}};
   localparam logic [DiagW-1:0] LpMax = {{(DiagW - LpW + 1) {1'b0}}, {(LpW - 1) {1'b1}}};
-
-  typedef logic signed [2:0][1:0][34:0] parts_t;  // [m chunk][l' chunk]
 
   // round(2^24 c) for QPSK to 256-QAM
   function automatic logic [ConstW-1:0] scale_const(pra_qam_e qam);
@@ -62,46 +57,9 @@ module pra_chol_subst #(
     endcase
   endfunction
 
-  function automatic logic signed [16:0] chunk_m(logic signed [XW:0] value, int unsigned index);
-    if (index == 2) return value[48:32];
-    return $signed({1'b0, value[16*index+:16]});
-  endfunction
-
   function automatic logic signed [16:0] chunk_l(logic signed [LpW-1:0] value, int unsigned index);
     if (index == 1) return value[32:16];
     return $signed({1'b0, value[15:0]});
-  endfunction
-
-  // The top chunk of a sum of two L' parts has 18 bits
-  function automatic logic signed [17:0] chunk_pair(logic signed [LpW:0] value, int unsigned index);
-    if (index == 1) return value[33:16];
-    return $signed({2'b00, value[15:0]});
-  endfunction
-
-  function automatic parts_t partials(logic signed [XW:0] m, logic signed [LpW-1:0] l);
-    parts_t result;
-    for (int unsigned mc = 0; mc < 3; mc++) begin
-      for (int unsigned lc = 0; lc < 2; lc++) begin
-        result[mc][lc] = chunk_m(m, mc) * chunk_l(l, lc);
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic parts_t pair_partials(logic signed [XW:0] m, logic signed [LpW:0] l);
-    parts_t result;
-    for (int unsigned mc = 0; mc < 3; mc++) begin
-      for (int unsigned lc = 0; lc < 2; lc++) begin
-        result[mc][lc] = chunk_m(m, mc) * chunk_pair(l, lc);
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic signed [AccW-1:0] product(parts_t part);
-    return ((AccW'($signed(part[1][1])) <<< 32) | AccW'(part[0][0][31:0])) +
-        ((AccW'($signed(part[2][1])) <<< 48) | (AccW'(part[1][0][31:0]) << 16)) +
-        (AccW'($signed(part[0][1])) <<< 16) + (AccW'($signed(part[2][0])) <<< 32);
   endfunction
 
   // L' ROWS
@@ -181,10 +139,7 @@ module pra_chol_subst #(
   end
 
   // TERM PIPELINE
-  // Lane j only ever serves a row below j, so the last lane has no terms. A
-  // complex term takes three real products, rr = m.re l.re, ii = m.im l.im
-  // and mixed = (m.re + m.im)(l.re + l.im), with re = rr - ii and
-  // im = mixed - rr - ii.
+  // Lane j only ever serves a row below j, so the last lane has no terms.
   logic [3:0] valid_q;
   logic [2:0] first_q;
   logic [3:0] last_q;
@@ -192,10 +147,6 @@ module pra_chol_subst #(
   logic signed [XW:0] m_sum_q;
   logic signed [1:0][LpW-1:0] l_q[TermLanes];
   logic signed [LpW:0] l_sum_q[TermLanes];
-  parts_t part_q[TermLanes][3];  // [lane][rr, ii, mixed]
-  logic signed [AccW-1:0] prod_q[TermLanes][3];
-  logic signed [AccW-1:0] acc_q[TermLanes][2];
-  logic signed [1:0][XW-1:0] v_q[TermLanes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,50 +175,28 @@ module pra_chol_subst #(
         l_sum_q[lane] <= '0;
       end
     end
+  end
 
-    for (int unsigned lane = 0; lane < TermLanes; lane++) begin
-      part_q[lane][0] <= partials((XW + 1)'($signed(m_q[0])), l_q[lane][0]);
-      part_q[lane][1] <= partials((XW + 1)'($signed(m_q[1])), l_q[lane][1]);
-      part_q[lane][2] <= pair_partials(m_sum_q, l_sum_q[lane]);
-    end
+  logic signed [1:0][XW-1:0] v_lane[TermLanes];
 
-    for (int unsigned lane = 0; lane < TermLanes; lane++) begin
-      for (int unsigned index = 0; index < 3; index++) begin
-        prod_q[lane][index] <= product(part_q[lane][index]);
-      end
-    end
-
-    if (valid_q[2]) begin
-      for (int unsigned lane = 0; lane < TermLanes; lane++) begin
-        logic signed [AccW-1:0] base_re;
-        logic signed [AccW-1:0] base_im;
-        base_re = first_q[2] ? '0 : acc_q[lane][0];
-        base_im = first_q[2] ? '0 : acc_q[lane][1];
-        acc_q[lane][0] <= base_re + prod_q[lane][0] - prod_q[lane][1];
-        acc_q[lane][1] <= base_im + prod_q[lane][2] - prod_q[lane][0] - prod_q[lane][1];
-      end
-    end
-
-    if (valid_q[3] && last_q[3]) begin
-      for (int unsigned lane = 0; lane < TermLanes; lane++) begin
-        for (int unsigned part = 0; part < 2; part++) begin
-          logic signed [AccW-1:0] rounded;
-          rounded = (acc_q[lane][part] + (AccW'(1) <<< 29)) >>> 30;
-          if (rounded > WideMax) begin
-            rounded = WideMax;
-          end else if (rounded < WideMin) begin
-            rounded = WideMin;
-          end
-          v_q[lane][part] <= rounded[XW-1:0];
-        end
-      end
-    end
+  for (genvar lane = 0; lane < TermLanes; lane++) begin : gen_lane
+    pra_chol_subst_lane u_lane (
+        .clk_i      (clk_i),
+        .m_i        (m_q),
+        .m_sum_i    (m_sum_q),
+        .l_i        (l_q[lane]),
+        .l_sum_i    (l_sum_q[lane]),
+        .acc_valid_i(valid_q[2]),
+        .acc_first_i(first_q[2]),
+        .done_i     (valid_q[3] && last_q[3]),
+        .v_o        (v_lane[lane])
+    );
   end
 
   always_comb begin
     v_o = '0;
     for (int unsigned lane = 0; lane < TermLanes; lane++) begin
-      v_o[lane] = v_q[lane];
+      v_o[lane] = v_lane[lane];
     end
   end
 

@@ -22,11 +22,13 @@ rtl/pra_chol_newton.sv
 rtl/pra_rsqrt.sv
 rtl/pra_chol_pivot.sv
 rtl/pra_chol_scale.sv
+rtl/pra_chol_rows_lane.sv
 rtl/pra_chol_rows.sv
 rtl/pra_chol_matrix.sv
 rtl/pra_chol_column.sv
 rtl/pra_chol_pack.sv
 rtl/pra_chol_scalars.sv
+rtl/pra_chol_subst_lane.sv
 rtl/pra_chol_subst.sv
 rtl/pra_chol.sv
 rtl/pra_whiten_rr_arb.sv

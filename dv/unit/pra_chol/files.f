@@ -3,6 +3,7 @@ rtl/pra_ram_1r1w.sv
 rtl/pra_rsqrt_table.sv
 rtl/pra_rsqrt.sv
 rtl/pra_chol_scalars.sv
+rtl/pra_chol_subst_lane.sv
 rtl/pra_chol_subst.sv
 rtl/pra_chol.sv
 -y rtl
