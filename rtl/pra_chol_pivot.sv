@@ -44,11 +44,11 @@ module pra_chol_pivot #(
   logic [15:0] seed_value[Layers+1];
   logic [31:0] seed_square[Layers+1];
   logic [Layers:0] floored_q;
-  logic signed [XW-1:0] diag_q[Layers];
-  pra_qam_e qam_q[Layers];
-  logic signed [KeyW-1:0] key[Layers];
+  logic signed [KeyW-1:0] key_q[Layers];
 
   // 1 / c^2 of the layer as shifts and adds
+  // The terms are summed as two levels of adds, because three adds in series
+  // after the input budget failed setup in the block's own run.
   function automatic logic signed [KeyW-1:0] weigh(logic signed [XW-1:0] value, pra_qam_e qam);
     logic signed [KeyW-1:0] wide;
     logic signed [KeyW-1:0] low;
@@ -91,16 +91,7 @@ module pra_chol_pivot #(
       floored_q[lane] <= raw[lane] < Floor;
     end
     for (int unsigned lane = 0; lane < Layers; lane++) begin
-      diag_q[lane] <= raw[lane];
-      qam_q[lane]  <= qam_i[lane];
-    end
-  end
-
-  // The diagonal is registered ahead of the weighing, so that the adds of
-  // the key sit between flops and not behind the input budget of the block.
-  always_comb begin
-    for (int unsigned lane = 0; lane < Layers; lane++) begin
-      key[lane] = weigh(diag_q[lane], qam_q[lane]);
+      key_q[lane] <= weigh(raw[lane], qam_i[lane]);
     end
   end
 
@@ -115,9 +106,9 @@ module pra_chol_pivot #(
       for (int unsigned other = 0; other < Layers; other++) begin
         if ((other != lane) && active_i[other]) begin
           if (other < lane) begin
-            best[lane] &= key[lane] < key[other];
+            best[lane] &= key_q[lane] < key_q[other];
           end else begin
-            best[lane] &= key[lane] <= key[other];
+            best[lane] &= key_q[lane] <= key_q[other];
           end
         end
       end
