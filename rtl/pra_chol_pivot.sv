@@ -47,20 +47,14 @@ module pra_chol_pivot #(
   logic signed [KeyW-1:0] key_q[Layers];
 
   // 1 / c^2 of the layer as shifts and adds
-  // The terms are summed as two levels of adds, because three adds in series
-  // after the input budget failed setup in the block's own run.
   function automatic logic signed [KeyW-1:0] weigh(logic signed [XW-1:0] value, pra_qam_e qam);
     logic signed [KeyW-1:0] wide;
-    logic signed [KeyW-1:0] low;
-    logic signed [KeyW-1:0] high;
     wide = KeyW'(value);
-    low  = (wide <<< 3) + (wide <<< 1);
-    high = (wide <<< 7) + (wide <<< 5);
     unique case (qam)
       QamQpsk: return wide <<< 1;
-      Qam16:   return low;
-      Qam64:   return low + (wide <<< 5);
-      default: return low + high;
+      Qam16:   return (wide <<< 3) + (wide <<< 1);
+      Qam64:   return (wide <<< 5) + (wide <<< 3) + (wide <<< 1);
+      default: return (wide <<< 7) + (wide <<< 5) + (wide <<< 3) + (wide <<< 1);
     endcase
   endfunction
 
