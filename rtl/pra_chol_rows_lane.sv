@@ -70,10 +70,7 @@ module pra_chol_rows_lane #(
   end
 
   // PRODUCTS
-  // The three products are combined into the subtrahends of the real and the
-  // imaginary part here, because the output path after the subtraction and
-  // the saturation is timed against the output budget of the block.
-  logic signed [1:0][SumW-1:0] product_q;  // [im, re]
+  logic signed [2:0][SumW-1:0] product_q;  // [rr, ii, mixed]
   logic signed [1:0][  XW-1:0] x_late_q;
 
   always_ff @(posedge clk_i) begin
@@ -83,9 +80,9 @@ module pra_chol_rows_lane #(
     rr = terms(rr_q);
     ii = terms(ii_q);
     mixed = terms(mixed_q);
-    product_q[0] <= rr[0] + rr[1] + rr[2] + rr[3] + rr[4] + ii[0] + ii[1] + ii[2] + ii[3] + ii[4];
-    product_q[1] <= mixed[0] + mixed[1] + mixed[2] + mixed[3] + mixed[4]
-        - rr[0] - rr[1] - rr[2] - rr[3] - rr[4] + ii[0] + ii[1] + ii[2] + ii[3] + ii[4];
+    product_q[0] <= rr[0] + rr[1] + rr[2] + rr[3] + rr[4];
+    product_q[1] <= ii[0] + ii[1] + ii[2] + ii[3] + ii[4];
+    product_q[2] <= mixed[0] + mixed[1] + mixed[2] + mixed[3] + mixed[4];
     x_late_q <= x_q;
   end
 
@@ -95,10 +92,12 @@ module pra_chol_rows_lane #(
       logic signed [SumW-1:0] base;
       logic signed [SumW-1:0] value;
       base = SumW'($signed({x_late_q[part], Half}));
-      if ((part == 1) && square_i) begin
+      if (part == 0) begin
+        value = base - product_q[0] - product_q[1];
+      end else if (square_i) begin
         value = base;
       end else begin
-        value = base - product_q[part];
+        value = base - product_q[2] + product_q[0] - product_q[1];
       end
       value = value >>> 30;
       if (value > WideMax) begin
