@@ -391,13 +391,13 @@ part is kept.
      - 8 complex-by-real products, then the sum with the rounding constant,
        then the shift and saturation
    * - row lanes
-     - ``pra_chol_rows``
+     - ``pra_chol_rows``, one ``pra_chol_rows_lane`` per lane
      - 3
      - 8 complex products of three real products each, then the sum of each
        real product, then X 2^30 with the rounding minus the products, shift
        and saturation
    * - substitution
-     - ``pra_chol_subst``
+     - ``pra_chol_subst``, one ``pra_chol_subst_lane`` per lane
      - 4 per term, then 1
      - operands with their sums, partial products, the three real products
        and the accumulators, then rnd(acc, 30) with saturation. Seven lanes,
