@@ -72,19 +72,19 @@ fakeram macros drive X on an idle cycle.
      - 23
    * - channel buffer
      - ``pra_whiten``
-     - 32 x 1024
-     - ``fakeregfile_32x46``
-     - 23
+     - 48 x 1024
+     - ``fakeregfile_64x64``
+     - 16
    * - sample buffer
      - ``pra_whiten``
-     - 64 x 1024
-     - ``fakeregfile_64x64``
+     - 96 x 1024
+     - ``fakeregfile_128x64``
      - 16
    * - A buffer
      - ``pra_whiten``
-     - 32 x 1152
-     - ``fakeregfile_32x46``
-     - 26
+     - 48 x 1152
+     - ``fakeregfile_64x64``
+     - 18
    * - context rows
      - ``pra_ctx_store``
      - 32 x 386
@@ -170,8 +170,14 @@ size for every black box.
      - ``num_engines``, 1
    * - ``pra_chol``
      - ``pra_chol_pivot``, ``pra_chol_column``, ``pra_chol_matrix``,
-       ``pra_chol_subst``, ``pra_chol_scalars``
+       ``pra_chol_subst``, ``pra_chol_rows``, ``pra_chol_scalars``
      - 1 each
+   * - ``pra_chol_rows``
+     - ``pra_chol_rows_lane``
+     - 8
+   * - ``pra_chol_subst``
+     - ``pra_chol_subst_lane``
+     - 7
    * - ``pra_llr``
      - ``pra_llr_table``, ``pra_llr_scale``
      - 1 each
@@ -237,6 +243,48 @@ the macros.
      - 535.7
      - 12.1
      - ``make synth UNIT=pra_chol_pivot``
+   * - ``pra_chol``, without its six blocks
+     - 82,946
+     - 11,162
+     - 580.4
+     - 580.4
+     - 24.9
+     - ``make synth UNIT=pra_chol``
+   * - ``pra_chol_matrix``
+     - 73,015
+     - 8,792
+     - 62.4
+     - 611.5
+     - 10.0
+     - ``make synth UNIT=pra_chol_matrix``
+   * - ``pra_chol_subst``, without its lanes
+     - 130,537
+     - 16,056
+     - -228.1
+     - 370.0
+     - 10.0
+     - ``make synth UNIT=pra_chol_subst``
+   * - ``pra_chol_subst_lane``, one lane
+     - 36,763
+     - 4,513
+     - 143.7
+     - 727.8
+     - 32.8
+     - ``make synth UNIT=pra_chol_subst_lane``
+   * - ``pra_chol_rows_lane``, one lane
+     - 50,052
+     - 6,140
+     - -4.4
+     - 673.2
+     - 12.1
+     - ``make synth UNIT=pra_chol_rows_lane``
+   * - ``pra_chol_rows``, without its lanes
+     - 17
+     - 2
+     - 1,452.3
+     - 2,081.3
+     - 10.0
+     - ``make synth UNIT=pra_chol_rows``
    * - ``pra_chol_scalars``
      - 21,543
      - 2,641
@@ -251,6 +299,34 @@ the macros.
      - 1,009.2
      - -11.8
      - ``make synth UNIT=pra_ctx_store``
+   * - ``pra_whiten``, without its context store and multipliers
+     - 19,967
+     - 14,405
+     - -546.8
+     - -546.8
+     - -30.0
+     - ``make synth UNIT=pra_whiten``
+   * - ``pra_llr``, without its table and scaling
+     - 42,764
+     - 5,130
+     - 279.4
+     - 279.4
+     - 21.0
+     - ``make synth UNIT=pra_llr``
+   * - ``pra_llr_table``
+     - 66,430
+     - 8,224
+     - 576.8
+     - 756.5
+     - 10.0
+     - ``make synth UNIT=pra_llr_table``
+   * - ``pra_llr_scale``
+     - 47,349
+     - 5,724
+     - -253.3
+     - 485.5
+     - 10.0
+     - ``make synth UNIT=pra_llr_scale``
    * - ``pra_ingress``
      - 22,800
      - 3,568
@@ -281,8 +357,8 @@ the macros.
      - ``make synth UNIT=pra_dma``
 
 Every run above passes the removal check at the reset pins at the fast
-corner (6.2 ps for ``pra_asort``, ``pra_engine`` and ``pra_dma``, 15.1 ps
-for the others).
+corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma`` and
+``pra_llr``, 15.1 ps for the others). The two lane blocks have no reset.
 
 The area of ``pra_asort`` splits into 2,377.5 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
@@ -378,6 +454,113 @@ Paths
   choice (key comparison, selection and the multiplexers into the Newton
   steps) among them. The worst is inside the Newton steps, from
   ``newton_square_q`` to ``u_newton.b0_q``.
+* We tried two changes to the key and took both back, because each made the
+  block's own run worse. Summing the terms of the key in two levels of adds
+  gave -177.2 ps on the same input path (65,303 cells), since ABC does not
+  see the input delay and built the adds as a ripple of ``MAJx2`` cells.
+  Registering the diagonal ahead of the weighing moved the adds behind a
+  flop but put them in front of the comparison, and the path from
+  ``diag_q`` to the combinational output ``pivot_o`` then failed by
+  -370.7 ps against the output budget (75,302 cells, 154.8 ps register to
+  register). The row above is the earlier run of the unchanged RTL.
+
+``pra_chol``, without its six blocks:
+
+* The worst setup path (580.4 ps) is register to register, from ``pivot_q``
+  into ``mdep_q``, the copy of M by depth. The run took 3 minutes 11
+  seconds, against 823,801 generic gates and no result while the row lanes
+  were still part of it.
+
+``pra_chol_matrix``:
+
+* The worst setup path (62.4 ps) runs from the input ``swept_i`` through the
+  conjugate (a negation with saturation, mapped as a chain of ``OR5x1``
+  cells) into ``x_q``. Inside ``pra_chol`` the input comes from the
+  ``swept_q`` flops.
+* The worst register-to-register path (611.5 ps) is the negation of an entry
+  of the first copy, from ``x_q`` back into the same entry.
+
+``pra_chol_subst``:
+
+* With its seven lanes the substitution block comes to 387,878 cells and
+  47,649 square micrometres.
+* Setup fails on input paths only. The worst (-228.1 ps) runs from
+  ``qam_i`` through the layer permutation and the choice of the scale
+  constant into the partial products of the conversion to L
+  (``conv_part_q``). The row address ``conv_row_i`` into the same partials
+  gives -226.7 ps, and the term operands ``mlay_i`` into ``m_sum_q`` give
+  -179.8 ps. Inside ``pra_chol`` these inputs come from flops (``job_q``,
+  ``perm_q``, the step tokens and the registered ``mlay_o`` of
+  ``pra_chol_column``), some of them through the step token logic. The
+  666 ps input budget is therefore pessimistic here, but no run times these
+  paths whole.
+* The worst register-to-register path (370.0 ps) runs from ``term_q``
+  through the read of the L' rows into ``l_sum_q``.
+
+``pra_chol_subst_lane``:
+
+* The worst setup path (143.7 ps) runs from the input ``m_i`` through a
+  partial product into ``part_q``. Inside ``pra_chol_subst`` the input comes
+  from the ``m_q`` flops.
+* The worst register-to-register path (727.8 ps) runs from ``acc_q`` through
+  the rounding and saturation into ``v_o``.
+* The lane has no reset, so no recovery or removal check applies.
+
+``pra_chol_rows_lane``:
+
+* The only failing path (-4.4 ps) runs from ``product_q`` through the
+  subtraction, the shift and the saturation to the combinational output
+  ``x_o``, against the 666 ps output budget. Inside ``pra_chol`` the output
+  is written into ``x_q`` of ``pra_chol_matrix`` through its write
+  multiplexers, so the budget on that side is what the matrix needs, and
+  no run times the whole path.
+* The worst register-to-register path (673.2 ps) runs from ``rr_q`` through
+  the five-term sum into ``product_q``.
+* Combining the three products into one subtrahend per part in the product
+  stage took a subtraction off the output path but gave -24.2 ps in the
+  block's own run (52,936 cells), so the change was taken back.
+
+``pra_whiten``, without its context store and multipliers:
+
+* Setup fails register to register by up to 546.8 ps, with -829,142.5 ps
+  in total. The worst path runs from ``whiten_bank_q`` through the read
+  address ``a_raddr``, which drives the address pins of the 18 A buffer
+  macros, into the output buffer ``out_q``. Two of its nets are driven by
+  single ``INVx1`` and ``INVx2`` cells with 35 and 37 loads and take
+  1,116.6 ps and 564.1 ps, so most of the failure is the missing buffer
+  tree of the unplaced netlist. The flow's ``repair_design`` after
+  floorplanning would buffer these nets, but no run has done it.
+* Hold fails by 30.0 ps where the input ``beat_i`` drives the write data of
+  the channel buffer macros (see below).
+* The run took 25 seconds. The macros (16 ``fakeregfile_128x64`` for the
+  samples, 34 ``fakeregfile_64x64`` for the channel and A buffers) take
+  about 12,200 of the area.
+
+``pra_llr``, without its table and scaling:
+
+* The worst setup path (279.4 ps) is register to register, from the survivor
+  read ``r_path_q`` through the bit labels and the bias product of the first
+  leaf stage into ``b1_product_q``. The run took 2 minutes 33 seconds.
+
+``pra_llr_scale``:
+
+* Setup fails on input paths only. The worst (-253.3 ps) runs from the
+  input ``scale_i``, chosen by ``diff_set_i``, through the low partial
+  product of the noise scaling into ``m1_low_q``. Inside ``pra_llr`` both
+  inputs come from flops (``set_scale_q`` and the registered outputs of
+  ``pra_llr_table``), so the 666 ps input budget is pessimistic there, but
+  no run times the path whole.
+* The worst register-to-register path (485.5 ps) runs from ``m2_set_q``
+  into the rounded value ``m3_rounded_q``.
+
+``pra_llr_table``:
+
+* The worst setup path (576.8 ps) runs from the input ``radius_i`` to
+  ``t_clamp_q``. The worst register-to-register path (756.5 ps) runs from
+  ``d_valid_q`` through the depth select of the table read into the first
+  level of the fill tree (``m1_entry_q``).
+* The metric table is 4,864 flops (2 x 64 entries of 38 bits) and no memory
+  cell. The run took 5 minutes 40 seconds in Yosys and ABC.
 
 Hold at the macro pins
 ----------------------
@@ -427,8 +610,14 @@ RTL changes for timing
   and a 32 x 16 product would not fit one cycle at the slow corner. This
   adds one cycle to the whitening latency and none to its rate.
   ``make unit-pra_whiten`` and ``make unit-pra_group`` pass.
-* ``pra_chol`` is unchanged, so its latency stays at 147 cycles for four
-  layers, within the 150-cycle budget.
+* The product lanes of ``pra_chol_rows`` and ``pra_chol_subst`` are modules
+  of their own (``pra_chol_rows_lane``, ``pra_chol_subst_lane``), so that a
+  lane is synthesized once and counted once per instance. The logic is
+  unchanged, and the latency of ``pra_chol`` stays at 147 cycles for four
+  layers, within the 150-cycle budget. ``make unit-pra_chol`` passes, and 43
+  of the 44 inline top-level tests pass at seed 3. The one failure
+  (``top-engine_reset_mid``, an assertion in ``pra_extend``) fails in the
+  same cycle on the RTL before the split.
 
 Not run
 -------
@@ -440,29 +629,36 @@ took far longer than on an idle machine.
 * ``pra_chol`` as one flat run did not finish. It was stopped after 76
   minutes (58 CPU-minutes) in the Yosys coarse passes, with mocking on. It is
   now split: ``SYNTH_BLACKBOXES_pra_chol`` leaves its pivot, column, matrix,
-  substitution and scalar blocks as black boxes, and each block is a unit of
-  its own. ``pra_chol_pivot`` and ``pra_chol_scalars`` have been run. ``pra_chol_subst`` alone came
-  to 598,393 generic gates (its 48 x 33-bit products are split into 17-bit
-  partial products) and was stopped in ABC to leave the machine to the
-  smaller runs. ``make synth UNIT=pra_chol`` with the five blocks as black
-  boxes still came to 823,801 generic gates (``pra_chol_rows``,
-  ``pra_chol_pack`` and the top level of ``pra_chol``) and was
-  stopped in ABC as well. ``pra_chol_matrix`` was stopped after 10 minutes
-  in the Yosys coarse passes. The size of the factorization, not the flow, is
-  what makes it slow, and it needs fewer or narrower products.
+  substitution, row and scalar blocks as black boxes, and each block is a
+  unit of its own. ``pra_chol_column``, ``pra_chol_rows`` without its lanes
+  and ``make synth UNIT=pra_chol`` with the six blocks as black boxes have
+  no result, so there is no total for ``pra_chol``.
+* ``pra_chol_subst`` as one flat run came to 469,692 generic gates after the
+  change to three real products, and was stopped after 40 minutes, 34 of
+  them in ABC, to leave the synthesis slot to the lane split. Its lanes now
+  have a run of their own and the rest took 10 minutes.
 * ``pra_llr`` as one flat run was stopped after 61 minutes, still in ABC
-  with 272,326 generic gates. The metric table is flops now and no longer
-  inferred as a memory, but the gate count did not change, so the memory was
-  not what made the run slow. The metric table and the scaling are now split
-  off (``SYNTH_BLACKBOXES_pra_llr``), and neither part has been run.
+  with 272,326 generic gates. The metric table and the scaling are now split
+  off (``SYNTH_BLACKBOXES_pra_llr``). Both parts and the rest
+  of the unit have results, and the unit totals 156,543 cells and 19,078
+  square micrometres.
 * ``pra_extend`` was not run again with its tables in place, so its area by
   submodule (PC block, dealer, PS blocks, PSK units, tables) is not
   available. Its last run took 37 minutes on a quieter machine.
-* ``pra_gram``, ``pra_whiten`` and the reduced top
-  (``make synth UNIT=pra_inline CONFIG=reduced``) were not run.
-* ``pra_whiten`` has not been synthesized, so the operand register below
-  has no timing result yet.
+* The reduced top (``make synth UNIT=pra_inline CONFIG=reduced``) was not
+  run.
+* ``pra_gram`` was not run, because the synthesis slots went to the larger
+  blocks first.
+* ``pra_whiten_mac`` came to 799,489 generic gates and was stopped after
+  5 minutes, shortly after it entered ABC, because ABC had not finished the
+  flat ``pra_chol_subst`` (469,692) or ``pra_precode_apply`` (741,395) in
+  half an hour. The operand register that starts its
+  products from flops therefore has no timing result yet. Its 32 lanes need
+  the same split as ``pra_chol_subst``.
 * ``pra_precode`` has no result. A run with mocking stopped on a Yosys
   assertion in ``memory_map`` and a run with every store as flops was killed
-  by the operating system at 6.3 GB, both before the macro mapping. It has
-  not been run with the macros.
+  by the operating system at 6.3 GB, both before the macro mapping. It is now
+  split into ``pra_precode_form``, ``pra_precode_apply`` and the rest.
+  ``pra_precode_apply`` came to 741,395 generic gates and was stopped after
+  28 minutes, 23 of them in ABC. Its 64 lanes need the same split as
+  ``pra_chol_subst``. ``pra_precode_form`` and the rest were not run.

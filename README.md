@@ -168,6 +168,15 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 | `pra_asort` | 19,041 (8 macros) | +611.0 ps (+672.5 ps) | +1.4 ps |
 | `pra_chol_pivot` | 65,173 | -34.2 ps at an input (+535.7 ps) | +12.1 ps |
 | `pra_chol_scalars` | 21,543 | +290.8 ps (+827.3 ps) | +10.0 ps |
+| `pra_chol_matrix` | 73,015 | +62.4 ps (+611.5 ps) | +10.0 ps |
+| `pra_chol_subst`, without its 7 lanes | 130,537 | -228.1 ps at an input (+370.0 ps) | +10.0 ps |
+| `pra_chol_subst_lane` | 36,763 | +143.7 ps (+727.8 ps) | +32.8 ps |
+| `pra_chol_rows_lane` (8 per `pra_chol_rows`) | 50,052 | -4.4 ps at an output (+673.2 ps) | +12.1 ps |
+| `pra_chol`, without its six blocks | 82,946 | +580.4 ps | +24.9 ps |
+| `pra_llr`, without table and scaling | 42,764 | +279.4 ps | +21.0 ps |
+| `pra_llr_table` | 66,430 | +576.8 ps (+756.5 ps) | +10.0 ps |
+| `pra_llr_scale` | 47,349 | -253.3 ps at an input (+485.5 ps) | +10.0 ps |
+| `pra_whiten`, without context store and multipliers | 19,967 (50 macros) | -546.8 ps | -30.0 ps at the macros |
 | `pra_ctx_store` | 14,144 (9 macros) | +185.6 ps (+1,009.2 ps) | -11.8 ps at the macros |
 | `pra_ingress` | 22,800 | +193.1 ps (+1,331.1 ps) | +15.7 ps |
 | `pra_rob` | 29,083 (48 macros) | +185.9 ps (+527.6 ps) | -30.0 ps at the macros |
@@ -194,12 +203,16 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- Synthesis is incomplete. `pra_extend`, `pra_llr`, `pra_chol` (whole, and
-  its substitution and matrix blocks), `pra_gram`, `pra_whiten`,
-  `pra_precode`, `pra_dma` with its macros and the reduced top have no
-  result with the current flow, so there is no engine or top total.
-  `pra_chol_subst` alone is about 600,000 generic gates and `pra_llr` did
-  not finish ABC in an hour, so both need smaller logic. The PC block alone
+- Synthesis is incomplete. `pra_extend`, `pra_chol_column`, `pra_gram`,
+  `pra_whiten_mac`, `pra_precode`, `pra_dma` with its macros and the
+  reduced top have no result with the current flow, so there is no engine,
+  factorization or top total. `pra_whiten_mac` (799,489 generic gates) and
+  `pra_precode_apply` (741,395) were stopped in ABC and need their lanes
+  split like `pra_chol_subst`. `pra_whiten` fails setup by 546.8 ps from
+  its bank select through the unbuffered read address of 18 macros.
+  `pra_chol_pivot`, `pra_chol_subst`, `pra_chol_rows_lane` and
+  `pra_llr_scale` fail setup only on port paths of their block runs. The
+  PC block alone
   (`make synth UNIT=pra_pc`, mocked tables) fails setup by 176.8 ps on the
   input path through `advance` into the CORDIC, and its register-to-register
   slack is not known. `pra_dma` had +715.4 ps with its read buffer mocked.
