@@ -49,6 +49,7 @@ rtl/pra_engine.sv
 rtl/pra_rob.sv
 rtl/pra_egress.sv
 rtl/pra_precode_form.sv
+rtl/pra_precode_lane.sv
 rtl/pra_precode_apply.sv
 rtl/pra_precode.sv
 rtl/pra_inline.sv

@@ -49,13 +49,6 @@ module pra_precode_apply #(
   } ctl_t;
 
   typedef struct packed {
-    logic signed [ProdW-1:0] rr;
-    logic signed [ProdW-1:0] ii;
-    logic signed [ProdW-1:0] ri;
-    logic signed [ProdW-1:0] ir;
-  } prod_t;
-
-  typedef struct packed {
     logic signed [AccW-1:0] im;
     logic signed [AccW-1:0] re;
   } acc_t;
@@ -174,30 +167,19 @@ module pra_precode_apply #(
     end
   end
 
-  // PRODUCTS
-  prod_t [AllLanes-1:0] prod_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < AllLanes; lane++) begin
-      prod_q[lane].rr <= ProdW'(w_q[lane].re) * ProdW'(x_q.re);
-      prod_q[lane].ii <= ProdW'(w_q[lane].im) * ProdW'(x_q.im);
-      prod_q[lane].ri <= ProdW'(w_q[lane].re) * ProdW'(x_q.im);
-      prod_q[lane].ir <= ProdW'(w_q[lane].im) * ProdW'(x_q.re);
-    end
-  end
-
-  // ACCUMULATION
+  // LANES
   acc_t [AllLanes-1:0] acc_q;
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
-      for (int unsigned lane = 0; lane < AllLanes; lane++) begin
-        acc_q[lane].re <= (ctl_q[3].first ? '0 : acc_q[lane].re) + AccW'(prod_q[lane].rr)
-            - AccW'(prod_q[lane].ii);
-        acc_q[lane].im <= (ctl_q[3].first ? '0 : acc_q[lane].im) + AccW'(prod_q[lane].ri)
-            + AccW'(prod_q[lane].ir);
-      end
-    end
+  for (genvar lane = 0; lane < AllLanes; lane++) begin : gen_lane
+    pra_precode_lane u_lane (
+        .clk_i      (clk_i),
+        .w_i        (w_q[lane]),
+        .x_i        (x_q),
+        .acc_valid_i(valid_q[3]),
+        .acc_first_i(ctl_q[3].first),
+        .acc_re_o   (acc_q[lane].re),
+        .acc_im_o   (acc_q[lane].im)
+    );
   end
 
   // OUTPUT QUEUE

@@ -7,7 +7,7 @@ SYNTH_UNITS ?= pra_ingress pra_gram pra_chol pra_chol_pivot pra_chol_column pra_
 	pra_chol_subst pra_chol_subst_lane pra_chol_rows pra_chol_rows_lane pra_chol_scalars \
 	pra_whiten pra_whiten_mac pra_ctx_store pra_rob \
 	pra_asort pra_extend pra_llr pra_llr_table pra_llr_scale pra_engine pra_precode \
-	pra_precode_form pra_precode_apply pra_dma pra_inline
+	pra_precode_form pra_precode_apply pra_precode_lane pra_dma pra_inline
 SYNTH_CORES ?= 4
 SYNTH_DIR := $(abspath $(BUILD))/synth
 
@@ -29,8 +29,10 @@ SYNTH_BLACKBOXES_pra_chol_rows := pra_chol_rows_lane
 SYNTH_BLACKBOXES_pra_chol_subst := pra_chol_subst_lane
 
 # pra_precode ran out of memory as one flat run, so its former and its
-# 64-lane apply are synthesized by runs of their own
+# 64-lane apply are synthesized by runs of their own, and so is one lane of
+# the apply
 SYNTH_BLACKBOXES_pra_precode := pra_precode_form pra_precode_apply
+SYNTH_BLACKBOXES_pra_precode_apply := pra_precode_lane
 
 # The context store and the multiplier array have runs of their own
 SYNTH_BLACKBOXES_pra_whiten := pra_ctx_store pra_whiten_mac

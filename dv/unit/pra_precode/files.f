@@ -5,6 +5,7 @@ rtl/pra_chol_seed.sv
 rtl/pra_chol_newton.sv
 rtl/pra_rsqrt.sv
 rtl/pra_precode_form.sv
+rtl/pra_precode_lane.sv
 rtl/pra_precode_apply.sv
 rtl/pra_precode.sv
 dv/unit/pra_precode/tb_pra_precode.sv
