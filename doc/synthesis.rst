@@ -187,6 +187,9 @@ size for every black box.
    * - ``pra_precode``
      - ``pra_precode_form``, ``pra_precode_apply``
      - 1 each
+   * - ``pra_precode_apply``
+     - ``pra_precode_lane``
+     - 64
 
 ``pra_extend`` and ``pra_asort`` keep their hierarchy above the platform's
 ``SYNTH_MINIMUM_KEEP_SIZE``, so their ``synth_stat.txt`` gives the area by
@@ -618,6 +621,9 @@ RTL changes for timing
   of the 44 inline top-level tests pass at seed 3. The one failure
   (``top-engine_reset_mid``, an assertion in ``pra_extend``) fails in the
   same cycle on the RTL before the split.
+* The 64 MAC lanes of ``pra_precode_apply`` are a module of their own
+  (``pra_precode_lane``) for the same reason. ``make unit-pra_precode``
+  passes.
 
 Not run
 -------
@@ -659,6 +665,6 @@ took far longer than on an idle machine.
   assertion in ``memory_map`` and a run with every store as flops was killed
   by the operating system at 6.3 GB, both before the macro mapping. It is now
   split into ``pra_precode_form``, ``pra_precode_apply`` and the rest.
-  ``pra_precode_apply`` came to 741,395 generic gates and was stopped after
-  28 minutes, 23 of them in ABC. Its 64 lanes need the same split as
-  ``pra_chol_subst``. ``pra_precode_form`` and the rest were not run.
+  ``pra_precode_apply`` as one flat run came to 741,395 generic gates and
+  was stopped after 28 minutes, 23 of them in ABC. Its lanes are now split
+  off like those of ``pra_chol_subst``.
