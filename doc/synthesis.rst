@@ -363,8 +363,8 @@ Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma`` and
 ``pra_llr``, 15.1 ps for the others). The two lane blocks have no reset.
 The factorization, LLR and whitening blocks above have the same RTL now as
-in their runs. The ``pra_chol_pivot`` row comes from an earlier run, and
-``pra_pkg`` has changed since.
+in their runs. The ``pra_chol_pivot`` and ``pra_chol_scalars`` rows come
+from earlier runs, and ``pra_pkg`` has changed since.
 
 The area of ``pra_asort`` splits into 2,377.5 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
