@@ -656,8 +656,9 @@ took far longer than on an idle machine.
   available. Its last run took 37 minutes on a quieter machine.
 * The reduced top (``make synth UNIT=pra_inline CONFIG=reduced``) was not
   run.
-* ``pra_gram`` was not run, because the synthesis slots went to the larger
-  blocks first.
+* ``pra_gram`` came to 390,241 generic gates and was stopped after 16
+  minutes, 14 of them in ABC, to leave the slot to the precoder lanes. Its
+  32 complex MACs need the same split as ``pra_chol_subst``.
 * ``pra_whiten_mac`` came to 799,489 generic gates and was stopped after
   5 minutes, shortly after it entered ABC, because ABC had not finished the
   flat ``pra_chol_subst`` (469,692) or ``pra_precode_apply`` (741,395) in

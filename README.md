@@ -207,8 +207,8 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   `pra_whiten_mac`, `pra_precode`, `pra_dma` with its macros and the
   reduced top have no result with the current flow, so there is no engine,
   factorization or top total. `pra_whiten_mac` (799,489 generic gates) and
-  `pra_precode_apply` (741,395) were stopped in ABC and need their lanes
-  split like `pra_chol_subst`. `pra_whiten` fails setup by 546.8 ps from
+  `pra_gram` (390,241) were stopped in ABC and need their lanes split like
+  `pra_chol_subst` and `pra_precode_apply`. `pra_whiten` fails setup by 546.8 ps from
   its bank select through the unbuffered read address of 18 macros.
   `pra_chol_pivot`, `pra_chol_subst`, `pra_chol_rows_lane` and
   `pra_llr_scale` fail setup only on port paths of their block runs. The
