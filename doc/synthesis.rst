@@ -309,6 +309,13 @@ the macros.
      - -546.8
      - -30.0
      - ``make synth UNIT=pra_whiten``
+   * - ``pra_precode_lane``, one lane
+     - 9,048
+     - 1,102
+     - 183.0
+     - 793.8
+     - 43.6
+     - ``make synth UNIT=pra_precode_lane``
    * - ``pra_llr``, without its table and scaling
      - 42,764
      - 5,130
@@ -541,6 +548,15 @@ Paths
 * The run took 25 seconds. The macros (16 ``fakeregfile_128x64`` for the
   samples, 34 ``fakeregfile_64x64`` for the channel and A buffers) take
   about 12,200 of the area.
+
+``pra_precode_lane``:
+
+* The worst setup path (183.0 ps) runs from the input ``w_i`` through a
+  product into ``prod_q``. Inside ``pra_precode_apply`` the weights come
+  from the ``w_q`` flops. The worst register-to-register path (793.8 ps)
+  runs from ``prod_q`` into the accumulator.
+* The 64 lanes of the apply come to 579,072 cells and 70,550 square
+  micrometres. The run took 37 seconds.
 
 ``pra_llr``, without its table and scaling:
 
