@@ -316,6 +316,20 @@ the macros.
      - 793.8
      - 43.6
      - ``make synth UNIT=pra_precode_lane``
+   * - ``pra_precode_apply``, without its lanes
+     - 52,708
+     - 7,752
+     - 790.2
+     - 1,732.7
+     - 12.1
+     - ``make synth UNIT=pra_precode_apply``
+   * - ``pra_precode``, without its former and apply
+     - 1,836
+     - 16,462
+     - -5,522.8
+     - -5,522.8
+     - -30.0
+     - ``make synth UNIT=pra_precode``
    * - ``pra_llr``, without its table and scaling
      - 42,764
      - 5,130
@@ -549,6 +563,27 @@ Paths
   samples, 34 ``fakeregfile_64x64`` for the channel and A buffers) take
   about 12,200 of the area.
 
+``pra_precode``, without its former and apply:
+
+* The unit is mostly macros (142 ``fakeregfile_32x46`` and 20
+  ``fakeregfile_64x64`` for the channel, symbol, factor and weight stores)
+  and 1,836 cells of logic. Setup fails register to register by up to
+  5,522.8 ps (-1,074,223.9 ps in total). The worst path runs from
+  ``form_ptr_q`` to ``form_bank_q`` through two ``INVx1`` cells that each
+  drive the address pins of about 90 macros and take 2,897.5 ps and
+  2,901.7 ps. As in ``pra_whiten``, this is the missing buffer tree of the
+  unplaced netlist, and no run has buffered it.
+* Hold fails by 30.0 ps where the input ``beat_i`` drives the write data of
+  the channel store macros.
+
+``pra_precode_apply``, without its lanes:
+
+* The worst setup path (790.2 ps) runs from the input ``dl_rsp_i`` (TREADY)
+  to the output ``re_done_o``. The worst register-to-register path
+  (1,732.7 ps) runs from ``write_ptr_q`` into the output queue.
+* With its 64 lanes the apply comes to 631,780 cells and 78,302 square
+  micrometres. The run took 1 minute 26 seconds.
+
 ``pra_precode_lane``:
 
 * The worst setup path (183.0 ps) runs from the input ``w_i`` through a
@@ -681,10 +716,10 @@ took far longer than on an idle machine.
   half an hour. The operand register that starts its
   products from flops therefore has no timing result yet. Its 32 lanes need
   the same split as ``pra_chol_subst``.
-* ``pra_precode`` has no result. A run with mocking stopped on a Yosys
+* ``pra_precode`` has no total. A run with mocking stopped on a Yosys
   assertion in ``memory_map`` and a run with every store as flops was killed
   by the operating system at 6.3 GB, both before the macro mapping. It is now
   split into ``pra_precode_form``, ``pra_precode_apply`` and the rest.
   ``pra_precode_apply`` as one flat run came to 741,395 generic gates and
-  was stopped after 28 minutes, 23 of them in ABC. Its lanes are now split
-  off like those of ``pra_chol_subst``.
+  was stopped after 28 minutes, 23 of them in ABC. With its lanes split off
+  it has a result, and so has the rest of ``pra_precode``.

@@ -177,6 +177,9 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 | `pra_llr_table` | 66,430 | +576.8 ps (+756.5 ps) | +10.0 ps |
 | `pra_llr_scale` | 47,349 | -253.3 ps at an input (+485.5 ps) | +10.0 ps |
 | `pra_whiten`, without context store and multipliers | 19,967 (50 macros) | -546.8 ps | -30.0 ps at the macros |
+| `pra_precode`, without former and apply | 1,836 (162 macros) | -5,522.8 ps | -30.0 ps at the macros |
+| `pra_precode_apply`, without its 64 lanes | 52,708 | +790.2 ps (+1,732.7 ps) | +12.1 ps |
+| `pra_precode_lane` | 9,048 | +183.0 ps (+793.8 ps) | +43.6 ps |
 | `pra_ctx_store` | 14,144 (9 macros) | +185.6 ps (+1,009.2 ps) | -11.8 ps at the macros |
 | `pra_ingress` | 22,800 | +193.1 ps (+1,331.1 ps) | +15.7 ps |
 | `pra_rob` | 29,083 (48 macros) | +185.9 ps (+527.6 ps) | -30.0 ps at the macros |
@@ -204,13 +207,14 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
 - Synthesis is incomplete. `pra_extend`, `pra_chol_column`, `pra_gram`,
-  `pra_whiten_mac`, `pra_precode`, `pra_dma` with its macros and the
+  `pra_whiten_mac`, `pra_precode_form`, `pra_dma` with its macros and the
   reduced top have no result with the current flow, so there is no engine,
-  factorization or top total. `pra_whiten_mac` (799,489 generic gates) and
-  `pra_gram` (390,241) were stopped in ABC and need their lanes split like
-  `pra_chol_subst` and `pra_precode_apply`. `pra_whiten` fails setup by 546.8 ps from
-  its bank select through the unbuffered read address of 18 macros.
-  `pra_chol_pivot`, `pra_chol_subst`, `pra_chol_rows_lane` and
+  factorization, whitening, precoder or top total. `pra_whiten_mac`
+  (799,489 generic gates) and `pra_gram` (390,241) were stopped in ABC and
+  need their lanes split like `pra_chol_subst` and `pra_precode_apply`.
+  `pra_whiten` (-546.8 ps) and `pra_precode` (-5,522.8 ps) fail setup where
+  single cells drive the address pins of 18 and about 90 macros, before any
+  buffering. `pra_chol_pivot`, `pra_chol_subst`, `pra_chol_rows_lane` and
   `pra_llr_scale` fail setup only on port paths of their block runs. The
   PC block alone
   (`make synth UNIT=pra_pc`, mocked tables) fails setup by 176.8 ps on the
