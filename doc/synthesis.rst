@@ -483,12 +483,15 @@ Paths
   ``newton_square_q`` to ``u_newton.b0_q``.
 * We tried two changes to the key and took both back, because each made the
   block's own run worse. Summing the terms of the key in two levels of adds
-  gave -177.2 ps on the same input path (65,303 cells), since ABC does not
-  see the input delay and built the adds as a ripple of ``MAJx2`` cells.
+  gave -177.2 ps on the same input path (65,303 cells). ABC does not see
+  the input delay and built the adds as a ripple of ``MAJx2`` cells. Note
+  that ABC gets no clock period either, because the flow looks for
+  ``clk_period`` in the constraints, which set ``clock_period``, so
+  ``clock_period.txt`` in the results folder is empty.
   Registering the diagonal ahead of the weighing moved the adds behind a
   flop but put them in front of the comparison, and the path from
   ``diag_q`` to the combinational output ``pivot_o`` then failed by
-  -370.7 ps against the output budget (75,302 cells, 154.8 ps register to
+  370.7 ps against the output budget (75,302 cells, 154.8 ps register to
   register). The row above is the earlier run of the unchanged RTL.
 
 ``pra_chol``, without its six blocks:
@@ -538,9 +541,8 @@ Paths
 * The only failing path (-4.4 ps) runs from ``product_q`` through the
   subtraction, the shift and the saturation to the combinational output
   ``x_o``, against the 666 ps output budget. Inside ``pra_chol`` the output
-  is written into ``x_q`` of ``pra_chol_matrix`` through its write
-  multiplexers, so the budget on that side is what the matrix needs, and
-  no run times the whole path.
+  goes through the write multiplexers of ``pra_chol_matrix`` into ``x_q``,
+  and no run times that path whole.
 * The worst register-to-register path (673.2 ps) runs from ``rr_q`` through
   the five-term sum into ``product_q``.
 * Combining the three products into one subtrahend per part in the product
@@ -690,18 +692,17 @@ took far longer than on an idle machine.
   minutes (58 CPU-minutes) in the Yosys coarse passes, with mocking on. It is
   now split: ``SYNTH_BLACKBOXES_pra_chol`` leaves its pivot, column, matrix,
   substitution, row and scalar blocks as black boxes, and each block is a
-  unit of its own. ``pra_chol_column``, ``pra_chol_rows`` without its lanes
-  and ``make synth UNIT=pra_chol`` with the six blocks as black boxes have
-  no result, so there is no total for ``pra_chol``.
+  unit of its own. ``pra_chol_column`` has no result, so there is no total
+  for ``pra_chol``.
 * ``pra_chol_subst`` as one flat run came to 469,692 generic gates after the
   change to three real products, and was stopped after 40 minutes, 34 of
   them in ABC, to leave the synthesis slot to the lane split. Its lanes now
   have a run of their own and the rest took 10 minutes.
 * ``pra_llr`` as one flat run was stopped after 61 minutes, still in ABC
   with 272,326 generic gates. The metric table and the scaling are now split
-  off (``SYNTH_BLACKBOXES_pra_llr``). Both parts and the rest
-  of the unit have results, and the unit totals 156,543 cells and 19,078
-  square micrometres.
+  off (``SYNTH_BLACKBOXES_pra_llr``). Both parts and the rest of the unit
+  have results, and the unit totals 156,543 cells and 19,078 square
+  micrometres.
 * ``pra_extend`` was not run again with its tables in place, so its area by
   submodule (PC block, dealer, PS blocks, PSK units, tables) is not
   available. Its last run took 37 minutes on a quieter machine.
@@ -713,9 +714,9 @@ took far longer than on an idle machine.
 * ``pra_whiten_mac`` came to 799,489 generic gates and was stopped after
   5 minutes, shortly after it entered ABC, because ABC had not finished the
   flat ``pra_chol_subst`` (469,692) or ``pra_precode_apply`` (741,395) in
-  half an hour. The operand register that starts its
-  products from flops therefore has no timing result yet. Its 32 lanes need
-  the same split as ``pra_chol_subst``.
+  half an hour. The operand register that starts its products from flops
+  therefore has no timing result yet. Its 32 lanes need the same split as
+  ``pra_chol_subst``.
 * ``pra_precode`` has no total. A run with mocking stopped on a Yosys
   assertion in ``memory_map`` and a run with every store as flops was killed
   by the operating system at 6.3 GB, both before the macro mapping. It is now
