@@ -485,9 +485,9 @@ Paths
   block's own run worse. Summing the terms of the key in two levels of adds
   gave -177.2 ps on the same input path (65,303 cells). ABC does not see
   the input delay and built the adds as a ripple of ``MAJx2`` cells. Note
-  that ABC gets no clock period either, because the flow looks for
-  ``clk_period`` in the constraints, which set ``clock_period``, so
-  ``clock_period.txt`` in the results folder is empty.
+  that ABC gets no clock period either. The flow reads it from a ``set
+  clk_period`` line or a numeric ``-period``, the constraints have neither,
+  and ``clock_period.txt`` in the results folder is empty.
   Registering the diagonal ahead of the weighing moved the adds behind a
   flop but put them in front of the comparison, and the path from
   ``diag_q`` to the combinational output ``pivot_o`` then failed by
