@@ -246,6 +246,13 @@ the macros.
      - 535.7
      - 12.1
      - ``make synth UNIT=pra_chol_pivot``
+   * - ``pra_chol_column``
+     - 238,964
+     - 29,669
+     - -381.8
+     - 269.6
+     - 21.6
+     - ``make synth UNIT=pra_chol_column``
    * - ``pra_chol``, without its six blocks
      - 82,946
      - 11,162
@@ -501,6 +508,18 @@ Paths
   seconds, against 823,801 generic gates and no result while the row lanes
   were still part of it.
 
+``pra_chol_column``:
+
+* Setup fails on input paths only (-228,540.6 ps in total). The worst
+  (-381.8 ps) runs from the step token ``subst_i`` through the operand
+  select of the scale lanes into their partial products
+  (``u_scale.part_q``). Inside ``pra_chol`` the tokens come from the
+  ``tok_q`` flops, so the 666 ps input budget is pessimistic here, but no
+  run times the path whole.
+* The worst register-to-register path (269.6 ps) runs from
+  ``u_scale.negate_q`` into ``u_scale.sum_q``. The run took 16 minutes
+  30 seconds.
+
 ``pra_chol_matrix``:
 
 * The worst setup path (62.4 ps) runs from the input ``swept_i`` through the
@@ -692,8 +711,9 @@ took far longer than on an idle machine.
   minutes (58 CPU-minutes) in the Yosys coarse passes, with mocking on. It is
   now split: ``SYNTH_BLACKBOXES_pra_chol`` leaves its pivot, column, matrix,
   substitution, row and scalar blocks as black boxes, and each block is a
-  unit of its own. ``pra_chol_column`` has no result, so there is no total
-  for ``pra_chol``.
+  unit of its own. Every block now has a result, and ``pra_chol`` totals
+  1,269,952 cells and 156,746 square micrometres with the earlier pivot
+  and scalar runs.
 * ``pra_chol_subst`` as one flat run came to 469,692 generic gates after the
   change to three real products, and was stopped after 40 minutes, 34 of
   them in ABC, to leave the synthesis slot to the lane split. Its lanes now

@@ -173,6 +173,7 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 | `pra_chol_subst_lane` | 36,763 | +143.7 ps (+727.8 ps) | +32.8 ps |
 | `pra_chol_rows_lane` (8 per `pra_chol_rows`) | 50,052 | -4.4 ps at an output (+673.2 ps) | +12.1 ps |
 | `pra_chol`, without its six blocks | 82,946 | +580.4 ps | +24.9 ps |
+| `pra_chol_column` | 238,964 | -381.8 ps at an input (+269.6 ps) | +21.6 ps |
 | `pra_llr`, without table and scaling | 42,764 | +279.4 ps | +21.0 ps |
 | `pra_llr_table` | 66,430 | +576.8 ps (+756.5 ps) | +10.0 ps |
 | `pra_llr_scale` | 47,349 | -253.3 ps at an input (+485.5 ps) | +10.0 ps |
@@ -206,16 +207,17 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- Synthesis is incomplete. `pra_extend`, `pra_chol_column`, `pra_gram`,
-  `pra_whiten_mac`, `pra_precode_form`, `pra_dma` with its macros and the
-  reduced top have no result with the current flow, so there is no engine,
-  factorization, whitening, precoder or top total. `pra_whiten_mac`
+- Synthesis is incomplete. `pra_extend`, `pra_gram`, `pra_whiten_mac`,
+  `pra_precode_form`, `pra_dma` with its macros and the reduced top have no
+  result with the current flow, so there is no engine, whitening, precoder
+  or top total. `pra_chol` totals 1,269,952 cells over its blocks. `pra_whiten_mac`
   (799,489 generic gates) and `pra_gram` (390,241) were stopped in ABC and
   need their lanes split like `pra_chol_subst` and `pra_precode_apply`.
   `pra_whiten` (-546.8 ps) and `pra_precode` (-5,522.8 ps) fail setup where
   single cells drive the address pins of 18 and about 90 macros, before any
-  buffering. `pra_chol_pivot`, `pra_chol_subst`, `pra_chol_rows_lane` and
-  `pra_llr_scale` fail setup only on port paths of their block runs. The
+  buffering. `pra_chol_pivot`, `pra_chol_column`, `pra_chol_subst`,
+  `pra_chol_rows_lane` and `pra_llr_scale` fail setup only on port paths of
+  their block runs. The
   PC block alone
   (`make synth UNIT=pra_pc`, mocked tables) fails setup by 176.8 ps on the
   input path through `advance` into the CORDIC, and its register-to-register
