@@ -394,6 +394,11 @@ The factorization, LLR and whitening blocks above have the same RTL now as
 in their runs. The ``pra_chol_pivot`` and ``pra_chol_scalars`` rows come
 from earlier runs, and ``pra_pkg`` has changed since.
 
+With each block counted once per instance, ``pra_chol`` comes to 1,269,952
+cells and 156,746 square micrometres (the row lanes are 400,416 cells of
+it and the substitution with its lanes 387,878), and ``pra_llr`` comes to
+156,543 cells and 19,078 square micrometres.
+
 The area of ``pra_asort`` splits into 2,377.5 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
 ``fakeregfile_32x46`` (3,956 of its area).
