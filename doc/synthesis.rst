@@ -749,3 +749,6 @@ took far longer than on an idle machine.
   ``pra_precode_apply`` as one flat run came to 741,395 generic gates and
   was stopped after 28 minutes, 23 of them in ABC. With its lanes split off
   it has a result, and so has the rest of ``pra_precode``.
+  ``pra_precode_form`` came to 1,102,770 generic gates and was stopped after
+  7 minutes, as it entered ABC. It needs its products split into lanes as
+  well, so there is no total for ``pra_precode``.

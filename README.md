@@ -210,14 +210,14 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - Synthesis is incomplete. `pra_extend`, `pra_gram`, `pra_whiten_mac`,
   `pra_precode_form`, `pra_dma` with its macros and the reduced top have no
   result with the current flow, so there is no engine, whitening, precoder
-  or top total. `pra_chol` totals 1,269,952 cells over its blocks. `pra_whiten_mac`
-  (799,489 generic gates) and `pra_gram` (390,241) were stopped in ABC and
-  need their lanes split like `pra_chol_subst` and `pra_precode_apply`.
-  `pra_whiten` (-546.8 ps) and `pra_precode` (-5,522.8 ps) fail setup where
-  single cells drive the address pins of 18 and about 90 macros, before any
-  buffering. `pra_chol_pivot`, `pra_chol_column`, `pra_chol_subst`,
-  `pra_chol_rows_lane` and `pra_llr_scale` fail setup only on port paths of
-  their block runs. The
+  or top total. `pra_chol` totals 1,269,952 cells over its blocks.
+  `pra_precode_form` (1,102,770 generic gates), `pra_whiten_mac` (799,489)
+  and `pra_gram` (390,241) were stopped in ABC and need their products split
+  into lanes like `pra_chol_subst` and `pra_precode_apply`. `pra_whiten`
+  (-546.8 ps) and `pra_precode` (-5,522.8 ps) fail setup where single cells
+  drive the address pins of 18 and about 90 macros, before any buffering.
+  `pra_chol_pivot`, `pra_chol_column`, `pra_chol_subst`, `pra_chol_rows_lane`
+  and `pra_llr_scale` fail setup only on port paths of their block runs. The
   PC block alone
   (`make synth UNIT=pra_pc`, mocked tables) fails setup by 176.8 ps on the
   input path through `advance` into the CORDIC, and its register-to-register
