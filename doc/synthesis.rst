@@ -72,19 +72,19 @@ fakeram macros drive X on an idle cycle.
      - 23
    * - channel buffer
      - ``pra_whiten``
-     - 32 x 1024
-     - ``fakeregfile_32x46``
-     - 23
+     - 48 x 1024
+     - ``fakeregfile_64x64``
+     - 16
    * - sample buffer
      - ``pra_whiten``
-     - 64 x 1024
-     - ``fakeregfile_64x64``
+     - 96 x 1024
+     - ``fakeregfile_128x64``
      - 16
    * - A buffer
      - ``pra_whiten``
-     - 32 x 1152
-     - ``fakeregfile_32x46``
-     - 26
+     - 48 x 1152
+     - ``fakeregfile_64x64``
+     - 18
    * - context rows
      - ``pra_ctx_store``
      - 32 x 386
@@ -170,8 +170,14 @@ size for every black box.
      - ``num_engines``, 1
    * - ``pra_chol``
      - ``pra_chol_pivot``, ``pra_chol_column``, ``pra_chol_matrix``,
-       ``pra_chol_subst``, ``pra_chol_scalars``
+       ``pra_chol_subst``, ``pra_chol_rows``, ``pra_chol_scalars``
      - 1 each
+   * - ``pra_chol_rows``
+     - ``pra_chol_rows_lane``
+     - 8
+   * - ``pra_chol_subst``
+     - ``pra_chol_subst_lane``
+     - 7
    * - ``pra_llr``
      - ``pra_llr_table``, ``pra_llr_scale``
      - 1 each
@@ -181,6 +187,9 @@ size for every black box.
    * - ``pra_precode``
      - ``pra_precode_form``, ``pra_precode_apply``
      - 1 each
+   * - ``pra_precode_apply``
+     - ``pra_precode_lane``
+     - 64
 
 ``pra_extend`` and ``pra_asort`` keep their hierarchy above the platform's
 ``SYNTH_MINIMUM_KEEP_SIZE``, so their ``synth_stat.txt`` gives the area by
@@ -251,6 +260,55 @@ the macros.
      - 535.7
      - 12.1
      - ``make synth UNIT=pra_chol_pivot``
+   * - ``pra_chol_column``
+     - 238,964
+     - 29,669
+     - -381.8
+     - 269.6
+     - 21.6
+     - ``make synth UNIT=pra_chol_column``
+   * - ``pra_chol``, without its six blocks
+     - 82,946
+     - 11,162
+     - 580.4
+     - 580.4
+     - 24.9
+     - ``make synth UNIT=pra_chol``
+   * - ``pra_chol_matrix``
+     - 73,015
+     - 8,792
+     - 62.4
+     - 611.5
+     - 10.0
+     - ``make synth UNIT=pra_chol_matrix``
+   * - ``pra_chol_subst``, without its lanes
+     - 130,537
+     - 16,056
+     - -228.1
+     - 370.0
+     - 10.0
+     - ``make synth UNIT=pra_chol_subst``
+   * - ``pra_chol_subst_lane``, one lane
+     - 36,763
+     - 4,513
+     - 143.7
+     - 727.8
+     - 32.8
+     - ``make synth UNIT=pra_chol_subst_lane``
+   * - ``pra_chol_rows_lane``, one lane
+     - 50,052
+     - 6,140
+     - -4.4
+     - 673.2
+     - 12.1
+     - ``make synth UNIT=pra_chol_rows_lane``
+   * - ``pra_chol_rows``, without its lanes
+     - 17
+     - 2
+     - 1,452.3
+     - 2,081.3
+     - 10.0
+     - ``make synth UNIT=pra_chol_rows``
    * - ``pra_chol_scalars``
      - 21,543
      - 2,641
@@ -265,6 +323,55 @@ the macros.
      - 1,009.2
      - -11.8
      - ``make synth UNIT=pra_ctx_store``
+   * - ``pra_whiten``, without its context store and multipliers
+     - 19,967
+     - 14,405
+     - -546.8
+     - -546.8
+     - -30.0
+     - ``make synth UNIT=pra_whiten``
+   * - ``pra_precode_lane``, one lane
+     - 9,048
+     - 1,102
+     - 183.0
+     - 793.8
+     - 43.6
+     - ``make synth UNIT=pra_precode_lane``
+   * - ``pra_precode_apply``, without its lanes
+     - 52,708
+     - 7,752
+     - 790.2
+     - 1,732.7
+     - 12.1
+     - ``make synth UNIT=pra_precode_apply``
+   * - ``pra_precode``, without its former and apply
+     - 1,836
+     - 16,462
+     - -5,522.8
+     - -5,522.8
+     - -30.0
+     - ``make synth UNIT=pra_precode``
+   * - ``pra_llr``, without its table and scaling
+     - 42,764
+     - 5,130
+     - 279.4
+     - 279.4
+     - 21.0
+     - ``make synth UNIT=pra_llr``
+   * - ``pra_llr_table``
+     - 66,430
+     - 8,224
+     - 576.8
+     - 756.5
+     - 10.0
+     - ``make synth UNIT=pra_llr_table``
+   * - ``pra_llr_scale``
+     - 47,349
+     - 5,724
+     - -253.3
+     - 485.5
+     - 10.0
+     - ``make synth UNIT=pra_llr_scale``
    * - ``pra_ingress``
      - 22,800
      - 3,568
@@ -295,8 +402,16 @@ the macros.
      - ``make synth UNIT=pra_dma``
 
 Every run above passes the removal check at the reset pins at the fast
-corner (6.2 ps for ``pra_asort``, ``pra_engine`` and ``pra_dma``, 15.1 ps
-for the others).
+corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma`` and
+``pra_llr``, 15.1 ps for the others). The two lane blocks have no reset.
+The factorization, LLR and whitening blocks above have the same RTL now as
+in their runs. The ``pra_chol_pivot`` and ``pra_chol_scalars`` rows come
+from earlier runs, and ``pra_pkg`` has changed since.
+
+With each block counted once per instance, ``pra_chol`` comes to 1,269,952
+cells and 156,746 square micrometres (the row lanes are 400,416 cells of
+it and the substitution with its lanes 387,878), and ``pra_llr`` comes to
+156,543 cells and 19,078 square micrometres.
 
 The area of ``pra_asort`` splits into 1,650.1 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
@@ -447,6 +562,157 @@ Paths
   choice (key comparison, selection and the multiplexers into the Newton
   steps) among them. The worst is inside the Newton steps, from
   ``newton_square_q`` to ``u_newton.b0_q``.
+* We tried two changes to the key and took both back, because each made the
+  block's own run worse. Summing the terms of the key in two levels of adds
+  gave -177.2 ps on the same input path (65,303 cells). ABC does not see
+  the input delay and built the adds as a ripple of ``MAJx2`` cells. Note
+  that ABC gets no clock period either. The flow reads it from a ``set
+  clk_period`` line or a numeric ``-period``, the constraints have neither,
+  and ``clock_period.txt`` in the results folder is empty.
+  Registering the diagonal ahead of the weighing moved the adds behind a
+  flop but put them in front of the comparison, and the path from
+  ``diag_q`` to the combinational output ``pivot_o`` then failed by
+  370.7 ps against the output budget (75,302 cells, 154.8 ps register to
+  register). The row above is the earlier run of the unchanged RTL.
+
+``pra_chol``, without its six blocks:
+
+* The worst setup path (580.4 ps) is register to register, from ``pivot_q``
+  into ``mdep_q``, the copy of M by depth. The run took 3 minutes 11
+  seconds, against 823,801 generic gates and no result while the row lanes
+  were still part of it.
+
+``pra_chol_column``:
+
+* Setup fails on input paths only (-228,540.6 ps in total). The worst
+  (-381.8 ps) runs from the step token ``subst_i`` through the operand
+  select of the scale lanes into their partial products
+  (``u_scale.part_q``). Inside ``pra_chol`` the tokens come from the
+  ``tok_q`` flops, so the 666 ps input budget is pessimistic here, but no
+  run times the path whole.
+* The worst register-to-register path (269.6 ps) runs from
+  ``u_scale.negate_q`` into ``u_scale.sum_q``. The run took 16 minutes
+  30 seconds.
+
+``pra_chol_matrix``:
+
+* The worst setup path (62.4 ps) runs from the input ``swept_i`` through the
+  conjugate (a negation with saturation, mapped as a chain of ``OR5x1``
+  cells) into ``x_q``. Inside ``pra_chol`` the input comes from the
+  ``swept_q`` flops.
+* The worst register-to-register path (611.5 ps) is the negation of an entry
+  of the first copy, from ``x_q`` back into the same entry.
+
+``pra_chol_subst``:
+
+* With its seven lanes the substitution block comes to 387,878 cells and
+  47,649 square micrometres.
+* Setup fails on input paths only. The worst (-228.1 ps) runs from
+  ``qam_i`` through the layer permutation and the choice of the scale
+  constant into the partial products of the conversion to L
+  (``conv_part_q``). The row address ``conv_row_i`` into the same partials
+  gives -226.7 ps, and the term operands ``mlay_i`` into ``m_sum_q`` give
+  -179.8 ps. Inside ``pra_chol`` these inputs come from flops (``job_q``,
+  ``perm_q``, the step tokens and the registered ``mlay_o`` of
+  ``pra_chol_column``), some of them through the step token logic. The
+  666 ps input budget is therefore pessimistic here, but no run times these
+  paths whole.
+* The worst register-to-register path (370.0 ps) runs from ``term_q``
+  through the read of the L' rows into ``l_sum_q``.
+
+``pra_chol_subst_lane``:
+
+* The worst setup path (143.7 ps) runs from the input ``m_i`` through a
+  partial product into ``part_q``. Inside ``pra_chol_subst`` the input comes
+  from the ``m_q`` flops.
+* The worst register-to-register path (727.8 ps) runs from ``acc_q`` through
+  the rounding and saturation into ``v_o``.
+* The lane has no reset, so no recovery or removal check applies.
+
+``pra_chol_rows_lane``:
+
+* The only failing path (-4.4 ps) runs from ``product_q`` through the
+  subtraction, the shift and the saturation to the combinational output
+  ``x_o``, against the 666 ps output budget. Inside ``pra_chol`` the output
+  goes through the write multiplexers of ``pra_chol_matrix`` into ``x_q``,
+  and no run times that path whole.
+* The worst register-to-register path (673.2 ps) runs from ``rr_q`` through
+  the five-term sum into ``product_q``.
+* Combining the three products into one subtrahend per part in the product
+  stage took a subtraction off the output path but gave -24.2 ps in the
+  block's own run (52,936 cells), so the change was taken back.
+
+``pra_whiten``, without its context store and multipliers:
+
+* Setup fails register to register by up to 546.8 ps, with -829,142.5 ps
+  in total. The worst path runs from ``whiten_bank_q`` through the read
+  address ``a_raddr``, which drives the address pins of the 18 A buffer
+  macros, into the output buffer ``out_q``. Two of its nets are driven by
+  single ``INVx1`` and ``INVx2`` cells with 35 and 37 loads and take
+  1,116.6 ps and 564.1 ps, so most of the failure is the missing buffer
+  tree of the unplaced netlist. The flow's ``repair_design`` after
+  floorplanning would buffer these nets, but no run has done it.
+* Hold fails by 30.0 ps where the input ``beat_i`` drives the write data of
+  the channel buffer macros (see below).
+* The run took 25 seconds. The macros (16 ``fakeregfile_128x64`` for the
+  samples, 34 ``fakeregfile_64x64`` for the channel and A buffers) take
+  about 12,200 of the area.
+
+``pra_precode``, without its former and apply:
+
+* The unit is mostly macros (142 ``fakeregfile_32x46`` and 20
+  ``fakeregfile_64x64`` for the channel, symbol, factor and weight stores)
+  and 1,836 cells of logic. Setup fails register to register by up to
+  5,522.8 ps (-1,074,223.9 ps in total). The worst path runs from
+  ``form_ptr_q`` to ``form_bank_q`` through two ``INVx1`` cells that each
+  drive the address pins of about 90 macros and take 2,897.5 ps and
+  2,901.7 ps. As in ``pra_whiten``, this is the missing buffer tree of the
+  unplaced netlist, and no run has buffered it.
+* Hold fails by 30.0 ps where the input ``beat_i`` drives the write data of
+  the channel store macros.
+
+``pra_precode_apply``, without its lanes:
+
+* The worst setup path (790.2 ps) runs from the input ``dl_rsp_i`` (TREADY)
+  to the output ``re_done_o``. The worst register-to-register path
+  (1,732.7 ps) runs from ``write_ptr_q`` into the output queue.
+* With its 64 lanes the apply comes to 631,780 cells and 78,302 square
+  micrometres. The run took 1 minute 26 seconds.
+
+``pra_precode_lane``:
+
+* The worst setup path (183.0 ps) runs from the input ``w_i`` through a
+  product into ``prod_q``. Inside ``pra_precode_apply`` the weights come
+  from the ``w_q`` flops. The worst register-to-register path (793.8 ps)
+  runs from ``prod_q`` into the accumulator.
+* The 64 lanes of the apply come to 579,072 cells and 70,550 square
+  micrometres. The run took 37 seconds.
+
+``pra_llr``, without its table and scaling:
+
+* The worst setup path (279.4 ps) is register to register, from the survivor
+  read ``r_path_q`` through the bit labels and the bias product of the first
+  leaf stage into ``b1_product_q``. The run took 2 minutes 33 seconds.
+
+``pra_llr_scale``:
+
+* Setup fails on input paths only. The worst (-253.3 ps) runs from the
+  input ``scale_i``, chosen by ``diff_set_i``, through the low partial
+  product of the noise scaling into ``m1_low_q``. Inside ``pra_llr`` both
+  inputs come from flops (``set_scale_q`` and the registered outputs of
+  ``pra_llr_table``), so the 666 ps input budget is pessimistic there, but
+  no run times the path whole.
+* The worst register-to-register path (485.5 ps) runs from ``m2_set_q``
+  into the rounded value ``m3_rounded_q``.
+
+``pra_llr_table``:
+
+* The worst setup path (576.8 ps) runs from the input ``radius_i`` to
+  ``t_clamp_q``. The worst register-to-register path (756.5 ps) runs from
+  ``d_valid_q`` through the depth select of the table read into the first
+  level of the fill tree (``m1_entry_q``).
+* The metric table is 4,864 flops (2 x 64 entries of 38 bits) and no memory
+  cell. The run took 5 minutes 40 seconds in Yosys and ABC.
 
 Hold at the macro pins
 ----------------------
@@ -496,8 +762,14 @@ RTL changes for timing
   and a 32 x 16 product would not fit one cycle at the slow corner. This
   adds one cycle to the whitening latency and none to its rate.
   ``make unit-pra_whiten`` and ``make unit-pra_group`` pass.
-* ``pra_chol`` is unchanged, so its latency stays at 147 cycles for four
-  layers, within the 150-cycle budget.
+* The product lanes of ``pra_chol_rows`` and ``pra_chol_subst`` are modules
+  of their own (``pra_chol_rows_lane``, ``pra_chol_subst_lane``), so that a
+  lane is synthesized once and counted once per instance. The logic is
+  unchanged, and the latency of ``pra_chol`` stays at 147 cycles for four
+  layers, within the 150-cycle budget. ``make unit-pra_chol`` passes.
+* The 64 MAC lanes of ``pra_precode_apply`` are a module of their own
+  (``pra_precode_lane``) for the same reason. ``make unit-pra_precode``
+  passes.
 * ``pra_pc`` keeps the table ready bit of the survivor in S0 in a flop of its
   own (``s0_ready_q``). It was selected by ``vid_q[0]``, which also selects
   the S1 tables, and the synthesized buffer chain of that net put about
@@ -679,22 +951,19 @@ took far longer than on an idle machine.
 * ``pra_chol`` as one flat run did not finish. It was stopped after 76
   minutes (58 CPU-minutes) in the Yosys coarse passes, with mocking on. It is
   now split: ``SYNTH_BLACKBOXES_pra_chol`` leaves its pivot, column, matrix,
-  substitution and scalar blocks as black boxes, and each block is a unit of
-  its own. ``pra_chol_pivot`` and ``pra_chol_scalars`` have been run. ``pra_chol_subst`` alone came
-  to 598,393 generic gates (its 48 x 33-bit products are split into 17-bit
-  partial products) and was stopped in ABC to leave the machine to the
-  smaller runs. ``make synth UNIT=pra_chol`` with the five blocks as black
-  boxes still came to 823,801 generic gates (``pra_chol_rows``,
-  ``pra_chol_pack`` and the top level of ``pra_chol``) and was
-  stopped in ABC as well. ``pra_chol_matrix`` was stopped after 10 minutes
-  in the Yosys coarse passes. The size of the factorization, not the flow, is
-  what makes it slow, and it needs fewer or narrower products.
+  substitution, row and scalar blocks as black boxes, and each block is a
+  unit of its own. Every block now has a result, and ``pra_chol`` totals
+  1,269,952 cells and 156,746 square micrometres with the earlier pivot
+  and scalar runs.
+* ``pra_chol_subst`` as one flat run came to 469,692 generic gates after the
+  change to three real products, and was stopped after 40 minutes, 34 of
+  them in ABC, to leave the synthesis slot to the lane split. Its lanes now
+  have a run of their own and the rest took 10 minutes.
 * ``pra_llr`` as one flat run was stopped after 61 minutes, still in ABC
-  with 272,326 generic gates. The metric table is flops now and no longer
-  inferred as a memory, but the gate count did not change, so the memory was
-  not what made the run slow. The metric table and the scaling are now split
-  off (``SYNTH_BLACKBOXES_pra_llr``), and neither part has been run.
-* ``pra_gram`` and ``pra_whiten`` were not run.
+  with 272,326 generic gates. The metric table and the scaling are now split
+  off (``SYNTH_BLACKBOXES_pra_llr``). Both parts and the rest of the unit
+  have results, and the unit totals 156,543 cells and 19,078 square
+  micrometres.
 * The reduced top (``make synth UNIT=pra_inline CONFIG=reduced``) was
   stopped after 3 minutes of Yosys, in the coarse passes, at 5.6 GB and
   rising. The machine had 3 GB left at that time and the ``pra_extend`` run
@@ -704,9 +973,22 @@ took far longer than on an idle machine.
   flat at full size. It needs the same black boxes as the full units, with
   runs of those blocks at the reduced configuration.
 * ``pra_pc`` was not run on its own again (see "PC block").
-* ``pra_whiten`` has not been synthesized, so the operand register below
-  has no timing result yet.
-* ``pra_precode`` has no result. A run with mocking stopped on a Yosys
+* ``pra_gram`` came to 390,241 generic gates and was stopped after 16
+  minutes, 14 of them in ABC, to leave the slot to the precoder lanes. Its
+  32 complex MACs need the same split as ``pra_chol_subst``.
+* ``pra_whiten_mac`` came to 799,489 generic gates and was stopped after
+  5 minutes, shortly after it entered ABC, because ABC had not finished the
+  flat ``pra_chol_subst`` (469,692) or ``pra_precode_apply`` (741,395) in
+  half an hour. The operand register that starts its products from flops
+  therefore has no timing result yet. Its 32 lanes need the same split as
+  ``pra_chol_subst``.
+* ``pra_precode`` has no total. A run with mocking stopped on a Yosys
   assertion in ``memory_map`` and a run with every store as flops was killed
-  by the operating system at 6.3 GB, both before the macro mapping. It has
-  not been run with the macros.
+  by the operating system at 6.3 GB, both before the macro mapping. It is now
+  split into ``pra_precode_form``, ``pra_precode_apply`` and the rest.
+  ``pra_precode_apply`` as one flat run came to 741,395 generic gates and
+  was stopped after 28 minutes, 23 of them in ABC. With its lanes split off
+  it has a result, and so has the rest of ``pra_precode``.
+  ``pra_precode_form`` came to 1,102,770 generic gates and was stopped after
+  7 minutes, as it entered ABC. It needs its products split into lanes as
+  well, so there is no total for ``pra_precode``.

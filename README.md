@@ -191,6 +191,19 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 | `pra_extend` | 361,813 | +204.3 ps (+204.3 ps) | +22.9 ps |
 | `pra_chol_pivot` | 65,173 | -34.2 ps at an input (+535.7 ps) | +12.1 ps |
 | `pra_chol_scalars` | 21,543 | +290.8 ps (+827.3 ps) | +10.0 ps |
+| `pra_chol_matrix` | 73,015 | +62.4 ps (+611.5 ps) | +10.0 ps |
+| `pra_chol_subst`, without its 7 lanes | 130,537 | -228.1 ps at an input (+370.0 ps) | +10.0 ps |
+| `pra_chol_subst_lane` | 36,763 | +143.7 ps (+727.8 ps) | +32.8 ps |
+| `pra_chol_rows_lane` (8 per `pra_chol_rows`) | 50,052 | -4.4 ps at an output (+673.2 ps) | +12.1 ps |
+| `pra_chol`, without its six blocks | 82,946 | +580.4 ps | +24.9 ps |
+| `pra_chol_column` | 238,964 | -381.8 ps at an input (+269.6 ps) | +21.6 ps |
+| `pra_llr`, without table and scaling | 42,764 | +279.4 ps | +21.0 ps |
+| `pra_llr_table` | 66,430 | +576.8 ps (+756.5 ps) | +10.0 ps |
+| `pra_llr_scale` | 47,349 | -253.3 ps at an input (+485.5 ps) | +10.0 ps |
+| `pra_whiten`, without context store and multipliers | 19,967 (50 macros) | -546.8 ps | -30.0 ps at the macros |
+| `pra_precode`, without former and apply | 1,836 (162 macros) | -5,522.8 ps | -30.0 ps at the macros |
+| `pra_precode_apply`, without its 64 lanes | 52,708 | +790.2 ps (+1,732.7 ps) | +12.1 ps |
+| `pra_precode_lane` | 9,048 | +183.0 ps (+793.8 ps) | +43.6 ps |
 | `pra_ctx_store` | 14,144 (9 macros) | +185.6 ps (+1,009.2 ps) | -11.8 ps at the macros |
 | `pra_ingress` | 22,800 | +193.1 ps (+1,331.1 ps) | +15.7 ps |
 | `pra_rob` | 29,083 (48 macros) | +185.9 ps (+527.6 ps) | -30.0 ps at the macros |
@@ -228,17 +241,24 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- Synthesis is incomplete. `pra_llr`, `pra_chol` (whole, and
-  its substitution and matrix blocks), `pra_gram`, `pra_whiten`,
-  `pra_precode`, `pra_dma` with its macros and the reduced top have no
-  result with the current flow, so there is no top total, and the engine
-  total (277,096 square micrometres, the sum of the `pra_engine`,
-  `pra_extend` and `pra_asort` runs) leaves out `pra_llr`.
-  `pra_chol_subst` alone is about 600,000 generic gates and `pra_llr` did
-  not finish ABC in an hour, so both need smaller logic. The reduced top
-  was stopped in Yosys at 5.6 GB and rising. Only the engines and the
-  factorization are black boxes in it, so it needs more of them. `pra_dma` had +715.4 ps with its
-  read buffer mocked.
+- Synthesis is incomplete. `pra_gram`, `pra_whiten_mac`,
+  `pra_precode_form`, `pra_dma` with its macros and the reduced top have no
+  result with the current flow, so there is no whitening, precoder or top
+  total. `pra_precode_form` (1,102,770 generic gates), `pra_whiten_mac`
+  (799,489) and `pra_gram` (390,241) were stopped in ABC and need their
+  products split into lanes like `pra_chol_subst` and `pra_precode_apply`.
+  The reduced top was stopped in Yosys at 5.6 GB and rising, because only
+  the engines and the factorization are black boxes in it. `pra_chol`
+  totals 1,269,952 cells over its blocks, `pra_llr` 156,543, and an engine
+  without its LLR unit 277,096 square micrometres (`doc/synthesis.rst`).
+- Setup fails in `pra_whiten` (-546.8 ps) and `pra_precode` (-5,522.8 ps)
+  where single cells drive the address pins of 18 and about 90 macros,
+  before any buffering. `pra_chol_pivot`, `pra_chol_column`,
+  `pra_chol_subst`, `pra_chol_rows_lane` and `pra_llr_scale` fail setup
+  only on port paths of their block runs, whose other end is a flop of the
+  parent that no run times whole. ABC gets no clock period from our
+  constraints, which may explain part of it. `pra_dma` had +715.4 ps with
+  its read buffer mocked.
 - Hold fails by up to 30 ps at fakeregfile macro inputs before placement.
   The flow's hold repair after clock tree synthesis was not run.
 - Area: the aim of halving `pra_extend` and `pra_asort` is not met. With
