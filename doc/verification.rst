@@ -1395,88 +1395,93 @@ run                emptied         CPU      peak memory  wall
 CI runs
 ~~~~~~~
 
-We timed ``.ci/run`` on a clean clone with ``CI=true``, an empty ``HOME``
-and no standard input. Other builds, syntheses and elaborations shared
-the machine during all three runs, at a load average of 13 to 35 in the
-first, 5 to 25 in the second and 5 to 23 in the third, so the
-times below are longer than on a machine of its own. Each figure is the wall
-time of one check from ``build-times.log``, and the checks overlap as
-described above.
+We timed ``.ci/run`` on clean clones with ``CI=true``, an empty ``HOME``
+and no standard input. The first three runs were on an earlier tree, before
+the engine fixes and the block splits of the synthesis work were merged.
+The last run is on the tree as it stands. Other builds and syntheses shared
+the machine during every run (load average 13 to 35 in the first, 5 to 25
+in the second and third, below 8 in the last), so the times are longer
+than on a machine of its own. Each figure is the wall time of one check
+from ``build-times.log``, and the checks overlap as described above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 36 16 16 16 16
 
    * - Check
      - First run
      - Second run
      - Third run
+     - Last run
    * - ``make lint``
      - 10.3 min
      - 5.0 min
      - 3.9 min
+     - 2.0 min
    * - ``make elab VARIANT=inline``
      - 20.3 min
      - 7.6 min
      - 5.3 min
+     - 4.0 min
    * - ``make elab VARIANT=lookaside``, after the inline one
      - 5.3 min
      - 2.8 min
      - 2.4 min
+     - 2.0 min
    * - ``make formal``
      - 4.4 min
      - 2.2 min
      - 1.5 min
+     - 0.7 min
    * - ``make test-build``
      - 10.0 min
      - 4.9 min
      - 3.6 min
+     - 2.1 min
    * - ``make test VARIANT=inline SEED=3``
      - 8.7 min
      - 2.1 min
      - 1.1 min
+     - 1.6 min
    * - ``make test VARIANT=lookaside SEED=3``
      - 0.9 min
+     - 0.4 min
      - 0.4 min
      - 0.4 min
    * - ``make mutants``
      - 11.2 min, failed
      - 9.6 min
      - 6.8 min
+     - 6.2 min
    * - ``make coverage``
      - 15.1 min
      - 11.6 min
      - 8.4 min
+     - 7.7 min
    * - ``.ci/run`` in all
      - 25.7 min, failed
      - 16.5 min, passed
      - 12.0 min, passed
+     - 9.8 min, passed
 
 The first run failed in ``make mutants`` alone. M08 and M27 had lost their
 lines when the whitening unit got three group banks and the stage sequencer
 was rewritten, and a row whose line is gone fails the target. Both rows
 were replaced by new draws (M38 and M37), which their unit tests kill
-(``dv/mutants/run.sh "M37 M38"``). Every other check passed: 69 and 43
-tests passed with ``top-engine_reset_mid`` as the one known failure, the six
-proofs passed, 27 mutants were killed, and the coverage figures were those
-of the table above.
+(``dv/mutants/run.sh "M37 M38"``). The second and third runs passed, with
+``top-engine_reset_mid`` as the one known failure of that tree.
 
-The second and the third run passed every check. 69 and 43 tests passed
-with ``top-engine_reset_mid`` as the one known failure, the elaboration and
-the six proofs passed, 29 mutants were killed with 2 waived and 3 open, and
-coverage was again 98.7 % of lines, 97.7 % of branches and 66 of 66 cover
-points. The third run took 12.0 minutes, inside the half-hour aim for all
-six checks. Of the first three checks, the two elaborations in a row took
-7.8 minutes, the build and the two test lists 5.1 minutes and lint 3.9
-minutes, inside the ten-minute aim. In the second run, at a higher load, the
-elaborations took 10.3 minutes and the whole run 16.5 minutes.
+The last run passed every check in 9.8 minutes: 72 inline and 43 lookaside
+tests passed with no known failure, both elaborations and the six proofs
+passed, 29 mutants were killed with 2 waived and 3 open, and coverage was
+98.7 % of lines (2,604 of 2,639), 97.7 % of branches (1,891 of 1,936) and
+66 of 66 cover points. The mutants and the coverage build, which run at a
+lower priority, were the last to finish.
 
-Without the proofs, which were not timed alone, the checks add up to about
-85 CPU minutes (the measurements above, and about 28 CPU minutes for the
-mutants from an earlier run), so an 8-core machine of its own cannot finish
-in less than about 11 minutes. The mutants and the coverage build,
-which run at a lower priority, were the last to finish in both passing
-runs.
+Without the proofs, the checks add up to about 85 CPU minutes (the
+measurements above, and about 28 CPU minutes for the mutants from an
+earlier run), so an 8-core machine of its own cannot finish in much less
+than 10 minutes.
 
 Coverage
 --------
@@ -1642,32 +1647,33 @@ a run. The report prints every point with its hits.
 Results
 ~~~~~~~
 
-``make coverage JOBS=3`` (seed 3) gave these figures against the targets:
+``make coverage`` (seed 3), as run by the last CI run of the CI time
+section, gave these figures against the targets:
 
 =================  ======  ================  ======
 figure             target  measured          result
 =================  ======  ================  ======
-lines              90 %    98.7 % (2,605 of  met
-                           2,640)
-branches           90 %    97.7 % (1,874 of  met
-                           1,918)
+lines              90 %    98.7 % (2,604 of  met
+                           2,639)
+branches           90 %    97.7 % (1,891 of  met
+                           1,936)
 cover points       all     66 of 66          met
 =================  ======  ================  ======
 
-The run took 15.9 minutes of wall time and 24.8 CPU minutes on the shared
-8-core machine. ``top-engine_reset_mid``, a known failure, failed and was
-reported as such. Its data file was still written at the failure and is
-counted with the others. The files below 90 % in either figure are all in
-the factorization:
+The same figures came from ``make coverage JOBS=3`` alone on an earlier
+tree, in 15.9 minutes of wall time and 24.8 CPU minutes on the shared
+machine. The files below 90 % in either figure are all in the
+factorization:
 
-========================  ==========  ==========
-file                      lines       branches
-========================  ==========  ==========
-``pra_chol_pivot.sv``     89.7 %      77.8 %
-``pra_chol_subst.sv``     93.0 %      80.8 %
-``pra_chol_rows.sv``      100.0 %     83.3 %
-``pra_chol_scalars.sv``   92.7 %      85.7 %
-========================  ==========  ==========
+==========================  ==========  ==========
+file                        lines       branches
+==========================  ==========  ==========
+``pra_chol_pivot.sv``       89.7 %      77.8 %
+``pra_chol_rows_lane.sv``   100.0 %     75.0 %
+``pra_chol_scalars.sv``     92.7 %      85.7 %
+``pra_chol_subst.sv``       91.9 %      81.6 %
+``pra_chol_subst_lane.sv``  94.6 %      75.0 %
+==========================  ==========  ==========
 
 Coverage runs in CI beside the mutants and the test lists. It builds and
 runs every test a second time, and we kept it apart from ``make test`` so
