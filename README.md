@@ -237,7 +237,9 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   there the run's cycle limit is what stops a hang.
 - The per-vector latency bound B(v) is checked in every top-level run, but
   under full load it reaches about 20,000 cycles, so a starve of a few
-  thousand cycles is caught only at light load. The ROB's own late flag
+  thousand cycles is caught only at light load (a deliberate test bug that
+  holds one token 5,000 cycles fails it at light load, see
+  `doc/verification.rst`). The ROB's own late flag
   (about 3.7 million cycles) still catches only a hang. The case of review
   finding ER-01 was met in `top-overtake_five_layers` but no vector broke
   even the narrower bound, so the runs do not show that fault.
