@@ -238,20 +238,23 @@ module pra_gram #(
     end
   end
 
-  // PRODUCTS
+  // PRODUCT LANES
   // conj(h_row) h_col per lane: re = rr + ii, im = ri - ir
   logic signed [ProdW-1:0] prod_rr_q[Lanes];
   logic signed [ProdW-1:0] prod_ii_q[Lanes];
   logic signed [ProdW-1:0] prod_ri_q[Lanes];
   logic signed [ProdW-1:0] prod_ir_q[Lanes];
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      prod_rr_q[lane] <= row_word[lane].re * col_word[lane].re;
-      prod_ii_q[lane] <= row_word[lane].im * col_word[lane].im;
-      prod_ri_q[lane] <= row_word[lane].re * col_word[lane].im;
-      prod_ir_q[lane] <= row_word[lane].im * col_word[lane].re;
-    end
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+    pra_gram_lane u_lane (
+        .clk_i(clk_i),
+        .row_i(row_word[lane]),
+        .col_i(col_word[lane]),
+        .rr_o (prod_rr_q[lane]),
+        .ii_o (prod_ii_q[lane]),
+        .ri_o (prod_ri_q[lane]),
+        .ir_o (prod_ir_q[lane])
+    );
   end
 
   // ADDER TREE

@@ -9,6 +9,7 @@ rtl/pra_csr.sv
 rtl/pra_framer.sv
 rtl/pra_beat_route.sv
 rtl/pra_ingress.sv
+rtl/pra_gram_lane.sv
 rtl/pra_gram.sv
 rtl/pra_rsqrt_table.sv
 rtl/pra_chol_seed.sv

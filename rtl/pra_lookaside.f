@@ -15,6 +15,7 @@ rtl/pra_dma_pair.sv
 rtl/pra_dma_write.sv
 rtl/pra_dma_count.sv
 rtl/pra_dma.sv
+rtl/pra_gram_lane.sv
 rtl/pra_gram.sv
 rtl/pra_rsqrt_table.sv
 rtl/pra_chol_seed.sv

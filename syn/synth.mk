@@ -3,7 +3,7 @@
 # runs SYNTH_UNITS one after another. CONFIG=reduced selects the wrapper
 # syn/wrappers/<unit>_reduced.sv.
 FLOW_HOME ?= /opt/orfs/flow
-SYNTH_UNITS ?= pra_ingress pra_gram pra_chol pra_chol_pivot pra_chol_column pra_chol_matrix \
+SYNTH_UNITS ?= pra_ingress pra_gram pra_gram_lane pra_chol pra_chol_pivot pra_chol_column pra_chol_matrix \
 	pra_chol_subst pra_chol_subst_lane pra_chol_rows pra_chol_rows_lane pra_chol_scalars \
 	pra_whiten pra_whiten_mac pra_ctx_store pra_rob \
 	pra_asort pra_extend pra_llr pra_llr_table pra_llr_scale pra_engine pra_precode \
@@ -23,10 +23,12 @@ SYNTH_BLACKBOXES_pra_chol := pra_chol_pivot pra_chol_column pra_chol_matrix pra_
 	pra_chol_rows pra_chol_scalars
 SYNTH_BLACKBOXES_pra_llr := pra_llr_table pra_llr_scale
 
-# The product lanes of the rank-one update and of the substitution have runs
-# of their own, counted once per lane, so that each ABC run stays small
+# The product lanes of the rank-one update, the substitution and the Gram
+# unit have runs of their own, counted once per lane, so that each ABC run
+# stays small
 SYNTH_BLACKBOXES_pra_chol_rows := pra_chol_rows_lane
 SYNTH_BLACKBOXES_pra_chol_subst := pra_chol_subst_lane
+SYNTH_BLACKBOXES_pra_gram := pra_gram_lane
 
 # pra_precode ran out of memory as one flat run, so its former and its
 # 64-lane apply are synthesized by runs of their own, and so is one lane of

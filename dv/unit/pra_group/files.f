@@ -1,5 +1,6 @@
 rtl/pra_pkg.sv
 rtl/pra_ram_1r1w.sv
+rtl/pra_gram_lane.sv
 rtl/pra_gram.sv
 rtl/pra_rsqrt_table.sv
 rtl/pra_rsqrt.sv
