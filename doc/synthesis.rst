@@ -172,6 +172,9 @@ size for every black box.
      - ``pra_chol_pivot``, ``pra_chol_column``, ``pra_chol_matrix``,
        ``pra_chol_subst``, ``pra_chol_rows``, ``pra_chol_scalars``
      - 1 each
+   * - ``pra_gram``
+     - ``pra_gram_lane``
+     - 32
    * - ``pra_chol_rows``
      - ``pra_chol_rows_lane``
      - 8
@@ -253,6 +256,20 @@ the macros.
      - 668.3
      - 17.8
      - ``make synth UNIT=pra_psk``
+   * - ``pra_gram``, without its lanes
+     - 104,522
+     - 17,789
+     - -10.3
+     - 55.6
+     - -30.0
+     - ``make synth UNIT=pra_gram``
+   * - ``pra_gram_lane``, one lane
+     - 7,126
+     - 863
+     - 194.6
+     - no path
+     - 43.2
+     - ``make synth UNIT=pra_gram_lane``
    * - ``pra_chol_pivot``
      - 65,173
      - 7,707
@@ -503,6 +520,36 @@ Paths
   ``u_framer.end_error_q``.
 * ``s_axis_rsp_o`` (TREADY) starts at ``spare_valid_q`` and has no path from
   an input.
+
+``pra_gram``, without its lanes:
+
+* With its 32 lanes the unit comes to 332,554 cells and 45,400 square
+  micrometres. The 46 ``fakeregfile_32x46`` of the two column buffers take
+  3,790 of the area. The run took 5 minutes 5 seconds, 3 minutes
+  51 seconds of them in ABC.
+* Setup fails on input paths only (-475.6 ps in total). The worst
+  (-10.3 ps) runs from the beat kind in ``beat_i`` through the write enable
+  ``channel_fire`` into the ``wen_in`` pins of the column buffer macros. A
+  single ``AND3x1`` drives all 46 pins and takes 1,503.4 ps, so the failure
+  is the missing buffer tree of the unplaced netlist, as in ``pra_whiten``.
+* The worst register-to-register path (55.6 ps) runs from ``mac_state_q``
+  into ``read_q``. Its first net is driven by one ``INVx1`` with 50 loads
+  and takes 1,502.1 ps, for the same reason.
+* Hold fails by 30.0 ps where the antenna block of ``beat_i`` drives the
+  write address of the column buffer macros (see below).
+
+``pra_gram_lane``:
+
+* The worst setup path (194.6 ps) runs from the input ``row_i`` through a
+  16 x 16 product into ``ri_o``. Inside ``pra_gram`` the operands come
+  straight from the read data of the column buffer macros, whose output
+  delay is well below the 666 ps input budget.
+* Every register of the lane drives an output, so the lane has no
+  register-to-register path. The first level of the adder tree, which adds
+  the products of two lanes, starts at the lane outputs and is therefore
+  timed by neither run.
+* The 32 lanes of ``pra_gram`` come to 228,032 cells and 27,611 square
+  micrometres. The run took 34 seconds, and the lane has no reset.
 
 ``pra_ctx_store``:
 
@@ -770,6 +817,15 @@ RTL changes for timing
 * The 64 MAC lanes of ``pra_precode_apply`` are a module of their own
   (``pra_precode_lane``) for the same reason. ``make unit-pra_precode``
   passes.
+* The 32 product lanes of ``pra_gram`` are a module of their own
+  (``pra_gram_lane``) for the same reason. A lane holds the four real
+  products of conj(h_row) h_col and their registers. The sums stay in the
+  first level of the adder tree, which adds four products of two lanes in
+  one stage as before, so the values and the latency are unchanged.
+  ``make unit-pra_gram``, ``make unit-pra_group`` and the top-level tests
+  ``back_to_back``, ``eight_layers`` and ``dl_four_layers`` (``make
+  run-top-<test> VARIANT=inline SEED=3``) pass. Both runs above are of
+  commit 3f99011, and the RTL has not changed since.
 * ``pra_pc`` keeps the table ready bit of the survivor in S0 in a flop of its
   own (``s0_ready_q``). It was selected by ``vid_q[0]``, which also selects
   the S1 tables, and the synthesized buffer chain of that net put about
@@ -973,9 +1029,10 @@ took far longer than on an idle machine.
   flat at full size. It needs the same black boxes as the full units, with
   runs of those blocks at the reduced configuration.
 * ``pra_pc`` was not run on its own again (see "PC block").
-* ``pra_gram`` came to 390,241 generic gates and was stopped after 16
-  minutes, 14 of them in ABC, to leave the slot to the precoder lanes. Its
-  32 complex MACs need the same split as ``pra_chol_subst``.
+* ``pra_gram`` as one flat run came to 390,241 generic gates and was
+  stopped after 16 minutes, 14 of them in ABC. Its product lanes now have a
+  run of their own (``pra_gram_lane``), and the rest of the unit took
+  5 minutes.
 * ``pra_whiten_mac`` came to 799,489 generic gates and was stopped after
   5 minutes, shortly after it entered ABC, because ABC had not finished the
   flat ``pra_chol_subst`` (469,692) or ``pra_precode_apply`` (741,395) in

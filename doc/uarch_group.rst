@@ -106,7 +106,9 @@ Pipeline
 The MAC issues one RAM read a cycle. Behind it are the product register, two
 levels of four-input adders, a final four-input adder, the accumulator, the
 loading register, the diagonal maximum, the exponent and the shift into the
-output register. Every product has a register behind it.
+output register. Every product has a register behind it. The four products
+of a lane and their registers are placed in ``pra_gram_lane``, one instance
+per lane, so that synthesis maps a lane once.
 
 The MAC takes one group at a time. It starts one cycle after a buffer is
 queued and is free again once its result has entered the output register, so

@@ -192,6 +192,8 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 |---|---|---|---|
 | `pra_asort` | 13,445 (8 macros) | +425.7 ps (+762.8 ps) | +1.4 ps |
 | `pra_extend` | 361,813 | +204.3 ps (+204.3 ps) | +22.9 ps |
+| `pra_gram`, without its 32 lanes | 104,522 (46 macros) | -10.3 ps at an input (+55.6 ps) | -30.0 ps at the macros |
+| `pra_gram_lane` (32 per `pra_gram`) | 7,126 | +194.6 ps (no register-to-register path) | +43.2 ps |
 | `pra_chol_pivot` | 65,173 | -34.2 ps at an input (+535.7 ps) | +12.1 ps |
 | `pra_chol_scalars` | 21,543 | +290.8 ps (+827.3 ps) | +10.0 ps |
 | `pra_chol_matrix` | 73,015 | +62.4 ps (+611.5 ps) | +10.0 ps |
@@ -246,19 +248,23 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- Synthesis is incomplete. `pra_gram`, `pra_whiten_mac`,
-  `pra_precode_form`, `pra_dma` with its macros and the reduced top have no
-  result with the current flow, so there is no whitening, precoder or top
-  total. `pra_precode_form` (1,102,770 generic gates), `pra_whiten_mac`
-  (799,489) and `pra_gram` (390,241) were stopped in ABC and need their
-  products split into lanes like `pra_chol_subst` and `pra_precode_apply`.
+- Synthesis is incomplete. `pra_whiten_mac`, `pra_precode_form`, `pra_dma`
+  with its macros and the reduced top have no result with the current flow,
+  so there is no whitening, precoder or top total. `pra_precode_form`
+  (1,102,770 generic gates) and `pra_whiten_mac` (799,489) were stopped in
+  ABC and need their products split into lanes like `pra_chol_subst`,
+  `pra_precode_apply` and `pra_gram`.
   The reduced top was stopped in Yosys at 5.6 GB and rising, because only
   the engines and the factorization are black boxes in it. `pra_chol`
   totals 1,269,952 cells over its blocks, `pra_llr` 156,543, and an engine
   without its LLR unit 277,096 square micrometres (`doc/synthesis.rst`).
+  `pra_gram` totals 332,554 cells with its 32 lanes.
 - Setup fails in `pra_whiten` (-546.8 ps) and `pra_precode` (-5,522.8 ps)
   where single cells drive the address pins of 18 and about 90 macros,
-  before any buffering. `pra_chol_pivot`, `pra_chol_column`,
+  before any buffering. `pra_gram` fails by 10.3 ps at an input for the
+  same reason, where one cell drives the write enables of its 46 column
+  buffer macros, and the first adder level behind its product lanes is
+  timed by no run. `pra_chol_pivot`, `pra_chol_column`,
   `pra_chol_subst`, `pra_chol_rows_lane` and `pra_llr_scale` fail setup
   only on port paths of their block runs, whose other end is a flop of the
   parent that no run times whole. ABC gets no clock period from our
