@@ -824,8 +824,10 @@ RTL changes for timing
   one stage as before, so the values and the latency are unchanged.
   ``make unit-pra_gram``, ``make unit-pra_group`` and the top-level tests
   ``back_to_back``, ``eight_layers`` and ``dl_four_layers`` (``make
-  run-top-<test> VARIANT=inline SEED=3``) pass. Both runs above are of
-  commit 3f99011, and the RTL has not changed since.
+  run-top-<test> VARIANT=inline SEED=3``) pass, and so do ``make lint`` and
+  ``make elab`` for both builds. Both runs above are of
+  commit 3f99011, and only a comment of ``pra_gram_lane`` has changed
+  since.
 * ``pra_pc`` keeps the table ready bit of the survivor in S0 in a flop of its
   own (``s0_ready_q``). It was selected by ``vid_q[0]``, which also selects
   the S1 tables, and the synthesized buffer chain of that net put about

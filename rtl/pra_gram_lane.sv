@@ -12,8 +12,8 @@ module pra_gram_lane #(
 );
 
   // PRODUCTS
-  // The sums of conj(h_row) h_col (rr + ii, ri - ir) are left to the first
-  // level of the adder tree, which adds two lanes in one carry-save stage.
+  // The lane sums rr + ii and ri - ir are left to the first level of the
+  // adder tree, which adds the four products of two lanes in one stage.
   always_ff @(posedge clk_i) begin
     rr_o <= row_i.re * col_i.re;
     ii_o <= row_i.im * col_i.im;
