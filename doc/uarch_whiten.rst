@@ -135,6 +135,13 @@ At four layers and 64 antennas a group of 16 REs therefore needs 20 + 16 * 8
 through a four-entry output buffer. An entry is reserved when the first
 operation of its RE issues, so the multiplier pipeline never stalls.
 
+Each of the 32 lanes is a ``pra_whiten_lane`` instance inside
+``pra_whiten_mac``. A lane holds its operand register, its four real
+products, its A accumulator and the rounding of A. The z adder tree, the
+block sum and the rounding of z stay in ``pra_whiten_mac``, because they
+combine the lanes. The lane is a module of its own so that synthesis maps it
+once.
+
 Precision of A
 --------------
 

@@ -27,6 +27,7 @@ rtl/pra_chol_subst_lane.sv
 rtl/pra_chol_subst.sv
 rtl/pra_chol.sv
 rtl/pra_whiten_rr_arb.sv
+rtl/pra_whiten_lane.sv
 rtl/pra_whiten_mac.sv
 rtl/pra_ctx_store.sv
 rtl/pra_dispatch.sv

@@ -41,10 +41,7 @@ module pra_whiten_mac #(
 
   import pra_pkg::*;
 
-  localparam int unsigned XW = MW;  // multiplicand, M or sign-extended A
-  localparam int unsigned YW = SampleW;
-  localparam int unsigned PW = XW + YW;
-  localparam int unsigned SumW = PW + 4;  // A sums over up to 8 depths
+  localparam int unsigned PW = MW + SampleW;  // lane product
   localparam int unsigned ZSumW = 44;  // z sums over up to 64 antennas
   localparam int unsigned Quads = Lanes / 8;
 
@@ -79,20 +76,6 @@ module pra_whiten_mac #(
     logic signed [ExpW-1:0] exp;
   } zctrl_t;
 
-  function automatic logic signed [AW-1:0] round_a(logic signed [SumW-1:0] sum,
-                                                   logic signed [ExpW-1:0] exp);
-    int                 shift;
-    logic signed [63:0] wide;
-    shift = 22 - (int'(exp) >>> 1);
-    wide  = (64'(sum) + (64'sd1 <<< (shift - 1))) >>> shift;
-    if (wide > 64'sd131071) begin
-      return AW'(131071);
-    end else if (wide < -64'sd131072) begin
-      return AW'(-131072);
-    end
-    return AW'(wide);
-  endfunction
-
   function automatic logic signed [ZW-1:0] round_z(logic signed [ZSumW-1:0] sum,
                                                    logic signed [ExpW-1:0] exp);
     int                 shift;
@@ -123,134 +106,91 @@ module pra_whiten_mac #(
           exp: op_exp_i
       };
 
-  // OPERANDS
-  // The operands are registered after the RAM read and the lane masking,
-  // because the RAM output delay and a 32 x 16 product do not fit one cycle
-  // at the slow corner. Lanes above n_rx enter as zero so that neither A nor
-  // z sees them.
-  logic opnd_valid_q;
+  // PIPELINE CONTROL
+  logic  opnd_valid_q;
   ctrl_t opnd_ctrl_q;
-  logic signed [Lanes-1:0][1:0][XW-1:0] opnd_x_q;  // [lane][im, re]
-  logic signed [Lanes-1:0][1:0][YW-1:0] opnd_y_q;  // [lane][im, re]
+  logic  prod_valid_q;
+  ctrl_t prod_ctrl_q;
+  logic  form_step;
+  logic  acc_done_q;
+  logic  a_wr_valid_q;
+
+  assign form_step = prod_valid_q && prod_ctrl_q.form;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       opnd_valid_q <= 1'b0;
+      prod_valid_q <= 1'b0;
+      acc_done_q   <= 1'b0;
+      a_wr_valid_q <= 1'b0;
     end else begin
       opnd_valid_q <= op_valid_i;
+      prod_valid_q <= opnd_valid_q;
+      acc_done_q   <= form_step && prod_ctrl_q.last;
+      a_wr_valid_q <= acc_done_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (op_valid_i) begin
       opnd_ctrl_q <= op_ctrl;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (op_form_i) begin
-          opnd_x_q[lane][0] <= m_i.re;
-          opnd_x_q[lane][1] <= m_i.im;
-          opnd_y_q[lane][0] <= h_i[lane].re;
-          opnd_y_q[lane][1] <= h_i[lane].im;
-        end else begin
-          opnd_x_q[lane][0] <= XW'($signed(a_i[lane][0]));
-          opnd_x_q[lane][1] <= XW'($signed(a_i[lane][1]));
-          opnd_y_q[lane][0] <= y_i[lane].re;
-          opnd_y_q[lane][1] <= y_i[lane].im;
-        end
-        if (!lane_valid_i[lane]) begin
-          opnd_y_q[lane] <= '0;
-        end
-      end
     end
-  end
-
-  // PRODUCTS
-  logic              prod_valid_q;
-  ctrl_t             prod_ctrl_q;
-  prod_t [Lanes-1:0] prod_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prod_valid_q <= 1'b0;
-    end else begin
-      prod_valid_q <= opnd_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
     if (opnd_valid_q) begin
       prod_ctrl_q <= opnd_ctrl_q;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        prod_q[lane].rr <= PW'($signed(opnd_x_q[lane][0])) * PW'($signed(opnd_y_q[lane][0]));
-        prod_q[lane].ii <= PW'($signed(opnd_x_q[lane][1])) * PW'($signed(opnd_y_q[lane][1]));
-        prod_q[lane].ri <= PW'($signed(opnd_x_q[lane][0])) * PW'($signed(opnd_y_q[lane][1]));
-        prod_q[lane].ir <= PW'($signed(opnd_x_q[lane][1])) * PW'($signed(opnd_y_q[lane][0]));
-      end
     end
   end
 
-  // A ACCUMULATION
-  logic                                  form_step;
-  logic                                  acc_done_q;
-  logic        [    BankW-1:0]           acc_bank_q;
-  logic        [LayerIdxW-1:0]           acc_depth_q;
-  logic        [   BlockW-1:0]           acc_block_q;
-  logic signed [     ExpW-1:0]           acc_exp_q;
-  logic signed [    Lanes-1:0][SumW-1:0] acc_re_q;
-  logic signed [    Lanes-1:0][SumW-1:0] acc_im_q;
-
-  assign form_step = prod_valid_q && prod_ctrl_q.form;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_done_q <= 1'b0;
-    end else begin
-      acc_done_q <= form_step && prod_ctrl_q.last;
-    end
-  end
+  // A ROW FIELDS
+  logic [    BankW-1:0] acc_bank_q;
+  logic [LayerIdxW-1:0] acc_depth_q;
+  logic [   BlockW-1:0] acc_block_q;
 
   always_ff @(posedge clk_i) begin
     if (form_step) begin
       acc_bank_q  <= prod_ctrl_q.bank;
       acc_depth_q <= prod_ctrl_q.depth;
       acc_block_q <= prod_ctrl_q.block;
-      acc_exp_q   <= prod_ctrl_q.exp;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        logic signed [SumW-1:0] term_re;
-        logic signed [SumW-1:0] term_im;
-        term_re = SumW'(prod_q[lane].rr) - SumW'(prod_q[lane].ii);
-        term_im = SumW'(prod_q[lane].ri) + SumW'(prod_q[lane].ir);
-        acc_re_q[lane] <= prod_ctrl_q.first ? term_re : acc_re_q[lane] + term_re;
-        acc_im_q[lane] <= prod_ctrl_q.first ? term_im : acc_im_q[lane] + term_im;
-      end
     end
-  end
-
-  // A ROUNDING
-  // The imaginary sum is negated before the rounding, because rounding half up
-  // is not symmetric about zero.
-  logic a_wr_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_wr_valid_q <= 1'b0;
-    end else begin
-      a_wr_valid_q <= acc_done_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
     if (acc_done_q) begin
       a_wr_bank_o  <= acc_bank_q;
       a_wr_depth_o <= acc_depth_q;
       a_wr_block_o <= acc_block_q;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        a_wr_data_o[lane][0] <= round_a(acc_re_q[lane], acc_exp_q);
-        a_wr_data_o[lane][1] <= round_a(-acc_im_q[lane], acc_exp_q);
-      end
     end
   end
 
   assign a_wr_valid_o = a_wr_valid_q;
+
+  // MAC LANES
+  // The operands are registered in the lane after the RAM read and the lane
+  // masking, because the RAM output delay and a 32 x 16 product do not fit one
+  // cycle at the slow corner. Lanes above n_rx enter as zero so that neither A
+  // nor z sees them.
+  prod_t [Lanes-1:0] prod_q;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    pra_whiten_lane #(
+        .AW(AW)
+    ) u_lane (
+        .clk_i       (clk_i),
+        .opnd_load_i (op_valid_i),
+        .opnd_form_i (op_form_i),
+        .opnd_keep_i (lane_valid_i[lane]),
+        .m_i         (m_i),
+        .a_i         (a_i[lane]),
+        .h_i         (h_i[lane]),
+        .y_i         (y_i[lane]),
+        .prod_load_i (opnd_valid_q),
+        .prod_rr_o   (prod_q[lane].rr),
+        .prod_ii_o   (prod_q[lane].ii),
+        .prod_ri_o   (prod_q[lane].ri),
+        .prod_ir_o   (prod_q[lane].ir),
+        .acc_step_i  (form_step),
+        .acc_first_i (prod_ctrl_q.first),
+        .acc_exp_i   (prod_ctrl_q.exp),
+        .round_load_i(acc_done_q),
+        .a_o         (a_wr_data_o[lane])
+    );
+  end
 
   // Z ADDER TREE
   logic                 pair_valid_q;

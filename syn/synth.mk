@@ -5,7 +5,7 @@
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_UNITS ?= pra_ingress pra_gram pra_gram_lane pra_chol pra_chol_pivot pra_chol_column pra_chol_matrix \
 	pra_chol_subst pra_chol_subst_lane pra_chol_rows pra_chol_rows_lane pra_chol_scalars \
-	pra_whiten pra_whiten_mac pra_ctx_store pra_rob \
+	pra_whiten pra_whiten_mac pra_whiten_lane pra_ctx_store pra_rob \
 	pra_asort pra_extend pra_llr pra_llr_table pra_llr_scale pra_engine pra_precode \
 	pra_precode_form pra_precode_apply pra_precode_lane pra_dma pra_inline
 SYNTH_CORES ?= 4
@@ -38,6 +38,10 @@ SYNTH_BLACKBOXES_pra_precode_apply := pra_precode_lane
 
 # The context store and the multiplier array have runs of their own
 SYNTH_BLACKBOXES_pra_whiten := pra_ctx_store pra_whiten_mac
+
+# pra_whiten_mac did not get through ABC as one flat run, so one of its 32
+# MAC lanes is synthesized alone and counted once per lane
+SYNTH_BLACKBOXES_pra_whiten_mac := pra_whiten_lane
 
 # Units reported by submodule keep their hierarchy in the netlist
 SYNTH_HIERARCHICAL_pra_extend := 1

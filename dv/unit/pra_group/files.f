@@ -8,6 +8,7 @@ rtl/pra_chol.sv
 rtl/pra_whiten_rr_arb.sv
 rtl/pra_ctx_store.sv
 rtl/pra_dispatch.sv
+rtl/pra_whiten_lane.sv
 rtl/pra_whiten_mac.sv
 rtl/pra_whiten.sv
 dv/unit/pra_group/tb_pra_group.sv

@@ -3,6 +3,7 @@ rtl/pra_ram_1r1w.sv
 rtl/pra_whiten_rr_arb.sv
 rtl/pra_ctx_store.sv
 rtl/pra_dispatch.sv
+rtl/pra_whiten_lane.sv
 rtl/pra_whiten_mac.sv
 rtl/pra_whiten.sv
 dv/unit/pra_whiten/tb_whiten_pkg.sv
