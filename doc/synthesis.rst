@@ -187,6 +187,9 @@ size for every black box.
    * - ``pra_whiten``
      - ``pra_ctx_store``, ``pra_whiten_mac``
      - 1 each
+   * - ``pra_whiten_mac``
+     - ``pra_whiten_lane``
+     - 32
    * - ``pra_precode``
      - ``pra_precode_form``, ``pra_precode_apply``
      - 1 each
@@ -347,6 +350,20 @@ the macros.
      - -546.8
      - -30.0
      - ``make synth UNIT=pra_whiten``
+   * - ``pra_whiten_mac``, without its lanes
+     - 38,239
+     - 4,920
+     - -215.8
+     - 232.1
+     - 10.0
+     - ``make synth UNIT=pra_whiten_mac``
+   * - ``pra_whiten_lane``, one lane
+     - 17,343
+     - 2,073
+     - 429.9
+     - 429.9
+     - 35.7
+     - ``make synth UNIT=pra_whiten_lane``
    * - ``pra_precode_lane``, one lane
      - 9,048
      - 1,102
@@ -429,6 +446,12 @@ With each block counted once per instance, ``pra_chol`` comes to 1,269,952
 cells and 156,746 square micrometres (the row lanes are 400,416 cells of
 it and the substitution with its lanes 387,878), and ``pra_llr`` comes to
 156,543 cells and 19,078 square micrometres.
+
+The ``pra_whiten_mac`` and ``pra_whiten_lane`` rows come from the RTL of
+commit 5e36f32. ``pra_whiten_lane`` has no reset. With
+its 32 lanes ``pra_whiten_mac`` comes to 593,215 cells and 71,256 square
+micrometres, and with its context store ``pra_whiten`` comes to 627,326
+cells and 88,343 square micrometres.
 
 The area of ``pra_asort`` splits into 1,650.1 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
@@ -705,6 +728,33 @@ Paths
   samples, 34 ``fakeregfile_64x64`` for the channel and A buffers) take
   about 12,200 of the area.
 
+``pra_whiten_mac``, without its lanes:
+
+* Setup fails on output paths only (-9,367.2 ps in total). The worst
+  (-215.8 ps) runs from ``sum_exp_q`` through the rounding of z to the
+  output ``z_o``, which is combinational. Inside ``pra_whiten`` the value is
+  written straight into the output buffer ``out_q``, so the 666 ps output
+  budget is pessimistic there, but no run times the path whole.
+* The worst register-to-register path (232.1 ps) runs from ``pair_q`` into
+  ``quad_q``, the four-input sum of the z adder tree.
+* The first level of the tree, from the product flops of two lanes into
+  ``pair_q``, is timed by neither run, because its start points are black
+  box pins here and lane outputs in the lane run. It adds four terms of the
+  same width as the level timed above.
+* The worst hold path (10.0 ps) runs from the input ``op_valid_i`` to
+  ``opnd_valid_q``. The run took 2 minutes 8 seconds in Yosys and ABC.
+
+``pra_whiten_lane``:
+
+* The worst setup path is also the worst register-to-register path
+  (429.9 ps). It runs from the product ``prod_ir_o`` through the term sum
+  into the A accumulator ``acc_im_q``.
+* The products have 441.7 ps into ``prod_rr_o`` and the rounding of A has
+  445.4 ps into ``a_o``. We timed these with OpenSTA on the run's netlist
+  (``report_checks -to`` the ``prod_*`` and ``a_o*`` flops).
+* The worst hold path (35.7 ps) runs from the input ``acc_exp_i`` to the
+  lane's copy of the exponent. The run took 1 minute 25 seconds.
+
 ``pra_precode``, without its former and apply:
 
 * The unit is mostly macros (142 ``fakeregfile_32x46`` and 20
@@ -808,12 +858,24 @@ RTL changes for timing
   estimate, the 218 ps output delay of the fakeregfile macros, the select
   and a 32 x 16 product would not fit one cycle at the slow corner. This
   adds one cycle to the whitening latency and none to its rate.
-  ``make unit-pra_whiten`` and ``make unit-pra_group`` pass.
+  ``make unit-pra_whiten`` and ``make unit-pra_group`` pass. The
+  ``pra_whiten_lane`` run gives the products 441.7 ps of slack from these
+  flops.
 * The product lanes of ``pra_chol_rows`` and ``pra_chol_subst`` are modules
   of their own (``pra_chol_rows_lane``, ``pra_chol_subst_lane``), so that a
   lane is synthesized once and counted once per instance. The logic is
   unchanged, and the latency of ``pra_chol`` stays at 147 cycles for four
   layers, within the 150-cycle budget. ``make unit-pra_chol`` passes.
+* The 32 MAC lanes of ``pra_whiten_mac`` are a module of their own
+  (``pra_whiten_lane``) for the same reason. A lane holds its operand
+  register, products, A accumulator and A rounding, and the z adder tree
+  stays in ``pra_whiten_mac``. Each lane keeps its own copy of the A
+  exponent. In the first lane run the exponent was an input, and the path
+  from it through the rounding failed by 265.3 ps against the 666 ps input
+  budget, while in ``pra_whiten_mac`` one flop would have driven all 64
+  rounding shifters. The latency and every value are unchanged, and ``make
+  unit-pra_whiten`` and ``make unit-pra_group`` print the same cycle counts
+  as before.
 * The 64 MAC lanes of ``pra_precode_apply`` are a module of their own
   (``pra_precode_lane``) for the same reason. ``make unit-pra_precode``
   passes.
@@ -1035,12 +1097,12 @@ took far longer than on an idle machine.
   stopped after 16 minutes, 14 of them in ABC. Its product lanes now have a
   run of their own (``pra_gram_lane``), and the rest of the unit took
   5 minutes.
-* ``pra_whiten_mac`` came to 799,489 generic gates and was stopped after
-  5 minutes, shortly after it entered ABC, because ABC had not finished the
-  flat ``pra_chol_subst`` (469,692) or ``pra_precode_apply`` (741,395) in
-  half an hour. The operand register that starts its products from flops
-  therefore has no timing result yet. Its 32 lanes need the same split as
-  ``pra_chol_subst``.
+* ``pra_whiten_mac`` as one flat run came to 799,489 generic gates and was
+  stopped after 5 minutes, shortly after it entered ABC, because ABC had not
+  finished the flat ``pra_chol_subst`` (469,692) or ``pra_precode_apply``
+  (741,395) in half an hour. Its lanes are now split off
+  (``SYNTH_BLACKBOXES_pra_whiten_mac``), and both the lane and the rest of
+  the unit have results.
 * ``pra_precode`` has no total. A run with mocking stopped on a Yosys
   assertion in ``memory_map`` and a run with every store as flops was killed
   by the operating system at 6.3 GB, both before the macro mapping. It is now

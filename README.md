@@ -206,6 +206,8 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 | `pra_llr_table` | 66,430 | +576.8 ps (+756.5 ps) | +10.0 ps |
 | `pra_llr_scale` | 47,349 | -253.3 ps at an input (+485.5 ps) | +10.0 ps |
 | `pra_whiten`, without context store and multipliers | 19,967 (50 macros) | -546.8 ps | -30.0 ps at the macros |
+| `pra_whiten_mac`, without its 32 lanes | 38,239 | -215.8 ps at an output (+232.1 ps) | +10.0 ps |
+| `pra_whiten_lane` | 17,343 | +429.9 ps (+429.9 ps) | +35.7 ps |
 | `pra_precode`, without former and apply | 1,836 (162 macros) | -5,522.8 ps | -30.0 ps at the macros |
 | `pra_precode_apply`, without its 64 lanes | 52,708 | +790.2 ps (+1,732.7 ps) | +12.1 ps |
 | `pra_precode_lane` | 9,048 | +183.0 ps (+793.8 ps) | +43.6 ps |
@@ -248,24 +250,24 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- Synthesis is incomplete. `pra_whiten_mac`, `pra_precode_form`, `pra_dma`
-  with its macros and the reduced top have no result with the current flow,
-  so there is no whitening, precoder or top total. `pra_precode_form`
-  (1,102,770 generic gates) and `pra_whiten_mac` (799,489) were stopped in
-  ABC and need their products split into lanes like `pra_chol_subst`,
-  `pra_precode_apply` and `pra_gram`.
+- Synthesis is incomplete. `pra_precode_form`, `pra_dma` with its macros
+  and the reduced top have no result with the current flow, so there is no
+  precoder or top total. `pra_precode_form` (1,102,770 generic gates) was
+  stopped in ABC and needs its products split into lanes like
+  `pra_chol_subst`, `pra_precode_apply`, `pra_gram` and `pra_whiten_mac`.
   The reduced top was stopped in Yosys at 5.6 GB and rising, because only
   the engines and the factorization are black boxes in it. `pra_chol`
-  totals 1,269,952 cells over its blocks, `pra_llr` 156,543, and an engine
-  without its LLR unit 277,096 square micrometres (`doc/synthesis.rst`).
-  `pra_gram` totals 332,554 cells with its 32 lanes.
+  totals 1,269,952 cells over its blocks, `pra_llr` 156,543, `pra_gram`
+  332,554 with its 32 lanes, `pra_whiten` 627,326, and an engine without
+  its LLR unit 277,096 square micrometres (`doc/synthesis.rst`).
 - Setup fails in `pra_whiten` (-546.8 ps) and `pra_precode` (-5,522.8 ps)
   where single cells drive the address pins of 18 and about 90 macros,
   before any buffering. `pra_gram` fails by 10.3 ps at an input for the
   same reason, where one cell drives the write enables of its 46 column
   buffer macros, and the first adder level behind its product lanes is
   timed by no run. `pra_chol_pivot`, `pra_chol_column`,
-  `pra_chol_subst`, `pra_chol_rows_lane` and `pra_llr_scale` fail setup
+  `pra_chol_subst`, `pra_chol_rows_lane`, `pra_whiten_mac` and
+  `pra_llr_scale` fail setup
   only on port paths of their block runs, whose other end is a flop of the
   parent that no run times whole. ABC gets no clock period from our
   constraints, which may explain part of it. `pra_dma` had +715.4 ps with
