@@ -873,9 +873,11 @@ RTL changes for timing
   exponent. In the first lane run the exponent was an input, and the path
   from it through the rounding failed by 265.3 ps against the 666 ps input
   budget, while in ``pra_whiten_mac`` one flop would have driven all 64
-  rounding shifters. The latency and every value are unchanged, and ``make
+  rounding shifters. The latency and every value are unchanged. ``make
   unit-pra_whiten`` and ``make unit-pra_group`` print the same cycle counts
-  as before.
+  as before, ``make throughput`` gives the same 39.02 cycles per vector per
+  engine, and the top-level tests of both builds (``make run-top-<test>``),
+  ``make lint`` and ``make elab`` of both builds pass.
 * The 64 MAC lanes of ``pra_precode_apply`` are a module of their own
   (``pra_precode_lane``) for the same reason. ``make unit-pra_precode``
   passes.
