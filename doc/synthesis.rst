@@ -877,7 +877,9 @@ RTL changes for timing
   unit-pra_whiten`` and ``make unit-pra_group`` print the same cycle counts
   as before, ``make throughput`` gives the same 39.02 cycles per vector per
   engine, and the top-level tests of both builds (``make run-top-<test>``),
-  ``make lint`` and ``make elab`` of both builds pass.
+  ``make lint``, ``make elab-pra_inline`` and ``make elab-pra_lookaside
+  VARIANT=lookaside`` pass. The engine and stage runs of ``make elab`` were
+  not repeated, because neither contains the whitening unit.
 * The 64 MAC lanes of ``pra_precode_apply`` are a module of their own
   (``pra_precode_lane``) for the same reason. ``make unit-pra_precode``
   passes.
