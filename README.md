@@ -267,9 +267,8 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   buffer macros, and the first adder level behind its product lanes is
   timed by no run. `pra_chol_pivot`, `pra_chol_column`,
   `pra_chol_subst`, `pra_chol_rows_lane`, `pra_whiten_mac` and
-  `pra_llr_scale` fail setup
-  only on port paths of their block runs, whose other end is a flop of the
-  parent that no run times whole. ABC gets no clock period from our
+  `pra_llr_scale` fail setup only on port paths of their block runs, whose
+  other end is a flop of the parent that no run times whole. ABC gets no clock period from our
   constraints, which may explain part of it. `pra_dma` had +715.4 ps with
   its read buffer mocked.
 - Hold fails by up to 30 ps at fakeregfile macro inputs before placement.
