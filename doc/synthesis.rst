@@ -437,7 +437,9 @@ the macros.
 
 Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma`` and
-``pra_llr``, 15.1 ps for the others). The two lane blocks have no reset.
+``pra_llr``, 15.1 ps for the others). The lane blocks (``pra_chol_rows_lane``,
+``pra_chol_subst_lane``, ``pra_precode_lane``, ``pra_gram_lane`` and
+``pra_whiten_lane``) hold only data registers and have no reset.
 The factorization, LLR and whitening blocks above have the same RTL now as
 in their runs. The ``pra_chol_pivot`` and ``pra_chol_scalars`` rows come
 from earlier runs, and ``pra_pkg`` has changed since.
