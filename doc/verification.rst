@@ -1400,7 +1400,7 @@ and no standard input. The first three runs were on an earlier tree, before
 the engine fixes and the block splits of the synthesis work were merged.
 The last run is on the tree as it stands. Other builds and syntheses shared
 the machine during every run (load average 13 to 35 in the first, 5 to 25
-in the second and third, below 8 in the last), so the times are longer
+in the second and third, 3 to 8 in the last), so the times are longer
 than on a machine of its own. Each figure is the wall time of one check
 from ``build-times.log``, and the checks overlap as described above.
 
@@ -1417,52 +1417,52 @@ from ``build-times.log``, and the checks overlap as described above.
      - 10.3 min
      - 5.0 min
      - 3.9 min
-     - 2.0 min
+     - 1.8 min
    * - ``make elab VARIANT=inline``
      - 20.3 min
      - 7.6 min
      - 5.3 min
-     - 4.0 min
+     - 3.0 min
    * - ``make elab VARIANT=lookaside``, after the inline one
      - 5.3 min
      - 2.8 min
      - 2.4 min
-     - 2.0 min
+     - 1.9 min
    * - ``make formal``
      - 4.4 min
      - 2.2 min
      - 1.5 min
-     - 0.7 min
+     - 0.8 min
    * - ``make test-build``
      - 10.0 min
      - 4.9 min
      - 3.6 min
-     - 2.1 min
+     - 1.8 min
    * - ``make test VARIANT=inline SEED=3``
      - 8.7 min
      - 2.1 min
      - 1.1 min
-     - 1.6 min
+     - 1.0 min
    * - ``make test VARIANT=lookaside SEED=3``
      - 0.9 min
      - 0.4 min
      - 0.4 min
-     - 0.4 min
+     - 0.2 min
    * - ``make mutants``
      - 11.2 min, failed
      - 9.6 min
      - 6.8 min
-     - 6.2 min
+     - 3.4 min
    * - ``make coverage``
      - 15.1 min
      - 11.6 min
      - 8.4 min
-     - 7.7 min
+     - 5.0 min
    * - ``.ci/run`` in all
      - 25.7 min, failed
      - 16.5 min, passed
      - 12.0 min, passed
-     - 9.8 min, passed
+     - 6.8 min, passed
 
 The first run failed in ``make mutants`` alone. M08 and M27 had lost their
 lines when the whitening unit got three group banks and the stage sequencer
@@ -1471,17 +1471,16 @@ were replaced by new draws (M38 and M37), which their unit tests kill
 (``dv/mutants/run.sh "M37 M38"``). The second and third runs passed, with
 ``top-engine_reset_mid`` as the one known failure of that tree.
 
-The last run passed every check in 9.8 minutes: 72 inline and 43 lookaside
+The last run passed every check in 6.8 minutes: 72 inline and 43 lookaside
 tests passed with no known failure, both elaborations and the six proofs
 passed, 29 mutants were killed with 2 waived and 3 open, and coverage was
-98.7 % of lines (2,604 of 2,639), 97.7 % of branches (1,891 of 1,936) and
+98.7 % of lines (2,586 of 2,621), 97.7 % of branches (1,893 of 1,938) and
 66 of 66 cover points. The mutants and the coverage build, which run at a
 lower priority, were the last to finish.
 
-Without the proofs, the checks add up to about 85 CPU minutes (the
-measurements above, and about 28 CPU minutes for the mutants from an
-earlier run), so an 8-core machine of its own cannot finish in much less
-than 10 minutes.
+The CPU time of the CI runs was not measured. The CPU minutes of the
+Measurements table come from separate runs on the loaded machine, so they
+do not add up to the wall time of a CI run.
 
 Coverage
 --------
@@ -1653,17 +1652,17 @@ section, gave these figures against the targets:
 =================  ======  ================  ======
 figure             target  measured          result
 =================  ======  ================  ======
-lines              90 %    98.7 % (2,604 of  met
-                           2,639)
-branches           90 %    97.7 % (1,891 of  met
-                           1,936)
+lines              90 %    98.7 % (2,586 of  met
+                           2,621)
+branches           90 %    97.7 % (1,893 of  met
+                           1,938)
 cover points       all     66 of 66          met
 =================  ======  ================  ======
 
 The same figures came from ``make coverage JOBS=3`` alone on an earlier
 tree, in 15.9 minutes of wall time and 24.8 CPU minutes on the shared
-machine. The files below 90 % in either figure are all in the
-factorization:
+machine. The files below 90 % in either figure are in the
+factorization and the whitening lane:
 
 ==========================  ==========  ==========
 file                        lines       branches
@@ -1673,6 +1672,7 @@ file                        lines       branches
 ``pra_chol_scalars.sv``     92.7 %      85.7 %
 ``pra_chol_subst.sv``       91.9 %      81.6 %
 ``pra_chol_subst_lane.sv``  94.6 %      75.0 %
+``pra_whiten_lane.sv``      83.3 %      94.4 %
 ==========================  ==========  ==========
 
 Coverage runs in CI beside the mutants and the test lists. It builds and
