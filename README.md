@@ -45,13 +45,14 @@ whitening, engines and reorder buffer) behind their own front end.
   MMSE loading.
 - Pivoted fixed-point Cholesky in V-BLAST order with a table-and-Newton
   reciprocal square root, a pivot floor and a rank-deficient flag.
-- Whitening with 32 complex MACs, four reference-counted context slots and
-  dispatch to the engines in RE order.
+- Whitening with 32 complex MACs, three group banks, four
+  reference-counted context slots and dispatch to the engines in RE order.
 - Relaxed K-best engines: PSK enumeration with a 19-stage PC block and
   pipelined CORDIC, 8 PS blocks of 2 PSK units per depth, distributed
   approximate sorting in up to 16 segments with hand-over, retry with a
   doubled radius and a nearest-point fallback, recirculation for 5 to 8
-  layers.
+  layers. Each depth stage keeps four vector contexts, so the next vector
+  fetches and extends while older ones still hold the output banks.
 - LLR units with a metric table, MMSE bias removal, clamped or worst-metric
   fill, and a reorder buffer banked per engine.
 - Downlink precoder with regularized zero-forcing weights from the shared
