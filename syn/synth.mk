@@ -17,6 +17,11 @@ SYNTH_DIR := $(abspath $(BUILD))/synth
 SYNTH_BLACKBOXES_pra_engine := pra_extend pra_asort pra_llr
 SYNTH_BLACKBOXES_pra_inline := pra_engine pra_chol
 
+# A reduced run takes the list of its wrapper when there is one. The reduced
+# top did not get through the Yosys coarse passes with the Gram, whitening and
+# precoder units flat, so it times the top's own logic and the ROB only.
+SYNTH_BLACKBOXES_pra_inline_reduced := pra_engine pra_chol pra_gram pra_whiten pra_precode
+
 # pra_chol and pra_llr did not finish within an hour as one flat run, so
 # their large blocks are synthesized one by one (make synth UNIT=<block>)
 SYNTH_BLACKBOXES_pra_chol := pra_chol_pivot pra_chol_column pra_chol_matrix pra_chol_subst \
@@ -59,7 +64,7 @@ synth_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  NUM_CORES=$(SYNTH_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(SYNTH_DIR)/src/$(3) \
 	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_NICKNAME=$(3) \
 	  SYN_FILELIST=$(or $(SYNTH_FILELIST_$(1)),pra_inline.f) \
-	  SYN_BLACKBOXES="$(SYNTH_BLACKBOXES_$(1))" SYN_HIERARCHICAL=$(or $(SYNTH_HIERARCHICAL_$(1)),0)
+	  SYN_BLACKBOXES="$(or $(SYNTH_BLACKBOXES_$(call synth_top,$(1),$(2))),$(SYNTH_BLACKBOXES_$(1)))" SYN_HIERARCHICAL=$(or $(SYNTH_HIERARCHICAL_$(1)),0)
 
 # Each run works on a snapshot of rtl/ and the wrappers taken when it starts,
 # because the sources can change while the flow runs.
