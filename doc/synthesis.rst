@@ -154,7 +154,9 @@ yosys-slang refuses a black box with type parameters, which every unit has,
 so ``syn/orfs/blackbox.tcl`` empties the listed modules after elaboration
 (the flow's ``SYNTH_CANONICALIZE_TCL`` hook). A unit with black boxes is
 synthesized flat around them, because the flow's hierarchical mode needs a
-size for every black box.
+size for every black box. A ``CONFIG=reduced`` run takes the list
+``SYNTH_BLACKBOXES_<unit>_reduced`` where one is defined and the unit's own
+list otherwise, so the full-size runs keep their lists.
 
 .. list-table::
    :header-rows: 1
@@ -168,6 +170,10 @@ size for every black box.
    * - ``pra_inline``
      - ``pra_engine``, ``pra_chol``
      - ``num_engines``, 1
+   * - ``pra_inline_reduced``
+     - ``pra_engine``, ``pra_chol``, ``pra_gram``, ``pra_whiten``,
+       ``pra_precode``
+     - 2, 1, 1, 1, 1
    * - ``pra_chol``
      - ``pra_chol_pivot``, ``pra_chol_column``, ``pra_chol_matrix``,
        ``pra_chol_subst``, ``pra_chol_rows``, ``pra_chol_scalars``
@@ -434,10 +440,18 @@ the macros.
      - 976.4
      - -30.0
      - ``make synth UNIT=pra_dma``
+   * - ``pra_inline_reduced``, without engines, factorization, Gram,
+       whitening and precoder
+     - 78,199
+     - 14,018
+     - 408.8
+     - 874.6
+     - 22.9
+     - ``make synth UNIT=pra_inline CONFIG=reduced``
 
 Every run above passes the removal check at the reset pins at the fast
-corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma`` and
-``pra_llr``, 15.1 ps for the others). The lane blocks (``pra_chol_rows_lane``,
+corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``
+and the reduced top, 15.1 ps for the others). The lane blocks (``pra_chol_rows_lane``,
 ``pra_chol_subst_lane``, ``pra_precode_lane``, ``pra_gram_lane`` and
 ``pra_whiten_lane``) hold only data registers and have no reset.
 The factorization, LLR and whitening blocks above have the same RTL now as
@@ -536,6 +550,30 @@ Paths
   ``u_read.free_q``.
 * Hold fails by 30.0 ps at all 512 write data pins of the read buffer, which
   take the R data straight from ``axi_rsp_i`` (see below).
+
+``pra_inline_reduced`` (16 antennas, two engines):
+
+* The netlist holds the register file, the ingress, the egress, the ROB with
+  its 24 ``fakeregfile_32x46`` (1,978 of the area) and the glue of
+  ``pra_core``. The run is of the RTL of commit 39f225e. It took 1 minute
+  2 seconds to elaborate (955 MB peak) and 1 minute 19 seconds for the
+  Yosys synthesis with ABC (642 MB peak).
+* The worst setup path (408.8 ps) runs from the APB address in
+  ``apb_req_i`` through the register read select to ``apb_rsp_o``, which is
+  combinational. The worst register-to-register path (874.6 ps) runs from
+  ``u_rob.release_ptr_q`` to ``u_rob.count_q``, the same pair as in the ROB
+  run.
+* The worst hold path (22.9 ps) runs from the APB write data to
+  ``u_csr.dim_q``.
+* Paths into and out of the black boxes are not timed. Between the units
+  that stay in the netlist (the register file, ingress, egress and ROB) the
+  paths are timed. OpenSTA finds 2,244
+  unconstrained endpoints: 1,184 data pins of the ROB bank macros (written
+  from the engines), the 1,026 bits of ``dl_req_o`` (driven by the
+  precoder), 32 register file flops and 2 ROB flops. We counted them with
+  ``check_setup -verbose -unconstrained_endpoints`` on the run's netlist,
+  with the libraries and constraints of ``syn/orfs/timing.tcl``. The hold
+  failure at the ROB macro pins of the ROB run therefore does not show here.
 
 ``pra_ingress``:
 
@@ -1090,14 +1128,13 @@ took far longer than on an idle machine.
   off (``SYNTH_BLACKBOXES_pra_llr``). Both parts and the rest of the unit
   have results, and the unit totals 156,543 cells and 19,078 square
   micrometres.
-* The reduced top (``make synth UNIT=pra_inline CONFIG=reduced``) was
+* The reduced top (``make synth UNIT=pra_inline CONFIG=reduced``) was first
   stopped after 3 minutes of Yosys, in the coarse passes, at 5.6 GB and
-  rising. The machine had 3 GB left at that time and the ``pra_extend`` run
-  needed the synthesis slot. Only ``pra_engine`` and ``pra_chol`` are black
-  boxes in it, so it elaborates the Gram unit, the whitening, the precoder
-  and the ROB flat, and the precoder alone was killed at 6.3 GB when run
-  flat at full size. It needs the same black boxes as the full units, with
-  runs of those blocks at the reduced configuration.
+  rising, with only ``pra_engine`` and ``pra_chol`` as black boxes. With the
+  Gram, whitening and precoder units also left as black boxes
+  (``SYNTH_BLACKBOXES_pra_inline_reduced``) it has a result. It has no total,
+  because none of its black boxes has been run at the reduced configuration,
+  and the paths into and out of them are timed by no run.
 * ``pra_pc`` was not run on its own again (see "PC block").
 * ``pra_gram`` as one flat run came to 390,241 generic gates and was
   stopped after 16 minutes, 14 of them in ABC. Its product lanes now have a

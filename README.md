@@ -216,6 +216,7 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 | `pra_ingress` | 22,800 | +193.1 ps (+1,331.1 ps) | +15.7 ps |
 | `pra_rob` | 29,083 (48 macros) | +185.9 ps (+527.6 ps) | -30.0 ps at the macros |
 | `pra_engine`, without extend, sorters and LLR unit | 163,593 | +1,007.7 ps | +36.2 ps |
+| `pra_inline` reduced, without engines, factorization, Gram, whitening and precoder (`CONFIG=reduced`) | 78,199 (24 macros) | +408.8 ps (+874.6 ps) | +22.9 ps |
 
 `make pnr` has not been run.
 
@@ -251,13 +252,15 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- Synthesis is incomplete. `pra_precode_form`, `pra_dma` with its macros
-  and the reduced top have no result with the current flow, so there is no
-  precoder or top total. `pra_precode_form` (1,102,770 generic gates) was
+- Synthesis is incomplete. `pra_precode_form` and `pra_dma` with its macros
+  have no result with the current flow, so there is no precoder or top
+  total. `pra_precode_form` (1,102,770 generic gates) was
   stopped in ABC and needs its products split into lanes like
   `pra_chol_subst`, `pra_precode_apply`, `pra_gram` and `pra_whiten_mac`.
-  The reduced top was stopped in Yosys at 5.6 GB and rising, because only
-  the engines and the factorization are black boxes in it. `pra_chol`
+  The reduced top has a result only with the Gram, whitening and precoder
+  units left as black boxes beside the engines and the factorization, none
+  of which has a run at the reduced size, and the paths into and out of
+  those units are not timed. `pra_chol`
   totals 1,269,952 cells over its blocks, `pra_llr` 156,543, `pra_gram`
   332,554 with its 32 lanes, `pra_whiten` 627,326, and an engine without
   its LLR unit 277,096 square micrometres (`doc/synthesis.rst`).
