@@ -36,8 +36,6 @@ module pra_precode_form #(
 
   localparam int unsigned AW = PrecodeW;  // operand, H or conj(B)
   localparam int unsigned HiW = MW / 2;
-  localparam int unsigned PartW = AW + HiW + 1;
-  localparam int unsigned AccW = 56;  // eight complex terms
   localparam int unsigned ShiftW = 5;
   localparam int unsigned SquareW = 2 * AW - 1;
   localparam int unsigned Norm2W = 45;
@@ -79,42 +77,6 @@ module pra_precode_form #(
     logic [AntBlockW-1:0] block;
   } lane_ctl_t;
 
-  typedef struct packed {
-    logic signed [PartW-1:0] rr_hi;
-    logic signed [PartW-1:0] rr_lo;
-    logic signed [PartW-1:0] ii_hi;
-    logic signed [PartW-1:0] ii_lo;
-    logic signed [PartW-1:0] ri_hi;
-    logic signed [PartW-1:0] ri_lo;
-    logic signed [PartW-1:0] ir_hi;
-    logic signed [PartW-1:0] ir_lo;
-  } parts_t;
-
-  typedef struct packed {
-    logic signed [AccW-1:0] im;
-    logic signed [AccW-1:0] re;
-  } acc_t;
-
-  function automatic logic signed [AccW-1:0] round_shift(logic signed [AccW-1:0] value,
-                                                         logic [ShiftW-1:0] shift);
-    logic signed [AccW:0] sum;
-    sum = (AccW + 1)'(value) + ((AccW + 1)'(1) << (shift - 1'b1));
-    return AccW'(sum >>> shift);
-  endfunction
-
-  function automatic logic signed [AW-1:0] sat_w(logic signed [AccW-1:0] value, logic symmetric);
-    logic signed [AccW-1:0] top;
-    logic signed [AccW-1:0] bottom;
-    top = AccW'((1 << (AW - 1)) - 1);
-    bottom = symmetric ? -top : -(top + 1);
-    if (value > top) begin
-      return AW'(top);
-    end else if (value < bottom) begin
-      return AW'(bottom);
-    end
-    return AW'(value);
-  endfunction
-
   // GROUP REGISTERS
   state_e state_q;
   pra_cplx_m_t [MaxLayers-1:0][MaxLayers-1:0] m_q;
@@ -155,15 +117,11 @@ module pra_precode_form #(
   logic [LaneSteps:1] lane_valid_q;
   pra_cplx_m_t operand_m_q[1:2];
   pra_cplx_w_t [Lanes-1:0] b_data;
-  pra_cplx_w_t [Lanes-1:0] operand_a_q;
-  parts_t [Lanes-1:0] parts_q;
-  acc_t [Lanes-1:0] sum_q;
-  acc_t [Lanes-1:0] acc_q;
   pra_cplx_w_t [Lanes-1:0] out_q;
 
   // NORM TREE
   logic [TreeSteps-1:0] tree_valid_q;
-  logic [Lanes-1:0][1:0][SquareW-1:0] square_q;
+  logic [Lanes-1:0][1:0][SquareW-1:0] square_q;  // [lane][im, re]
   logic [Lanes/2-1:0][SquareW+2:0] quad_q;
   logic [Lanes/8-1:0][SquareW+4:0] group_q;
   logic [SquareW+6:0] total_q;
@@ -326,70 +284,7 @@ module pra_precode_form #(
     operand_m_q[2] <= operand_m_q[1];
   end
 
-  // OPERANDS
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (lane_ctl_q[1].pass == PassB) begin
-        operand_a_q[lane].re <= AW'(h_data_i[lane].re);
-        operand_a_q[lane].im <= AW'(h_data_i[lane].im);
-      end else begin
-        operand_a_q[lane].re <= b_data[lane].re;
-        operand_a_q[lane].im <= -b_data[lane].im;
-      end
-    end
-  end
-
-  // PARTIAL PRODUCTS
-  // M is split into a signed high half and an unsigned low half to keep
-  // every product within 18 by 17 bits.
-  logic signed [HiW:0] m_re_hi;
-  logic signed [HiW:0] m_re_lo;
-  logic signed [HiW:0] m_im_hi;
-  logic signed [HiW:0] m_im_lo;
-
-  assign m_re_hi = (HiW + 1)'($signed(operand_m_q[2].re[MW-1:HiW]));
-  assign m_re_lo = {1'b0, operand_m_q[2].re[HiW-1:0]};
-  assign m_im_hi = (HiW + 1)'($signed(operand_m_q[2].im[MW-1:HiW]));
-  assign m_im_lo = {1'b0, operand_m_q[2].im[HiW-1:0]};
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      parts_q[lane].rr_hi <= PartW'(operand_a_q[lane].re) * PartW'(m_re_hi);
-      parts_q[lane].rr_lo <= PartW'(operand_a_q[lane].re) * PartW'(m_re_lo);
-      parts_q[lane].ii_hi <= PartW'(operand_a_q[lane].im) * PartW'(m_im_hi);
-      parts_q[lane].ii_lo <= PartW'(operand_a_q[lane].im) * PartW'(m_im_lo);
-      parts_q[lane].ri_hi <= PartW'(operand_a_q[lane].re) * PartW'(m_im_hi);
-      parts_q[lane].ri_lo <= PartW'(operand_a_q[lane].re) * PartW'(m_im_lo);
-      parts_q[lane].ir_hi <= PartW'(operand_a_q[lane].im) * PartW'(m_re_hi);
-      parts_q[lane].ir_lo <= PartW'(operand_a_q[lane].im) * PartW'(m_re_lo);
-    end
-  end
-
-  // COMPLEX SUMS
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      sum_q[lane].re <= AccW'(((AccW'(parts_q[lane].rr_hi) - AccW'(parts_q[lane].ii_hi)) <<< HiW)
-                             + AccW'(parts_q[lane].rr_lo) - AccW'(parts_q[lane].ii_lo));
-      sum_q[lane].im <= AccW'(((AccW'(parts_q[lane].ri_hi) + AccW'(parts_q[lane].ir_hi)) <<< HiW)
-                             + AccW'(parts_q[lane].ri_lo) + AccW'(parts_q[lane].ir_lo));
-    end
-  end
-
-  // ACCUMULATION
-  always_ff @(posedge clk_i) begin
-    if (lane_valid_q[4]) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (lane_ctl_q[4].first) begin
-          acc_q[lane] <= sum_q[lane];
-        end else begin
-          acc_q[lane].re <= acc_q[lane].re + sum_q[lane].re;
-          acc_q[lane].im <= acc_q[lane].im + sum_q[lane].im;
-        end
-      end
-    end
-  end
-
-  // ROUNDING
+  // ROUNDING CONTROL
   logic [ShiftW-1:0] out_shift;
   logic out_symmetric;
 
@@ -402,13 +297,23 @@ module pra_precode_form #(
     out_symmetric = (lane_ctl_q[5].pass == PassB);
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      out_q[lane].re <= sat_w(round_shift(acc_q[lane].re, out_shift), out_symmetric);
-      out_q[lane].im <= sat_w(round_shift(acc_q[lane].im, out_shift), out_symmetric);
-    end
+  // PRODUCT LANES
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+    pra_precode_form_lane u_lane (
+        .clk_i          (clk_i),
+        .pass_b_i       (lane_ctl_q[1].pass == PassB),
+        .h_i            (h_data_i[lane]),
+        .b_i            (b_data[lane]),
+        .m_i            (operand_m_q[2]),
+        .acc_valid_i    (lane_valid_q[4]),
+        .acc_first_i    (lane_ctl_q[4].first),
+        .out_shift_i    (out_shift),
+        .out_symmetric_i(out_symmetric),
+        .out_o          (out_q[lane]),
+        .square_re_o    (square_q[lane][0]),
+        .square_im_o    (square_q[lane][1])
+    );
   end
-
 
   assign out_take  = lane_valid_q[LaneSteps] && lane_ctl_q[LaneSteps].last;
   assign w_write_o = out_take && (lane_ctl_q[LaneSteps].pass == PassW);
@@ -429,10 +334,6 @@ module pra_precode_form #(
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      square_q[lane][0] <= SquareW'(out_q[lane].re) * SquareW'(out_q[lane].re);
-      square_q[lane][1] <= SquareW'(out_q[lane].im) * SquareW'(out_q[lane].im);
-    end
     for (int unsigned q = 0; q < Lanes / 2; q++) begin
       quad_q[q] <= (SquareW + 3)'(square_q[2*q][0]) + (SquareW + 3)'(square_q[2*q][1])
           + (SquareW + 3)'(square_q[2*q+1][0]) + (SquareW + 3)'(square_q[2*q+1][1]);

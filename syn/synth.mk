@@ -7,7 +7,7 @@ SYNTH_UNITS ?= pra_ingress pra_gram pra_gram_lane pra_chol pra_chol_pivot pra_ch
 	pra_chol_subst pra_chol_subst_lane pra_chol_rows pra_chol_rows_lane pra_chol_scalars \
 	pra_whiten pra_whiten_mac pra_whiten_lane pra_ctx_store pra_rob \
 	pra_asort pra_extend pra_llr pra_llr_table pra_llr_scale pra_engine pra_precode \
-	pra_precode_form pra_precode_apply pra_precode_lane pra_dma pra_inline
+	pra_precode_form pra_precode_form_lane pra_precode_apply pra_precode_lane pra_dma pra_inline
 SYNTH_CORES ?= 4
 SYNTH_DIR := $(abspath $(BUILD))/synth
 
@@ -40,6 +40,10 @@ SYNTH_BLACKBOXES_pra_gram := pra_gram_lane
 # the apply
 SYNTH_BLACKBOXES_pra_precode := pra_precode_form pra_precode_apply
 SYNTH_BLACKBOXES_pra_precode_apply := pra_precode_lane
+
+# The weight former was stopped in ABC as one flat run, so one of its 32
+# product lanes is synthesized alone and counted once per lane
+SYNTH_BLACKBOXES_pra_precode_form := pra_precode_form_lane
 
 # The context store and the multiplier array have runs of their own
 SYNTH_BLACKBOXES_pra_whiten := pra_ctx_store pra_whiten_mac
