@@ -115,7 +115,7 @@ module pra_precode_form #(
   // LANE PIPELINE
   lane_ctl_t lane_ctl_q[1:LaneSteps];
   logic [LaneSteps:1] lane_valid_q;
-  pra_cplx_m_t operand_m_q[1:2];
+  pra_cplx_m_t operand_m_q;
   pra_cplx_w_t [Lanes-1:0] b_data;
   pra_cplx_w_t [Lanes-1:0] out_q;
 
@@ -277,11 +277,10 @@ module pra_precode_form #(
     end
 
     unique case (state_q)
-      StPassB: operand_m_q[1] <= m_q[term_q][col_q];
-      StPassNorm: operand_m_q[1] <= m_q[col_q][term_q];
-      default: operand_m_q[1] <= mp_q[col_q][term_q];
+      StPassB: operand_m_q <= m_q[term_q][col_q];
+      StPassNorm: operand_m_q <= m_q[col_q][term_q];
+      default: operand_m_q <= mp_q[col_q][term_q];
     endcase
-    operand_m_q[2] <= operand_m_q[1];
   end
 
   // ROUNDING CONTROL
@@ -289,12 +288,12 @@ module pra_precode_form #(
   logic out_symmetric;
 
   always_comb begin
-    unique case (lane_ctl_q[5].pass)
+    unique case (lane_ctl_q[4].pass)
       PassB: out_shift = shift_b_q;
       PassNorm: out_shift = ShiftNorm;
       default: out_shift = ShiftWeight;
     endcase
-    out_symmetric = (lane_ctl_q[5].pass == PassB);
+    out_symmetric = (lane_ctl_q[4].pass == PassB);
   end
 
   // PRODUCT LANES
@@ -304,7 +303,7 @@ module pra_precode_form #(
         .pass_b_i       (lane_ctl_q[1].pass == PassB),
         .h_i            (h_data_i[lane]),
         .b_i            (b_data[lane]),
-        .m_i            (operand_m_q[2]),
+        .m_i            (operand_m_q),
         .acc_valid_i    (lane_valid_q[4]),
         .acc_first_i    (lane_ctl_q[4].first),
         .out_shift_i    (out_shift),

@@ -6,7 +6,7 @@ module pra_precode_form_lane #(
 ) (
     input logic clk_i,
 
-    // Operands, M one cycle after the A operand
+    // Operands
     input logic                 pass_b_i,  // A from H, else conj(B)
     input pra_pkg::pra_cplx16_t h_i,
     input pra_pkg::pra_cplx_w_t b_i,
@@ -15,8 +15,8 @@ module pra_precode_form_lane #(
     // Accumulation and rounding
     input  logic                              acc_valid_i,
     input  logic                              acc_first_i,
-    input  logic                 [ShiftW-1:0] out_shift_i,
-    input  logic                              out_symmetric_i,
+    input  logic                 [ShiftW-1:0] out_shift_i,      // with the accumulation
+    input  logic                              out_symmetric_i,  // with the accumulation
     output pra_pkg::pra_cplx_w_t              out_o,
 
     // Norm squares of the rounded output
@@ -67,9 +67,13 @@ module pra_precode_form_lane #(
   endfunction
 
   // OPERAND SELECT
+  // Each lane keeps its own copy of M, so that the products start from a
+  // local flop and not from one register that drives all lanes.
   pra_cplx_w_t operand_a_q;
+  pra_cplx_m_t operand_m_q;
 
   always_ff @(posedge clk_i) begin
+    operand_m_q <= m_i;
     if (pass_b_i) begin
       operand_a_q.re <= AW'(h_i.re);
       operand_a_q.im <= AW'(h_i.im);
@@ -88,10 +92,10 @@ module pra_precode_form_lane #(
   logic signed [HiW:0] m_im_hi;
   logic signed [HiW:0] m_im_lo;
 
-  assign m_re_hi = (HiW + 1)'($signed(m_i.re[MW-1:HiW]));
-  assign m_re_lo = {1'b0, m_i.re[HiW-1:0]};
-  assign m_im_hi = (HiW + 1)'($signed(m_i.im[MW-1:HiW]));
-  assign m_im_lo = {1'b0, m_i.im[HiW-1:0]};
+  assign m_re_hi = (HiW + 1)'($signed(operand_m_q.re[MW-1:HiW]));
+  assign m_re_lo = {1'b0, operand_m_q.re[HiW-1:0]};
+  assign m_im_hi = (HiW + 1)'($signed(operand_m_q.im[MW-1:HiW]));
+  assign m_im_lo = {1'b0, operand_m_q.im[HiW-1:0]};
 
   always_ff @(posedge clk_i) begin
     parts_q.rr_hi <= PartW'(operand_a_q.re) * PartW'(m_re_hi);
@@ -129,9 +133,19 @@ module pra_precode_form_lane #(
   end
 
   // ROUNDING
+  // The shift is registered beside the accumulator to keep the pass select
+  // out of the rounding path.
+  logic [ShiftW-1:0] out_shift_q;
+  logic out_symmetric_q;
+
   always_ff @(posedge clk_i) begin
-    out_o.re <= sat_w(round_shift(acc_q.re, out_shift_i), out_symmetric_i);
-    out_o.im <= sat_w(round_shift(acc_q.im, out_shift_i), out_symmetric_i);
+    out_shift_q <= out_shift_i;
+    out_symmetric_q <= out_symmetric_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_o.re <= sat_w(round_shift(acc_q.re, out_shift_q), out_symmetric_q);
+    out_o.im <= sat_w(round_shift(acc_q.im, out_shift_q), out_symmetric_q);
   end
 
   // SQUARES
