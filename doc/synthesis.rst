@@ -202,6 +202,9 @@ list otherwise, so the full-size runs keep their lists.
    * - ``pra_precode_apply``
      - ``pra_precode_lane``
      - 64
+   * - ``pra_precode_form``
+     - ``pra_precode_form_lane``
+     - 32
 
 ``pra_extend`` and ``pra_asort`` keep their hierarchy above the platform's
 ``SYNTH_MINIMUM_KEEP_SIZE``, so their ``synth_stat.txt`` gives the area by
@@ -384,6 +387,13 @@ the macros.
      - 1,732.7
      - 12.1
      - ``make synth UNIT=pra_precode_apply``
+   * - ``pra_precode_form_lane``, one lane
+     - 24,870
+     - 2,985
+     - 416.4
+     - 416.4
+     - 12.1
+     - ``make synth UNIT=pra_precode_form_lane``
    * - ``pra_precode``, without its former and apply
      - 1,836
      - 16,462
@@ -450,10 +460,11 @@ the macros.
      - ``make synth UNIT=pra_inline CONFIG=reduced``
 
 Every run above passes the removal check at the reset pins at the fast
-corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``
-and the reduced top, 15.1 ps for the others). The lane blocks (``pra_chol_rows_lane``,
-``pra_chol_subst_lane``, ``pra_precode_lane``, ``pra_gram_lane`` and
-``pra_whiten_lane``) hold only data registers and have no reset.
+corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
+``pra_precode_form`` and the reduced top, 15.1 ps for the others). The lane
+blocks (``pra_chol_rows_lane``, ``pra_chol_subst_lane``, ``pra_precode_lane``,
+``pra_precode_form_lane``, ``pra_gram_lane`` and ``pra_whiten_lane``) hold
+only data registers and have no reset.
 The factorization, LLR and whitening blocks above have the same RTL now as
 in their runs. The ``pra_chol_pivot`` and ``pra_chol_scalars`` rows come
 from earlier runs, and ``pra_pkg`` has changed since.
@@ -825,6 +836,20 @@ Paths
 * The 64 lanes of the apply come to 579,072 cells and 70,550 square
   micrometres. The run took 37 seconds.
 
+``pra_precode_form_lane``:
+
+* The worst setup path (416.4 ps) is register to register, from the
+  partial products ``parts_q`` through the shifted complex sum into
+  ``sum_q``. The accumulator has 418.7 ps and the rounding into ``out_o``
+  has 453.4 ps. No input or output path fails, because the lane registers
+  its M operand and rounding shift on entry.
+* The worst hold path (12.1 ps) runs from the input ``m_i`` straight into
+  the lane's copy of M. Inside ``pra_precode_form`` it is driven by the
+  ``operand_m_q`` flop.
+* The 32 lanes of the former come to 795,840 cells and 95,525 square
+  micrometres. The run is of commit 6cc43e3 and took 1 minute 29 seconds
+  in Yosys and ABC.
+
 ``pra_llr``, without its table and scaling:
 
 * The worst setup path (279.4 ps) is register to register, from the survivor
@@ -923,6 +948,20 @@ RTL changes for timing
 * The 64 MAC lanes of ``pra_precode_apply`` are a module of their own
   (``pra_precode_lane``) for the same reason. ``make unit-pra_precode``
   passes.
+* The 32 product lanes of ``pra_precode_form`` are a module of their own
+  (``pra_precode_form_lane``) for the same reason. A lane holds the operand
+  select of H or conj(B), the eight partial products, the complex sum, the
+  accumulator, the rounding and the two squares of the norm sum. The adder
+  tree of the norm, the reciprocal square root and the scaling of M stay in
+  the former. Each lane keeps its own copy of the M operand and of the
+  rounding shift, one stage earlier than before in the former. In the first
+  lane run both were inputs used in the same cycle, and the paths from them
+  failed by 102.8 ps (through a product) and 107.9 ps (through the rounding)
+  against the 666 ps input budget. The latency and every value are
+  unchanged. ``make unit-pra_precode`` prints the same cycles per factor as
+  before (54.8, 117.2 and 298.4 for one, four and eight layers) and passes,
+  and so do the top-level tests ``dl_four_layers``, ``dl_sqnr_cond100`` and
+  ``dl_rank_deficient`` (``make run-top-<test>``) and ``make lint``.
 * The 32 product lanes of ``pra_gram`` are a module of their own
   (``pra_gram_lane``) for the same reason. A lane holds the four real
   products of conj(h_row) h_col and their registers. The sums stay in the

@@ -212,6 +212,7 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 | `pra_precode`, without former and apply | 1,836 (162 macros) | -5,522.8 ps | -30.0 ps at the macros |
 | `pra_precode_apply`, without its 64 lanes | 52,708 | +790.2 ps (+1,732.7 ps) | +12.1 ps |
 | `pra_precode_lane` | 9,048 | +183.0 ps (+793.8 ps) | +43.6 ps |
+| `pra_precode_form_lane` (32 per `pra_precode_form`) | 24,870 | +416.4 ps (+416.4 ps) | +12.1 ps |
 | `pra_ctx_store` | 14,144 (9 macros) | +185.6 ps (+1,009.2 ps) | -11.8 ps at the macros |
 | `pra_ingress` | 22,800 | +193.1 ps (+1,331.1 ps) | +15.7 ps |
 | `pra_rob` | 29,083 (48 macros) | +185.9 ps (+527.6 ps) | -30.0 ps at the macros |
