@@ -394,6 +394,13 @@ the macros.
      - 416.4
      - 12.1
      - ``make synth UNIT=pra_precode_form_lane``
+   * - ``pra_precode_form``, without its lanes
+     - 113,094
+     - 16,660
+     - 260.3
+     - 260.3
+     - 30.1
+     - ``make synth UNIT=pra_precode_form``
    * - ``pra_precode``, without its former and apply
      - 1,836
      - 16,462
@@ -850,6 +857,23 @@ Paths
   micrometres. The run is of commit 6cc43e3 and took 1 minute 29 seconds
   in Yosys and ABC.
 
+``pra_precode_form``, without its lanes:
+
+* The worst setup path (260.3 ps) is register to register, from
+  ``quad_q`` through the four-term add of the norm sum into ``group_q``.
+  The next are the last level of that sum (``total_q``, 286.9 ps) and the
+  clamp of N2 / n into ``x_q`` (303.1 ps).
+* The worst hold path (30.1 ps) runs from the input ``n_layers_i`` to
+  ``last_col_q``. The B store is 26 ``fakeregfile_32x46`` macros (2,140 of
+  the area), and its write data comes from the lane outputs, so those
+  macro pins are not timed in this run. For the same reason the first
+  level of the norm sum, from the lane squares into ``quad_q``, is timed by
+  no run.
+* With its 32 lanes the former comes to 908,934 cells and 112,185 square
+  micrometres. The run is of commit 6cc43e3 and took 4 minutes 11 seconds,
+  3 minutes 32 seconds of it in ABC, against 1,102,770 generic gates and no
+  result as one flat run.
+
 ``pra_llr``, without its table and scaling:
 
 * The worst setup path (279.4 ps) is register to register, from the survivor
@@ -1185,7 +1209,7 @@ took far longer than on an idle machine.
   (741,395) in half an hour. Its lanes are now split off
   (``SYNTH_BLACKBOXES_pra_whiten_mac``), and both the lane and the rest of
   the unit have results.
-* ``pra_precode`` has no total. A run with mocking stopped on a Yosys
+* ``pra_precode`` has no flat result. A run with mocking stopped on a Yosys
   assertion in ``memory_map`` and a run with every store as flops was killed
   by the operating system at 6.3 GB, both before the macro mapping. It is now
   split into ``pra_precode_form``, ``pra_precode_apply`` and the rest.
@@ -1193,5 +1217,9 @@ took far longer than on an idle machine.
   was stopped after 28 minutes, 23 of them in ABC. With its lanes split off
   it has a result, and so has the rest of ``pra_precode``.
   ``pra_precode_form`` came to 1,102,770 generic gates and was stopped after
-  7 minutes, as it entered ABC. It needs its products split into lanes as
-  well, so there is no total for ``pra_precode``.
+  7 minutes, as it entered ABC. Its 32 product lanes are now split off
+  (``SYNTH_BLACKBOXES_pra_precode_form``), and both the lane and the rest of
+  the former have results. Added to the earlier runs of the apply and the
+  rest of the unit, ``pra_precode`` comes to 1,542,550 cells and 206,949
+  square micrometres. Those two rows come from earlier runs, which were
+  not repeated on this commit.

@@ -212,6 +212,7 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 | `pra_precode`, without former and apply | 1,836 (162 macros) | -5,522.8 ps | -30.0 ps at the macros |
 | `pra_precode_apply`, without its 64 lanes | 52,708 | +790.2 ps (+1,732.7 ps) | +12.1 ps |
 | `pra_precode_lane` | 9,048 | +183.0 ps (+793.8 ps) | +43.6 ps |
+| `pra_precode_form`, without its 32 lanes | 113,094 (26 macros) | +260.3 ps (+260.3 ps) | +30.1 ps |
 | `pra_precode_form_lane` (32 per `pra_precode_form`) | 24,870 | +416.4 ps (+416.4 ps) | +12.1 ps |
 | `pra_ctx_store` | 14,144 (9 macros) | +185.6 ps (+1,009.2 ps) | -11.8 ps at the macros |
 | `pra_ingress` | 22,800 | +193.1 ps (+1,331.1 ps) | +15.7 ps |
@@ -253,15 +254,15 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- Synthesis is incomplete. `pra_precode_form` and `pra_dma` with its macros
-  have no result with the current flow, so there is no precoder or top
-  total. `pra_precode_form` (1,102,770 generic gates) was
-  stopped in ABC and needs its products split into lanes like
-  `pra_chol_subst`, `pra_precode_apply`, `pra_gram` and `pra_whiten_mac`.
-  The reduced top has a result only with the Gram, whitening and precoder
-  units left as black boxes beside the engines and the factorization, none
-  of which has a run at the reduced size, and the paths into and out of
-  those units are not timed. `pra_chol`
+- Synthesis is incomplete. `pra_dma` with its macros has no result with
+  the current flow, so there is no top total. `pra_precode_form` (1,102,770
+  generic gates as one flat run) now has its product lanes split off like
+  `pra_precode_apply`, and with its 32 lanes it comes to 908,934 cells.
+  `pra_precode` totals 1,542,550 cells with the earlier runs of its apply
+  and its own logic. The reduced top has a result only with the Gram,
+  whitening and precoder units left as black boxes beside the engines and
+  the factorization, none of which has a run at the reduced size, and the
+  paths into and out of those units are not timed. `pra_chol`
   totals 1,269,952 cells over its blocks, `pra_llr` 156,543, `pra_gram`
   332,554 with its 32 lanes, `pra_whiten` 627,326, and an engine without
   its LLR unit 277,096 square micrometres (`doc/synthesis.rst`).
