@@ -985,7 +985,10 @@ RTL changes for timing
   unchanged. ``make unit-pra_precode`` prints the same cycles per factor as
   before (54.8, 117.2 and 298.4 for one, four and eight layers) and passes,
   and so do the top-level tests ``dl_four_layers``, ``dl_sqnr_cond100`` and
-  ``dl_rank_deficient`` (``make run-top-<test>``) and ``make lint``.
+  ``dl_rank_deficient`` (``make run-top-<test>``), ``make lint``, ``make
+  elab-pra_inline`` and the mutant of the former (``dv/mutants/run.sh M33``,
+  killed). The other runs of ``make elab`` were not repeated, because
+  neither the engine nor the stage contains the precoder.
 * The 32 product lanes of ``pra_gram`` are a module of their own
   (``pra_gram_lane``) for the same reason. A lane holds the four real
   products of conj(h_row) h_col and their registers. The sums stay in the
