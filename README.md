@@ -218,6 +218,7 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 | `pra_ingress` | 22,800 | +193.1 ps (+1,331.1 ps) | +15.7 ps |
 | `pra_rob` | 29,083 (48 macros) | +185.9 ps (+527.6 ps) | -30.0 ps at the macros |
 | `pra_engine`, without extend, sorters and LLR unit | 163,593 | +1,007.7 ps | +36.2 ps |
+| `pra_dma` | 33,309 (8 macros) | +699.0 ps (+976.4 ps) | -30.0 ps at the macros |
 | `pra_inline` reduced, without engines, factorization, Gram, whitening and precoder (`CONFIG=reduced`) | 78,199 (24 macros) | +408.8 ps (+874.6 ps) | +22.9 ps |
 
 `make pnr` has not been run.
@@ -254,18 +255,17 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- Synthesis is incomplete. `pra_dma` with its macros has no result with
-  the current flow, so there is no top total. `pra_precode_form` (1,102,770
-  generic gates as one flat run) now has its product lanes split off like
-  `pra_precode_apply`, and with its 32 lanes it comes to 908,934 cells.
-  `pra_precode` totals 1,542,550 cells with the earlier runs of its apply
-  and its own logic. The reduced top has a result only with the Gram,
-  whitening and precoder units left as black boxes beside the engines and
-  the factorization, none of which has a run at the reduced size, and the
-  paths into and out of those units are not timed. `pra_chol`
-  totals 1,269,952 cells over its blocks, `pra_llr` 156,543, `pra_gram`
-  332,554 with its 32 lanes, `pra_whiten` 627,326, and an engine without
-  its LLR unit 277,096 square micrometres (`doc/synthesis.rst`).
+- There is no synthesis total of a top. The reduced top has a result only
+  with the Gram, whitening and precoder units left as black boxes beside
+  the engines and the factorization, none of which has a run at the reduced
+  size, and the paths into and out of those units are not timed. The
+  full-size units have results block by block: `pra_chol` totals 1,269,952
+  cells, `pra_llr` 156,543, `pra_gram` 332,554 with its 32 lanes,
+  `pra_whiten` 627,326, `pra_precode` 1,542,550, and an engine without its
+  LLR unit 277,096 square micrometres (`doc/synthesis.rst`). The flat runs
+  of `pra_gram`, `pra_whiten_mac`, `pra_precode_apply` and
+  `pra_precode_form` did not finish in ABC, so their product lanes are
+  synthesized once as modules of their own.
 - Setup fails in `pra_whiten` (-546.8 ps) and `pra_precode` (-5,522.8 ps)
   where single cells drive the address pins of 18 and about 90 macros,
   before any buffering. `pra_gram` fails by 10.3 ps at an input for the
@@ -275,8 +275,7 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   `pra_chol_subst`, `pra_chol_rows_lane`, `pra_whiten_mac` and
   `pra_llr_scale` fail setup only on port paths of their block runs, whose
   other end is a flop of the parent that no run times whole. ABC gets no clock period from our
-  constraints, which may explain part of it. `pra_dma` had +715.4 ps with
-  its read buffer mocked.
+  constraints, which may explain part of it.
 - Hold fails by up to 30 ps at fakeregfile macro inputs before placement.
   The flow's hold repair after clock tree synthesis was not run.
 - Area: the aim of halving `pra_extend` and `pra_asort` is not met. With
