@@ -1417,12 +1417,12 @@ from ``build-times.log``, and the checks overlap as described above.
      - 10.3 min
      - 5.0 min
      - 3.9 min
-     - 1.8 min
+     - 1.7 min
    * - ``make elab VARIANT=inline``
      - 20.3 min
      - 7.6 min
      - 5.3 min
-     - 3.0 min
+     - 2.9 min
    * - ``make elab VARIANT=lookaside``, after the inline one
      - 5.3 min
      - 2.8 min
@@ -1432,12 +1432,12 @@ from ``build-times.log``, and the checks overlap as described above.
      - 4.4 min
      - 2.2 min
      - 1.5 min
-     - 0.8 min
+     - 0.7 min
    * - ``make test-build``
      - 10.0 min
      - 4.9 min
      - 3.6 min
-     - 1.8 min
+     - 1.7 min
    * - ``make test VARIANT=inline SEED=3``
      - 8.7 min
      - 2.1 min
@@ -1452,17 +1452,17 @@ from ``build-times.log``, and the checks overlap as described above.
      - 11.2 min, failed
      - 9.6 min
      - 6.8 min
-     - 3.4 min
+     - 3.3 min
    * - ``make coverage``
      - 15.1 min
      - 11.6 min
      - 8.4 min
-     - 5.0 min
+     - 4.8 min
    * - ``.ci/run`` in all
      - 25.7 min, failed
      - 16.5 min, passed
      - 12.0 min, passed
-     - 6.8 min, passed
+     - 6.6 min, passed
 
 The first run failed in ``make mutants`` alone. M08 and M27 had lost their
 lines when the whitening unit got three group banks and the stage sequencer
@@ -1471,10 +1471,10 @@ were replaced by new draws (M38 and M37), which their unit tests kill
 (``dv/mutants/run.sh "M37 M38"``). The second and third runs passed, with
 ``top-engine_reset_mid`` as the one known failure of that tree.
 
-The last run passed every check in 6.8 minutes: 72 inline and 43 lookaside
+The last run passed every check in 6.6 minutes: 72 inline and 43 lookaside
 tests passed with no known failure, both elaborations and the six proofs
 passed, 29 mutants were killed with 2 waived and 3 open, and coverage was
-98.7 % of lines (2,586 of 2,621), 97.7 % of branches (1,893 of 1,938) and
+98.7 % of lines (2,584 of 2,619), 97.7 % of branches (1,893 of 1,938) and
 66 of 66 cover points. The mutants and the coverage build, which run at a
 lower priority, were the last to finish.
 
@@ -1652,8 +1652,8 @@ section, gave these figures against the targets:
 =================  ======  ================  ======
 figure             target  measured          result
 =================  ======  ================  ======
-lines              90 %    98.7 % (2,586 of  met
-                           2,621)
+lines              90 %    98.7 % (2,584 of  met
+                           2,619)
 branches           90 %    97.7 % (1,893 of  met
                            1,938)
 cover points       all     66 of 66          met

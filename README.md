@@ -123,7 +123,7 @@ CI runs `.ci/run` on a clean clone. It runs `make lint`, `make elab` for
 both builds, `make test VARIANT=inline SEED=3`, the same for the lookaside
 build, `make formal`, `make mutants` and `make coverage`, side by side where
 they do not share build folders, and fails if any of them fails. The last
-timed run on a clean clone took 6.8 minutes on the 8-core machine, shared
+timed run on a clean clone took 6.6 minutes on the 8-core machine, shared
 with other builds at a load average of 3 to 8 (`doc/verification.rst`, CI
 time).
 
