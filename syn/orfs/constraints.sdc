@@ -1,12 +1,13 @@
 # CLOCK
-set clock_period 2220
-create_clock -name clk_i -period $clock_period [get_ports clk_i]
+# The flow hands the value of clk_period to ABC as its delay target.
+set clk_period 2220
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 # PORT BUDGETS
 # A unit port gets 30 percent of the cycle outside the unit for setup. For
 # hold, the flop driving an input is assumed to add at least 20 ps, and the
 # logic behind an output to need no margin.
-set port_max_delay [expr {0.3 * $clock_period}]
+set port_max_delay [expr {0.3 * $clk_period}]
 set port_min_delay 20
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
