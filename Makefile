@@ -83,6 +83,7 @@ include model/model.mk
 -include dv/lookaside/lookaside.mk
 include syn/synth.mk
 include dv/formal/formal.mk
+include dv/gls/gls.mk
 include dv/test.mk
 
 clean:

@@ -1,0 +1,41 @@
+# GATE-LEVEL SIMULATION
+# make gls UNIT=<unit> [CONFIG=reduced] [NETLIST=<file>] runs
+# dv/gls/tb_<top>.sv on a synthesized netlist in Icarus, with the platform's
+# ASAP7 cell models and the macro models of dv/gls/macros. The netlist
+# defaults to the result of make synth for the same UNIT and CONFIG.
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_TOP = $(call synth_top,$(UNIT),$(CONFIG))
+GLS_NETLIST = $(or $(NETLIST),$(SYNTH_DIR)/results/asap7/$(call synth_nick,$(UNIT),$(CONFIG))/base/1_2_yosys.v)
+GLS_DIR = $(BUILD)/gls/$(GLS_TOP)
+GLS_MACROS := $(sort $(wildcard dv/gls/macros/*.sv))
+
+# The AO, INVBUF, OA, SEQ and SIMPLE libraries. The platform's dff.v and
+# empty.v redefine some of these cells for Verilator and are left out.
+GLS_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
+
+# Icarus prints one "sorry" per ifnone path of the SEQ library, because it
+# does not time the cells. These lines are kept in the log and not shown.
+GLS_QUIET := sorry: ifnone with an edge-sensitive path
+
+.PHONY: gls
+gls:
+	@[ -n "$(UNIT)" ] || { echo "gls: FAIL, UNIT is not set"; exit 1; }
+	@for file in $(GLS_NETLIST) dv/gls/tb_$(GLS_TOP).sv; do \
+	  [ -f $$file ] || { echo "gls $(GLS_TOP): FAIL, $$file is missing"; exit 1; }; \
+	done
+	@[ $(words $(GLS_CELLS)) = 5 ] || \
+	  { echo "gls $(GLS_TOP): FAIL, ASAP7 cell models not found under $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@echo "gls $(GLS_TOP): $(GLS_NETLIST)"
+	@/usr/bin/time -f "compile %e s, peak %M kB" -o $(GLS_DIR)/compile.time \
+	  $(IVERILOG) -g2012 -Idv/gls -s tb_$(GLS_TOP) -o $(GLS_DIR)/tb.vvp dv/gls/tb_$(GLS_TOP).sv \
+	  $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) >$(GLS_DIR)/compile.log 2>&1 || \
+	  { grep -v "$(GLS_QUIET)" $(GLS_DIR)/compile.log | head -20; \
+	    echo "gls $(GLS_TOP): FAIL, the netlist did not compile"; exit 1; }
+	@/usr/bin/time -f "run %e s, peak %M kB" -o $(GLS_DIR)/run.time \
+	  $(VVP) -n $(GLS_DIR)/tb.vvp >$(GLS_DIR)/run.log 2>&1; \
+	  cat $(GLS_DIR)/compile.time $(GLS_DIR)/run.time; \
+	  grep -E "^(ERROR|GLS)" $(GLS_DIR)/run.log | head -25; \
+	  grep -q "^GLS $(GLS_TOP): PASS" $(GLS_DIR)/run.log && ! grep -q "^ERROR" $(GLS_DIR)/run.log || \
+	  { echo "gls $(GLS_TOP): FAIL"; exit 1; }

@@ -1,0 +1,66 @@
+// Clock, reset and X checks shared by the gate-level testbenches.
+
+`define GLS_KNOWN(sig) \
+  if ($isunknown(sig)) begin \
+    gls_fail($sformatf("%s is %b", `"sig`", sig)); \
+  end
+
+`define GLS_LOW(sig) \
+  if (sig !== '0) begin \
+    gls_fail($sformatf("%s is %b, expected low", `"sig`", sig)); \
+  end
+
+localparam int unsigned ResetCycles = 5;
+localparam int unsigned IdleCycles = 100;
+localparam int unsigned ErrorLimit = 20;
+
+logic clk_i = 1'b0;
+logic rst_ni;
+int unsigned cycle = 0;
+int unsigned errors = 0;
+bit check_known = 1'b0;  // control outputs must be 0 or 1
+bit check_quiet = 1'b0;  // in reset and the first cycle after it
+
+always #5 clk_i = ~clk_i;
+
+always @(posedge clk_i) begin
+  cycle <= cycle + 1;
+end
+
+function automatic void gls_fail(string message);
+  errors++;
+  if (errors <= ErrorLimit) begin
+    $display("ERROR cycle %0d: %s", cycle, message);
+  end
+endfunction
+
+// RESET SEQUENCE
+// The including testbench defines drive_idle.
+// The state is left at X for two edges before reset. Reset rises 1 ns after
+// an edge, as it would from the reset synchronizer flop.
+task automatic gls_reset();
+  rst_ni = 1'b1;
+  drive_idle();
+  repeat (2) @(posedge clk_i);
+  #1 rst_ni = 1'b0;
+  check_quiet = 1'b1;
+  repeat (ResetCycles) @(posedge clk_i);
+  #1 rst_ni = 1'b1;
+  check_known = 1'b1;
+  @(posedge clk_i);
+  #1 check_quiet = 1'b0;
+endtask
+
+task automatic gls_idle(int unsigned cycles);
+  drive_idle();
+  repeat (cycles) @(posedge clk_i);
+endtask
+
+task automatic gls_finish(string unit_name);
+  if (errors == 0) begin
+    $display("GLS %s: PASS (%0d cycles)", unit_name, cycle);
+  end else begin
+    $display("GLS %s: FAIL (%0d errors)", unit_name, errors);
+  end
+  $finish;
+endtask
