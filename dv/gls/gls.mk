@@ -10,6 +10,11 @@ GLS_NETLIST = $(or $(NETLIST),$(SYNTH_DIR)/results/asap7/$(call synth_nick,$(UNI
 GLS_DIR = $(BUILD)/gls/$(GLS_TOP)
 GLS_MACROS := $(sort $(wildcard dv/gls/macros/*.sv))
 
+# Units synthesized around black boxes get stubs that drive 0 on every
+# output of those modules. Any other module missing from the netlist fails
+# the compile.
+GLS_BLACKBOXES = $(or $(SYNTH_BLACKBOXES_$(GLS_TOP)),$(SYNTH_BLACKBOXES_$(UNIT)))
+
 # The AO, INVBUF, OA, SEQ and SIMPLE libraries. The platform's dff.v and
 # empty.v redefine some of these cells for Verilator and are left out.
 GLS_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
@@ -28,13 +33,16 @@ gls:
 	  { echo "gls $(GLS_TOP): FAIL, ASAP7 cell models not found under $(FLOW_HOME)"; exit 1; }
 	@mkdir -p $(GLS_DIR)
 	@echo "gls $(GLS_TOP): $(GLS_NETLIST)"
+	@$(PYTHON) dv/gls/tie_off.py $(GLS_NETLIST) $(GLS_DIR)/tie_off.v $(GLS_BLACKBOXES)
 	@/usr/bin/time -f "compile %e s, peak %M kB" -o $(GLS_DIR)/compile.time \
 	  $(IVERILOG) -g2012 -Idv/gls -s tb_$(GLS_TOP) -o $(GLS_DIR)/tb.vvp dv/gls/tb_$(GLS_TOP).sv \
-	  $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) >$(GLS_DIR)/compile.log 2>&1 || \
+	  $(GLS_NETLIST) $(GLS_DIR)/tie_off.v $(GLS_CELLS) $(GLS_MACROS) >$(GLS_DIR)/compile.log 2>&1 || \
 	  { grep -v "$(GLS_QUIET)" $(GLS_DIR)/compile.log | head -20; \
 	    echo "gls $(GLS_TOP): FAIL, the netlist did not compile"; exit 1; }
+	@! grep -E "expects [0-9]+ bits" $(GLS_DIR)/compile.log || \
+	  { echo "gls $(GLS_TOP): FAIL, port widths differ"; exit 1; }
 	@/usr/bin/time -f "run %e s, peak %M kB" -o $(GLS_DIR)/run.time \
-	  $(VVP) -n $(GLS_DIR)/tb.vvp >$(GLS_DIR)/run.log 2>&1; \
+	  $(VVP) -n $(GLS_DIR)/tb.vvp $(GLS_ARGS) >$(GLS_DIR)/run.log 2>&1; \
 	  cat $(GLS_DIR)/compile.time $(GLS_DIR)/run.time; \
 	  grep -E "^(ERROR|GLS)" $(GLS_DIR)/run.log | head -25; \
 	  grep -q "^GLS $(GLS_TOP): PASS" $(GLS_DIR)/run.log && ! grep -q "^ERROR" $(GLS_DIR)/run.log || \

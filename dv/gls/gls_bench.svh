@@ -12,7 +12,7 @@
 
 localparam int unsigned ResetCycles = 5;
 localparam int unsigned IdleCycles = 100;
-localparam int unsigned ErrorLimit = 20;
+int unsigned error_limit = 20;  // +error_limit=<n> shows more
 
 logic clk_i = 1'b0;
 logic rst_ni;
@@ -29,7 +29,8 @@ end
 
 function automatic void gls_fail(string message);
   errors++;
-  if (errors <= ErrorLimit) begin
+  if (errors == 1) void'($value$plusargs("error_limit=%d", error_limit));
+  if (errors <= error_limit) begin
     $display("ERROR cycle %0d: %s", cycle, message);
   end
 endfunction
