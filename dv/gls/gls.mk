@@ -47,3 +47,11 @@ gls:
 	  grep -E "^(ERROR|GLS)" $(GLS_DIR)/run.log | head -25; \
 	  grep -q "^GLS $(GLS_TOP): PASS" $(GLS_DIR)/run.log && ! grep -q "^ERROR" $(GLS_DIR)/run.log || \
 	  { echo "gls $(GLS_TOP): FAIL"; exit 1; }
+
+# make gls-macros checks the macro models on their own
+.PHONY: gls-macros
+gls-macros:
+	@mkdir -p $(BUILD)/gls
+	@$(IVERILOG) -g2012 -s tb_gls_macros -o $(BUILD)/gls/macros.vvp dv/gls/tb_gls_macros.sv \
+	  $(GLS_MACROS) && $(VVP) -n $(BUILD)/gls/macros.vvp | tee $(BUILD)/gls/macros.log | grep "^GLS"
+	@grep -q "^GLS macros: PASS" $(BUILD)/gls/macros.log
