@@ -20,6 +20,9 @@ int unsigned cycle = 0;
 int unsigned errors = 0;
 bit check_known = 1'b0;  // control outputs must be 0 or 1
 bit check_quiet = 1'b0;  // in reset and the first cycle after it
+bit x_payload = 1'b0;  // +x_payload drives X on idle payload inputs
+
+`define GLS_PAYLOAD (x_payload ? 'x : '0)
 
 always #5 clk_i = ~clk_i;
 
@@ -40,6 +43,7 @@ endfunction
 // The state is left at X for two edges before reset. Reset rises 1 ns after
 // an edge, as it would from the reset synchronizer flop.
 task automatic gls_reset();
+  x_payload = $test$plusargs("x_payload");
   rst_ni = 1'b1;
   drive_idle();
   repeat (2) @(posedge clk_i);

@@ -65,17 +65,17 @@ module tb_pra_asort;
 
   task automatic drive_idle();
     cfg_valid = 1'b0;
-    cfg = '0;
+    cfg = `GLS_PAYLOAD;
     child_valid = 1'b0;
-    child = '0;
+    child = `GLS_PAYLOAD;
     close_valid = 1'b0;
-    close_vid = '0;
+    close_vid = `GLS_PAYLOAD;
     rd_req = '0;
-    rd_bank = '0;
-    rd_seg = '0;
-    rd_index = '0;
+    rd_bank = `GLS_PAYLOAD;
+    rd_seg = `GLS_PAYLOAD;
+    rd_index = `GLS_PAYLOAD;
     release_valid = '0;
-    release_bank = '0;
+    release_bank = `GLS_PAYLOAD;
   endtask
 
   // CONTROL OUTPUTS

@@ -94,7 +94,9 @@ module tb_pra_dma;
   );
 
   task automatic drive_idle();
-    axi_rsp = '0;
+    axi_rsp = `GLS_PAYLOAD;
+    axi_rsp.bvalid = 1'b0;
+    axi_rsp.rvalid = 1'b0;
     axi_rsp.awready = 1'b1;
     axi_rsp.wready = 1'b1;
     axi_rsp.arready = 1'b1;
@@ -104,7 +106,7 @@ module tb_pra_dma;
     ring_enable = 1'b0;
     beat_ready = 1'b1;
     rec_valid = 1'b0;
-    rec = '0;
+    rec = `GLS_PAYLOAD;
   endtask
 
   // CONTROL OUTPUTS

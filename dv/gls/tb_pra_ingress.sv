@@ -85,10 +85,11 @@ module tb_pra_ingress;
   );
 
   task automatic drive_idle();
-    s_axis_req = '0;
+    s_axis_req = `GLS_PAYLOAD;
+    s_axis_req.tvalid = 1'b0;
     view_valid = '0;
-    view_job   = '0;
-    out_ready  = '1;
+    view_job = `GLS_PAYLOAD;
+    out_ready = '1;
   endtask
 
   // CONTROL OUTPUTS

@@ -77,8 +77,11 @@ module tb_pra_inline_reduced;
   );
 
   task automatic drive_idle();
-    apb_req = '0;
-    rx_req = '0;
+    apb_req = `GLS_PAYLOAD;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+    rx_req = `GLS_PAYLOAD;
+    rx_req[1030] = 1'b0;  // tvalid
     llr_ready = 1'b1;
     dl_ready = 1'b1;
   endtask
@@ -166,8 +169,9 @@ module tb_pra_inline_reduced;
         wait (rst_ni === 1'b0);
         repeat (ResetCycles - 1) @(posedge clk_i);
         #1;
+        apb_req = '0;
         apb_req.paddr = RegId;
-        apb_req.psel  = 1'b1;
+        apb_req.psel = 1'b1;
         @(posedge clk_i);
         #1 apb_req.penable = 1'b1;
         do begin

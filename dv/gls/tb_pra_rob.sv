@@ -60,8 +60,8 @@ module tb_pra_rob;
   task automatic drive_idle();
     rob_alloc = '0;
     wr_valid  = '0;
-    wr_rec    = '0;
-    wr_info   = '0;
+    wr_rec    = `GLS_PAYLOAD;
+    wr_info   = `GLS_PAYLOAD;
     out_ready = 1'b0;
   endtask
 
