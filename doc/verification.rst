@@ -695,9 +695,10 @@ Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 The bugs in this table are deliberate test bugs. Each was applied to a copy
-of the tree under ``build/``, never to the product RTL, which has no such
-switch. ``pra_sim`` was built in the copy with ``make sim`` and run once
-with the command given.
+under ``build/``, never to the product RTL or netlist, which has no such
+switch. For the first, ``pra_sim`` was built in a copy of the tree with
+``make sim``. The second was applied to a copy of the ``pra_rob`` netlist
+(see "Gate-level simulation"). Each was run once with the command given.
 
 =====================================  ==========================================
 item                                   value
@@ -714,6 +715,16 @@ result with the bug                    FAIL at cycle 9,877. Group 2 RE 5 on
                                        No other failure, 0 LLR mismatches
 result without the bug                 PASS, largest latency 364 cycles, largest
                                        latency over its bound 0.196
+bug                                    the reset pin (``RESETN``) of the flop
+                                       ``out_count_q[0]`` in the ``pra_rob``
+                                       netlist tied to 1'b1, so the flop keeps
+                                       its X through reset
+command                                ``make gls UNIT=pra_rob
+                                       NETLIST=build/gls/planted/pra_rob.v``
+result with the bug                    FAIL, 143 errors. ``out_valid_o`` is X
+                                       from the first reset cycle, and the
+                                       records read later carry X fields
+result without the bug                 PASS, 245 cycles
 =====================================  ==========================================
 
 The input gaps keep the engines lightly loaded, so few older vectors are in
@@ -1678,3 +1689,249 @@ file                        lines       branches
 Coverage runs in CI beside the mutants and the test lists. It builds and
 runs every test a second time, and we kept it apart from ``make test`` so
 that the README's test command runs on the same build that users get.
+
+Gate-level simulation
+---------------------
+
+We simulate synthesized netlists in Icarus Verilog with the platform's ASAP7
+cell models, to show that each unit leaves reset with its control outputs
+known when every flop and RAM word starts at X. ``make gls UNIT=<unit>``
+compiles ``dv/gls/tb_<unit>.sv`` with ``iverilog -g2012`` together with the
+netlist of ``make synth UNIT=<unit>``
+(``build/synth/results/asap7/<unit>_full/base/1_2_yosys.v``), the five cell
+libraries in ``$(FLOW_HOME)/platforms/asap7/verilog/stdcell`` and the macro
+models in ``dv/gls/macros``, and runs it with ``vvp``. ``CONFIG=reduced``
+selects the reduced top, ``NETLIST=<file>`` takes another netlist of the same
+module, and ``GLS_ARGS`` passes plusargs to the run. The run is zero-delay.
+Icarus does not time the cells, so it prints three "sorry" lines for the
+``ifnone`` paths of the SEQ library, which the target hides.
+
+Every testbench runs the same reset sequence from ``dv/gls/gls_bench.svh``:
+
+* Nothing is initialized. The clock runs two edges with ``rst_ni`` high, so
+  the state is X.
+* ``rst_ni`` is low for 5 cycles with the inputs idle. Valid inputs are low,
+  ready inputs high (low for the ROB output) and payload inputs zero.
+* ``rst_ni`` rises 1 ns after a rising edge, as it would from the reset
+  synchronizer flop, and the inputs stay idle for 100 cycles. A testbench
+  with a transaction test runs it after that.
+* Outputs are sampled at every falling edge. Every output of the table below
+  must be 0 or 1 in every cycle from the first cycle after the release to
+  the end of the run. The outputs that the notes require low in reset and in
+  the first cycle after it are checked for 0 in those cycles.
+
+The target fails when the netlist, the testbench or the cell models are
+missing, when the netlist does not compile (this covers a macro or module
+with no model), when a port width differs from the testbench, when the run
+reports an error, and when it prints no PASS line.
+
+Macro models
+~~~~~~~~~~~~
+
+The platform's Verilog models of the fakeram and fakeregfile macros drive X
+in a cycle without a read, and the fakeram model ORs the new data into the
+word. We use our own models, one generic model per kind
+(``pra_gls_fakeram``, ``pra_gls_fakeregfile``) and one module per macro that
+a netlist instantiates. The pins are those of the platform's LEF files.
+
+* A read returns the addressed word and holds it until the next read. A
+  fakeram write leaves ``rd_out`` unchanged, as the RAM wrappers in
+  ``syn/asap7`` assume.
+* A word that was never written reads X.
+* A fakeregfile write takes the bits under ``wmask_in``.
+* A fakeregfile read of the word written in the same cycle returns X, because
+  the Liberty files give no read-during-write behaviour.
+* An unknown enable or address turns every word it might have written to X,
+  and an unknown read enable or read address gives X read data.
+
+``make gls-macros`` runs a directed test of these rules. Note that the
+platform's fakeram model also updates ``rd_out`` in a write cycle. If the
+real macro did so, ``pra_ram_1p_asap7`` would not hold its read data across
+a write. The Liberty files do not settle this, and no run here checks it.
+
+==========================  ==========================================
+macro                       netlists run (instances)
+==========================  ==========================================
+``fakeram_64x22``           ``pra_asort`` (8)
+``fakeregfile_32x46``       ``pra_rob`` (48), ``pra_inline_reduced`` (24)
+``fakeregfile_128x64``      ``pra_dma`` (8)
+``fakeregfile_64x64``       none (used by ``pra_whiten`` and ``pra_precode``)
+==========================  ==========================================
+
+Checked outputs
+~~~~~~~~~~~~~~~
+
+Counters, pointers and status that a note says reset clears are checked with
+the control outputs. Data outputs (beats, records, read data) may be X while
+their valid is low. The ports of ``pra_llr_table`` and ``pra_llr_scale`` are
+in no note, so their lists come from the netlist, and we count a sideband
+field that steers the consumer of a valid (set, depth, last) as control.
+
+======================  ==============================================  ===============================
+unit                    known from the first cycle after reset          low in reset and the cycle
+                                                                        after
+======================  ==============================================  ===============================
+``pra_ingress``         TREADY, ``jobq_pop_o``, ``events_o``,           TREADY, ``jobq_pop_o``, the
+                        ``gram_valid_o``, ``whiten_valid_o``,           three valids
+                        ``precode_valid_o``
+``pra_rob``             ``rob_free_o``, ``rob_tag_o``,                  ``rob_free_o``, ``out_valid_o``
+                        ``out_valid_o``, ``high_water_o``,
+                        ``max_latency_o``, ``late_o``
+``pra_asort``           ``cfg_ready_o``, ``child_ready_o``,             ``cfg_ready_o``,
+                        ``bank_owner_o``, ``bank_owned_o``,             ``child_ready_o``
+                        ``bank_open_o``, ``bank_readable_o``,
+                        ``bank_segments_o``, ``seg_count_o``,
+                        ``drop_o``, ``nearest_valid_o``
+``pra_dma``             AWVALID, WVALID, WLAST, BREADY, ARVALID,        AWVALID, WVALID, BREADY,
+                        RREADY, ``ring_head_o``, ``rd_out_o``,          ARVALID, RREADY,
+                        ``wr_out_o``, ``events_o``, ``beat_valid_o``,   ``beat_valid_o``
+                        ``beat_start_o``, ``beat_last_o``,
+                        ``abort_o``, valid bits of ``jobq_view_o``,
+                        ``rec_ready_o``
+``pra_llr_table``       ``out_valid_o``, ``out_set_o``,                 ``out_valid_o``
+                        ``out_depth_o``, ``out_last_o``
+``pra_llr_scale``       ``rec_valid_o``, ``rec_set_o``                  ``rec_valid_o``
+``pra_inline_reduced``  PREADY, PSLVERR, TREADY of ``s_axis_rx``,       PREADY, TREADY, both TVALID
+                        TVALID and TLAST of ``m_axis_llr`` and
+                        ``m_axis_dl``, ``irq_o``
+======================  ==============================================  ===============================
+
+Black boxes
+~~~~~~~~~~~
+
+A unit synthesized around black boxes (``SYNTH_BLACKBOXES_<top>`` in
+``syn/synth.mk``) leaves their modules undefined in its netlist.
+``dv/gls/tie_off.py`` writes a stub for every instance of a listed module,
+with the ports and widths of its connections in the netlist, and ties every
+output (suffix ``_o``) to 0. A module that is missing from the netlist and
+not in the list still fails the compile.
+
+Transaction tests
+~~~~~~~~~~~~~~~~~
+
+Three testbenches drive traffic after the idle window. The expected values
+were worked by hand from the notes.
+
+``pra_rob`` follows the reorder buffer section of the engine note:
+
+* Slots are reserved on engines 0, 1, 0 and 2 and written in reverse order.
+  No record may leave before the head slot is written. The head record must
+  be offered 3 cycles after its write, and the four must leave in
+  reservation order with their records unchanged.
+* With the output stalled, two slots of engine 1 and all 16 of engine 3 are
+  reserved, and ``rob_free_o[3]`` must fall. The slots are written out of
+  order, twice with two engines in one cycle. Three records then move to the
+  output buffer, so slot 0 of engine 3 must be free again with
+  ``rob_tag_o[3]`` at 0. It is reserved and written again.
+* The output is then taken with TREADY low every third cycle. The 19 records
+  must leave in order and stay unchanged while stalled.
+* At the end ``high_water_o`` must be 18 (the 18 slots reserved before the
+  first read), ``max_latency_o`` the largest write cycle less reservation
+  cycle (34), ``late_o`` 0, every bank free and ``out_valid_o`` low.
+  ``rob_tag_o`` is checked at every reservation.
+
+``pra_ingress`` follows the ingress note:
+
+* The queue view holds an uplink job (number 0, two layers, three REs on 32
+  antennas) and a downlink job (number 1, one layer, two REs). The uplink
+  group is sent with the whitening output stalled every third cycle, then a
+  group with number 5, which matches no job, then the downlink group.
+* Every beat at the three outputs is compared field by field (kind, column,
+  RE, block, drop, RE count and data), and the job is compared on close
+  beats. Gram and whitening must get the two channel beats and a close beat
+  with 3 complete REs, and whitening the three samples in between. The
+  number-5 group must give exactly one framing error with number 5 and no
+  pop. Gram and precoder must get the downlink channel beat, the precoder its
+  two symbols, and both a close beat with 2 REs.
+* Two jobs must be popped in all, and the first beat must reach its output
+  register 2 cycles after it is taken.
+
+``pra_inline_reduced`` follows the register note. Its black boxes are tied
+off, so only the top's own logic (registers and job queue, ingress, ROB,
+egress and the routing between the units) is exercised:
+
+* An ``ID`` read with its access phase in the first cycle after reset must
+  be extended by one cycle and return 0x5052_0100.
+* ``BUILD`` must read 0x0040_8210 (16 antennas, 2 engines), and ``STATUS``,
+  ``QUEUE``, ``ROB_HWM`` and ``CNT_REFUSED`` 0.
+* A push of the staging registers at their reset values must be refused for
+  ``N_RX`` (0x100 with PSLVERR), then ``PUSH_CAUSE`` must read 1,
+  ``CNT_REFUSED`` 1 and ``STATUS`` ``PUSH_REFUSED``, with ``irq_o`` low.
+* Enabling every interrupt must raise ``irq_o``, clearing ``PUSH_REFUSED``
+  must drop it, and a read of the unmapped offset 0xFFC must return 0 with
+  PSLVERR, set ``APB_ERROR`` and raise ``irq_o`` again.
+
+Results
+~~~~~~~
+
+Every netlist was made by ``make synth UNIT=<unit>`` (``CONFIG=reduced`` for
+the top) in this tree, from the RTL of commit f681b1d, which this section
+leaves unchanged. Compile and run are the wall time and peak memory of
+``iverilog`` and ``vvp`` as ``make gls`` prints them, on the shared machine at
+a load average of about 17 on 8 cores.
+
+======================  =======  ===========================  ===================  ===================
+unit                    cells    result                       compile              run
+======================  =======  ===========================  ===================  ===================
+``pra_ingress``         22,767   PASS, with framing test      4.2 s, 0.25 GB       4.6 s, 0.08 GB
+``pra_rob``             29,083   PASS, with traffic test      5.6 s, 0.33 GB       6.7 s, 0.11 GB
+``pra_asort``           13,445   PASS                         2.9 s, 0.17 GB       2.5 s, 0.06 GB
+``pra_dma``             33,315   PASS                         6.1 s, 0.38 GB       7.4 s, 0.13 GB
+``pra_llr_table``       66,430   FAIL                         11.1 s, 0.69 GB      11.8 s, 0.25 GB
+``pra_llr_scale``       47,349   FAIL                         8.4 s, 0.50 GB       6.7 s, 0.18 GB
+``pra_inline_reduced``  78,199   FAIL, register test passes   17.1 s, 0.94 GB      18.5 s, 0.30 GB
+======================  =======  ===========================  ===================  ===================
+
+Icarus loads the reduced top, with its black boxes tied off, in 17 s and
+under 1 GB, so a netlist of this size is no obstacle. The five cell
+libraries compile on their own as well (``iverilog -g2012`` on the five
+files, 202 cell modules, each elaborated as a root).
+
+The failures, with the stimulus of every one being the reset sequence with
+idle inputs:
+
+* ``pra_llr_table``: ``out_set_o``, ``out_depth_o`` and ``out_last_o`` are X
+  in every cycle after reset while ``out_valid_o`` is low. No table pass ran,
+  so they stay X to the end. They are sideband fields of ``out_valid_o``.
+* ``pra_llr_scale``: ``rec_set_o`` is X in every cycle after reset while
+  ``rec_valid_o`` is low.
+* ``pra_inline_reduced``: TLAST of ``m_axis_llr`` is X in every cycle after
+  reset while TVALID is low. In the netlist it is ``u_egress.last_q``, a
+  flop without reset, ANDed with a beat compare. Every other output and
+  every register read passes.
+
+Whether a field that is used only with its valid may stay X is for the
+specification to settle. As written, the requirement of known control
+outputs is not met by these three netlists.
+
+With ``GLS_ARGS=+x_payload`` the payload inputs are X instead of zero
+while their valid is low, and configuration inputs stay known. This is a
+probe and not part of the reset check. ``pra_rob``, ``pra_ingress`` and
+``pra_dma`` still pass, and the three failures above are unchanged.
+``pra_asort`` then fails as well. ``cfg_ready_o`` is X in every idle cycle,
+because it depends on the context in ``cfg_i`` while ``cfg_valid_i`` is low
+(the sort note has it low while a beat of that context is in S1 to S3).
+
+A copy of the ``pra_rob`` netlist with the reset of one control flop tied
+off is listed under "Deliberate test bugs". In the copy, the line
+``.RESETN(rst_ni),`` of the instance ``\out_count_q[0]$_DFF_PN0_`` (a
+``DFFASRHQNx1`` that drives ``out_valid_o`` through one NAND) reads
+``.RESETN(1'b1),``. The check fails from the first reset cycle.
+
+Not run
+~~~~~~~
+
+* The requirements ask that the synthesized netlist passes one top-level
+  test. No complete top netlist exists, because ``pra_inline`` is
+  synthesized around its engines and factorization and the reduced top
+  around five units. The reduced top ran the reset and register test above
+  with its black boxes tied off. Its ``m_axis_dl`` outputs come straight
+  from the tied-off precoder, so their check says nothing.
+* Units synthesized around black boxes (``pra_engine``, ``pra_gram``,
+  ``pra_chol``, ``pra_whiten``, ``pra_precode``, ``pra_llr`` and their
+  parts) and ``pra_extend`` have no testbench here.
+* The runs are zero-delay with no SDF, so no setup, hold, recovery or
+  removal check is made. The cell models are UDPs, which can be more or less
+  pessimistic about X than the silicon.
+* The transaction tests are a few transfers each and do not replace the unit
+  testbenches. None of the ``make gls`` runs is in CI.
