@@ -1791,6 +1791,10 @@ unit                    known from the first cycle after reset          low in r
 ``pra_llr_table``       ``out_valid_o``, ``out_set_o``,                 ``out_valid_o``
                         ``out_depth_o``, ``out_last_o``
 ``pra_llr_scale``       ``rec_valid_o``, ``rec_set_o``                  ``rec_valid_o``
+``pra_engine``          ``vec_ready_o``, ``ctx_req_valid_o``,           ``vec_ready_o``
+                        ``ctx_release_valid_o``, ``llr_valid_o``,
+                        ``event_o``, the seven counters,
+                        ``in_stages_o``
 ``pra_inline_reduced``  PREADY, PSLVERR, TREADY of ``s_axis_rx``,       PREADY, TREADY, both TVALID
                         TVALID and TLAST of ``m_axis_llr`` and
                         ``m_axis_dl``, ``irq_o``
@@ -1865,8 +1869,10 @@ Results
 ~~~~~~~
 
 Every netlist was made by ``make synth UNIT=<unit>`` (``CONFIG=reduced`` for
-the top) in this tree, from the RTL of commit f681b1d, which this section
-leaves unchanged. Compile and run are the wall time and peak memory of
+the top) from the RTL of commit f681b1d, which this section leaves
+unchanged. All but the engine were synthesized in this tree. The engine
+netlist came from a separate run of the same command and commit and was
+passed with ``NETLIST=``. Compile and run are the wall time and peak memory of
 ``iverilog`` and ``vvp`` as ``make gls`` prints them, on the shared machine at
 a load average of about 17 on 8 cores.
 
@@ -1880,10 +1886,12 @@ unit                    cells    result                       compile           
 ``pra_llr_table``       66,430   FAIL                         11.1 s, 0.69 GB      11.8 s, 0.25 GB
 ``pra_llr_scale``       47,349   FAIL                         8.4 s, 0.50 GB       6.7 s, 0.18 GB
 ``pra_inline_reduced``  78,199   FAIL, register test passes   17.1 s, 0.94 GB      18.5 s, 0.30 GB
+``pra_engine``          163,860  PASS, black boxes tied off   13.9 s, 1.70 GB      13.6 s, 0.56 GB
 ======================  =======  ===========================  ===================  ===================
 
 Icarus loads the reduced top, with its black boxes tied off, in 17 s and
-under 1 GB, so a netlist of this size is no obstacle. The five cell
+under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and
+1.7 GB, so netlists of this size are no obstacle. The five cell
 libraries compile on their own as well (``iverilog -g2012`` on the five
 files, 202 cell modules, each elaborated as a root).
 
@@ -1906,8 +1914,8 @@ outputs is not met by these three netlists.
 
 With ``GLS_ARGS=+x_payload`` the payload inputs are X instead of zero
 while their valid is low, and configuration inputs stay known. This is a
-probe and not part of the reset check. ``pra_rob``, ``pra_ingress`` and
-``pra_dma`` still pass, and the three failures above are unchanged.
+probe and not part of the reset check. ``pra_rob``, ``pra_ingress``,
+``pra_dma`` and ``pra_engine`` still pass, and the three failures above are unchanged.
 ``pra_asort`` then fails as well. ``cfg_ready_o`` is X in every idle cycle,
 because it depends on the context in ``cfg_i`` while ``cfg_valid_i`` is low
 (the sort note has it low while a beat of that context is in S1 to S3).
@@ -1927,9 +1935,10 @@ Not run
   around five units. The reduced top ran the reset and register test above
   with its black boxes tied off. Its ``m_axis_dl`` outputs come straight
   from the tied-off precoder, so their check says nothing.
-* Units synthesized around black boxes (``pra_engine``, ``pra_gram``,
-  ``pra_chol``, ``pra_whiten``, ``pra_precode``, ``pra_llr`` and their
-  parts) and ``pra_extend`` have no testbench here.
+* The engine ran its own logic only, with its sorters, extend units and
+  LLR unit tied off. The other units synthesized around black boxes
+  (``pra_gram``, ``pra_chol``, ``pra_whiten``, ``pra_precode``, ``pra_llr``
+  and their parts) and ``pra_extend`` have no testbench here.
 * The runs are zero-delay with no SDF, so no setup, hold, recovery or
   removal check is made. The cell models are UDPs, which can be more or less
   pessimistic about X than the silicon.
