@@ -1813,7 +1813,7 @@ not in the list still fails the compile.
 Transaction tests
 ~~~~~~~~~~~~~~~~~
 
-Three testbenches drive traffic after the idle window. The expected values
+Four testbenches drive traffic after the idle window. The expected values
 were worked by hand from the notes.
 
 ``pra_rob`` follows the reorder buffer section of the engine note:
@@ -1850,6 +1850,20 @@ were worked by hand from the notes.
 * Two jobs must be popped in all, and the first beat must reach its output
   register 2 cycles after it is taken.
 
+``pra_asort`` follows the sorter section of the sort note and is the one run
+that reads ``fakeram`` words back through a netlist:
+
+* Context 0 is configured with two segments, step 500 and radius 1000, and
+  takes bank 0. Children with metrics 100, 700, 300, 900 and 500 and an end
+  of attempt are sent, and the bank is closed.
+* Bank 0 must then be readable and owned by context 0 with 2 segments, and
+  its counts must be 3 and 2. Segment 0 must hold 100, 300 and 500 and
+  segment 1 700 and 900, in arrival order, with their symbols. Each read
+  data must appear one cycle after its request and hold for two more
+  cycles, on both ports.
+* A release on port 1 must free the bank and clear its counts, and no path
+  may be dropped.
+
 ``pra_inline_reduced`` follows the register note. Its black boxes are tied
 off, so only the top's own logic (registers and job queue, ingress, ROB,
 egress and the routing between the units) is exercised:
@@ -1881,7 +1895,7 @@ unit                    cells    result                       compile           
 ======================  =======  ===========================  ===================  ===================
 ``pra_ingress``         22,767   PASS, with framing test      4.2 s, 0.25 GB       4.6 s, 0.08 GB
 ``pra_rob``             29,083   PASS, with traffic test      5.6 s, 0.33 GB       6.7 s, 0.11 GB
-``pra_asort``           13,445   PASS                         2.9 s, 0.17 GB       2.5 s, 0.06 GB
+``pra_asort``           13,445   PASS, with placement test    2.9 s, 0.17 GB       2.5 s, 0.06 GB
 ``pra_dma``             33,315   PASS                         6.1 s, 0.38 GB       7.4 s, 0.13 GB
 ``pra_llr_table``       66,430   FAIL                         11.1 s, 0.69 GB      11.8 s, 0.25 GB
 ``pra_llr_scale``       47,349   FAIL                         8.4 s, 0.50 GB       6.7 s, 0.18 GB
