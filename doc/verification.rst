@@ -1813,7 +1813,7 @@ not in the list still fails the compile.
 Transaction tests
 ~~~~~~~~~~~~~~~~~
 
-Four testbenches drive traffic after the idle window. The expected values
+Five testbenches drive traffic after the idle window. The expected values
 were worked by hand from the notes.
 
 ``pra_rob`` follows the reorder buffer section of the engine note:
@@ -1864,6 +1864,21 @@ that reads ``fakeram`` words back through a netlist:
 * A release on port 1 must free the bank and clear its counts, and no path
   may be dropped.
 
+``pra_dma`` follows the lookaside sections of the interface specification
+with two descriptors that fail their checks, so no data is read:
+
+* The ring is at 0x1000 with 4 entries and a tail of 2. Descriptor 0 has
+  K = 0 (cause 3) and descriptor 1 a sample address 32 bytes off the 64-byte
+  grid (cause 11). The memory model keeps every ready high and answers in
+  order.
+* There must be exactly two reads, one 64-byte INCR beat on ID 0 at 0x1000
+  and one at 0x1040, and two status writes of one beat with WSTRB 0xF and
+  WLAST. The words must be 0x8000_0003 at 0x4_0000 and 0x8001_000B at
+  0x4_0040 (``DONE``, ``SEQ`` and ``CAUSE``).
+* ``RING_HEAD`` must end at 2 and both outstanding counts at 0, with two
+  ``desc_done`` and two ``desc_error`` events, no ``bus_error`` event and no
+  framer beat.
+
 ``pra_inline_reduced`` follows the register note. Its black boxes are tied
 off, so only the top's own logic (registers and job queue, ingress, ROB,
 egress and the routing between the units) is exercised:
@@ -1896,7 +1911,7 @@ unit                    cells    result                       compile           
 ``pra_ingress``         22,767   PASS, with framing test      4.2 s, 0.25 GB       4.6 s, 0.08 GB
 ``pra_rob``             29,083   PASS, with traffic test      5.6 s, 0.33 GB       6.7 s, 0.11 GB
 ``pra_asort``           13,445   PASS, with placement test    2.9 s, 0.17 GB       2.5 s, 0.06 GB
-``pra_dma``             33,315   PASS                         6.1 s, 0.38 GB       7.4 s, 0.13 GB
+``pra_dma``             33,315   PASS, with descriptor test   6.1 s, 0.38 GB       7.4 s, 0.13 GB
 ``pra_llr_table``       66,430   FAIL                         11.1 s, 0.69 GB      11.8 s, 0.25 GB
 ``pra_llr_scale``       47,349   FAIL                         8.4 s, 0.50 GB       6.7 s, 0.18 GB
 ``pra_inline_reduced``  78,199   FAIL, register test passes   17.1 s, 0.94 GB      18.5 s, 0.30 GB
