@@ -1965,8 +1965,9 @@ Not run
   with its black boxes tied off. Its ``m_axis_dl`` outputs come straight
   from the tied-off precoder, so their check says nothing.
 * A top stitched from the unit netlists would not fit this machine. With
-  each block counted once per instance, the units of the reduced top come
-  to about 8.2 million cells (two engines of 2.2 million, factorization
+  each block counted once per instance, the unit netlists that the reduced
+  top needs, all synthesized at the full configuration, come to about 8.2
+  million cells (two engines of 2.2 million, factorization
   1.27 million, precoder 1.54 million, whitening 0.63 million, Gram 0.33
   million). Icarus took 10 to 12 kB of compile memory per cell in the runs
   above, so that top would need roughly 80 to 100 GB against the 23 GB of
