@@ -1833,6 +1833,11 @@ were worked by hand from the notes.
   first read), ``max_latency_o`` the largest write cycle less reservation
   cycle (34), ``late_o`` 0, every bank free and ``out_valid_o`` low.
   ``rob_tag_o`` is checked at every reservation.
+* Reset is then applied with two slots reserved, one of them written, and
+  the output stalled. After it every bank must be free with its tag at 0,
+  and ``high_water_o`` and ``max_latency_o`` must read 0. A slot reserved
+  in the second cycle after the reset must be written and leave, and
+  ``high_water_o`` must then read 1.
 
 ``pra_ingress`` follows the ingress note:
 
@@ -1849,6 +1854,11 @@ were worked by hand from the notes.
   two symbols, and both a close beat with 2 REs.
 * Two jobs must be popped in all, and the first beat must reach its output
   register 2 cycles after it is taken.
+* Reset is then applied 1 ns after the start beat of a third group is
+  taken. No beat of that group may reach a consumer and no framing error
+  may be raised. A new job 0 of one layer and one RE is offered from the
+  first cycle after the reset. Its start beat must be taken in the second
+  cycle, and its beats and close beats must arrive as before, with one pop.
 
 ``pra_asort`` follows the sorter section of the sort note and is the one run
 that reads ``fakeram`` words back through a netlist:

@@ -56,6 +56,18 @@ task automatic gls_reset();
   #1 check_quiet = 1'b0;
 endtask
 
+// A reset in mid-traffic starts 1 ns after the edge at which the caller
+// returns, so a transfer of that edge is the last one before it.
+task automatic gls_reset_mid();
+  rst_ni = 1'b0;
+  drive_idle();
+  check_quiet = 1'b1;
+  repeat (ResetCycles) @(posedge clk_i);
+  #1 rst_ni = 1'b1;
+  @(posedge clk_i);
+  #1 check_quiet = 1'b0;
+endtask
+
 task automatic gls_idle(int unsigned cycles);
   drive_idle();
   repeat (cycles) @(posedge clk_i);

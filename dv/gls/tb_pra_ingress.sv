@@ -156,6 +156,8 @@ module tb_pra_ingress;
   logic [3:0] framing_seq;
   int unsigned first_taken_cycle = 0;
   int unsigned first_out_cycle = 0;
+  int unsigned taken_cycle = 0;
+  int unsigned release_cycle = 0;
 
   always @(negedge clk_i) begin
     if (check_known && !check_quiet) begin
@@ -267,6 +269,7 @@ module tb_pra_ingress;
     s_axis_req.tlast = last;
     do @(negedge clk_i); while (s_axis_rsp !== 1'b1);
     if (first_taken_cycle == 0) first_taken_cycle = cycle;
+    taken_cycle = cycle;
     @(posedge clk_i);
     #1 s_axis_req = '0;
   endtask
@@ -382,6 +385,57 @@ module tb_pra_ingress;
                ));
     end
     $display("beats %0d, pops %0d, framing errors %0d", beats_checked, pops, framing_errors);
+
+    // Reset right after the start beat of job 2 is taken. Nothing of that
+    // group may reach a consumer and no error is raised. The queue restarts
+    // at number 0, and its first beat is offered from the first cycle after
+    // the reset.
+    queue.push_back(make_job(2, 1'b0, 1, 1));
+    show_queue();
+    @(posedge clk_i);
+    #1 send(lanes(50, 32), 1'b1, 2, 1'b0);
+    fork
+      gls_reset_mid();
+      begin
+        @(posedge rst_ni);
+        release_cycle = cycle;
+        queue.delete();
+        pops   = 0;
+        uplink = make_job(0, 1'b0, 1, 1);
+        queue.push_back(uplink);
+        show_queue();
+        data = lanes(60, 32);
+        expect_beat(0, routed(KindChannel, 0, 0, data));
+        expect_beat(1, routed(KindChannel, 0, 0, data));
+        send(data, 1'b1, 0, 1'b0);
+      end
+    join
+    if (taken_cycle != release_cycle + 1) begin
+      gls_fail($sformatf(
+               "first beat after the reset taken in cycle %0d, expected %0d",
+               taken_cycle,
+               release_cycle + 1
+               ));
+    end
+    data = lanes(61, 32);
+    expect_beat(1, routed(KindSample, 0, 0, data));
+    send(data, 1'b0, 0, 1'b1);
+    expect_beat(0, close(uplink, 1));
+    expect_beat(1, close(uplink, 1));
+    gls_idle(20);
+    for (int consumer = 0; consumer < Consumers; consumer++) begin
+      if (waiting(consumer) != 0) begin
+        gls_fail($sformatf(
+                 "consumer %0d: %0d beats missing after the reset", consumer, waiting(consumer)));
+      end
+    end
+    if (pops != 1 || framing_errors != 1) begin
+      gls_fail($sformatf(
+               "after the reset: %0d pops and %0d framing errors in all, expected 1 and 1",
+               pops,
+               framing_errors
+               ));
+    end
     gls_finish("pra_ingress");
   end
 

@@ -159,7 +159,9 @@ module tb_pra_rob;
   bit   held_valid = 1'b0;
 
   always @(negedge clk_i) begin
-    if (check_known && rst_ni) begin
+    if (rst_ni !== 1'b1) begin
+      held_valid = 1'b0;
+    end else if (check_known) begin
       if (held_valid && (out_valid !== 1'b1 || out_rec !== held)) begin
         gls_fail("record changed or withdrawn while out_ready_i was low");
       end
@@ -308,6 +310,52 @@ module tb_pra_rob;
     end
     if (late !== 1'b0) gls_fail("late_o set");
     $display("records %0d, high water %0d, largest latency %0d", taken, high_water, max_latency);
+
+    // Reset with two slots reserved, one of them written, and the output
+    // stalled. Every slot and figure must be cleared, and a reservation in
+    // the second cycle after reset must work.
+    begin
+      int unsigned tag;
+      out_ready = 1'b0;
+      allocate(0);
+      step();
+      tag = alloc_pointer[1];
+      allocate(1);
+      step();
+      write(1, tag, 40);
+      step();
+      gls_reset_mid();
+      order.delete();
+      for (int engine = 0; engine < Engines; engine++) alloc_pointer[engine] = 0;
+      latency_peak = 0;
+      if (rob_free !== 4'hf || rob_tag !== '0 || out_valid !== 1'b0 || high_water !== '0 ||
+          max_latency !== '0) begin
+        gls_fail($sformatf(
+                 "after the reset: free %b tags %h valid %b high water %0d latency %0d",
+                 rob_free,
+                 rob_tag,
+                 out_valid,
+                 high_water,
+                 max_latency
+                 ));
+      end
+      taken = 0;
+      allocate(2);
+      step();
+      write(2, 0, 41);
+      step();
+      out_ready = 1'b1;
+      repeat (10) step();
+      if (taken != 1 || order.size() != 0) gls_fail("the record after the reset did not leave");
+      if (high_water !== 7'd1 || max_latency !== latency_peak) begin
+        gls_fail($sformatf(
+                 "after the reset: high water %0d latency %0d, expected 1 and %0d",
+                 high_water,
+                 max_latency,
+                 latency_peak
+                 ));
+      end
+    end
     gls_finish("pra_rob");
   end
 
