@@ -1888,6 +1888,11 @@ with two descriptors that fail their checks, so no data is read:
 * ``RING_HEAD`` must end at 2 and both outstanding counts at 0, with two
   ``desc_done`` and two ``desc_error`` events, no ``bus_error`` event and no
   framer beat.
+* The tail then moves to 4, and reset falls 1 ns after the first of the two
+  new descriptor reads is accepted, with its R beat not yet returned. The
+  memory model is cleared with the block. ``RING_HEAD`` and both counts must
+  read 0, and the ring, set up again, must give the same reads and status
+  words as before (sequence numbers 0 and 1).
 
 ``pra_inline_reduced`` follows the register note. Its black boxes are tied
 off, so only the top's own logic (registers and job queue, ingress, ROB,

@@ -237,23 +237,23 @@ module tb_pra_dma;
     end
   end
 
-  initial begin
-    if ($bits(axi_req_t) != 744 || $bits(axi_rsp_t) != 530) begin
-      $display("ERROR: AXI layouts do not match the ports");
-      $finish;
-    end
-    gls_reset();
-    gls_idle(IdleCycles);
+  // Ring of 4 with the two descriptors, from a cleared memory model
+  task automatic run_ring();
+    read_address.delete();
+    write_address.delete();
+    write_word.delete();
+    reads = 0;
+    writes = 0;
+    responses = 0;
+    answered = 0;
+    written = 0;
+    done_events = 0;
+    error_events = 0;
+    bus_events = 0;
+    beats = 0;
     if (ring_head !== '0 || rd_out !== '0 || wr_out !== '0) begin
       gls_fail("ring head or outstanding counts not zero after reset");
     end
-    if (axi_req.rready !== 1'b1 || axi_req.bready !== 1'b1) begin
-      gls_fail("RREADY or BREADY low outside reset");
-    end
-
-    // Ring of 4 with two descriptors
-    descriptor[0] = make_descriptor(0, 64'h2_0000, StatusBase);
-    descriptor[1] = make_descriptor(32, 64'h2_0020, StatusBase + 64);
     axi_rsp = '0;
     axi_rsp.awready = 1'b1;
     axi_rsp.wready = 1'b1;
@@ -313,6 +313,32 @@ module tb_pra_dma;
                beats
                ));
     end
+  endtask
+
+  initial begin
+    if ($bits(axi_req_t) != 744 || $bits(axi_rsp_t) != 530) begin
+      $display("ERROR: AXI layouts do not match the ports");
+      $finish;
+    end
+    gls_reset();
+    gls_idle(IdleCycles);
+    if (axi_req.rready !== 1'b1 || axi_req.bready !== 1'b1) begin
+      gls_fail("RREADY or BREADY low outside reset");
+    end
+    descriptor[0] = make_descriptor(0, 64'h2_0000, StatusBase);
+    descriptor[1] = make_descriptor(32, 64'h2_0020, StatusBase + 64);
+    run_ring();
+
+    // The tail moves on by two, and reset falls right after the first of
+    // the two descriptor reads is accepted. The memory is reset with the
+    // block, and the ring is set up again from index 0.
+    ring_tail = 16'd4;
+    wait (reads == 3);
+    memory_on = 1'b0;
+    @(posedge clk_i);
+    #1 gls_reset_mid();
+    run_ring();
+
     $display("reads %0d, status writes %0d, ring head %0d", reads, writes, ring_head);
     gls_finish("pra_dma");
   end
