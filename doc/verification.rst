@@ -1917,23 +1917,23 @@ the top) from the RTL of commit f681b1d, which this section leaves
 unchanged. All but the engine were synthesized in this tree. The engine
 netlist came from a separate run of the same command and commit and was
 passed with ``NETLIST=``. Compile and run are the wall time and peak memory of
-``iverilog`` and ``vvp`` as ``make gls`` prints them, on the shared machine at
-a load average of about 17 on 8 cores.
+``iverilog`` and ``vvp`` as ``make gls`` prints them, from one run of all
+eight on the shared machine at a load average of about 16 on 8 cores.
 
 ======================  =======  ===========================  ===================  ===================
 unit                    cells    result                       compile              run
 ======================  =======  ===========================  ===================  ===================
-``pra_ingress``         22,767   PASS, with framing test      4.2 s, 0.25 GB       4.6 s, 0.08 GB
-``pra_rob``             29,083   PASS, with traffic test      5.6 s, 0.33 GB       6.7 s, 0.11 GB
-``pra_asort``           13,445   PASS, with placement test    2.9 s, 0.17 GB       2.5 s, 0.06 GB
-``pra_dma``             33,315   PASS, with descriptor test   6.1 s, 0.38 GB       7.4 s, 0.13 GB
-``pra_llr_table``       66,430   FAIL                         11.1 s, 0.69 GB      11.8 s, 0.25 GB
-``pra_llr_scale``       47,349   FAIL                         8.4 s, 0.50 GB       6.7 s, 0.18 GB
-``pra_inline_reduced``  78,199   FAIL, register test passes   17.1 s, 0.94 GB      18.5 s, 0.30 GB
-``pra_engine``          163,860  PASS, black boxes tied off   13.9 s, 1.70 GB      13.6 s, 0.56 GB
+``pra_ingress``         22,767   PASS, with framing test      2.4 s, 0.25 GB       2.1 s, 0.08 GB
+``pra_rob``             29,083   PASS, with traffic test      2.5 s, 0.33 GB       3.1 s, 0.11 GB
+``pra_asort``           13,445   PASS, with placement test    1.5 s, 0.17 GB       1.6 s, 0.06 GB
+``pra_dma``             33,315   PASS, with descriptor test   5.3 s, 0.38 GB       8.9 s, 0.13 GB
+``pra_llr_table``       66,430   FAIL                         5.8 s, 0.69 GB       6.6 s, 0.25 GB
+``pra_llr_scale``       47,349   FAIL                         4.5 s, 0.50 GB       3.4 s, 0.18 GB
+``pra_inline_reduced``  78,199   FAIL, register test passes   8.4 s, 0.94 GB       8.8 s, 0.30 GB
+``pra_engine``          163,860  PASS, black boxes tied off   14.2 s, 1.70 GB      14.3 s, 0.56 GB
 ======================  =======  ===========================  ===================  ===================
 
-Icarus loads the reduced top, with its black boxes tied off, in 17 s and
+Icarus loads the reduced top, with its black boxes tied off, in 8.4 s and
 under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and
 1.7 GB, so netlists of this size are no obstacle. The five cell
 libraries compile on their own as well (``iverilog -g2012`` on the five
