@@ -724,7 +724,7 @@ command                                ``make gls UNIT=pra_rob
 result with the bug                    FAIL, 143 errors. ``out_valid_o`` is X
                                        from the first reset cycle, and the
                                        records read later carry X fields
-result without the bug                 PASS, 245 cycles
+result without the bug                 PASS, 266 cycles
 =====================================  ==========================================
 
 The input gaps keep the engines lightly loaded, so few older vectors are in
