@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Write stub modules that drive 0 on every output of the black boxes of a
-synthesized netlist, for a gate-level reset check of the logic around them."""
+"""Writes stub modules that drive 0 on every output of a netlist's black boxes."""
 import argparse
 import re
 import sys
