@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Writes stub modules that drive 0 on every output of a netlist's black boxes."""
+
 import argparse
 import re
 import sys
