@@ -1827,8 +1827,8 @@ were worked by hand from the notes.
   order, twice with two engines in one cycle. Three records then move to the
   output buffer, so slot 0 of engine 3 must be free again with
   ``rob_tag_o[3]`` at 0. It is reserved and written again.
-* The output is then taken with TREADY low every third cycle. The 19 records
-  must leave in order and stay unchanged while stalled.
+* The output is then taken with ``out_ready_i`` low every third cycle. The 19
+  records must leave in order and stay unchanged while stalled.
 * At the end ``high_water_o`` must be 18 (the 18 slots reserved before the
   first read), ``max_latency_o`` the largest write cycle less reservation
   cycle (34), ``late_o`` 0, every bank free and ``out_valid_o`` low.
