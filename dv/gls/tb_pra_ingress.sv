@@ -194,7 +194,7 @@ module tb_pra_ingress;
     end
     want = next_beat(consumer);
     beats_checked++;
-    // The job is compared on the close beat, the only one the note defines it for
+    // Only a close beat carries a defined job
     if (seen.kind != KindClose) begin
       seen.job = want.job;
     end

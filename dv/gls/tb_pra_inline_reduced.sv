@@ -33,7 +33,7 @@ module tb_pra_inline_reduced;
     logic          tlast;
   } dl_req_t;
 
-  // Register offsets and reset values of the register note
+  // REGISTERS
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegBuild = 12'h004;
   localparam logic [11:0] RegJobPush = 12'h028;
