@@ -1791,6 +1791,9 @@ unit                    known from the first cycle after reset          low in r
 ``pra_llr_table``       ``out_valid_o``, ``out_set_o``,                 ``out_valid_o``
                         ``out_depth_o``, ``out_last_o``
 ``pra_llr_scale``       ``rec_valid_o``, ``rec_set_o``                  ``rec_valid_o``
+``pra_llr``             ``vec_ready_o``, ``ctx_req_valid_o``,           ``vec_ready_o``
+                        ``rd_req_o``, ``release_valid_o``,
+                        ``rec_valid_o``, ``ctx_release_valid_o``
 ``pra_engine``          ``vec_ready_o``, ``ctx_req_valid_o``,           ``vec_ready_o``
                         ``ctx_release_valid_o``, ``llr_valid_o``,
                         ``event_o``, the seven counters,
@@ -1914,11 +1917,15 @@ Results
 
 Every netlist was made by ``make synth UNIT=<unit>`` (``CONFIG=reduced`` for
 the top) from the RTL of commit f681b1d, which this section leaves
-unchanged. All but the engine were synthesized in this tree. The engine
-netlist came from a separate run of the same command and commit and was
-passed with ``NETLIST=``. Compile and run are the wall time and peak memory of
-``iverilog`` and ``vvp`` as ``make gls`` prints them, from one run of all
-eight on the shared machine at a load average of about 16 on 8 cores.
+unchanged. All but the engine and the LLR unit were synthesized in this
+tree. Those two came from a separate run of the same commands at the same
+commit and were passed with ``NETLIST=``. That run also gave the netlists of
+``pra_rob``, ``pra_ingress``, ``pra_dma``, ``pra_llr_table`` and
+``pra_llr_scale``, which differ from ours only in their source attributes
+and give the same results. Compile and run are the wall time and peak memory of
+``iverilog`` and ``vvp`` as ``make gls`` prints them, from one run of the
+other eight and a later run of ``pra_llr``, on the shared machine at a load
+average of about 16 on 8 cores.
 
 ======================  =======  ===========================  ===================  ===================
 unit                    cells    result                       compile              run
@@ -1930,6 +1937,7 @@ unit                    cells    result                       compile           
 ``pra_llr_table``       66,430   FAIL                         5.8 s, 0.69 GB       6.6 s, 0.25 GB
 ``pra_llr_scale``       47,349   FAIL                         4.5 s, 0.50 GB       3.4 s, 0.18 GB
 ``pra_inline_reduced``  78,199   FAIL, register test passes   8.4 s, 0.94 GB       8.8 s, 0.30 GB
+``pra_llr``             40,983   PASS, black boxes tied off   3.8 s, 0.45 GB       3.4 s, 0.16 GB
 ``pra_engine``          163,860  PASS, black boxes tied off   14.2 s, 1.70 GB      14.3 s, 0.56 GB
 ======================  =======  ===========================  ===================  ===================
 
@@ -1959,7 +1967,7 @@ outputs is not met by these three netlists.
 With ``GLS_ARGS=+x_payload`` the payload inputs are X instead of zero
 while their valid is low, and configuration inputs stay known. This is a
 probe and not part of the reset check. ``pra_rob``, ``pra_ingress``,
-``pra_dma`` and ``pra_engine`` still pass, and the three failures above are unchanged.
+``pra_dma``, ``pra_llr`` and ``pra_engine`` still pass, and the three failures above are unchanged.
 ``pra_asort`` then fails as well. ``cfg_ready_o`` is X in every idle cycle,
 because it depends on the context in ``cfg_i`` while ``cfg_valid_i`` is low
 (the sort note has it low while a beat of that context is in S1 to S3).
@@ -1988,9 +1996,10 @@ Not run
   above, so that top would need roughly 80 to 100 GB against the 23 GB of
   the machine.
 * The engine ran its own logic only, with its sorters, extend units and
-  LLR unit tied off. The other units synthesized around black boxes
-  (``pra_gram``, ``pra_chol``, ``pra_whiten``, ``pra_precode``, ``pra_llr``
-  and their parts) and ``pra_extend`` have no testbench here.
+  LLR unit tied off, and the LLR unit without its table and scaling. The
+  other units synthesized around black boxes (``pra_gram``, ``pra_chol``,
+  ``pra_whiten``, ``pra_precode`` and their parts) and ``pra_extend`` have
+  no testbench here.
 * The runs are zero-delay with no SDF, so no setup, hold, recovery or
   removal check is made. The cell models are UDPs, which can be more or less
   pessimistic about X than the silicon.
