@@ -1916,16 +1916,16 @@ Results
 ~~~~~~~
 
 Every netlist was made by ``make synth UNIT=<unit>`` (``CONFIG=reduced`` for
-the top) from the RTL of commit f681b1d, which this section leaves
-unchanged. All but the engine and the LLR unit were synthesized in this
-tree. Those two came from a separate run of the same commands at the same
-commit and were passed with ``NETLIST=``. That run also gave the netlists of
-``pra_rob``, ``pra_ingress``, ``pra_dma``, ``pra_llr_table`` and
-``pra_llr_scale``, which differ from ours only in their source attributes
-and give the same results. Compile and run are the wall time and peak memory of
-``iverilog`` and ``vvp`` as ``make gls`` prints them, from one run of the
-other eight and a later run of ``pra_llr``, on the shared machine at a load
-average of about 16 on 8 cores.
+the top) from the RTL of commit f681b1d, which this section leaves unchanged.
+All but the engine and the LLR unit were synthesized in this tree. Those two
+came from a separate run of the same commands at the same commit and were
+passed with ``NETLIST=``. That run also gave the netlists of ``pra_rob``,
+``pra_ingress``, ``pra_dma``, ``pra_llr_table`` and ``pra_llr_scale``, which
+differ from ours only in their source attributes and give the same results.
+Compile and run are the wall time and peak memory of ``iverilog`` and ``vvp``
+as ``make gls`` prints them, from one run of the other eight and a later run
+of ``pra_llr``, on the shared machine at a load average of about 16 on 8
+cores.
 
 ======================  =======  ===========================  ===================  ===================
 unit                    cells    result                       compile              run
@@ -1964,13 +1964,14 @@ Whether a field that is used only with its valid may stay X is for the
 specification to settle. As written, the requirement of known control
 outputs is not met by these three netlists.
 
-With ``GLS_ARGS=+x_payload`` the payload inputs are X instead of zero
-while their valid is low, and configuration inputs stay known. This is a
-probe and not part of the reset check. ``pra_rob``, ``pra_ingress``,
-``pra_dma``, ``pra_llr`` and ``pra_engine`` still pass, and the three failures above are unchanged.
-``pra_asort`` then fails as well. ``cfg_ready_o`` is X in every idle cycle,
-because it depends on the context in ``cfg_i`` while ``cfg_valid_i`` is low
-(the sort note has it low while a beat of that context is in S1 to S3).
+With ``GLS_ARGS=+x_payload`` the payload inputs are X instead of zero while
+their valid is low, and configuration inputs stay known. This is a probe and
+not part of the reset check. ``pra_rob``, ``pra_ingress``, ``pra_dma``,
+``pra_llr`` and ``pra_engine`` still pass, and the three failures above are
+unchanged. ``pra_asort`` then fails as well. ``cfg_ready_o`` is X in every
+idle cycle, because it depends on the context in ``cfg_i`` while
+``cfg_valid_i`` is low (the sort note has it low while a beat of that context
+is in S1 to S3).
 
 A copy of the ``pra_rob`` netlist with the reset of one control flop tied
 off is listed under "Deliberate test bugs". In the copy, the line
