@@ -43,7 +43,7 @@ module pra_asort #(
   import pra_pkg::*;
 
   localparam int unsigned ThrW = MetricW + 4;  // i * step without saturation
-  localparam int unsigned ProductW = MetricW + RecipW;
+  localparam int unsigned BitW = $clog2(RecipW);
 
   typedef enum logic [1:0] {
     BankFree   = 2'd0,
@@ -75,6 +75,12 @@ module pra_asort #(
     return AddrW'(seg * size);
   endfunction
 
+  // Segment i exists only for l > i, so it never holds more than
+  // floor(64 / (i + 1)) paths, and its count is kept at that width.
+  function automatic int unsigned count_width(int unsigned seg);
+    return $clog2(BankDepth / (seg + 1) + 1);
+  endfunction
+
   // RESET RELEASE
   // Ready outputs stay low in the first cycle after reset.
   logic live_q;
@@ -92,24 +98,18 @@ module pra_asort #(
   logic [Contexts-1:0][MetricW-1:0] radius_q;
   logic [Contexts-1:0][MetricW-1:0] step_q;
   logic [Contexts-1:0][SegW-1:0] segments_q;
-  logic [Contexts-1:0][RecipW-1:0] recip_q;
-  logic [Contexts-1:0] cfg_fresh_q;  // configuration taken last cycle
   logic [Contexts-1:0] near_done_q;
   logic [Contexts-1:0] close_pending_q;
 
   // BANK STATE
   bank_state_e [1:0] bank_state_q;
-  logic [1:0][Segments-1:0][CountW-1:0] count_q;
+  logic [1:0][Segments-1:0][CountW-1:0] count;  // zero-extended segment counts
   logic [1:0][SegW-1:0] bank_segments_q;
   logic [1:0][CountW-1:0] bank_size_q;
   logic [1:0] owner_valid_q;
   logic [1:0][StageCtxW-1:0] owner_q;
   logic [1:0] next_valid_q;
   logic [1:0][StageCtxW-1:0] next_q;
-  logic [1:0][MetricW-1:0] thr_step_q;  // threshold terms of the owner
-  logic [1:0][MetricW-1:0] thr_radius_q;
-  logic [1:0][SegW-1:0] thr_segments_q;
-  logic [1:0] thr_pending_q;
 
   // PIPELINE REGISTERS
   logic s1_valid_q;
@@ -117,11 +117,6 @@ module pra_asort #(
   logic s2_valid_q;
   child_t s2_q;
   logic [Segments-1:0] s2_le_q;
-  logic s3_valid_q;
-  logic [StageCtxW-1:0] s3_vid_q;
-  logic s3_bank_q;
-  logic [AddrW-1:0] s3_addr_q;
-  path_t s3_path_q;
 
   // Beats of a context still in the pipeline
   logic [Contexts-1:0] ctx_busy;
@@ -133,9 +128,6 @@ module pra_asort #(
     end
     if (s2_valid_q) begin
       ctx_busy[s2_q.vid] = 1'b1;
-    end
-    if (s3_valid_q) begin
-      ctx_busy[s3_vid_q] = 1'b1;
     end
   end
 
@@ -153,8 +145,7 @@ module pra_asort #(
   assign s1_child = s1_valid_q && !s1_q.eoa;
   assign s1_owns = owner_valid_q[s1_bank] && (owner_q[s1_bank] == s1_vid);
   assign s1_near_wait = s1_child && near_mode_q[s1_vid] && !near_done_q[s1_vid];
-  assign s1_hold = cfg_fresh_q[s1_vid] || s1_near_wait || (s1_child && (!s1_owns
-      || thr_pending_q[s1_bank] || (bank_state_q[s1_bank] == BankClosed)));
+  assign s1_hold = s1_near_wait || (s1_child && (!s1_owns || (bank_state_q[s1_bank] == BankClosed)));
   assign s1_advance = s1_valid_q && !s1_hold;
 
   assign child_ready_o = live_q && (!s1_valid_q || s1_advance);
@@ -166,75 +157,88 @@ module pra_asort #(
   assign child_take = child_valid_i && child_ready_o;
 
   // NEAREST-POINT RADIUS
-  // The one child of a nearest-mode attempt waits in S1 while its radius,
-  // step and thresholds are formed, so the multiplier gets a full cycle. The
-  // radius is formed also while the child waits for its bank.
+  // The one child of a nearest-mode attempt waits in S1 while the radius
+  // m + r and its step are formed. The step needs at most one product per
+  // attempt, so it is formed one bit of seg_recip(l) a cycle, low bit first.
+  // The rounding constant 2^15 enters as the carry of bit 15. The radius is
+  // formed also while the child waits for its bank.
   near_state_e near_state_q;
+  logic [BitW-1:0] near_bit_q;
   logic [MetricW-1:0] near_radius_q;
-  logic [ProductW-1:0] near_product_q;
+  logic [MetricW-1:0] near_acc_q;  // product bits above the current one
+  logic near_low_q;  // product bit 16 after the last step
   logic [MetricW:0] near_sum;
-  // The fraction bits of the rounded product are dropped by the shift.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ProductW-1:0] near_rounded;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ProductW-RecipFracW-1:0] near_shifted;
+  logic [RecipW-1:0] near_recip;
+  logic [MetricW-1:0] near_addend;
+  logic [MetricW:0] near_partial;
   logic [MetricW-1:0] near_step;
+  logic near_start;
   logic near_write;
 
   assign near_sum = {1'b0, s1_q.path.metric} + {1'b0, radius_q[s1_vid]};
-  assign near_rounded = near_product_q + ProductW'(1 << (RecipFracW - 1));
-  assign near_shifted = near_rounded[ProductW-1:RecipFracW];
-  assign near_step = (near_shifted >> MetricW) != '0 ? '1 : near_shifted[MetricW-1:0];
+  assign near_recip = seg_recip(segments_q[s1_vid]);
+  assign near_addend = near_recip[near_bit_q] ? near_radius_q : '0;
+  assign near_partial = {1'b0, near_acc_q} + {1'b0, near_addend}
+      + (MetricW + 1)'(near_bit_q == BitW'(RecipFracW - 1));
+
+  // The step is at most the radius, so the top accumulator bit is zero and
+  // the step needs no saturation.
+  assign near_step = {near_acc_q[MetricW-2:0], near_low_q};
+  assign near_start = (near_state_q == NearIdle) && s1_near_wait;
   assign near_write = (near_state_q == NearStep);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       near_state_q <= NearIdle;
+      near_bit_q   <= '0;
     end else begin
       unique case (near_state_q)
         NearIdle: begin
-          if (s1_near_wait && !cfg_fresh_q[s1_vid]) begin
+          if (s1_near_wait) begin
             near_state_q <= NearProduct;
           end
+          near_bit_q <= '0;
         end
-        NearProduct: near_state_q <= NearStep;
+        NearProduct: begin
+          if (near_bit_q == BitW'(RecipW - 1)) begin
+            near_state_q <= NearStep;
+          end
+          near_bit_q <= near_bit_q + 1'b1;
+        end
         default: near_state_q <= NearIdle;
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (near_state_q == NearIdle) begin
+    if (near_start) begin
       near_radius_q <= near_sum[MetricW] ? '1 : near_sum[MetricW-1:0];
+      near_acc_q <= '0;
     end
     if (near_state_q == NearProduct) begin
-      near_product_q <= ProductW'(near_radius_q) * ProductW'(recip_q[s1_vid]);
+      near_acc_q <= near_partial[MetricW:1];
+      near_low_q <= near_partial[0];
     end
   end
 
+  // The report follows the write by one cycle. The child is still in S1
+  // then and the radius and step registers hold until the next start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nearest_valid_o <= 1'b0;
-      nearest_vid_o   <= '0;
     end else begin
       nearest_valid_o <= near_write;
-      if (near_write) begin
-        nearest_vid_o <= s1_vid;
-      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (near_write) begin
-      nearest_radius_o <= near_radius_q;
-      nearest_step_o   <= near_step;
-    end
-  end
+  assign nearest_vid_o = s1_vid;
+  assign nearest_radius_o = near_radius_q;
+  assign nearest_step_o = near_step;
 
   // OWNERSHIP
-  // A release hands the bank to its next owner. A configuration of the
-  // owner reloads the thresholds, and one of any other context makes it the
-  // owner of a bank without one or else its next owner.
+  // A release hands the bank to its next owner. A configuration of any
+  // context other than the owner makes it the owner of a bank without one or
+  // else its next owner.
   logic [StageCtxW-1:0] cfg_vid;
   logic cfg_bank;
   logic [1:0] release_now;
@@ -285,38 +289,24 @@ module pra_asort #(
     end
   end
 
-  // CONFIGURATION AND THRESHOLDS
-  logic [1:0] near_owner;
-
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      near_owner[b] = near_write && (s1_bank == 1'(b)) && s1_owns;
-    end
-  end
-
+  // CONFIGURATION
+  // A child leaves S1 only when its context owns the bank, so S1 takes the
+  // thresholds straight from the configuration of its own context.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       near_mode_q <= '0;
-      cfg_fresh_q <= '0;
       near_done_q <= '0;
-      segments_q <= '0;
-      thr_pending_q <= '0;
+      segments_q  <= '0;
     end else begin
       for (int c = 0; c < int'(Contexts); c++) begin
-        cfg_fresh_q[c] <= 1'b0;
         if (cfg_take && (cfg_vid == StageCtxW'(c))) begin
           near_mode_q[c] <= cfg_i.nearest;
           segments_q[c]  <= cfg_i.segments;
-          cfg_fresh_q[c] <= 1'b1;
           near_done_q[c] <= 1'b0;
         end
         if (near_write && (s1_vid == StageCtxW'(c))) begin
           near_done_q[c] <= 1'b1;
         end
-      end
-      for (int b = 0; b < 2; b++) begin
-        thr_pending_q[b] <= cfg_reload[b] || cfg_owner[b] || near_owner[b]
-            || (release_now[b] && next_valid_q[b]);
       end
     end
   end
@@ -326,39 +316,34 @@ module pra_asort #(
       if (cfg_take && (cfg_vid == StageCtxW'(c))) begin
         radius_q[c] <= cfg_i.radius;
         step_q[c]   <= cfg_i.seg_step;
-        recip_q[c]  <= seg_recip(cfg_i.segments);
       end
       if (near_write && (s1_vid == StageCtxW'(c))) begin
         radius_q[c] <= near_radius_q;
         step_q[c]   <= near_step;
       end
     end
-    for (int b = 0; b < 2; b++) begin
-      if (thr_pending_q[b]) begin
-        thr_step_q[b] <= step_q[owner_q[b]];
-        thr_radius_q[b] <= radius_q[owner_q[b]];
-        thr_segments_q[b] <= segments_q[owner_q[b]];
-      end
-    end
   end
 
-  // Threshold i is (i + 1) * step below the last segment and the radius from
-  // there on. It is formed from the bank's step where it is compared, because
-  // 32 stored thresholds and their products cost more than 16 small adders.
-  function automatic logic [ThrW-1:0] threshold(logic [MetricW-1:0] step,
-                                                logic [MetricW-1:0] radius,
-                                                logic [SegW-1:0] segments, int unsigned i);
-    if (i + 1 < int'(segments)) return ThrW'(i + 1) * ThrW'(step);
-    return ThrW'(radius);
-  endfunction
-
   // S1: THRESHOLD COMPARE
+  // The multiples of the step are formed here rather than stored, because 32
+  // stored thresholds cost more than the adders. The radius is compared once
+  // and only the result is selected per segment.
+  logic [MetricW-1:0] s1_step;
+  logic [SegW-1:0] s1_segments;
+  logic s1_in_radius;
   logic [Segments-1:0] s1_le;
+
+  assign s1_step = step_q[s1_vid];
+  assign s1_segments = segments_q[s1_vid];
+  assign s1_in_radius = (s1_q.path.metric <= radius_q[s1_vid]);
 
   always_comb begin
     for (int i = 0; i < int'(Segments); i++) begin
-      s1_le[i] = (ThrW'(s1_q.path.metric) <= threshold(thr_step_q[s1_bank], thr_radius_q[s1_bank],
-                                                       thr_segments_q[s1_bank], i));
+      if (i + 1 < int'(s1_segments)) begin
+        s1_le[i] = (ThrW'(s1_q.path.metric) <= ThrW'(i + 1) * ThrW'(s1_step));
+      end else begin
+        s1_le[i] = s1_in_radius;
+      end
     end
   end
 
@@ -398,6 +383,7 @@ module pra_asort #(
   logic [SegIdxW-1:0] s2_seg;
   logic s2_found;
   logic s2_write;
+  logic [CountW-1:0] s2_count;
   logic [AddrW-1:0] s2_addr;
 
   assign s2_bank  = s2_q.vid[0];
@@ -411,7 +397,7 @@ module pra_asort #(
     end
     for (int i = 0; i < int'(Segments); i++) begin
       s2_free[i] = (i < int'(bank_segments_q[s2_bank])) &&
-          (count_q[s2_bank][i] != bank_size_q[s2_bank]);
+          (count[s2_bank][i] != bank_size_q[s2_bank]);
     end
     s2_cand  = s2_reach & s2_free;
     s2_found = 1'b0;
@@ -423,28 +409,11 @@ module pra_asort #(
       end
     end
     s2_write = s2_child && s2_found;
-    s2_addr  = seg_base(s2_seg, bank_size_q[s2_bank]) + AddrW'(count_q[s2_bank][s2_seg]);
+    s2_count = count[s2_bank][s2_seg];
+    s2_addr  = seg_base(s2_seg, bank_size_q[s2_bank]) + AddrW'(s2_count);
   end
 
   assign drop_o = s2_child && !s2_found;
-
-  // S3: WRITE REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_write) begin
-      s3_vid_q  <= s2_q.vid;
-      s3_bank_q <= s2_bank;
-      s3_addr_q <= s2_addr;
-      s3_path_q <= s2_q.path;
-    end
-  end
 
   // BANK STATE, COUNTS, CLOSE AND RELEASE
   // A close of a context takes effect once the context owns its bank and
@@ -465,7 +434,6 @@ module pra_asort #(
       for (int b = 0; b < 2; b++) begin
         bank_state_q[b] <= BankFree;
       end
-      count_q <= '0;
       close_pending_q <= '0;
       bank_segments_q <= '0;
       bank_size_q <= '0;
@@ -473,7 +441,6 @@ module pra_asort #(
       for (int b = 0; b < 2; b++) begin
         if (release_now[b]) begin
           bank_state_q[b] <= BankFree;
-          count_q[b] <= '0;
         end else if (close_now[b]) begin
           bank_state_q[b] <= BankClosed;
         end else if (claim[b]) begin
@@ -493,10 +460,30 @@ module pra_asort #(
           close_pending_q[c] <= 1'b0;
         end
       end
+    end
+  end
 
-      if (s2_write) begin
-        count_q[s2_bank][s2_seg] <= count_q[s2_bank][s2_seg] + 1'b1;
+  // SEGMENT COUNTS
+  // One incrementer serves all 32 counts.
+  logic [CountW-1:0] s2_count_next;
+  assign s2_count_next = s2_count + 1'b1;
+
+  for (genvar b = 0; b < 2; b++) begin : gen_bank_count
+    for (genvar i = 0; i < int'(Segments); i++) begin : gen_count
+      localparam int unsigned Width = count_width(i);
+      logic [Width-1:0] count_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          count_q <= '0;
+        end else if (release_now[b]) begin
+          count_q <= '0;
+        end else if (s2_write && (s2_bank == 1'(b)) && (s2_seg == SegIdxW'(i))) begin
+          count_q <= s2_count_next[Width-1:0];
+        end
       end
+
+      assign count[b][i] = CountW'(count_q);
     end
   end
 
@@ -514,7 +501,7 @@ module pra_asort #(
 
     assign rd_hit0  = rd_req_i[0] && (rd_bank_i[0] == 1'(b));
     assign rd_hit1  = rd_req_i[1] && (rd_bank_i[1] == 1'(b));
-    assign wr_hit   = s3_valid_q && (s3_bank_q == 1'(b));
+    assign wr_hit   = s2_write && (s2_bank == 1'(b));
     assign rd_seg   = rd_hit1 ? rd_seg_i[1] : rd_seg_i[0];
     assign rd_index = rd_hit1 ? rd_index_i[1] : rd_index_i[0];
     assign rd_addr  = seg_base(rd_seg, bank_size_q[b]) + rd_index;
@@ -526,8 +513,8 @@ module pra_asort #(
         .clk_i  (clk_i),
         .req_i  (wr_hit || rd_hit0 || rd_hit1),
         .we_i   (wr_hit),
-        .addr_i (wr_hit ? s3_addr_q : rd_addr),
-        .wdata_i(s3_path_q),
+        .addr_i (wr_hit ? s2_addr : rd_addr),
+        .wdata_i(s2_q.path),
         .rdata_o(ram_rdata[b])
     );
   end
@@ -558,12 +545,21 @@ module pra_asort #(
   assign bank_owned_o = owner_valid_q;
 
   assign bank_segments_o = bank_segments_q;
-  assign seg_count_o = count_q;
+  assign seg_count_o = count;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic sva_off;
   assign sva_off = !rst_ni;
+
+  // Threshold i is (i + 1) * step below the last segment and the radius from
+  // there on.
+  function automatic logic [ThrW-1:0] threshold(logic [MetricW-1:0] step,
+                                                logic [MetricW-1:0] radius,
+                                                logic [SegW-1:0] segments, int unsigned i);
+    if (i + 1 < int'(segments)) return ThrW'(i + 1) * ThrW'(step);
+    return ThrW'(radius);
+  endfunction
 
   // Current range of the target segment: (t_k, t_j] for the highest non-full
   // segment k below j, or [0, t_j] when there is none.
@@ -573,14 +569,12 @@ module pra_asort #(
   logic s2_has_lower;
 
   always_comb begin
-    s2_upper =
-        threshold(thr_step_q[s2_bank], thr_radius_q[s2_bank], thr_segments_q[s2_bank], 32'(s2_seg));
+    s2_upper = threshold(step_q[s2_q.vid], radius_q[s2_q.vid], segments_q[s2_q.vid], 32'(s2_seg));
     s2_lower = '0;
     s2_has_lower = 1'b0;
     for (int i = 0; i < int'(Segments); i++) begin
       if ((i < int'(s2_seg)) && s2_free[i]) begin
-        s2_lower =
-            threshold(thr_step_q[s2_bank], thr_radius_q[s2_bank], thr_segments_q[s2_bank], i);
+        s2_lower = threshold(step_q[s2_q.vid], radius_q[s2_q.vid], segments_q[s2_q.vid], i);
         s2_has_lower = 1'b1;
       end
     end
@@ -604,8 +598,13 @@ module pra_asort #(
 
   no_write_closed_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      s3_valid_q |-> (bank_state_q[s3_bank_q] != BankClosed))
-  else $error("pra_asort: write to bank %0d while it is read", s3_bank_q);
+      s2_write |-> (bank_state_q[s2_bank] != BankClosed))
+  else $error("pra_asort: write to bank %0d while it is read", s2_bank);
+
+  count_in_width_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      s2_write |-> (32'(count[s2_bank][s2_seg]) < BankDepth / (32'(s2_seg) + 1)))
+  else $error("pra_asort: segment %0d count beyond its width", s2_seg);
 
   write_by_owner_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
@@ -631,7 +630,7 @@ module pra_asort #(
 
     read_in_count_a :
     assert property (@(posedge clk_i) disable iff (sva_off)
-        rd_req_i[p] |-> (CountW'(rd_index_i[p]) < count_q[rd_bank_i[p]][rd_seg_i[p]]))
+        rd_req_i[p] |-> (CountW'(rd_index_i[p]) < count[rd_bank_i[p]][rd_seg_i[p]]))
     else $error("pra_asort: port %0d reads beyond the segment count", p);
 
     release_closed_a :
