@@ -116,7 +116,13 @@ module pra_asort #(
   child_t s1_q;
   logic s2_valid_q;
   child_t s2_q;
-  logic [Segments-1:0] s2_le_q;
+  logic [1:0] s2_high_q;  // high bits of the quotient
+  logic [MetricW-1:0] s2_rem_q;  // metric - 4 * high * step - 1
+  logic s2_positive_q;  // metric above 4 * high * step
+  logic [MetricW-1:0] s2_step_q;
+  logic [MetricW+1:0] s2_step3_q;
+  logic [SegIdxW-1:0] s2_last_q;  // last segment, l - 1
+  logic s2_in_radius_q;
 
   // Beats of a context still in the pipeline
   logic [Contexts-1:0] ctx_busy;
@@ -324,25 +330,26 @@ module pra_asort #(
     end
   end
 
-  // S1: THRESHOLD COMPARE
-  // The multiples of the step are formed here rather than stored, because 32
-  // stored thresholds cost more than the adders. The radius is compared once
-  // and only the result is selected per segment.
+  // S1: QUOTIENT, HIGH BITS
+  // A child goes to the lowest segment i with metric <= (i + 1) * step, so
+  // placement needs q, the number of k in 1 to 15 with metric > k * step.
+  // S1 finds the high two bits of q against 4, 8 and 12 steps and passes the
+  // remainder on. S2 finds the low two bits against 1, 2 and 3 steps. This
+  // takes six comparisons instead of fifteen.
   logic [MetricW-1:0] s1_step;
-  logic [SegW-1:0] s1_segments;
-  logic s1_in_radius;
-  logic [Segments-1:0] s1_le;
+  logic [3:0][ThrW:0] s1_diff;  // metric - 4h * step - 1, carry set if positive
+  logic [1:0] s1_high;
 
   assign s1_step = step_q[s1_vid];
-  assign s1_segments = segments_q[s1_vid];
-  assign s1_in_radius = (s1_q.path.metric <= radius_q[s1_vid]);
 
   always_comb begin
-    for (int i = 0; i < int'(Segments); i++) begin
-      if (i + 1 < int'(s1_segments)) begin
-        s1_le[i] = (ThrW'(s1_q.path.metric) <= ThrW'(i + 1) * ThrW'(s1_step));
-      end else begin
-        s1_le[i] = s1_in_radius;
+    for (int h = 0; h < 4; h++) begin
+      s1_diff[h] = {1'b0, ThrW'(s1_q.path.metric)} + {1'b0, ~(ThrW'(4 * h) * ThrW'(s1_step))};
+    end
+    s1_high = 2'd0;
+    for (int h = 1; h < 4; h++) begin
+      if (s1_diff[h][ThrW]) begin
+        s1_high = 2'(h);
       end
     end
   end
@@ -361,14 +368,19 @@ module pra_asort #(
     end
   end
 
+  // S2 takes S1 every cycle, because it is used only when s2_valid_q is set.
   always_ff @(posedge clk_i) begin
     if (child_take) begin
       s1_q <= child_i;
     end
-    if (s1_advance) begin
-      s2_q <= s1_q;
-      s2_le_q <= s1_le;
-    end
+    s2_q <= s1_q;
+    s2_high_q <= s1_high;
+    s2_rem_q <= s1_diff[s1_high][MetricW-1:0];
+    s2_positive_q <= s1_diff[s1_high][ThrW];
+    s2_step_q <= s1_step;
+    s2_step3_q <= (MetricW + 2)'(s1_step) + (MetricW + 2)'({s1_step, 1'b0});
+    s2_last_q <= SegIdxW'(segments_q[s1_vid] - 1'b1);
+    s2_in_radius_q <= (s1_q.path.metric <= radius_q[s1_vid]);
   end
 
   // S2: HAND-OVER PICK
@@ -376,8 +388,9 @@ module pra_asort #(
   // one that fills a segment already sees it full.
   logic s2_bank;
   logic s2_child;
+  logic [1:0] s2_low;
+  logic [SegIdxW-1:0] s2_quotient;
   logic [Segments-1:0] s2_reach;
-  logic reach_any;
   logic [Segments-1:0] s2_free;
   logic [Segments-1:0] s2_cand;
   logic [SegIdxW-1:0] s2_seg;
@@ -389,12 +402,28 @@ module pra_asort #(
   assign s2_bank  = s2_q.vid[0];
   assign s2_child = s2_valid_q && !s2_q.eoa;
 
+  // Segments below the last reach a child from the first multiple of the step
+  // above its metric, and the last segment and those above it also within
+  // the radius.
   always_comb begin
-    reach_any = 1'b0;
-    for (int i = 0; i < int'(Segments); i++) begin
-      reach_any   = reach_any || s2_le_q[i];
-      s2_reach[i] = reach_any;
+    s2_low = 2'd0;
+    if (s2_positive_q) begin
+      if ((MetricW + 2)'(s2_rem_q) >= s2_step3_q) begin
+        s2_low = 2'd3;
+      end else if ((MetricW + 1)'(s2_rem_q) >= {s2_step_q, 1'b0}) begin
+        s2_low = 2'd2;
+      end else if (s2_rem_q >= s2_step_q) begin
+        s2_low = 2'd1;
+      end
     end
+    s2_quotient = {s2_high_q, s2_low};
+    for (int i = 0; i < int'(Segments); i++) begin
+      s2_reach[i] = ((s2_quotient <= SegIdxW'(i)) && (s2_quotient < s2_last_q)) ||
+          ((SegIdxW'(i) >= s2_last_q) && s2_in_radius_q);
+    end
+  end
+
+  always_comb begin
     for (int i = 0; i < int'(Segments); i++) begin
       s2_free[i] = (i < int'(bank_segments_q[s2_bank])) &&
           (count[s2_bank][i] != bank_size_q[s2_bank]);
@@ -581,6 +610,29 @@ module pra_asort #(
     s2_in_range = (ThrW'(s2_q.path.metric) <= s2_upper) &&
         (!s2_has_lower || (ThrW'(s2_q.path.metric) > s2_lower));
   end
+
+  // Reach straight from the thresholds
+  logic [Segments-1:0] s2_reach_direct;
+  logic s2_reach_any;
+
+  always_comb begin
+    s2_reach_any = 1'b0;
+    for (int i = 0; i < int'(Segments); i++) begin
+      s2_reach_any = s2_reach_any ||
+          (ThrW'(s2_q.path.metric) <=
+           threshold(step_q[s2_q.vid], radius_q[s2_q.vid], segments_q[s2_q.vid], i));
+      s2_reach_direct[i] = s2_reach_any;
+    end
+  end
+
+  reach_exact_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) s2_child |-> (s2_reach == s2_reach_direct))
+  else $error("pra_asort: reach %0h, thresholds give %0h", s2_reach, s2_reach_direct);
+
+  cfg_segments_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      cfg_valid_i |-> (cfg_i.segments != '0) && (32'(cfg_i.segments) <= MaxSegments))
+  else $error("pra_asort: segment count %0d", cfg_i.segments);
 
   stored_below_radius_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
