@@ -164,16 +164,17 @@ module pra_asort #(
 
   // NEAREST-POINT RADIUS
   // The one child of a nearest-mode attempt waits in S1 while the radius
-  // m + r and its step are formed. The step needs at most one product per
-  // attempt, so it is formed one bit of seg_recip(l) a cycle, low bit first.
-  // The rounding constant 2^15 enters as the carry of bit 15. The radius is
-  // formed also while the child waits for its bank.
+  // m + r and its step are formed. The radius is written into the context in
+  // the first cycle. The step needs at most one product per attempt, so it is
+  // formed one bit of seg_recip(l) a cycle, low bit first, and the rounding
+  // constant 2^15 enters as the carry of bit 15. The radius is formed also
+  // while the child waits for its bank.
   near_state_e near_state_q;
   logic [BitW-1:0] near_bit_q;
-  logic [MetricW-1:0] near_radius_q;
   logic [MetricW-1:0] near_acc_q;  // product bits above the current one
   logic near_low_q;  // product bit 16 after the last step
   logic [MetricW:0] near_sum;
+  logic [MetricW-1:0] near_radius;
   logic [RecipW-1:0] near_recip;
   logic [MetricW-1:0] near_addend;
   logic [MetricW:0] near_partial;
@@ -182,8 +183,9 @@ module pra_asort #(
   logic near_write;
 
   assign near_sum = {1'b0, s1_q.path.metric} + {1'b0, radius_q[s1_vid]};
+  assign near_radius = near_sum[MetricW] ? '1 : near_sum[MetricW-1:0];
   assign near_recip = seg_recip(segments_q[s1_vid]);
-  assign near_addend = near_recip[near_bit_q] ? near_radius_q : '0;
+  assign near_addend = near_recip[near_bit_q] ? radius_q[s1_vid] : '0;
   assign near_partial = {1'b0, near_acc_q} + {1'b0, near_addend}
       + (MetricW + 1)'(near_bit_q == BitW'(RecipFracW - 1));
 
@@ -218,7 +220,6 @@ module pra_asort #(
 
   always_ff @(posedge clk_i) begin
     if (near_start) begin
-      near_radius_q <= near_sum[MetricW] ? '1 : near_sum[MetricW-1:0];
       near_acc_q <= '0;
     end
     if (near_state_q == NearProduct) begin
@@ -228,7 +229,7 @@ module pra_asort #(
   end
 
   // The report follows the write by one cycle. The child is still in S1
-  // then and the radius and step registers hold until the next start.
+  // then, and the step register holds until the next start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nearest_valid_o <= 1'b0;
@@ -238,7 +239,7 @@ module pra_asort #(
   end
 
   assign nearest_vid_o = s1_vid;
-  assign nearest_radius_o = near_radius_q;
+  assign nearest_radius_o = radius_q[s1_vid];
   assign nearest_step_o = near_step;
 
   // OWNERSHIP
@@ -323,9 +324,11 @@ module pra_asort #(
         radius_q[c] <= cfg_i.radius;
         step_q[c]   <= cfg_i.seg_step;
       end
+      if (near_start && (s1_vid == StageCtxW'(c))) begin
+        radius_q[c] <= near_radius;
+      end
       if (near_write && (s1_vid == StageCtxW'(c))) begin
-        radius_q[c] <= near_radius_q;
-        step_q[c]   <= near_step;
+        step_q[c] <= near_step;
       end
     end
   end
