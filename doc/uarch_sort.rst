@@ -41,7 +41,7 @@ owner writes it. The engine note gives the order in which the stage hands
 them out.
 
 * A configuration of a context that owns the bank, while the bank is not
-  closed, reloads the bank's thresholds. A configuration of another context
+  closed, leaves the ownership as it is. A configuration of another context
   makes it the owner of a bank without one, and its next owner otherwise.
   A third context is an assertion failure.
 * A bank goes from free to open when the first child of its owner leaves the
@@ -49,15 +49,15 @@ them out.
   the bank is open.
 * ``close_valid_i`` with ``close_vid_i`` = c sets a close request of context
   c. The request takes effect at the end of the first cycle in which c owns
-  its bank, no beat of c (child or eoa) is in S1 to S3 and the bank is not
+  its bank, no beat of c (child or eoa) is in S1 or S2 and the bank is not
   closed. A bank that got no child is closed from free, with zero counts.
   ``bank_readable_o[b]`` is high from the next cycle until the release.
 * A release on either read port takes a closed bank back to free, clears
   its 16 segment counts and makes the next owner the owner in the same
-  cycle. The new owner's thresholds are registered in the next cycle.
+  cycle. A child of the new owner can leave S1 in the next cycle.
 * A child of context c waits in S1, with ``child_ready_o`` low, while c does
-  not own its bank, while the bank is closed and in the cycle in which the
-  bank's thresholds are registered. Nothing else blocks a write.
+  not own its bank and while the bank is closed. Apart from the nearest-point
+  wait below, nothing else blocks a write.
 * ``bank_owned_o[b]`` and ``bank_owner_o[b]`` give the owner of each bank.
 
 The controller sends the close after the last eoa beat of the vector's last
@@ -73,16 +73,17 @@ Attempt configuration
 
 ``pra_sort_cfg_t`` is taken per attempt on a valid/ready handshake and kept
 for its context. ``cfg_ready_o`` is low while a beat of that context is in
-S1 to S3 or its close request is pending, so a new configuration never
-changes the thresholds under a child in flight. A beat of context c waits in
-S1 in the cycle after a configuration of c is taken.
+S1 or S2 or its close request is pending, so a new configuration never
+changes the thresholds under a child in flight. A beat of context c that
+enters S1 together with a configuration of c is placed with that
+configuration. A segment count outside 1 to 16 is an assertion failure.
 
 The thresholds of a bank come from its owner's configuration. They are t_i
 = i * step for i < l and t_l = radius, with l = ``segments`` (1 to 16). The
 products i * step are kept at 28 bits without saturation, so a comparison
-with a 24-bit metric is exact. A bank registers its owner's step, radius
-and segment count, and S1 forms the thresholds from them where it compares.
-A segment holds floor(64 / l) entries, and
+with a 24-bit metric is exact. A child leaves S1 only when its context owns
+the bank, so the pipeline takes step, radius and l from the configuration
+of the child's own context. A segment holds floor(64 / l) entries, and
 segment i (1-based) starts at address (i - 1) * floor(64 / l). The segment
 count and size of a bank are latched from its owner's configuration at the
 claim, or at the close of a bank that was never claimed, and stay until the
@@ -91,15 +92,24 @@ release.
 Placement
 ~~~~~~~~~
 
-A beat goes through three stages.
+A beat goes through two stages.
 
 =======  =============================================================
 stage    work
 =======  =============================================================
-S1       input register, 16 comparisons metric <= t_i
-S2       hand-over pick and count update
-S3       RAM write of the registered address and path
+S1       input register, high two bits of the quotient q
+S2       low two bits of q, hand-over pick, count update, RAM write
 =======  =============================================================
+
+Because the thresholds below t_l are multiples of one step, the lowest
+segment i with metric <= t_i follows from q, the number of k in 1 to 15 with
+metric > k * step. S1 compares the metric with 4, 8 and 12 steps and
+registers the high two bits of q, the remainder metric - 4 * step * (q >> 2)
+and the comparison with the radius. S2 compares the remainder with 1, 2 and
+3 steps. Segment i < l reaches the child when q < i, and segments l and above
+reach it when q < l - 1 or metric <= radius (segments counted from 1 as
+above). An assertion compares this with the thresholds at every child. The
+search takes six comparisons where a comparison per threshold took fifteen.
 
 In S2 the target is the lowest segment i with metric <= t_i, or if that
 segment is full, the lowest segment above it that is not full, up to l. The
@@ -109,37 +119,46 @@ qualifies the child is dropped and ``drop_o`` is high for that cycle. A
 child whose metric is above the radius of its context breaks the extend contract.
 It is dropped and counted as well, and an assertion fires.
 
-An eoa beat goes through the same stages without a write, so that the close
-can wait for it. A child taken in cycle c is written at the end of cycle
-c + 3, and with its close already pending the bank is readable from cycle
-c + 5. The sorter takes one beat a cycle while nothing waits, which matches
-the one examination a cycle of its PS block.
+The write address and data go from S2 to the bank without a further
+register. An eoa beat goes through the same stages without a write, so that
+the close can wait for it. A child taken in cycle c is written at the end of
+cycle c + 2, and with its close already pending the bank is readable from
+cycle c + 4. The sorter takes one beat a cycle while nothing waits, which
+matches the one examination a cycle of its PS block.
 
 Nearest-point mode
 ~~~~~~~~~~~~~~~~~~
 
 A configuration with ``nearest`` set carries the original radius r. When the
-child of that attempt reaches S1, it waits there for four cycles while the
+child of that attempt reaches S1, it waits there for 19 cycles while the
 sorter forms, from the child metric m:
 
-#. radius = min(m + r, 2^24 - 1),
-#. the product radius * seg_recip(l), registered,
-#. step = (product + 2^15) >> 16, written as the context's radius and step,
-#. the thresholds of the new radius and step.
+#. radius = min(m + r, 2^24 - 1), written as the context's radius in the
+   first cycle,
+#. step = (radius * seg_recip(l) + 2^15) >> 16, one bit of seg_recip(l) a
+   cycle from bit 0 to bit 16, with 2^15 added as the carry into bit 15,
+#. the write of the step as the context's step in the 19th cycle.
 
-In the fourth cycle ``nearest_valid_o`` is high for one cycle with
-``nearest_vid_o``, ``nearest_radius_o`` and ``nearest_step_o``. The child is
-then placed with the new thresholds. The radius is formed even while the
-child waits for its bank. Only the sorter of PS block 0
-sees a nearest-mode child, but every sorter has the logic. A second child in
-the same nearest-mode attempt is placed with the thresholds already formed.
+The product is needed once per attempt at most, so a 24-bit adder and a
+24-bit accumulator replace the 24 x 17 multiplier. The step is at most the
+radius, so it needs no saturation. In the cycle after the write
+``nearest_valid_o`` is high for one cycle with ``nearest_vid_o``,
+``nearest_radius_o`` and ``nearest_step_o``, and the child can leave S1 in
+the same cycle with the new thresholds. The three outputs are valid in that
+cycle only, because they are taken from the child in S1 and its context.
+The radius is formed even while the child waits for its bank. Only the
+sorter of PS block 0 sees a nearest-mode child, but every sorter has the
+logic. A second child in the same nearest-mode attempt is placed with the
+thresholds already formed.
 
 Segment state and invariants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The 16 counts of each bank and the segment starts sit in flops, so neither
-placement nor reading searches a RAM. The paper's range switch is implicit
-in the pick. The current range of a segment j that is not full is (t_k, t_j],
+The 16 counts of each bank sit in flops, so neither placement nor reading
+searches a RAM. Segment i exists only for l >= i, so its count never
+exceeds floor(64 / i) and is kept at that width (7 bits for segment 1 down
+to 3 bits for segments 9 to 16). One incrementer in S2 serves every count.
+The paper's range switch is implicit in the pick. The current range of a segment j that is not full is (t_k, t_j],
 where k is the highest segment below j that is not full, or [0, t_j] when
 there is none. A full segment has an empty range. The sorter asserts at every
 write that the metric is at most the radius of its context and lies in the
@@ -431,7 +450,7 @@ Latencies and budgets
 ==========================================  ==================================
 path                                        cycles
 ==========================================  ==================================
-child taken to RAM write                    3 (4 more in nearest-point mode)
+child taken to RAM write                    2 (19 more in nearest-point mode)
 last write to readable, close pending       2
 fetch start to first survivor               5, then 1 per survivor
 best-only start to survivor                 2
@@ -449,10 +468,10 @@ per vector of an engine.
 A bank is occupied from its claim to its release, and the two banks of a
 pair must turn a vector every 45 cycles, so
 
-  write span + 4 + hand-over + 5 + first child of the next stage <= 90
+  write span + 3 + hand-over + 5 + first child of the next stage <= 90
 
 where the write span runs from the first to the last child of the vector in
-that sorter, 4 covers placement and close, the hand-over is the stage
+that sorter, 3 covers placement and close, the hand-over is the stage
 controller's time from readable to the next fetch start (token and context
 read), 5 is the fetch start to its first survivor, and the last term is the
 next stage's time from its first survivor to its first stored child, after
