@@ -248,11 +248,11 @@ the macros.
      - hold slack
      - make target
    * - ``pra_asort``
-     - 13,445
-     - 2,123
-     - 425.7
-     - 762.8
-     - 1.4
+     - 6,397
+     - 1,279
+     - 534.5
+     - 819.4
+     - 1.1
      - ``make synth UNIT=pra_asort``
    * - ``pra_extend``
      - 361,813
@@ -487,9 +487,9 @@ its 32 lanes ``pra_whiten_mac`` comes to 593,215 cells and 71,256 square
 micrometres, and with its context store ``pra_whiten`` comes to 627,326
 cells and 88,343 square micrometres.
 
-The area of ``pra_asort`` splits into 1,650.1 of logic and 473.0 for its two
-banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
-``fakeregfile_32x46`` (3,956 of its area). ``pra_extend`` and ``pra_asort``
+The area of ``pra_asort`` splits into 806.4 of logic and 473.0 for its two
+banks (4 ``fakeram_64x22`` each, 236.5 a bank), and its row is of commit
+381808b. ``pra_rob`` holds 48 ``fakeregfile_32x46`` (3,956 of its area). ``pra_extend`` and ``pra_asort``
 are split by submodule under "Engine area" below. ``pra_psk`` is one PSK
 unit run on its own, so the cost of a change inside it can be seen in a few
 minutes. Its 173.5 ps of setup slack is at an input, and inside
@@ -651,18 +651,20 @@ Paths
 
 ``pra_asort``:
 
-* The worst setup path (425.7 ps) runs from ``s1_vid`` through a buffer
-  chain of its fanout to the output ``child_ready_o``.
-* The worst register-to-register path (762.8 ps) runs from ``s1_vid`` to
-  ``near_product_q``.
-* The threshold compare of S1, which now forms (i + 1) * step itself, has
-  788.5 ps into ``s2_le_q``. The segment base is now a product of the
-  segment and its size, and the write address into ``s3_addr_q`` has
-  885.9 ps and the read address from the input ``rd_seg_i`` into the bank
-  macros 783.4 ps. We timed these with OpenSTA on the run's netlist
-  (``report_checks -to [get_pins s2_le_q*/D]``, ``-to [get_pins
-  s3_addr_q*/D]`` and ``-from [get_ports rd_seg_i*]``).
-* The worst hold path (1.4 ps) ends at a data pin of a bank macro.
+* The worst setup path (534.5 ps) runs from the context of the child in S1
+  (``s1_q.vid``, which the netlist names after ``nearest_vid_o``) through a
+  buffer chain of its fanout to the output ``child_ready_o``.
+* The worst register-to-register path (819.4 ps) runs from the remainder
+  ``s2_rem_q`` through the comparison with the step, the pick and the write
+  address into the bank macros.
+* S1 has 977.5 ps into ``s2_rem_q``, the serial nearest-point step 972.6 ps
+  into ``near_acc_q`` and the count update 972.0 ps. The read address from
+  the input ``rd_seg_i`` into the bank macros has 736.4 ps, and ``drop_o``
+  has 777.2 ps. We timed these with OpenSTA on the run's netlist, with the
+  libraries and constraints of ``syn/orfs/timing.tcl`` (``report_checks
+  -to`` the named flops and ports, ``-from [get_ports rd_seg_i*]``).
+* The worst hold path (1.1 ps) ends at a data pin of a bank macro, which S2
+  drives straight from ``s2_q``.
 
 ``pra_extend``:
 
@@ -1112,26 +1114,36 @@ We then made these cuts. Each keeps the child order and every value, and
    * - part
      - instances
      - before
+     - stored thresholds cut
      - now
    * - sorter logic
      - 1
      - 2,478.5
      - 1,650.1
+     - 806.4
    * - bank (4 ``fakeram_64x22``)
      - 2
+     - 236.5
      - 236.5
      - 236.5
    * - total
      -
      - 2,951.4
      - 2,123.1
+     - 1,279.4
    * - cells
      -
      - 19,527
      - 13,445
+     - 6,397
 
-The columns are commit 715f13e and commit 70681f1. We made two cuts, and
-each leaves the sorter's outputs the same in every cycle:
+The columns are commit 715f13e, commit 70681f1 and commit 381808b. A run
+of commit f681b1d, whose sorter is that of 70681f1, gave the same figures
+and slacks with the delay target for ABC. The sorter is now at 43.3 percent
+of its area before the area work (32.5 percent for its logic), so the aim
+of halving it is met.
+
+The first two cuts leave the sorter's outputs the same in every cycle:
 
 * A bank kept 16 thresholds of 28 bits, formed by 16 products whenever its
   owner changed. It now keeps the owner's step, radius and segment count,
@@ -1144,6 +1156,52 @@ each leaves the sorter's outputs the same in every cycle:
 
 The sequential area fell from 691.3 to 395.3.
 
+The next cuts keep the order, the values, the drops and the segment counts
+of every child, and change the cycle behaviour as stated.
+
+* A bank kept a copy of its owner's step, radius and segment count (106
+  flops), loaded in a cycle in which a waiting child was held. A child
+  leaves S1 only when its context owns the bank, so S1 now takes them from
+  the configuration of the child's own context. The hold cycle after a
+  configuration, a release and a nearest-point update is gone.
+* The write register S3 (98 flops) is gone. S2 drives the bank address and
+  data, so a child is written one cycle earlier.
+* Segment i (counted from 1) exists only for l >= i, so it holds at most
+  floor(64 / i) paths. The counts take 63 flops a bank instead of 112, and
+  one incrementer serves all 32 of them.
+* The nearest-point step is formed one bit of seg_recip(l) a cycle with a
+  24-bit adder instead of a 24 x 17 product, and the new radius is written
+  into its context at once. This removes the product, its 41-bit register,
+  the radius register, the 68 reciprocal flops and 50 output flops. The
+  nearest-point child now waits 19 cycles in S1 instead of 4.
+* Placement needs the number q of multiples k * step (k from 1 to 15) below
+  the metric. S1 compares with 4, 8 and 12 steps and registers the high two
+  bits of q with the remainder, and S2 compares the remainder with 1, 2 and
+  3 steps. This takes 6 comparisons and 2 adders instead of 15 and 7.
+
+Commit 352b63e, with the first three cuts and the serial step, came to
+1,148.0 of logic. Of its 907.7 of combinational logic, 463.7 fed the
+threshold comparisons, which we found by giving each cell of the netlist to
+the flops and macro pins that it feeds (shared evenly where it feeds
+several). The quotient and the radius write took the logic to 806.4. The
+sequential area is now 255.3, because S2 carries 82 flops of the quotient
+(the high bits, the remainder, the step, three steps, the last segment and
+the radius comparison) in place of 16 comparison results.
+
+``make unit-pra_asort`` passes, and an assertion checks at every child that
+the quotient gives the same segments as the thresholds. ``make
+unit-pra_engine`` passes and takes 53,212 cycles instead of 53,107. The
+two phases in which every child fails, with a fallback for each vector,
+take 64 and 77 cycles more, the phase with retries and fallbacks 19 fewer,
+and every other phase is within 12 cycles of its earlier count. ``make
+throughput`` stays at 39.02 cycles per vector per engine, because that run
+has no fallback, and ``make test VARIANT=inline SEED=3`` passes all 72
+tests. ``make lint`` and ``make elab-pra_stage``, the one
+elaboration that holds the sorter, pass. The sorter mutant whose line went
+with S3 (M18) was replaced by a new draw (M39), which ``make
+unit-pra_asort`` kills, and M19, M20 and M31 are still killed
+(``dv/mutants/run.sh``).
+
 Engine total
 ~~~~~~~~~~~~
 
@@ -1152,24 +1210,21 @@ part                                     instances  area
 =======================================  =========  ===========
 engine logic (``pra_engine`` row)        1          20,245.6
 ``pra_extend``                           4          188,910.8
-``pra_asort``                            32         67,939.2
+``pra_asort``                            32         40,939.7
 ``pra_llr``                              1          no result
 total without ``pra_llr``                           277,095.6
 =======================================  =========  ===========
 
 The aim was to halve both units. ``pra_extend`` is at 69.9 percent of its
-area before the area work, and ``pra_asort`` at 71.9 percent (66.6 percent
-for its logic), so neither aim is met. We see these further candidates and
-have not tried them:
+area before the area work, so its aim is not met. ``pra_asort`` is at 43.3
+percent (32.5 percent for its logic), so its aim is met. We see these
+further candidates and have not tried them:
 
 * The PSK units read the survivor slots with five 3-to-1 selects of about
   250 bits in all (by ``seq_slot_q``, the setup stages and the descriptor's
   slot). A unit could copy the few fields it needs at survivor start.
 * The PC block carries q, pc2 and the nearest symbol from S6 to S17 (86
   bits a stage). Forming them at S16 and S17 from Pc would carry 48 bits.
-* The nearest-point radius of a sorter uses a 24 x 17 product that is
-  needed at most once per attempt. A serial product would change the
-  four-cycle wait of the nearest-point child in the sort note.
 
 Not run
 -------
