@@ -43,7 +43,7 @@ module pra_asort #(
   import pra_pkg::*;
 
   localparam int unsigned ThrW = MetricW + 4;  // i * step without saturation
-  localparam int unsigned ProductW = MetricW + RecipW;
+  localparam int unsigned BitW = $clog2(RecipW);
 
   typedef enum logic [1:0] {
     BankFree   = 2'd0,
@@ -75,6 +75,12 @@ module pra_asort #(
     return AddrW'(seg * size);
   endfunction
 
+  // Segment i exists only for l > i, so it never holds more than
+  // floor(64 / (i + 1)) paths, and its count is kept at that width.
+  function automatic int unsigned count_width(int unsigned seg);
+    return $clog2(BankDepth / (seg + 1) + 1);
+  endfunction
+
   // RESET RELEASE
   // Ready outputs stay low in the first cycle after reset.
   logic live_q;
@@ -92,36 +98,31 @@ module pra_asort #(
   logic [Contexts-1:0][MetricW-1:0] radius_q;
   logic [Contexts-1:0][MetricW-1:0] step_q;
   logic [Contexts-1:0][SegW-1:0] segments_q;
-  logic [Contexts-1:0][RecipW-1:0] recip_q;
-  logic [Contexts-1:0] cfg_fresh_q;  // configuration taken last cycle
   logic [Contexts-1:0] near_done_q;
   logic [Contexts-1:0] close_pending_q;
 
   // BANK STATE
   bank_state_e [1:0] bank_state_q;
-  logic [1:0][Segments-1:0][CountW-1:0] count_q;
+  logic [1:0][Segments-1:0][CountW-1:0] count;  // zero-extended segment counts
   logic [1:0][SegW-1:0] bank_segments_q;
   logic [1:0][CountW-1:0] bank_size_q;
   logic [1:0] owner_valid_q;
   logic [1:0][StageCtxW-1:0] owner_q;
   logic [1:0] next_valid_q;
   logic [1:0][StageCtxW-1:0] next_q;
-  logic [1:0][MetricW-1:0] thr_step_q;  // threshold terms of the owner
-  logic [1:0][MetricW-1:0] thr_radius_q;
-  logic [1:0][SegW-1:0] thr_segments_q;
-  logic [1:0] thr_pending_q;
 
   // PIPELINE REGISTERS
   logic s1_valid_q;
   child_t s1_q;
   logic s2_valid_q;
   child_t s2_q;
-  logic [Segments-1:0] s2_le_q;
-  logic s3_valid_q;
-  logic [StageCtxW-1:0] s3_vid_q;
-  logic s3_bank_q;
-  logic [AddrW-1:0] s3_addr_q;
-  path_t s3_path_q;
+  logic [1:0] s2_high_q;  // high bits of the quotient
+  logic [MetricW-1:0] s2_rem_q;  // metric - 4 * high * step - 1
+  logic s2_positive_q;  // metric above 4 * high * step
+  logic [MetricW-1:0] s2_step_q;
+  logic [MetricW+1:0] s2_step3_q;
+  logic [SegIdxW-1:0] s2_last_q;  // last segment, l - 1
+  logic s2_in_radius_q;
 
   // Beats of a context still in the pipeline
   logic [Contexts-1:0] ctx_busy;
@@ -133,9 +134,6 @@ module pra_asort #(
     end
     if (s2_valid_q) begin
       ctx_busy[s2_q.vid] = 1'b1;
-    end
-    if (s3_valid_q) begin
-      ctx_busy[s3_vid_q] = 1'b1;
     end
   end
 
@@ -153,8 +151,7 @@ module pra_asort #(
   assign s1_child = s1_valid_q && !s1_q.eoa;
   assign s1_owns = owner_valid_q[s1_bank] && (owner_q[s1_bank] == s1_vid);
   assign s1_near_wait = s1_child && near_mode_q[s1_vid] && !near_done_q[s1_vid];
-  assign s1_hold = cfg_fresh_q[s1_vid] || s1_near_wait || (s1_child && (!s1_owns
-      || thr_pending_q[s1_bank] || (bank_state_q[s1_bank] == BankClosed)));
+  assign s1_hold = s1_near_wait || (s1_child && (!s1_owns || (bank_state_q[s1_bank] == BankClosed)));
   assign s1_advance = s1_valid_q && !s1_hold;
 
   assign child_ready_o = live_q && (!s1_valid_q || s1_advance);
@@ -166,75 +163,89 @@ module pra_asort #(
   assign child_take = child_valid_i && child_ready_o;
 
   // NEAREST-POINT RADIUS
-  // The one child of a nearest-mode attempt waits in S1 while its radius,
-  // step and thresholds are formed, so the multiplier gets a full cycle. The
-  // radius is formed also while the child waits for its bank.
+  // The one child of a nearest-mode attempt waits in S1 while the radius
+  // m + r and its step are formed. The radius is written into the context in
+  // the first cycle. The step needs at most one product per attempt, so it is
+  // formed one bit of seg_recip(l) a cycle, low bit first, and the rounding
+  // constant 2^15 enters as the carry of bit 15. The radius is formed also
+  // while the child waits for its bank.
   near_state_e near_state_q;
-  logic [MetricW-1:0] near_radius_q;
-  logic [ProductW-1:0] near_product_q;
+  logic [BitW-1:0] near_bit_q;
+  logic [MetricW-1:0] near_acc_q;  // product bits above the current one
+  logic near_low_q;  // product bit 16 after the last step
   logic [MetricW:0] near_sum;
-  // The fraction bits of the rounded product are dropped by the shift.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ProductW-1:0] near_rounded;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ProductW-RecipFracW-1:0] near_shifted;
+  logic [MetricW-1:0] near_radius;
+  logic [RecipW-1:0] near_recip;
+  logic [MetricW-1:0] near_addend;
+  logic [MetricW:0] near_partial;
   logic [MetricW-1:0] near_step;
+  logic near_start;
   logic near_write;
 
   assign near_sum = {1'b0, s1_q.path.metric} + {1'b0, radius_q[s1_vid]};
-  assign near_rounded = near_product_q + ProductW'(1 << (RecipFracW - 1));
-  assign near_shifted = near_rounded[ProductW-1:RecipFracW];
-  assign near_step = (near_shifted >> MetricW) != '0 ? '1 : near_shifted[MetricW-1:0];
+  assign near_radius = near_sum[MetricW] ? '1 : near_sum[MetricW-1:0];
+  assign near_recip = seg_recip(segments_q[s1_vid]);
+  assign near_addend = near_recip[near_bit_q] ? radius_q[s1_vid] : '0;
+  assign near_partial = {1'b0, near_acc_q} + {1'b0, near_addend}
+      + (MetricW + 1)'(near_bit_q == BitW'(RecipFracW - 1));
+
+  // The step is at most the radius, so the top accumulator bit is zero and
+  // the step needs no saturation.
+  assign near_step = {near_acc_q[MetricW-2:0], near_low_q};
+  assign near_start = (near_state_q == NearIdle) && s1_near_wait;
   assign near_write = (near_state_q == NearStep);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       near_state_q <= NearIdle;
+      near_bit_q   <= '0;
     end else begin
       unique case (near_state_q)
         NearIdle: begin
-          if (s1_near_wait && !cfg_fresh_q[s1_vid]) begin
+          if (s1_near_wait) begin
             near_state_q <= NearProduct;
           end
+          near_bit_q <= '0;
         end
-        NearProduct: near_state_q <= NearStep;
+        NearProduct: begin
+          if (near_bit_q == BitW'(RecipW - 1)) begin
+            near_state_q <= NearStep;
+          end
+          near_bit_q <= near_bit_q + 1'b1;
+        end
         default: near_state_q <= NearIdle;
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (near_state_q == NearIdle) begin
-      near_radius_q <= near_sum[MetricW] ? '1 : near_sum[MetricW-1:0];
+    if (near_start) begin
+      near_acc_q <= '0;
     end
     if (near_state_q == NearProduct) begin
-      near_product_q <= ProductW'(near_radius_q) * ProductW'(recip_q[s1_vid]);
+      near_acc_q <= near_partial[MetricW:1];
+      near_low_q <= near_partial[0];
     end
   end
 
+  // The report follows the write by one cycle. The child is still in S1
+  // then, and the step register holds until the next start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nearest_valid_o <= 1'b0;
-      nearest_vid_o   <= '0;
     end else begin
       nearest_valid_o <= near_write;
-      if (near_write) begin
-        nearest_vid_o <= s1_vid;
-      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (near_write) begin
-      nearest_radius_o <= near_radius_q;
-      nearest_step_o   <= near_step;
-    end
-  end
+  assign nearest_vid_o = s1_vid;
+  assign nearest_radius_o = radius_q[s1_vid];
+  assign nearest_step_o = near_step;
 
   // OWNERSHIP
-  // A release hands the bank to its next owner. A configuration of the
-  // owner reloads the thresholds, and one of any other context makes it the
-  // owner of a bank without one or else its next owner.
+  // A release hands the bank to its next owner. A configuration of any
+  // context other than the owner makes it the owner of a bank without one or
+  // else its next owner.
   logic [StageCtxW-1:0] cfg_vid;
   logic cfg_bank;
   logic [1:0] release_now;
@@ -285,38 +296,24 @@ module pra_asort #(
     end
   end
 
-  // CONFIGURATION AND THRESHOLDS
-  logic [1:0] near_owner;
-
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      near_owner[b] = near_write && (s1_bank == 1'(b)) && s1_owns;
-    end
-  end
-
+  // CONFIGURATION
+  // A child leaves S1 only when its context owns the bank, so S1 takes the
+  // thresholds straight from the configuration of its own context.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       near_mode_q <= '0;
-      cfg_fresh_q <= '0;
       near_done_q <= '0;
-      segments_q <= '0;
-      thr_pending_q <= '0;
+      segments_q  <= '0;
     end else begin
       for (int c = 0; c < int'(Contexts); c++) begin
-        cfg_fresh_q[c] <= 1'b0;
         if (cfg_take && (cfg_vid == StageCtxW'(c))) begin
           near_mode_q[c] <= cfg_i.nearest;
           segments_q[c]  <= cfg_i.segments;
-          cfg_fresh_q[c] <= 1'b1;
           near_done_q[c] <= 1'b0;
         end
         if (near_write && (s1_vid == StageCtxW'(c))) begin
           near_done_q[c] <= 1'b1;
         end
-      end
-      for (int b = 0; b < 2; b++) begin
-        thr_pending_q[b] <= cfg_reload[b] || cfg_owner[b] || near_owner[b]
-            || (release_now[b] && next_valid_q[b]);
       end
     end
   end
@@ -326,39 +323,37 @@ module pra_asort #(
       if (cfg_take && (cfg_vid == StageCtxW'(c))) begin
         radius_q[c] <= cfg_i.radius;
         step_q[c]   <= cfg_i.seg_step;
-        recip_q[c]  <= seg_recip(cfg_i.segments);
+      end
+      if (near_start && (s1_vid == StageCtxW'(c))) begin
+        radius_q[c] <= near_radius;
       end
       if (near_write && (s1_vid == StageCtxW'(c))) begin
-        radius_q[c] <= near_radius_q;
-        step_q[c]   <= near_step;
-      end
-    end
-    for (int b = 0; b < 2; b++) begin
-      if (thr_pending_q[b]) begin
-        thr_step_q[b] <= step_q[owner_q[b]];
-        thr_radius_q[b] <= radius_q[owner_q[b]];
-        thr_segments_q[b] <= segments_q[owner_q[b]];
+        step_q[c] <= near_step;
       end
     end
   end
 
-  // Threshold i is (i + 1) * step below the last segment and the radius from
-  // there on. It is formed from the bank's step where it is compared, because
-  // 32 stored thresholds and their products cost more than 16 small adders.
-  function automatic logic [ThrW-1:0] threshold(logic [MetricW-1:0] step,
-                                                logic [MetricW-1:0] radius,
-                                                logic [SegW-1:0] segments, int unsigned i);
-    if (i + 1 < int'(segments)) return ThrW'(i + 1) * ThrW'(step);
-    return ThrW'(radius);
-  endfunction
+  // S1: QUOTIENT, HIGH BITS
+  // A child goes to the lowest segment i with metric <= (i + 1) * step, so
+  // placement needs q, the number of k in 1 to 15 with metric > k * step.
+  // S1 finds the high two bits of q against 4, 8 and 12 steps and passes the
+  // remainder on. S2 finds the low two bits against 1, 2 and 3 steps. This
+  // takes six comparisons instead of fifteen.
+  logic [MetricW-1:0] s1_step;
+  logic [3:0][ThrW:0] s1_diff;  // metric - 4h * step - 1, carry set if positive
+  logic [1:0] s1_high;
 
-  // S1: THRESHOLD COMPARE
-  logic [Segments-1:0] s1_le;
+  assign s1_step = step_q[s1_vid];
 
   always_comb begin
-    for (int i = 0; i < int'(Segments); i++) begin
-      s1_le[i] = (ThrW'(s1_q.path.metric) <= threshold(thr_step_q[s1_bank], thr_radius_q[s1_bank],
-                                                       thr_segments_q[s1_bank], i));
+    for (int h = 0; h < 4; h++) begin
+      s1_diff[h] = {1'b0, ThrW'(s1_q.path.metric)} + {1'b0, ~(ThrW'(4 * h) * ThrW'(s1_step))};
+    end
+    s1_high = 2'd0;
+    for (int h = 1; h < 4; h++) begin
+      if (s1_diff[h][ThrW]) begin
+        s1_high = 2'(h);
+      end
     end
   end
 
@@ -376,14 +371,19 @@ module pra_asort #(
     end
   end
 
+  // S2 takes S1 every cycle, because it is used only when s2_valid_q is set.
   always_ff @(posedge clk_i) begin
     if (child_take) begin
       s1_q <= child_i;
     end
-    if (s1_advance) begin
-      s2_q <= s1_q;
-      s2_le_q <= s1_le;
-    end
+    s2_q <= s1_q;
+    s2_high_q <= s1_high;
+    s2_rem_q <= s1_diff[s1_high][MetricW-1:0];
+    s2_positive_q <= s1_diff[s1_high][ThrW];
+    s2_step_q <= s1_step;
+    s2_step3_q <= (MetricW + 2)'(s1_step) + (MetricW + 2)'({s1_step, 1'b0});
+    s2_last_q <= SegIdxW'(segments_q[s1_vid] - 1'b1);
+    s2_in_radius_q <= (s1_q.path.metric <= radius_q[s1_vid]);
   end
 
   // S2: HAND-OVER PICK
@@ -391,27 +391,45 @@ module pra_asort #(
   // one that fills a segment already sees it full.
   logic s2_bank;
   logic s2_child;
+  logic [1:0] s2_low;
+  logic [SegIdxW-1:0] s2_quotient;
   logic [Segments-1:0] s2_reach;
-  logic reach_any;
   logic [Segments-1:0] s2_free;
   logic [Segments-1:0] s2_cand;
   logic [SegIdxW-1:0] s2_seg;
   logic s2_found;
   logic s2_write;
+  logic [CountW-1:0] s2_count;
   logic [AddrW-1:0] s2_addr;
 
   assign s2_bank  = s2_q.vid[0];
   assign s2_child = s2_valid_q && !s2_q.eoa;
 
+  // Segments below the last reach a child from the first multiple of the step
+  // above its metric, and the last segment and those above it also within
+  // the radius.
   always_comb begin
-    reach_any = 1'b0;
-    for (int i = 0; i < int'(Segments); i++) begin
-      reach_any   = reach_any || s2_le_q[i];
-      s2_reach[i] = reach_any;
+    s2_low = 2'd0;
+    if (s2_positive_q) begin
+      if ((MetricW + 2)'(s2_rem_q) >= s2_step3_q) begin
+        s2_low = 2'd3;
+      end else if ((MetricW + 1)'(s2_rem_q) >= {s2_step_q, 1'b0}) begin
+        s2_low = 2'd2;
+      end else if (s2_rem_q >= s2_step_q) begin
+        s2_low = 2'd1;
+      end
     end
+    s2_quotient = {s2_high_q, s2_low};
+    for (int i = 0; i < int'(Segments); i++) begin
+      s2_reach[i] = ((s2_quotient <= SegIdxW'(i)) && (s2_quotient < s2_last_q)) ||
+          ((SegIdxW'(i) >= s2_last_q) && s2_in_radius_q);
+    end
+  end
+
+  always_comb begin
     for (int i = 0; i < int'(Segments); i++) begin
       s2_free[i] = (i < int'(bank_segments_q[s2_bank])) &&
-          (count_q[s2_bank][i] != bank_size_q[s2_bank]);
+          (count[s2_bank][i] != bank_size_q[s2_bank]);
     end
     s2_cand  = s2_reach & s2_free;
     s2_found = 1'b0;
@@ -423,28 +441,11 @@ module pra_asort #(
       end
     end
     s2_write = s2_child && s2_found;
-    s2_addr  = seg_base(s2_seg, bank_size_q[s2_bank]) + AddrW'(count_q[s2_bank][s2_seg]);
+    s2_count = count[s2_bank][s2_seg];
+    s2_addr  = seg_base(s2_seg, bank_size_q[s2_bank]) + AddrW'(s2_count);
   end
 
   assign drop_o = s2_child && !s2_found;
-
-  // S3: WRITE REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_write) begin
-      s3_vid_q  <= s2_q.vid;
-      s3_bank_q <= s2_bank;
-      s3_addr_q <= s2_addr;
-      s3_path_q <= s2_q.path;
-    end
-  end
 
   // BANK STATE, COUNTS, CLOSE AND RELEASE
   // A close of a context takes effect once the context owns its bank and
@@ -465,7 +466,6 @@ module pra_asort #(
       for (int b = 0; b < 2; b++) begin
         bank_state_q[b] <= BankFree;
       end
-      count_q <= '0;
       close_pending_q <= '0;
       bank_segments_q <= '0;
       bank_size_q <= '0;
@@ -473,7 +473,6 @@ module pra_asort #(
       for (int b = 0; b < 2; b++) begin
         if (release_now[b]) begin
           bank_state_q[b] <= BankFree;
-          count_q[b] <= '0;
         end else if (close_now[b]) begin
           bank_state_q[b] <= BankClosed;
         end else if (claim[b]) begin
@@ -493,10 +492,30 @@ module pra_asort #(
           close_pending_q[c] <= 1'b0;
         end
       end
+    end
+  end
 
-      if (s2_write) begin
-        count_q[s2_bank][s2_seg] <= count_q[s2_bank][s2_seg] + 1'b1;
+  // SEGMENT COUNTS
+  // One incrementer serves all 32 counts.
+  logic [CountW-1:0] s2_count_next;
+  assign s2_count_next = s2_count + 1'b1;
+
+  for (genvar b = 0; b < 2; b++) begin : gen_bank_count
+    for (genvar i = 0; i < int'(Segments); i++) begin : gen_count
+      localparam int unsigned Width = count_width(i);
+      logic [Width-1:0] count_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          count_q <= '0;
+        end else if (release_now[b]) begin
+          count_q <= '0;
+        end else if (s2_write && (s2_bank == 1'(b)) && (s2_seg == SegIdxW'(i))) begin
+          count_q <= s2_count_next[Width-1:0];
+        end
       end
+
+      assign count[b][i] = CountW'(count_q);
     end
   end
 
@@ -514,7 +533,7 @@ module pra_asort #(
 
     assign rd_hit0  = rd_req_i[0] && (rd_bank_i[0] == 1'(b));
     assign rd_hit1  = rd_req_i[1] && (rd_bank_i[1] == 1'(b));
-    assign wr_hit   = s3_valid_q && (s3_bank_q == 1'(b));
+    assign wr_hit   = s2_write && (s2_bank == 1'(b));
     assign rd_seg   = rd_hit1 ? rd_seg_i[1] : rd_seg_i[0];
     assign rd_index = rd_hit1 ? rd_index_i[1] : rd_index_i[0];
     assign rd_addr  = seg_base(rd_seg, bank_size_q[b]) + rd_index;
@@ -526,8 +545,8 @@ module pra_asort #(
         .clk_i  (clk_i),
         .req_i  (wr_hit || rd_hit0 || rd_hit1),
         .we_i   (wr_hit),
-        .addr_i (wr_hit ? s3_addr_q : rd_addr),
-        .wdata_i(s3_path_q),
+        .addr_i (wr_hit ? s2_addr : rd_addr),
+        .wdata_i(s2_q.path),
         .rdata_o(ram_rdata[b])
     );
   end
@@ -558,12 +577,21 @@ module pra_asort #(
   assign bank_owned_o = owner_valid_q;
 
   assign bank_segments_o = bank_segments_q;
-  assign seg_count_o = count_q;
+  assign seg_count_o = count;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic sva_off;
   assign sva_off = !rst_ni;
+
+  // Threshold i is (i + 1) * step below the last segment and the radius from
+  // there on.
+  function automatic logic [ThrW-1:0] threshold(logic [MetricW-1:0] step,
+                                                logic [MetricW-1:0] radius,
+                                                logic [SegW-1:0] segments, int unsigned i);
+    if (i + 1 < int'(segments)) return ThrW'(i + 1) * ThrW'(step);
+    return ThrW'(radius);
+  endfunction
 
   // Current range of the target segment: (t_k, t_j] for the highest non-full
   // segment k below j, or [0, t_j] when there is none.
@@ -573,20 +601,41 @@ module pra_asort #(
   logic s2_has_lower;
 
   always_comb begin
-    s2_upper =
-        threshold(thr_step_q[s2_bank], thr_radius_q[s2_bank], thr_segments_q[s2_bank], 32'(s2_seg));
+    s2_upper = threshold(step_q[s2_q.vid], radius_q[s2_q.vid], segments_q[s2_q.vid], 32'(s2_seg));
     s2_lower = '0;
     s2_has_lower = 1'b0;
     for (int i = 0; i < int'(Segments); i++) begin
       if ((i < int'(s2_seg)) && s2_free[i]) begin
-        s2_lower =
-            threshold(thr_step_q[s2_bank], thr_radius_q[s2_bank], thr_segments_q[s2_bank], i);
+        s2_lower = threshold(step_q[s2_q.vid], radius_q[s2_q.vid], segments_q[s2_q.vid], i);
         s2_has_lower = 1'b1;
       end
     end
     s2_in_range = (ThrW'(s2_q.path.metric) <= s2_upper) &&
         (!s2_has_lower || (ThrW'(s2_q.path.metric) > s2_lower));
   end
+
+  // Reach straight from the thresholds
+  logic [Segments-1:0] s2_reach_direct;
+  logic s2_reach_any;
+
+  always_comb begin
+    s2_reach_any = 1'b0;
+    for (int i = 0; i < int'(Segments); i++) begin
+      s2_reach_any = s2_reach_any ||
+          (ThrW'(s2_q.path.metric) <=
+           threshold(step_q[s2_q.vid], radius_q[s2_q.vid], segments_q[s2_q.vid], i));
+      s2_reach_direct[i] = s2_reach_any;
+    end
+  end
+
+  reach_exact_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) s2_child |-> (s2_reach == s2_reach_direct))
+  else $error("pra_asort: reach %0h, thresholds give %0h", s2_reach, s2_reach_direct);
+
+  cfg_segments_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      cfg_valid_i |-> (cfg_i.segments != '0) && (32'(cfg_i.segments) <= MaxSegments))
+  else $error("pra_asort: segment count %0d", cfg_i.segments);
 
   stored_below_radius_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
@@ -604,8 +653,13 @@ module pra_asort #(
 
   no_write_closed_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      s3_valid_q |-> (bank_state_q[s3_bank_q] != BankClosed))
-  else $error("pra_asort: write to bank %0d while it is read", s3_bank_q);
+      s2_write |-> (bank_state_q[s2_bank] != BankClosed))
+  else $error("pra_asort: write to bank %0d while it is read", s2_bank);
+
+  count_in_width_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      s2_write |-> (32'(count[s2_bank][s2_seg]) < BankDepth / (32'(s2_seg) + 1)))
+  else $error("pra_asort: segment %0d count beyond its width", s2_seg);
 
   write_by_owner_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
@@ -631,7 +685,7 @@ module pra_asort #(
 
     read_in_count_a :
     assert property (@(posedge clk_i) disable iff (sva_off)
-        rd_req_i[p] |-> (CountW'(rd_index_i[p]) < count_q[rd_bank_i[p]][rd_seg_i[p]]))
+        rd_req_i[p] |-> (CountW'(rd_index_i[p]) < count[rd_bank_i[p]][rd_seg_i[p]]))
     else $error("pra_asort: port %0d reads beyond the segment count", p);
 
     release_closed_a :
