@@ -2,6 +2,7 @@
 module pra_whiten_mac #(
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
     parameter int unsigned BankW = 1,
+    parameter int unsigned WriteCopies = 1,  // one per A RAM slice
     localparam int unsigned Lanes = Cfg.mac_lanes,
     localparam int unsigned AW = 18,  // A entries, s1.16
     localparam int unsigned BlockW = 1
@@ -26,11 +27,11 @@ module pra_whiten_mac #(
     input pra_pkg::pra_cplx16_t [Lanes-1:0] y_i,
 
     // A row block
-    output logic                                              a_wr_valid_o,
-    output logic        [             BankW-1:0]              a_wr_bank_o,
-    output logic        [pra_pkg::LayerIdxW-1:0]              a_wr_depth_o,
-    output logic        [            BlockW-1:0]              a_wr_block_o,
-    output logic signed [             Lanes-1:0][1:0][AW-1:0] a_wr_data_o,
+    output logic        [WriteCopies-1:0]                                 a_wr_valid_o,
+    output logic        [WriteCopies-1:0][             BankW-1:0]         a_wr_bank_o,
+    output logic        [WriteCopies-1:0][pra_pkg::LayerIdxW-1:0]         a_wr_depth_o,
+    output logic        [WriteCopies-1:0][            BlockW-1:0]         a_wr_block_o,
+    output logic signed [      Lanes-1:0][                   1:0][AW-1:0] a_wr_data_o,
 
     // z entry
     output logic                                          z_valid_o,
@@ -43,6 +44,7 @@ module pra_whiten_mac #(
 
   localparam int unsigned PW = MW + SampleW;  // lane product
   localparam int unsigned ZSumW = 44;  // z sums over up to 64 antennas
+  localparam int unsigned ShiftW = 6;  // z rounding shift, -3 to 28
   localparam int unsigned Quads = Lanes / 8;
 
   typedef struct packed {
@@ -69,22 +71,29 @@ module pra_whiten_mac #(
   } ctrl_t;
 
   typedef struct packed {
-    logic                   first;
-    logic                   last;
-    logic                   row_last;
-    logic [LayerIdxW-1:0]   depth;
-    logic signed [ExpW-1:0] exp;
+    logic                     first;
+    logic                     last;
+    logic                     row_last;
+    logic [LayerIdxW-1:0]     depth;
+    logic signed [ShiftW-1:0] shift;
   } zctrl_t;
 
-  function automatic logic signed [ZW-1:0] round_z(logic signed [ZSumW-1:0] sum,
-                                                   logic signed [ExpW-1:0] exp);
-    int                 shift;
+  function automatic logic signed [ShiftW-1:0] z_shift(logic signed [ExpW-1:0] exp);
+    return ShiftW'(12 - (int'(exp) >>> 1));
+  endfunction
+
+  function automatic logic signed [ZSumW-1:0] round_bias(logic signed [ShiftW-1:0] shift);
+    return (shift > 0) ? (ZSumW'(1) << (int'(shift) - 1)) : '0;
+  endfunction
+
+  // The rounding bias is already in the sum.
+  function automatic logic signed [ZW-1:0] scale_z(logic signed [ZSumW-1:0] sum,
+                                                   logic signed [ShiftW-1:0] shift);
     logic signed [63:0] wide;
-    shift = 12 - (int'(exp) >>> 1);
     if (shift > 0) begin
-      wide = (64'(sum) + (64'sd1 <<< (shift - 1))) >>> shift;
+      wide = 64'(sum) >>> int'(shift);
     end else begin
-      wide = 64'(sum) <<< (-shift);
+      wide = 64'(sum) <<< (-int'(shift));
     end
     if (wide > 64'sd8388607) begin
       return ZW'(8388607);
@@ -113,7 +122,6 @@ module pra_whiten_mac #(
   ctrl_t prod_ctrl_q;
   logic  form_step;
   logic  acc_done_q;
-  logic  a_wr_valid_q;
 
   assign form_step = prod_valid_q && prod_ctrl_q.form;
 
@@ -122,12 +130,10 @@ module pra_whiten_mac #(
       opnd_valid_q <= 1'b0;
       prod_valid_q <= 1'b0;
       acc_done_q   <= 1'b0;
-      a_wr_valid_q <= 1'b0;
     end else begin
       opnd_valid_q <= op_valid_i;
       prod_valid_q <= opnd_valid_q;
       acc_done_q   <= form_step && prod_ctrl_q.last;
-      a_wr_valid_q <= acc_done_q;
     end
   end
 
@@ -151,14 +157,29 @@ module pra_whiten_mac #(
       acc_depth_q <= prod_ctrl_q.depth;
       acc_block_q <= prod_ctrl_q.block;
     end
-    if (acc_done_q) begin
-      a_wr_bank_o  <= acc_bank_q;
-      a_wr_depth_o <= acc_depth_q;
-      a_wr_block_o <= acc_block_q;
+  end
+
+  // A WRITE COPIES
+  // Every slice of the A RAM takes its write enable and address from its own
+  // flops, so that no flop drives all 18 macros. The copies carry keep,
+  // because Yosys merges flops that share their next state.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_wr_valid_o <= '0;
+    end else begin
+      a_wr_valid_o <= {WriteCopies{acc_done_q}};
     end
   end
 
-  assign a_wr_valid_o = a_wr_valid_q;
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (acc_done_q) begin
+      a_wr_bank_o  <= {WriteCopies{acc_bank_q}};
+      a_wr_depth_o <= {WriteCopies{acc_depth_q}};
+      a_wr_block_o <= {WriteCopies{acc_block_q}};
+    end
+  end
 
   // MAC LANES
   // The operands are registered in the lane after the RAM read and the lane
@@ -222,7 +243,7 @@ module pra_whiten_mac #(
           last: prod_ctrl_q.last,
           row_last: prod_ctrl_q.row_last,
           depth: prod_ctrl_q.depth,
-          exp: prod_ctrl_q.exp
+          shift: z_shift(prod_ctrl_q.exp)
       };
       for (int pair = 0; pair < Lanes / 2; pair++) begin
         pair_q[pair].re <= ZSumW'(prod_q[2*pair].rr) - ZSumW'(prod_q[2*pair].ii)
@@ -255,11 +276,17 @@ module pra_whiten_mac #(
   end
 
   // Z BLOCK ACCUMULATION
+  // The rounding bias enters with the first block of a row, which leaves only
+  // the shift and the saturation behind the sum register.
   logic                        sum_valid_q;
   logic        [LayerIdxW-1:0] sum_depth_q;
   logic                        sum_end_q;
-  logic signed [     ExpW-1:0] sum_exp_q;
+  logic signed [   ShiftW-1:0] sum_shift_q;
   zsum_t                       sum_q;
+  zsum_t                       sum_base;
+
+  assign sum_base.re = block_ctrl_q.first ? round_bias(block_ctrl_q.shift) : sum_q.re;
+  assign sum_base.im = block_ctrl_q.first ? round_bias(block_ctrl_q.shift) : sum_q.im;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,13 +300,9 @@ module pra_whiten_mac #(
     if (block_valid_q) begin
       sum_depth_q <= block_ctrl_q.depth;
       sum_end_q   <= block_ctrl_q.row_last;
-      sum_exp_q   <= block_ctrl_q.exp;
-      if (block_ctrl_q.first) begin
-        sum_q <= block_q;
-      end else begin
-        sum_q.re <= sum_q.re + block_q.re;
-        sum_q.im <= sum_q.im + block_q.im;
-      end
+      sum_shift_q <= block_ctrl_q.shift;
+      sum_q.re    <= sum_base.re + block_q.re;
+      sum_q.im    <= sum_base.im + block_q.im;
     end
   end
 
@@ -287,8 +310,8 @@ module pra_whiten_mac #(
   assign z_valid_o = sum_valid_q;
   assign z_depth_o = sum_depth_q;
   assign z_end_o = sum_end_q;
-  assign z_o.re = round_z(sum_q.re, sum_exp_q);
-  assign z_o.im = round_z(sum_q.im, sum_exp_q);
+  assign z_o.re = scale_z(sum_q.re, sum_shift_q);
+  assign z_o.im = scale_z(sum_q.im, sum_shift_q);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
