@@ -61,9 +61,34 @@ module pra_whiten #(
   localparam int unsigned SampleAddrW = $clog2(SampleDepth);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutIdxW = $clog2(OutDepth);
+  localparam int unsigned RxBits = Lanes * 2 * SampleW;
+  localparam int unsigned ABits = Lanes * 2 * AW;
+  localparam int unsigned RxSlices = 2;  // channel and sample RAMs, 8 macros each
+  localparam int unsigned ASlices = 3;  // A RAM, 6 macros each
+  localparam int unsigned RxSliceW = RxBits / RxSlices;
+  localparam int unsigned ASliceW = ABits / ASlices;
 
-  typedef logic [Lanes-1:0][1:0][AW-1:0] a_row_t;
-  typedef pra_cplx16_t [Lanes-1:0] lanes16_t;
+  typedef logic [RxSliceW-1:0] rx_slice_t;
+  typedef logic [ASliceW-1:0] a_slice_t;
+
+  typedef struct packed {
+    logic [BankW-1:0]     bank;
+    logic [LayerIdxW-1:0] term;
+    logic [BlockW-1:0]    block;
+  } form_pos_t;
+
+  typedef struct packed {
+    logic [BankW-1:0]     bank;
+    logic [ReIdxW-1:0]    re;
+    logic [LayerIdxW-1:0] depth;
+    logic [BlockW-1:0]    block;
+  } whiten_pos_t;
+
+  typedef struct packed {
+    logic [BankW-1:0]     bank;
+    logic [LayerIdxW-1:0] depth;
+    logic [BlockW-1:0]    block;
+  } row_pos_t;
 
   typedef enum logic [2:0] {
     BankFree,
@@ -105,8 +130,11 @@ module pra_whiten #(
   logic        [ SlotW-1:0] slot_q        [Banks];
   logic signed [  ExpW-1:0] exp_q         [Banks];
   logic        [ BankW-1:0] wr_bank_q;
+  logic        [ BankW-1:0] wr_bank_d;
   logic        [ BankW-1:0] form_bank_q;
+  logic        [ BankW-1:0] form_bank_d;
   logic        [ BankW-1:0] whiten_bank_q;
+  logic        [ BankW-1:0] whiten_bank_d;
 
   function automatic logic [BankW-1:0] next_bank(logic [BankW-1:0] bank);
     return (32'(bank) == Banks - 1) ? '0 : bank + 1'b1;
@@ -131,18 +159,13 @@ module pra_whiten #(
   assign beat_take = beat_valid_i && beat_ready_o;
   assign beat_close = beat_take && (beat_i.kind == BeatClose);
 
-  logic                   chan_we;
-  logic [  ChanAddrW-1:0] chan_waddr;
-  logic                   sample_we;
-  logic [SampleAddrW-1:0] sample_waddr;
+  logic chan_beat;
+  logic sample_beat;
 
-  assign chan_we = beat_take && (beat_i.kind == BeatChannel) && (32'(beat_i.col) < Layers)
+  assign chan_beat = beat_valid_i && enable_q && (beat_i.kind == BeatChannel)
+      && (32'(beat_i.col) < Layers) && (32'(beat_i.block) < Blocks);
+  assign sample_beat = beat_valid_i && enable_q && (beat_i.kind == BeatSample)
       && (32'(beat_i.block) < Blocks);
-  assign chan_waddr = ChanAddrW'(((32'(wr_bank_q) * Layers) + 32'(beat_i.col)) * Blocks
-                                 + 32'(beat_i.block));
-  assign sample_we = beat_take && (beat_i.kind == BeatSample) && (32'(beat_i.block) < Blocks);
-  assign sample_waddr = SampleAddrW'(((32'(wr_bank_q) * MaxGroupSize) + 32'(beat_i.re)) * Blocks
-                                     + 32'(beat_i.block));
 
   // FORMING A
   // The factorization stays at the input until the context is loaded, so M
@@ -150,9 +173,13 @@ module pra_whiten #(
   logic                 form_active;
   logic                 form_issue;
   logic                 form_done_q;
+  logic                 form_done_d;
   logic [   BlockW-1:0] form_block_q;
+  logic [   BlockW-1:0] form_block_d;
   logic [LayerIdxW-1:0] form_depth_q;
+  logic [LayerIdxW-1:0] form_depth_d;
   logic [LayerIdxW-1:0] form_term_q;
+  logic [LayerIdxW-1:0] form_term_d;
   logic [   LayerW-1:0] form_layers;
   logic [          1:0] form_blocks;
   logic                 form_term_last;
@@ -175,30 +202,44 @@ module pra_whiten #(
   assign form_start = enable_q && fact_valid_i && (state_q[form_bank_q] == BankClosed)
       && (re_count_q[form_bank_q] != '0);
 
+  always_comb begin
+    form_done_d  = form_done_q;
+    form_block_d = form_block_q;
+    form_depth_d = form_depth_q;
+    form_term_d  = form_term_q;
+    if (form_start) begin
+      form_done_d  = 1'b0;
+      form_block_d = '0;
+      form_depth_d = '0;
+      form_term_d  = '0;
+    end else if (form_issue) begin
+      if (!form_term_last) begin
+        form_term_d = form_term_q + 1'b1;
+      end else if (!form_depth_last) begin
+        form_depth_d = form_depth_q + 1'b1;
+        form_term_d  = form_depth_q + 1'b1;
+      end else if (!form_block_last) begin
+        form_block_d = form_block_q + 1'b1;
+        form_depth_d = '0;
+        form_term_d  = '0;
+      end else begin
+        form_done_d = 1'b1;
+      end
+    end
+  end
+
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       form_done_q  <= 1'b0;
       form_block_q <= '0;
       form_depth_q <= '0;
       form_term_q  <= '0;
-    end else if (form_start) begin
-      form_done_q  <= 1'b0;
-      form_block_q <= '0;
-      form_depth_q <= '0;
-      form_term_q  <= '0;
-    end else if (form_issue) begin
-      if (!form_term_last) begin
-        form_term_q <= form_term_q + 1'b1;
-      end else if (!form_depth_last) begin
-        form_depth_q <= form_depth_q + 1'b1;
-        form_term_q  <= form_depth_q + 1'b1;
-      end else if (!form_block_last) begin
-        form_block_q <= form_block_q + 1'b1;
-        form_depth_q <= '0;
-        form_term_q  <= '0;
-      end else begin
-        form_done_q <= 1'b1;
-      end
+    end else begin
+      form_done_q  <= form_done_d;
+      form_block_q <= form_block_d;
+      form_depth_q <= form_depth_d;
+      form_term_q  <= form_term_d;
     end
   end
 
@@ -215,8 +256,11 @@ module pra_whiten #(
   logic                 whiten_active;
   logic                 whiten_issue;
   logic [   ReIdxW-1:0] whiten_re_q;
+  logic [   ReIdxW-1:0] whiten_re_d;
   logic [LayerIdxW-1:0] whiten_depth_q;
+  logic [LayerIdxW-1:0] whiten_depth_d;
   logic [   BlockW-1:0] whiten_block_q;
+  logic [   BlockW-1:0] whiten_block_d;
   logic [   LayerW-1:0] whiten_layers;
   logic [          1:0] whiten_blocks;
   logic                 whiten_block_last;
@@ -239,22 +283,34 @@ module pra_whiten #(
   assign whiten_issue = whiten_active && !form_issue && (!whiten_re_start || out_room);
   assign whiten_end = whiten_issue && whiten_block_last && whiten_depth_last && whiten_re_last;
 
+  always_comb begin
+    whiten_re_d    = whiten_re_q;
+    whiten_depth_d = whiten_depth_q;
+    whiten_block_d = whiten_block_q;
+    if (whiten_issue) begin
+      if (!whiten_block_last) begin
+        whiten_block_d = whiten_block_q + 1'b1;
+      end else if (!whiten_depth_last) begin
+        whiten_block_d = '0;
+        whiten_depth_d = whiten_depth_q + 1'b1;
+      end else begin
+        whiten_block_d = '0;
+        whiten_depth_d = '0;
+        whiten_re_d    = whiten_re_last ? '0 : whiten_re_q + 1'b1;
+      end
+    end
+  end
+
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       whiten_re_q    <= '0;
       whiten_depth_q <= '0;
       whiten_block_q <= '0;
-    end else if (whiten_issue) begin
-      if (!whiten_block_last) begin
-        whiten_block_q <= whiten_block_q + 1'b1;
-      end else if (!whiten_depth_last) begin
-        whiten_block_q <= '0;
-        whiten_depth_q <= whiten_depth_q + 1'b1;
-      end else begin
-        whiten_block_q <= '0;
-        whiten_depth_q <= '0;
-        whiten_re_q    <= whiten_re_last ? '0 : whiten_re_q + 1'b1;
-      end
+    end else begin
+      whiten_re_q    <= whiten_re_d;
+      whiten_depth_q <= whiten_depth_d;
+      whiten_block_q <= whiten_block_d;
     end
   end
 
@@ -302,23 +358,40 @@ module pra_whiten #(
         state_q[bank] <= BankFree;
         chan_q[bank]  <= ChanFree;
       end
-      wr_bank_q     <= '0;
-      form_bank_q   <= '0;
-      whiten_bank_q <= '0;
     end else begin
       for (int bank = 0; bank < Banks; bank++) begin
         state_q[bank] <= state_d[bank];
         chan_q[bank]  <= chan_d[bank];
       end
-      if (beat_close) begin
-        wr_bank_q <= next_bank(wr_bank_q);
-      end
-      if (fact_discard || (load_valid && load_ready) || (state_q[form_bank_q] == BankSkip)) begin
-        form_bank_q <= next_bank(form_bank_q);
-      end
-      if (whiten_end || (state_q[whiten_bank_q] == BankSkip)) begin
-        whiten_bank_q <= next_bank(whiten_bank_q);
-      end
+    end
+  end
+
+  // BANK POINTERS
+  always_comb begin
+    wr_bank_d     = wr_bank_q;
+    form_bank_d   = form_bank_q;
+    whiten_bank_d = whiten_bank_q;
+    if (beat_close) begin
+      wr_bank_d = next_bank(wr_bank_q);
+    end
+    if (fact_discard || (load_valid && load_ready) || (state_q[form_bank_q] == BankSkip)) begin
+      form_bank_d = next_bank(form_bank_q);
+    end
+    if (whiten_end || (state_q[whiten_bank_q] == BankSkip)) begin
+      whiten_bank_d = next_bank(whiten_bank_q);
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_bank_q     <= '0;
+      form_bank_q   <= '0;
+      whiten_bank_q <= '0;
+    end else begin
+      wr_bank_q     <= wr_bank_d;
+      form_bank_q   <= form_bank_d;
+      whiten_bank_q <= whiten_bank_d;
     end
   end
 
@@ -336,70 +409,148 @@ module pra_whiten #(
     end
   end
 
-  // MEMORIES
-  lanes16_t                   chan_rdata;
-  lanes16_t                   sample_rdata;
-  a_row_t                     a_rdata;
-  logic     [  ChanAddrW-1:0] chan_raddr;
-  logic     [  ChanAddrW-1:0] a_raddr;
-  logic     [  ChanAddrW-1:0] a_waddr;
-  logic     [SampleAddrW-1:0] sample_raddr;
-  logic                       a_wr_valid;
-  logic     [     BlockW-1:0] a_wr_block;
-  logic     [  LayerIdxW-1:0] a_wr_depth;
-  logic     [      BankW-1:0] a_wr_bank;
-  a_row_t                     a_wr_data;
+  // RAM SLICES
+  // Each RAM is cut into slices of at most eight macros, and every slice takes
+  // its addresses and enables from its own copies of the bank pointers and
+  // counters, because one flop would otherwise drive the pins of up to 34
+  // macros. The copies carry keep, because Yosys merges flops that share
+  // their next state.
+  logic        [ RxBits-1:0]                beat_data;
+  logic        [ RxBits-1:0]                chan_rdata;
+  logic        [ RxBits-1:0]                sample_rdata;
+  logic        [  ABits-1:0]                a_rdata;
+  logic        [  ABits-1:0]                a_wr_data;
+  logic        [ASlices-1:0]                a_wr_valid;
+  logic        [ASlices-1:0][    BankW-1:0] a_wr_bank;
+  logic        [ASlices-1:0][LayerIdxW-1:0] a_wr_depth;
+  logic        [ASlices-1:0][   BlockW-1:0] a_wr_block;
+  logic        [  BankW-1:0]                chan_wr_bank_q  [RxSlices];
+  logic        [  BankW-1:0]                sample_wr_bank_q[RxSlices];
+  form_pos_t                                chan_rd_q       [RxSlices];
+  whiten_pos_t                              sample_rd_q     [RxSlices];
+  row_pos_t                                 a_rd_q          [ ASlices];
 
-  assign chan_raddr = ChanAddrW'(((32'(form_bank_q) * Layers)
-                                  + 32'(fact_i.grp.perm[form_term_q])) * Blocks
-                                 + 32'(form_block_q));
-  assign a_raddr = ChanAddrW'(((32'(whiten_bank_q) * Layers) + 32'(whiten_depth_q)) * Blocks
-                              + 32'(whiten_block_q));
-  assign sample_raddr = SampleAddrW'(((32'(whiten_bank_q) * MaxGroupSize) + 32'(whiten_re_q))
-                                     * Blocks + 32'(whiten_block_q));
-  assign a_waddr = ChanAddrW'(((32'(a_wr_bank) * Layers) + 32'(a_wr_depth)) * Blocks
-                              + 32'(a_wr_block));
-  assign a_complete = a_wr_valid && (a_wr_bank == form_bank_q)
-      && (32'(a_wr_depth) + 1 == 32'(form_layers)) && (32'(a_wr_block) + 1 == 32'(form_blocks));
+  assign beat_data = beat_i.data;
+  assign a_complete = a_wr_valid[0] && (a_wr_bank[0] == form_bank_q)
+      && (32'(a_wr_depth[0]) + 1 == 32'(form_layers))
+      && (32'(a_wr_block[0]) + 1 == 32'(form_blocks));
 
-  pra_ram_1r1w #(
-      .Depth (ChanDepth),
-      .data_t(lanes16_t)
-  ) u_chan_ram (
-      .clk_i  (clk_i),
-      .we_i   (chan_we),
-      .waddr_i(chan_waddr),
-      .wdata_i(beat_i.data),
-      .re_i   (form_issue),
-      .raddr_i(chan_raddr),
-      .rdata_o(chan_rdata)
-  );
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slice = 0; slice < RxSlices; slice++) begin
+        chan_wr_bank_q[slice]   <= '0;
+        sample_wr_bank_q[slice] <= '0;
+        chan_rd_q[slice]        <= '0;
+        sample_rd_q[slice]      <= '0;
+      end
+      for (int slice = 0; slice < ASlices; slice++) begin
+        a_rd_q[slice] <= '0;
+      end
+    end else begin
+      for (int slice = 0; slice < RxSlices; slice++) begin
+        chan_wr_bank_q[slice] <= wr_bank_d;
+        sample_wr_bank_q[slice] <= wr_bank_d;
+        chan_rd_q[slice] <= '{bank: form_bank_d, term: form_term_d, block: form_block_d};
+        sample_rd_q[slice] <= '{
+            bank: whiten_bank_d,
+            re: whiten_re_d,
+            depth: whiten_depth_d,
+            block: whiten_block_d
+        };
+      end
+      for (int slice = 0; slice < ASlices; slice++) begin
+        a_rd_q[slice] <= '{bank: whiten_bank_d, depth: whiten_depth_d, block: whiten_block_d};
+      end
+    end
+  end
 
-  pra_ram_1r1w #(
-      .Depth (SampleDepth),
-      .data_t(lanes16_t)
-  ) u_sample_ram (
-      .clk_i  (clk_i),
-      .we_i   (sample_we),
-      .waddr_i(sample_waddr),
-      .wdata_i(beat_i.data),
-      .re_i   (whiten_issue),
-      .raddr_i(sample_raddr),
-      .rdata_o(sample_rdata)
-  );
+  for (genvar slice = 0; slice < RxSlices; slice++) begin : g_rx_slice
+    form_pos_t                     chan_pos;
+    whiten_pos_t                   sample_pos;
+    logic                          chan_we;
+    logic        [  ChanAddrW-1:0] chan_waddr;
+    logic                          chan_re;
+    logic        [  ChanAddrW-1:0] chan_raddr;
+    logic                          sample_we;
+    logic        [SampleAddrW-1:0] sample_waddr;
+    logic                          sample_re;
+    logic        [SampleAddrW-1:0] sample_raddr;
 
-  pra_ram_1r1w #(
-      .Depth (ChanDepth),
-      .data_t(a_row_t)
-  ) u_a_ram (
-      .clk_i  (clk_i),
-      .we_i   (a_wr_valid),
-      .waddr_i(a_waddr),
-      .wdata_i(a_wr_data),
-      .re_i   (whiten_issue),
-      .raddr_i(a_raddr),
-      .rdata_o(a_rdata)
-  );
+    assign chan_pos = chan_rd_q[slice];
+    assign sample_pos = sample_rd_q[slice];
+
+    assign chan_we = chan_beat && (chan_q[chan_wr_bank_q[slice]] inside {ChanFree, ChanFill});
+    assign chan_waddr = ChanAddrW'(((32'(chan_wr_bank_q[slice]) * Layers) + 32'(beat_i.col))
+                                   * Blocks + 32'(beat_i.block));
+    assign chan_re = (state_q[chan_pos.bank] == BankForming) && !form_done_q;
+    assign chan_raddr = ChanAddrW'(((32'(chan_pos.bank) * Layers)
+                                    + 32'(fact_i.grp.perm[chan_pos.term])) * Blocks
+                                   + 32'(chan_pos.block));
+
+    assign sample_we = sample_beat
+        && (state_q[sample_wr_bank_q[slice]] inside {BankFree, BankFill});
+    assign sample_waddr = SampleAddrW'(((32'(sample_wr_bank_q[slice]) * MaxGroupSize)
+                                        + 32'(beat_i.re)) * Blocks + 32'(beat_i.block));
+    assign sample_re = (state_q[sample_pos.bank] == BankLoaded) && !form_issue
+        && ((sample_pos.depth != '0) || (sample_pos.block != '0) || out_room);
+    assign sample_raddr = SampleAddrW'(((32'(sample_pos.bank) * MaxGroupSize)
+                                        + 32'(sample_pos.re)) * Blocks + 32'(sample_pos.block));
+
+    pra_ram_1r1w #(
+        .Depth (ChanDepth),
+        .data_t(rx_slice_t)
+    ) u_chan_ram (
+        .clk_i  (clk_i),
+        .we_i   (chan_we),
+        .waddr_i(chan_waddr),
+        .wdata_i(beat_data[slice*RxSliceW+:RxSliceW]),
+        .re_i   (chan_re),
+        .raddr_i(chan_raddr),
+        .rdata_o(chan_rdata[slice*RxSliceW+:RxSliceW])
+    );
+
+    pra_ram_1r1w #(
+        .Depth (SampleDepth),
+        .data_t(rx_slice_t)
+    ) u_sample_ram (
+        .clk_i  (clk_i),
+        .we_i   (sample_we),
+        .waddr_i(sample_waddr),
+        .wdata_i(beat_data[slice*RxSliceW+:RxSliceW]),
+        .re_i   (sample_re),
+        .raddr_i(sample_raddr),
+        .rdata_o(sample_rdata[slice*RxSliceW+:RxSliceW])
+    );
+  end
+
+  for (genvar slice = 0; slice < ASlices; slice++) begin : g_a_slice
+    row_pos_t                 pos;
+    logic                     re;
+    logic     [ChanAddrW-1:0] raddr;
+    logic     [ChanAddrW-1:0] waddr;
+
+    assign pos = a_rd_q[slice];
+    assign re = (state_q[pos.bank] == BankLoaded) && !form_issue
+        && ((pos.depth != '0) || (pos.block != '0) || out_room);
+    assign raddr = ChanAddrW'(((32'(pos.bank) * Layers) + 32'(pos.depth)) * Blocks
+                              + 32'(pos.block));
+    assign waddr = ChanAddrW'(((32'(a_wr_bank[slice]) * Layers) + 32'(a_wr_depth[slice])) * Blocks
+                              + 32'(a_wr_block[slice]));
+
+    pra_ram_1r1w #(
+        .Depth (ChanDepth),
+        .data_t(a_slice_t)
+    ) u_a_ram (
+        .clk_i  (clk_i),
+        .we_i   (a_wr_valid[slice]),
+        .waddr_i(waddr),
+        .wdata_i(a_wr_data[slice*ASliceW+:ASliceW]),
+        .re_i   (re),
+        .raddr_i(raddr),
+        .rdata_o(a_rdata[slice*ASliceW+:ASliceW])
+    );
+  end
 
   // OPERATION REGISTER
   // Control follows the RAM read by one cycle to meet its data.
@@ -467,8 +618,9 @@ module pra_whiten #(
   pra_cplx_z_t                 z_value;
 
   pra_whiten_mac #(
-      .Cfg  (Cfg),
-      .BankW(BankW)
+      .Cfg        (Cfg),
+      .BankW      (BankW),
+      .WriteCopies(ASlices)
   ) u_mac (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -656,6 +808,39 @@ module pra_whiten #(
   channel_held_while_forming_a :
   assert property (@(posedge clk_i) disable iff (in_reset)
       form_issue |-> chan_q[form_bank_q] == ChanHeld);
+
+  for (genvar slice = 0; slice < RxSlices; slice++) begin : g_rx_slice_checks
+    rx_slice_ports_a :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        g_rx_slice[slice].chan_we == (chan_beat && beat_ready_o)
+        && g_rx_slice[slice].sample_we == (sample_beat && beat_ready_o)
+        && g_rx_slice[slice].chan_re == form_issue
+        && g_rx_slice[slice].sample_re == whiten_issue);
+
+    rx_slice_copies_a :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        chan_wr_bank_q[slice] == wr_bank_q && sample_wr_bank_q[slice] == wr_bank_q
+        && chan_rd_q[slice].bank == form_bank_q && chan_rd_q[slice].term == form_term_q
+        && chan_rd_q[slice].block == form_block_q && sample_rd_q[slice].bank == whiten_bank_q
+        && sample_rd_q[slice].re == whiten_re_q && sample_rd_q[slice].depth == whiten_depth_q
+        && sample_rd_q[slice].block == whiten_block_q);
+  end
+
+  for (genvar slice = 0; slice < ASlices; slice++) begin : g_a_slice_checks
+    a_slice_read_a :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        g_a_slice[slice].re == whiten_issue && g_a_slice[slice].pos.bank == whiten_bank_q
+        && g_a_slice[slice].pos.depth == whiten_depth_q
+        && g_a_slice[slice].pos.block == whiten_block_q);
+
+    a_slice_write_a :
+    assert property (@(posedge clk_i) disable iff (in_reset) a_wr_valid[slice] == a_wr_valid[0]);
+
+    a_slice_address_a :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        a_wr_valid[0] |-> a_wr_bank[slice] == a_wr_bank[0] && a_wr_depth[slice] == a_wr_depth[0]
+        && a_wr_block[slice] == a_wr_block[0]);
+  end
 `endif
 
 endmodule
