@@ -70,21 +70,21 @@ fakeram macros drive X on an idle cycle.
      - 32 x 1024
      - ``fakeregfile_32x46``
      - 23
-   * - channel buffer
+   * - channel buffer slices (two)
      - ``pra_whiten``
-     - 48 x 1024
+     - 48 x 512
      - ``fakeregfile_64x64``
-     - 16
-   * - sample buffer
+     - 8
+   * - sample buffer slices (two)
      - ``pra_whiten``
-     - 96 x 1024
+     - 96 x 512
      - ``fakeregfile_128x64``
-     - 16
-   * - A buffer
+     - 8
+   * - A buffer slices (three)
      - ``pra_whiten``
-     - 48 x 1152
+     - 48 x 384
      - ``fakeregfile_64x64``
-     - 18
+     - 6
    * - context rows
      - ``pra_ctx_store``
      - 32 x 386
@@ -353,17 +353,17 @@ the macros.
      - -11.8
      - ``make synth UNIT=pra_ctx_store``
    * - ``pra_whiten``, without its context store and multipliers
-     - 19,967
-     - 14,405
-     - -546.8
-     - -546.8
+     - 20,421
+     - 14,473
+     - 604.2
+     - 1,468.1
      - -30.0
      - ``make synth UNIT=pra_whiten``
    * - ``pra_whiten_mac``, without its lanes
-     - 38,239
-     - 4,920
-     - -215.8
-     - 232.1
+     - 36,681
+     - 4,795
+     - 450.9
+     - 818.6
      - 10.0
      - ``make synth UNIT=pra_whiten_mac``
    * - ``pra_whiten_lane``, one lane
@@ -472,20 +472,23 @@ corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
 blocks (``pra_chol_rows_lane``, ``pra_chol_subst_lane``, ``pra_precode_lane``,
 ``pra_precode_form_lane``, ``pra_gram_lane`` and ``pra_whiten_lane``) hold
 only data registers and have no reset.
-The factorization, LLR and whitening blocks above have the same RTL now as
-in their runs. The ``pra_chol_pivot`` and ``pra_chol_scalars`` rows come
-from earlier runs, and ``pra_pkg`` has changed since.
+The factorization and LLR blocks above have the same RTL now as in their
+runs. The ``pra_chol_pivot`` and ``pra_chol_scalars`` rows come from earlier
+runs, and ``pra_pkg`` has changed since.
 
 With each block counted once per instance, ``pra_chol`` comes to 1,269,952
 cells and 156,746 square micrometres (the row lanes are 400,416 cells of
 it and the substitution with its lanes 387,878), and ``pra_llr`` comes to
 156,543 cells and 19,078 square micrometres.
 
-The ``pra_whiten_mac`` and ``pra_whiten_lane`` rows come from the RTL of
-commit 5e36f32. ``pra_whiten_lane`` has no reset. With
-its 32 lanes ``pra_whiten_mac`` comes to 593,215 cells and 71,256 square
-micrometres, and with its context store ``pra_whiten`` comes to 627,326
-cells and 88,343 square micrometres.
+The four whitening rows (``pra_ctx_store``, ``pra_whiten``,
+``pra_whiten_mac`` and ``pra_whiten_lane``) come from runs of commit 9ad46a1,
+in which ABC gets the 2,220 ps clock period as its delay target. Every other
+row was measured without it. ``pra_whiten_lane`` and ``pra_ctx_store`` gave
+the same figures as their earlier runs without the delay target. With its 32
+lanes ``pra_whiten_mac`` comes to 591,657 cells and 71,132 square
+micrometres, and with its context store ``pra_whiten`` comes to 626,222
+cells and 88,287 square micrometres.
 
 The area of ``pra_asort`` splits into 1,650.1 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
@@ -772,35 +775,56 @@ Paths
 
 ``pra_whiten``, without its context store and multipliers:
 
-* Setup fails register to register by up to 546.8 ps, with -829,142.5 ps
-  in total. The worst path runs from ``whiten_bank_q`` through the read
-  address ``a_raddr``, which drives the address pins of the 18 A buffer
-  macros, into the output buffer ``out_q``. Two of its nets are driven by
-  single ``INVx1`` and ``INVx2`` cells with 35 and 37 loads and take
-  1,116.6 ps and 564.1 ps, so most of the failure is the missing buffer
-  tree of the unplaced netlist. The flow's ``repair_design`` after
-  floorplanning would buffer these nets, but no run has done it.
-* Hold fails by 30.0 ps where the input ``beat_i`` drives the write data of
-  the channel buffer macros (see below).
-* The run took 25 seconds. The macros (16 ``fakeregfile_128x64`` for the
+* Every setup path passes. The worst (604.2 ps) runs from the input
+  ``vec_ready_i`` through the dispatch choice to ``vec_valid_o``, which is
+  combinational. The worst register-to-register path (1,468.1 ps) runs from
+  ``form_bank_q`` through ``form_issue`` into the read enable of a sample
+  buffer slice.
+* Before the buffers were sliced, the run of commit f681b1d (with the delay
+  target) failed by 3.7 ps at the write enables of the 16 sample buffer
+  macros, -58.9 ps in total and no other failing endpoint. The path ran from
+  ``wr_bank_q`` through one ``INVx1`` with 36 loads (1,056.0 ps), which also
+  drove the write address of all 32 channel and sample macros, and through
+  the bank state select and ``beat_ready_o`` into one ``AND3x1`` that drove
+  the 16 write enables (551.1 ps). The -546.8 ps of the first run, from
+  ``whiten_bank_q`` through the A buffer read address into ``out_q``, came
+  from the same kind of net and was measured without the delay target.
+* In the netlist every address bit and enable of a buffer slice drives 8
+  macro pins (6 for an A slice). We counted the macro pins on each net of
+  ``1_2_yosys.v``, and every flop copy is in place (for example 4 flops of
+  ``chan_wr_bank_q`` and 18 of ``a_rd_q``).
+* The write address fields of ``beat_i`` (``col``, ``block`` and ``re``)
+  still reach 16 to 32 macro pins each from the port. Inside
+  ``pra_inline`` they come from the whitening beat register of
+  ``pra_beat_route``, so one flop drives them, and no run times that net
+  whole.
+* Hold fails by 30.0 ps where the input ``beat_i`` drives the write address
+  of the channel buffer macros (see below).
+* The run took 44 seconds. The macros (16 ``fakeregfile_128x64`` for the
   samples, 34 ``fakeregfile_64x64`` for the channel and A buffers) take
   about 12,200 of the area.
 
 ``pra_whiten_mac``, without its lanes:
 
-* Setup fails on output paths only (-9,367.2 ps in total). The worst
-  (-215.8 ps) runs from ``sum_exp_q`` through the rounding of z to the
-  output ``z_o``, which is combinational. Inside ``pra_whiten`` the value is
-  written straight into the output buffer ``out_q``, so the 666 ps output
-  budget is pessimistic there, but no run times the path whole.
-* The worst register-to-register path (232.1 ps) runs from ``pair_q`` into
-  ``quad_q``, the four-input sum of the z adder tree.
+* No setup path fails. The worst (450.9 ps) runs from ``sum_shift_q``
+  through the shift and the saturation of z to the output ``z_o``, which is
+  combinational. Inside ``pra_whiten`` the value is written straight into
+  the output buffer ``out_q``.
+* In the first run (-215.8 ps, without the delay target) the path to
+  ``z_o`` started at ``sum_exp_q`` and held the whole rounding of z: the
+  shift amount formed from the exponent, the addition of the rounding
+  constant on 44 bits, the shift and the saturation. The constant is now
+  added with the first block of a row and the shift amount is formed at the
+  first level of the adder tree, so only the shift and the saturation
+  follow ``sum_q``.
+* The worst register-to-register path (818.6 ps) runs from ``quad_q`` into
+  ``block_q``, the sum of the four quad sums.
 * The first level of the tree, from the product flops of two lanes into
   ``pair_q``, is timed by neither run, because its start points are black
   box pins here and lane outputs in the lane run. It adds four terms of the
-  same width as the level timed above.
+  same width as the level from ``pair_q`` into ``quad_q``.
 * The worst hold path (10.0 ps) runs from the input ``op_valid_i`` to
-  ``opnd_valid_q``. The run took 2 minutes 8 seconds in Yosys and ABC.
+  ``opnd_valid_q``. The run took 2 minutes 42 seconds in Yosys and ABC.
 
 ``pra_whiten_lane``:
 
@@ -811,7 +835,7 @@ Paths
   445.4 ps into ``a_o``. We timed these with OpenSTA on the run's netlist
   (``report_checks -to`` the ``prod_*`` and ``a_o*`` flops).
 * The worst hold path (35.7 ps) runs from the input ``acc_exp_i`` to the
-  lane's copy of the exponent. The run took 1 minute 25 seconds.
+  lane's copy of the exponent. The run took 1 minute 19 seconds.
 
 ``pra_precode``, without its former and apply:
 
@@ -969,6 +993,29 @@ RTL changes for timing
   ``make lint``, ``make elab-pra_inline`` and ``make elab-pra_lookaside
   VARIANT=lookaside`` pass. The engine and stage runs of ``make elab`` were
   not repeated, because neither contains the whitening unit.
+* The channel, sample and A buffers of ``pra_whiten`` are cut by bit
+  position into two, two and three ``pra_ram_1r1w`` slices of at most eight
+  macros each, and every slice takes its addresses and enables from its own
+  copies of the bank pointers and counters. ``pra_whiten_mac`` keeps one
+  copy of the A write enable and address per A slice. The macro count is
+  unchanged. The copies carry ``(* keep *)`` on their ``always_ff``, and so
+  do the registers they copy, because Yosys merges flops that share their
+  next state. We checked this on a small case with Yosys 0.69 and
+  ``read_slang``. Two flops with one next state came out as one, the
+  attribute on the variable declaration did not change that, and with the
+  attribute on the ``always_ff`` of both they stayed two through
+  ``dfflibmap``. Assertions check in every cycle that each slice has the
+  addresses and enables of the undivided buffer.
+* ``pra_whiten_mac`` adds the rounding constant of z with the first block of
+  a row and forms the rounding shift at the first level of the z adder tree,
+  so that only the shift and the saturation remain behind ``sum_q`` on the
+  way to ``z_o``. The latency is unchanged, and so is every z, because the
+  44-bit sums keep at least three bits of headroom.
+* For both changes, ``make unit-pra_whiten`` and ``make unit-pra_group``
+  print the same cycle counts, error figures and check counts as before.
+  ``make throughput`` gives the same 39.02 cycles per vector per engine with
+  no LLR mismatch, and ``make test VARIANT=inline SEED=3`` (72 tests) and
+  ``make lint`` pass. The lookaside tests and ``make elab`` were not run.
 * The 64 MAC lanes of ``pra_precode_apply`` are a module of their own
   (``pra_precode_lane``) for the same reason. ``make unit-pra_precode``
   passes.

@@ -142,6 +142,33 @@ block sum and the rounding of z stay in ``pra_whiten_mac``, because they
 combine the lanes. The lane is a module of its own so that synthesis maps it
 once.
 
+The rounding constant 2^(s-1) of z is added with the first block of a row,
+and the shift s is formed when the row enters the adder tree. Only the
+shift and the saturation then follow the last sum register, which feeds the
+output buffer directly. The sums have at least three bits of headroom in 44
+bits, so the early addition gives the same z.
+
+Buffer slices
+-------------
+
+The channel, sample and A buffers are each built from several
+``pra_ram_1r1w`` instances that split the word by bit position:
+
+* the channel buffer and the sample buffer from two slices of 512 bits,
+* the A buffer from three slices of 384 bits.
+
+On ASAP7 a slice maps to eight register-file macros (six for an A slice).
+Every slice forms its read and write addresses from its own copy of the bank
+pointers and counters, and its enables from the same copies. No flop or gate
+of the unit therefore drives the pins of more than eight macros. A copy
+takes the same next state as the register it copies, so every slice sees
+the addresses and enables of an undivided buffer, and assertions check this
+in every cycle. ``pra_whiten_mac`` keeps one copy of the A write enable and
+address for each A slice.
+
+The copies carry the ``keep`` attribute, because Yosys merges flops that
+share their next state.
+
 Precision of A
 --------------
 
