@@ -799,7 +799,9 @@ Paths
   ``pra_beat_route``, so one flop drives them, and no run times that net
   whole.
 * Hold fails by 30.0 ps where the input ``beat_i`` drives the write address
-  of the channel buffer macros (see below).
+  of the channel buffer macros (see below). The read addresses from the
+  slice copies pass hold by 59.8 ps or more (``report_checks -path_delay
+  min -from`` the copies on the run's netlist).
 * The run took 44 seconds. The macros (16 ``fakeregfile_128x64`` for the
   samples, 34 ``fakeregfile_64x64`` for the channel and A buffers) take
   about 12,200 of the area.
@@ -1015,7 +1017,9 @@ RTL changes for timing
   print the same cycle counts, error figures and check counts as before.
   ``make throughput`` gives the same 39.02 cycles per vector per engine with
   no LLR mismatch, and ``make test VARIANT=inline SEED=3`` (72 tests) and
-  ``make lint`` pass. The lookaside tests and ``make elab`` were not run.
+  ``make lint`` pass. The three mutants on ``pra_whiten`` (M06, M32 and
+  M38) are still killed at their new lines (``dv/mutants/run.sh --one
+  <id>``). The lookaside tests and ``make elab`` were not run.
 * The 64 MAC lanes of ``pra_precode_apply`` are a module of their own
   (``pra_precode_lane``) for the same reason. ``make unit-pra_precode``
   passes.

@@ -142,11 +142,11 @@ block sum and the rounding of z stay in ``pra_whiten_mac``, because they
 combine the lanes. The lane is a module of its own so that synthesis maps it
 once.
 
-The rounding constant 2^(s-1) of z is added with the first block of a row,
-and the shift s is formed when the row enters the adder tree. Only the
-shift and the saturation then follow the last sum register, which feeds the
-output buffer directly. The sums have at least three bits of headroom in 44
-bits, so the early addition gives the same z.
+For s > 0 the rounding constant 2^(s-1) of z is added with the first block
+of a row, and the shift s is formed when the row enters the adder tree. Only
+the shift and the saturation then follow the last sum register, which feeds
+the output buffer directly. The sums have at least three bits of headroom in
+44 bits, so the early addition gives the same z.
 
 Buffer slices
 -------------
