@@ -1017,9 +1017,12 @@ RTL changes for timing
   print the same cycle counts, error figures and check counts as before.
   ``make throughput`` gives the same 39.02 cycles per vector per engine with
   no LLR mismatch, and ``make test VARIANT=inline SEED=3`` (72 tests) and
-  ``make lint`` pass. The three mutants on ``pra_whiten`` (M06, M32 and
-  M38) are still killed at their new lines (``dv/mutants/run.sh --one
-  <id>``). The lookaside tests and ``make elab`` were not run.
+  ``make lint`` pass, and so do ``make test VARIANT=lookaside SEED=3`` (43
+  tests), ``make elab-pra_inline`` and ``make elab-pra_lookaside
+  VARIANT=lookaside``. The engine and stage runs of ``make elab`` were not
+  repeated, because neither contains the whitening unit. The three mutants
+  on ``pra_whiten`` (M06, M32 and M38) are still killed at their new lines
+  (``dv/mutants/run.sh --one <id>``).
 * The 64 MAC lanes of ``pra_precode_apply`` are a module of their own
   (``pra_precode_lane``) for the same reason. ``make unit-pra_precode``
   passes.
