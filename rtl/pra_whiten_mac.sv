@@ -161,23 +161,44 @@ module pra_whiten_mac #(
 
   // A WRITE COPIES
   // Every slice of the A RAM takes its write enable and address from its own
-  // flops, so that no flop drives all 18 macros. The copies carry keep,
-  // because Yosys merges flops that share their next state.
+  // flops, so that no flop drives all 18 macros. The copies are unpacked and
+  // carry keep, because Yosys merges flops that share their next state, and
+  // it merged the bits of a packed copy even with keep.
+  logic                 wr_valid_q[WriteCopies];
+  logic [    BankW-1:0] wr_bank_q [WriteCopies];
+  logic [LayerIdxW-1:0] wr_depth_q[WriteCopies];
+  logic [   BlockW-1:0] wr_block_q[WriteCopies];
+
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_wr_valid_o <= '0;
+      for (int copy = 0; copy < WriteCopies; copy++) begin
+        wr_valid_q[copy] <= 1'b0;
+      end
     end else begin
-      a_wr_valid_o <= {WriteCopies{acc_done_q}};
+      for (int copy = 0; copy < WriteCopies; copy++) begin
+        wr_valid_q[copy] <= acc_done_q;
+      end
     end
   end
 
   (* keep *)
   always_ff @(posedge clk_i) begin
     if (acc_done_q) begin
-      a_wr_bank_o  <= {WriteCopies{acc_bank_q}};
-      a_wr_depth_o <= {WriteCopies{acc_depth_q}};
-      a_wr_block_o <= {WriteCopies{acc_block_q}};
+      for (int copy = 0; copy < WriteCopies; copy++) begin
+        wr_bank_q[copy]  <= acc_bank_q;
+        wr_depth_q[copy] <= acc_depth_q;
+        wr_block_q[copy] <= acc_block_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int copy = 0; copy < WriteCopies; copy++) begin
+      a_wr_valid_o[copy] = wr_valid_q[copy];
+      a_wr_bank_o[copy]  = wr_bank_q[copy];
+      a_wr_depth_o[copy] = wr_depth_q[copy];
+      a_wr_block_o[copy] = wr_block_q[copy];
     end
   end
 
