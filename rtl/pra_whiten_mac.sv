@@ -1,8 +1,8 @@
 // Shared complex multiplier array that forms A and applies it to the samples.
 module pra_whiten_mac #(
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
-    parameter int unsigned BankW = 1,
-    parameter int unsigned WriteCopies = 1,  // one per A RAM slice
+    parameter int unsigned BankW = 2,
+    parameter int unsigned WriteCopies = 3,  // one per A RAM slice
     localparam int unsigned Lanes = Cfg.mac_lanes,
     localparam int unsigned AW = 18,  // A entries, s1.16
     localparam int unsigned BlockW = 1
