@@ -360,10 +360,10 @@ the macros.
      - -30.0
      - ``make synth UNIT=pra_whiten``
    * - ``pra_whiten_mac``, without its lanes
-     - 36,681
-     - 4,795
-     - 450.9
-     - 818.6
+     - 37,486
+     - 4,880
+     - 499.4
+     - 873.8
      - 10.0
      - ``make synth UNIT=pra_whiten_mac``
    * - ``pra_whiten_lane``, one lane
@@ -481,14 +481,16 @@ cells and 156,746 square micrometres (the row lanes are 400,416 cells of
 it and the substitution with its lanes 387,878), and ``pra_llr`` comes to
 156,543 cells and 19,078 square micrometres.
 
-The four whitening rows (``pra_ctx_store``, ``pra_whiten``,
-``pra_whiten_mac`` and ``pra_whiten_lane``) come from runs of commit 9ad46a1,
-in which ABC gets the 2,220 ps clock period as its delay target. Every other
-row was measured without it. ``pra_whiten_lane`` and ``pra_ctx_store`` gave
-the same figures as their earlier runs without the delay target. With its 32
-lanes ``pra_whiten_mac`` comes to 591,657 cells and 71,132 square
-micrometres, and with its context store ``pra_whiten`` comes to 626,222
-cells and 88,287 square micrometres.
+The four whitening rows come from runs in which ABC gets the 2,220 ps
+clock period as its delay target. Every other row was measured without it.
+The ``pra_ctx_store``, ``pra_whiten`` and ``pra_whiten_lane`` rows are of
+commit 9ad46a1 and the ``pra_whiten_mac`` row of commit 0cb223e. Since
+9ad46a1 only ``pra_whiten_mac`` has changed, which ``pra_whiten`` leaves as
+a black box. ``pra_whiten_lane`` and ``pra_ctx_store`` gave the same figures
+as their earlier runs without the delay target. With its 32 lanes
+``pra_whiten_mac`` comes to 592,462 cells and 71,217 square micrometres,
+and with its context store ``pra_whiten`` comes to 627,027 cells and 88,372
+square micrometres.
 
 The area of ``pra_asort`` splits into 1,650.1 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
@@ -808,7 +810,12 @@ Paths
 
 ``pra_whiten_mac``, without its lanes:
 
-* No setup path fails. The worst (450.9 ps) runs from ``sum_shift_q``
+* The run uses the parameters of the instance in ``pra_whiten`` (``BankW``
+  of 2 and three A write copies), which are now the defaults. The netlist
+  holds all three copies of the A write enable and address (3, 6, 9 and 3
+  flops of ``a_wr_valid_o``, ``a_wr_bank_o``, ``a_wr_depth_o`` and
+  ``a_wr_block_o``).
+* No setup path fails. The worst (499.4 ps) runs from ``sum_shift_q``
   through the shift and the saturation of z to the output ``z_o``, which is
   combinational. Inside ``pra_whiten`` the value is written straight into
   the output buffer ``out_q``.
@@ -819,14 +826,15 @@ Paths
   added with the first block of a row and the shift amount is formed at the
   first level of the adder tree, so only the shift and the saturation
   follow ``sum_q``.
-* The worst register-to-register path (818.6 ps) runs from ``quad_q`` into
-  ``block_q``, the sum of the four quad sums.
+* The worst register-to-register path (873.8 ps) runs from the rounding
+  shift in ``block_ctrl_q`` through the choice of the rounding constant and
+  the 44-bit add into ``sum_q``.
 * The first level of the tree, from the product flops of two lanes into
   ``pair_q``, is timed by neither run, because its start points are black
   box pins here and lane outputs in the lane run. It adds four terms of the
   same width as the level from ``pair_q`` into ``quad_q``.
 * The worst hold path (10.0 ps) runs from the input ``op_valid_i`` to
-  ``opnd_valid_q``. The run took 2 minutes 42 seconds in Yosys and ABC.
+  ``opnd_valid_q``. The run took 2 minutes 20 seconds in Yosys and ABC.
 
 ``pra_whiten_lane``:
 
@@ -995,34 +1003,6 @@ RTL changes for timing
   ``make lint``, ``make elab-pra_inline`` and ``make elab-pra_lookaside
   VARIANT=lookaside`` pass. The engine and stage runs of ``make elab`` were
   not repeated, because neither contains the whitening unit.
-* The channel, sample and A buffers of ``pra_whiten`` are cut by bit
-  position into two, two and three ``pra_ram_1r1w`` slices of at most eight
-  macros each, and every slice takes its addresses and enables from its own
-  copies of the bank pointers and counters. ``pra_whiten_mac`` keeps one
-  copy of the A write enable and address per A slice. The macro count is
-  unchanged. The copies carry ``(* keep *)`` on their ``always_ff``, and so
-  do the registers they copy, because Yosys merges flops that share their
-  next state. We checked this on a small case with Yosys 0.69 and
-  ``read_slang``. Two flops with one next state came out as one, the
-  attribute on the variable declaration did not change that, and with the
-  attribute on the ``always_ff`` of both they stayed two through
-  ``dfflibmap``. Assertions check in every cycle that each slice has the
-  addresses and enables of the undivided buffer.
-* ``pra_whiten_mac`` adds the rounding constant of z with the first block of
-  a row and forms the rounding shift at the first level of the z adder tree,
-  so that only the shift and the saturation remain behind ``sum_q`` on the
-  way to ``z_o``. The latency is unchanged, and so is every z, because the
-  44-bit sums keep at least three bits of headroom.
-* For both changes, ``make unit-pra_whiten`` and ``make unit-pra_group``
-  print the same cycle counts, error figures and check counts as before.
-  ``make throughput`` gives the same 39.02 cycles per vector per engine with
-  no LLR mismatch, and ``make test VARIANT=inline SEED=3`` (72 tests) and
-  ``make lint`` pass, and so do ``make test VARIANT=lookaside SEED=3`` (43
-  tests), ``make elab-pra_inline`` and ``make elab-pra_lookaside
-  VARIANT=lookaside``. The engine and stage runs of ``make elab`` were not
-  repeated, because neither contains the whitening unit. The three mutants
-  on ``pra_whiten`` (M06, M32 and M38) are still killed at their new lines
-  (``dv/mutants/run.sh --one <id>``).
 * The 64 MAC lanes of ``pra_precode_apply`` are a module of their own
   (``pra_precode_lane``) for the same reason. ``make unit-pra_precode``
   passes.
@@ -1065,6 +1045,37 @@ RTL changes for timing
   adders sat behind the 666 ps input delay (-90.1 ps at ``table_near_q``).
   The setup takes 9 cycles and the survivors of a context wait for it, so
   the values are ready in time.
+* The channel, sample and A buffers of ``pra_whiten`` are cut by bit
+  position into two, two and three ``pra_ram_1r1w`` slices of at most eight
+  macros each, and every slice takes its addresses and enables from its own
+  copies of the bank pointers and counters. ``pra_whiten_mac`` keeps one
+  copy of the A write enable and address per A slice. The macro count is
+  unchanged. The copies carry ``(* keep *)`` on their ``always_ff``, and so
+  do the registers they copy, because Yosys merges flops that share their
+  next state. We checked this on a small case with Yosys 0.69 and
+  ``read_slang``. Two flops with one next state came out as one, the
+  attribute on the variable declaration did not change that, and with the
+  attribute on the ``always_ff`` of both they stayed two through
+  ``dfflibmap``. The copies must also be elements of an unpacked array,
+  because the bits of one packed vector with a common next state were
+  merged to one flop even with the attribute. Assertions check in every
+  cycle that each slice has the addresses and enables of the undivided
+  buffer.
+* ``pra_whiten_mac`` adds the rounding constant of z with the first block of
+  a row and forms the rounding shift at the first level of the z adder tree,
+  so that only the shift and the saturation remain behind ``sum_q`` on the
+  way to ``z_o``. The latency is unchanged, and so is every z, because the
+  44-bit sums keep at least three bits of headroom.
+* For both changes, ``make unit-pra_whiten`` and ``make unit-pra_group``
+  print the same cycle counts, error figures and check counts as before.
+  ``make throughput`` gives the same 39.02 cycles per vector per engine with
+  no LLR mismatch, and ``make test VARIANT=inline SEED=3`` (72 tests) and
+  ``make lint`` pass, and so do ``make test VARIANT=lookaside SEED=3`` (43
+  tests), ``make elab-pra_inline`` and ``make elab-pra_lookaside
+  VARIANT=lookaside``. The engine and stage runs of ``make elab`` were not
+  repeated, because neither contains the whitening unit. The three mutants
+  on ``pra_whiten`` (M06, M32 and M38) are still killed at their new lines
+  (``dv/mutants/run.sh --one <id>``).
 
 Engine area
 -----------
