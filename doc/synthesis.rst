@@ -819,10 +819,12 @@ Paths
   through the shift and the saturation of z to the output ``z_o``, which is
   combinational. Inside ``pra_whiten`` the value is written straight into
   the output buffer ``out_q``.
-* In the first run (-215.8 ps, without the delay target) the path to
-  ``z_o`` started at ``sum_exp_q`` and held the whole rounding of z: the
+* Before the change the path to ``z_o`` failed by 215.8 ps (-9,367.2 ps in
+  total). It started at ``sum_exp_q`` and held the whole rounding of z: the
   shift amount formed from the exponent, the addition of the rounding
-  constant on 44 bits, the shift and the saturation. The constant is now
+  constant on 44 bits, the shift and the saturation. The run of that RTL
+  with the delay target (commit f681b1d) gave the same figures as the first
+  run without it (38,239 cells, 232.1 ps register to register). The constant is now
   added with the first block of a row and the shift amount is formed at the
   first level of the adder tree, so only the shift and the saturation
   follow ``sum_q``.
