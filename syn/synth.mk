@@ -112,3 +112,35 @@ synth-all:
 	  $(MAKE) --no-print-directory synth-one UNIT=$$unit CONFIG=$(CONFIG) || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
+
+# WHOLE-UNIT TIMING
+# make synth-stitch UNIT=<unit> [CONFIG=full|reduced] links the netlist of a
+# finished run with the netlists of its black boxes, found in the work folders
+# of STITCH_FROM (first hit wins), and times the whole unit in OpenSTA.
+STITCH_FROM ?= $(SYNTH_DIR)
+STITCH_MEMORY_GB ?= 12
+stitch_nick = $(call synth_nick,$(UNIT),$(CONFIG))
+stitch_work = $(SYNTH_DIR)/stitch/$(stitch_nick)
+stitch_libs = $$($(call synth_flow,$(UNIT),$(CONFIG),$(stitch_nick)) print-$(1) 2>/dev/null | sed -n 's/^$(1): //p')
+stitch_filelists = $(foreach v,$(filter SYNTH_FILELIST_%,$(.VARIABLES)),$(v:SYNTH_FILELIST_%=%)=$($(v)))
+
+.PHONY: synth-stitch
+synth-stitch:
+	@test -n "$(UNIT)" || { echo "synth-stitch needs UNIT=<unit>"; exit 1; }
+	@rm -rf $(stitch_work) && mkdir -p $(stitch_work)
+	@wc_libs="$(call stitch_libs,WC_LIB_FILES)"; bc_libs="$(call stitch_libs,BC_LIB_FILES)"; \
+	test -n "$$wc_libs" && test -n "$$bc_libs" || { echo "synth-stitch: no Liberty files from the flow"; exit 1; }; \
+	$(PYTHON) syn/orfs/stitch.py --unit $(UNIT) --config $(CONFIG) --from $(STITCH_FROM) \
+	  --work $(stitch_work) --libs $$wc_libs --filelists $(stitch_filelists) --slang $(SLANG) || exit 1; \
+	( ulimit -v $$(($(STITCH_MEMORY_GB) * 1048576)); \
+	  SYN_WC_LIBS="$$wc_libs" SYN_BC_LIBS="$$bc_libs" SYN_SDC=$(abspath syn/orfs/constraints.sdc) \
+	  STITCH_HIERARCHY=$(stitch_work)/hierarchy.tcl \
+	  /usr/bin/time -f "STITCH peak memory %M KB, time %e s" -o $(stitch_work)/usage.txt \
+	  sta -no_splash -exit $(abspath syn/orfs/stitch.tcl) > $(stitch_work)/timing.rpt 2>&1 ) \
+	|| { tail -20 $(stitch_work)/timing.rpt; cat $(stitch_work)/usage.txt; exit 1; }
+	@grep -q "^TIMING crossing WC" $(stitch_work)/timing.rpt || { echo "synth-stitch: timing report is incomplete"; exit 1; }
+	@! grep -iE "black box|not a port|port .* not found|pin count" $(stitch_work)/timing.rpt || \
+	  { echo "synth-stitch: OpenSTA did not link every block"; exit 1; }
+	@cat $(stitch_work)/usage.txt
+	@awk '/^TIMING/ { section = $$0; shown = 0 } /slack \(/ && !shown { print section ": " $$1; shown = 1 }' \
+	  $(stitch_work)/timing.rpt
