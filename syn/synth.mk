@@ -138,7 +138,7 @@ synth-stitch:
 	  /usr/bin/time -f "STITCH peak memory %M KB, time %e s" -o $(stitch_work)/usage.txt \
 	  sta -no_splash -exit $(abspath syn/orfs/stitch.tcl) > $(stitch_work)/timing.rpt 2>&1 ) \
 	|| { tail -20 $(stitch_work)/timing.rpt; cat $(stitch_work)/usage.txt; exit 1; }
-	@grep -q "^TIMING crossing WC" $(stitch_work)/timing.rpt || { echo "synth-stitch: timing report is incomplete"; exit 1; }
+	@grep -q "^STITCH done" $(stitch_work)/timing.rpt || { echo "synth-stitch: timing report is incomplete"; exit 1; }
 	@! grep -iE "black box|not a port|port .* not found|pin count" $(stitch_work)/timing.rpt || \
 	  { echo "synth-stitch: OpenSTA did not link every block"; exit 1; }
 	@cat $(stitch_work)/usage.txt

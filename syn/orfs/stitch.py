@@ -252,7 +252,8 @@ def module_source(run, module):
 
 def slang_values(slang, run, scopes):
     output = os.path.join(run.work, f"{run.nick}.params.json")
-    command = [slang, "-q", "--top", run.top, "-D", "PRA_ASAP7_MACROS", "--ast-json", output]
+    command = [slang, "-q", "--top", run.top, "-D", "PRA_ASAP7_MACROS", "--ignore-unknown-modules",
+               "--ast-json", output]
     for scope in scopes:
         command += ["--ast-json-scope", scope]
     command += snapshot_files(run)
@@ -342,12 +343,11 @@ def run_commit(run):
                             capture_output=True, text=True, check=True).stdout.split()
     snapshot = dict(zip((name for name, _ in files), hashes))
     log = git(tree, "log", "--format=%H %ct", "-n", "400", "HEAD") or ""
+    later = None
     for line in log.split("\n"):
         if not line:
             continue
         commit, stamp_time = line.split()
-        if int(stamp_time) > started:
-            continue
         listing = git(tree, "ls-tree", "-r", commit, "rtl", "syn/wrappers", "syn/asap7") or ""
         committed = {}
         for entry in listing.split("\n"):
@@ -355,8 +355,10 @@ def run_commit(run):
                 meta, name = entry.split("\t")
                 committed[name] = meta.split()[2]
         if committed == snapshot:
-            return commit[:7]
-    return "uncommitted RTL"
+            if int(stamp_time) <= started:
+                return commit[:7]
+            later = commit[:7]
+    return f"{later} (committed after the run started)" if later else "uncommitted RTL"
 
 
 def abc_period(run):
@@ -368,7 +370,8 @@ def abc_period(run):
 def read_stat(run):
     with open(run.stat) as handle:
         text = handle.read()
-    area = re.search(r"Chip area for (?:top )?module '\\?" + re.escape(run.top) + r"': ([\d.]+)", text)
+    area = re.search(r"Chip area for top module '\\?" + re.escape(run.top) + r"': ([\d.]+)", text) or \
+        re.search(r"Chip area for module '\\?" + re.escape(run.top) + r"': ([\d.]+)", text)
     if not area:
         raise StitchError(f"{run.nick}: no chip area in {run.stat}")
     if "=== design hierarchy ===" in text:
@@ -446,11 +449,16 @@ def main():
     report += ["", "PARAMETERS"]
     approximate = False
     for run in runs.values():
+        groups = {}
         for cell, nick, differ, types in check_params(run, args.slang):
             state = "same" if not differ else "DIFFERENT " + " ".join(differ)
             approximate = approximate or bool(differ)
-            report.append(f"{run.nick}: {cell} against {nick}: {state}"
-                          + (f" (type parameters by port width: {' '.join(types)})" if types else ""))
+            groups.setdefault((box_module(cell), nick, state, " ".join(types)), []).append(cell)
+        for (module, nick, state, types), cells in sorted(groups.items()):
+            report.append(f"{run.nick}: {len(cells)} x {module} against {nick}: {state}"
+                          + (f" (type parameters by port width: {types})" if types else ""))
+            if state != "same":
+                report += [f"    {cell}" for cell in cells]
     report.append("STITCH approximate" if approximate else "STITCH exact parameters")
 
     names = {}
@@ -467,6 +475,7 @@ def main():
     boundaries(root, "", root.top, bounds)
     with open(os.path.join(args.work, "hierarchy.tcl"), "w") as handle:
         handle.write(f"set stitch_top {root.top}\n")
+        handle.write(f"set stitch_cells {total_cells}\n")
         handle.write(f"set stitch_netlists [list {tcl_list(files)}]\n")
         handle.write("set stitch_blocks [list \\\n")
         for path, module, _ in bounds:

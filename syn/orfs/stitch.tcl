@@ -1,4 +1,8 @@
 source $::env(STITCH_HIERARCHY)
+set start [clock seconds]
+proc progress {step} {
+  puts "STITCH $step after [expr {[clock seconds] - $::start}] s"
+}
 
 define_corners WC BC
 foreach lib $::env(SYN_WC_LIBS) {
@@ -10,11 +14,21 @@ foreach lib $::env(SYN_BC_LIBS) {
 foreach netlist $stitch_netlists {
   read_verilog $netlist
 }
+progress "read"
 link_design $stitch_top
 read_sdc $::env(SYN_SDC)
-puts "STITCH instances [sta::network_leaf_instance_count]"
+progress "linked"
+
+# The linked leaf count must equal the sum of the runs' cell counts
+set leaf_count [sta::network_leaf_instance_count]
+puts "STITCH instances $leaf_count"
+if {$leaf_count != $stitch_cells} {
+  error "linked design has $leaf_count leaf instances, the runs add up to $stitch_cells"
+}
 
 source [file join [file dirname [info script]] timing_checks.tcl]
+
+progress "timed"
 
 # BLOCK BOUNDARIES
 # A -through search per boundary takes a full timing update, which is far too
@@ -102,3 +116,4 @@ if {$crossing_pin ne ""} {
 } else {
   puts "no crossing path"
 }
+progress "done"
