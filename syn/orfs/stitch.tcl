@@ -49,7 +49,7 @@ proc far_side_slack {pin path direction} {
     if {[get_property $other direction] ne $load_direction} {
       continue
     }
-    set inside [string match "$path/*" [get_full_name $other]]
+    set inside [expr {[string first "$path/" [get_full_name $other]] == 0}]
     if {$inside != ($direction eq "input")} {
       continue
     }
