@@ -13,8 +13,8 @@ foreach lib $::env(SYN_BC_LIBS) {
 }
 foreach netlist $stitch_netlists {
   read_verilog $netlist
+  progress "read [file tail $netlist]"
 }
-progress "read"
 link_design $stitch_top
 read_sdc $::env(SYN_SDC)
 progress "linked"
