@@ -119,6 +119,7 @@ synth-all:
 # of STITCH_FROM (first hit wins), and times the whole unit in OpenSTA.
 STITCH_FROM ?= $(SYNTH_DIR)
 STITCH_MEMORY_GB ?= 12
+STITCH_THREADS ?= 1
 stitch_nick = $(call synth_nick,$(UNIT),$(CONFIG))
 stitch_work = $(SYNTH_DIR)/stitch/$(stitch_nick)
 stitch_libs = $$($(call synth_flow,$(UNIT),$(CONFIG),$(stitch_nick)) print-$(1) 2>/dev/null | sed -n 's/^$(1): //p')
@@ -134,7 +135,7 @@ synth-stitch:
 	  --work $(stitch_work) --libs $$wc_libs --filelists $(stitch_filelists) --slang $(SLANG) || exit 1; \
 	( ulimit -v $$(($(STITCH_MEMORY_GB) * 1048576)); \
 	  SYN_WC_LIBS="$$wc_libs" SYN_BC_LIBS="$$bc_libs" SYN_SDC=$(abspath syn/orfs/constraints.sdc) \
-	  STITCH_HIERARCHY=$(stitch_work)/hierarchy.tcl \
+	  STITCH_HIERARCHY=$(stitch_work)/hierarchy.tcl STITCH_THREADS=$(STITCH_THREADS) \
 	  /usr/bin/time -f "STITCH peak memory %M KB, time %e s" -o $(stitch_work)/usage.txt \
 	  sta -no_splash -exit $(abspath syn/orfs/stitch.tcl) > $(stitch_work)/timing.rpt 2>&1 ) \
 	|| { tail -20 $(stitch_work)/timing.rpt; cat $(stitch_work)/usage.txt; exit 1; }

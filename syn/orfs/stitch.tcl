@@ -4,6 +4,7 @@ proc progress {step} {
   puts "STITCH $step after [expr {[clock seconds] - $::start}] s"
 }
 
+sta::set_thread_count $::env(STITCH_THREADS)
 define_corners WC BC
 foreach lib $::env(SYN_WC_LIBS) {
   read_liberty -corner WC $lib
