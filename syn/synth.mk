@@ -116,10 +116,13 @@ synth-all:
 # WHOLE-UNIT TIMING
 # make synth-stitch UNIT=<unit> [CONFIG=full|reduced] links the netlist of a
 # finished run with the netlists of its black boxes, found in the work folders
-# of STITCH_FROM (first hit wins), and times the whole unit in OpenSTA.
+# of STITCH_FROM (first hit wins), and times the whole unit in OpenSTA. Blocks
+# named in STITCH_OMIT keep only their ports, and the report calls the stitch
+# partial.
 STITCH_FROM ?= $(SYNTH_DIR)
 STITCH_MEMORY_GB ?= 12
 STITCH_THREADS ?= 1
+STITCH_OMIT ?=
 stitch_nick = $(call synth_nick,$(UNIT),$(CONFIG))
 stitch_work = $(SYNTH_DIR)/stitch/$(stitch_nick)
 stitch_libs = $$($(call synth_flow,$(UNIT),$(CONFIG),$(stitch_nick)) print-$(1) 2>/dev/null | sed -n 's/^$(1): //p')
@@ -132,7 +135,8 @@ synth-stitch:
 	@wc_libs="$(call stitch_libs,WC_LIB_FILES)"; bc_libs="$(call stitch_libs,BC_LIB_FILES)"; \
 	test -n "$$wc_libs" && test -n "$$bc_libs" || { echo "synth-stitch: no Liberty files from the flow"; exit 1; }; \
 	$(PYTHON) syn/orfs/stitch.py --unit $(UNIT) --config $(CONFIG) --from $(STITCH_FROM) \
-	  --work $(stitch_work) --libs $$wc_libs --filelists $(stitch_filelists) --slang $(SLANG) || exit 1; \
+	  --work $(stitch_work) --libs $$wc_libs --filelists $(stitch_filelists) --slang $(SLANG) \
+	  $(if $(STITCH_OMIT),--omit $(STITCH_OMIT)) || exit 1; \
 	( ulimit -v $$(($(STITCH_MEMORY_GB) * 1048576)); \
 	  SYN_WC_LIBS="$$wc_libs" SYN_BC_LIBS="$$bc_libs" SYN_SDC=$(abspath syn/orfs/constraints.sdc) \
 	  STITCH_HIERARCHY=$(stitch_work)/hierarchy.tcl STITCH_THREADS=$(STITCH_THREADS) \

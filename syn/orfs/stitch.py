@@ -47,6 +47,15 @@ class Run:
         self.params = []
 
 
+class Omitted(Run):
+    # A block left out on purpose keeps only its ports, so paths through it
+    # are not timed
+    def __init__(self, module, ports):
+        super().__init__(module, f"{module}_omitted", f"{module}_omitted", "left out")
+        self.modules = {self.top: []}
+        self.ports = dict(ports)
+
+
 def find_run(module, top, nick, roots):
     for root in roots:
         run = Run(module, top, nick, root)
@@ -146,7 +155,7 @@ def box_path(cell):
 # HIERARCHY
 
 
-def build(module, config, roots, lib_cells, runs, parent_snapshot=None):
+def build(module, config, roots, lib_cells, runs, omit, parent_snapshot=None):
     reduced = config == "reduced"
     if reduced and parent_snapshot is not None:
         wrapper = os.path.join(parent_snapshot, "syn", "wrappers", f"{module}_reduced.sv")
@@ -161,8 +170,13 @@ def build(module, config, roots, lib_cells, runs, parent_snapshot=None):
     runs[module] = run
     read_netlist(run, lib_cells)
     read_boxes(run)
-    for cell in run.boxes:
-        run.children[cell] = build(box_module(cell), config, roots, lib_cells, runs, run.snapshot)
+    for cell, ports in run.boxes.items():
+        module = box_module(cell)
+        if module in omit:
+            runs.setdefault(module, Omitted(module, ports))
+            run.children[cell] = runs[module]
+        else:
+            run.children[cell] = build(module, config, roots, lib_cells, runs, omit, run.snapshot)
     return run
 
 
@@ -294,6 +308,9 @@ def check_params(run, slang):
     plan = []
     for cell in sorted(run.boxes):
         child = run.children[cell]
+        if isinstance(child, Omitted):
+            records.append((cell, child.nick, [], []))
+            continue
         names = header_params(module_source(child, child.module), child.module)
         reference = child.top if child.top == child.module else wrapper_instance(child)
         path = box_path(cell)
@@ -329,6 +346,8 @@ def git(folder, *args):
 
 
 def run_commit(run):
+    if isinstance(run, Omitted):
+        return "-"
     tree = os.path.dirname(os.path.dirname(os.path.abspath(run.root)))
     if git(tree, "rev-parse", "--git-dir") is None:
         return "unknown (no repository)"
@@ -362,12 +381,16 @@ def run_commit(run):
 
 
 def abc_period(run):
+    if isinstance(run, Omitted):
+        return "-"
     with open(run.clock) as handle:
         value = handle.read().strip()
     return value or "none"
 
 
 def read_stat(run):
+    if isinstance(run, Omitted):
+        return 0, 0.0
     with open(run.stat) as handle:
         text = handle.read()
     area = re.search(r"Chip area for top module '\\?" + re.escape(run.top) + r"': ([\d.]+)", text) or \
@@ -388,7 +411,19 @@ def read_stat(run):
 # REWRITE
 
 
+def write_stub(run, output):
+    with open(output, "w") as target:
+        target.write(f"module {escaped(run.top)}({', '.join(escaped(name) for name in run.ports)});\n")
+        for name, (direction, width) in run.ports.items():
+            vector = f"[{width - 1}:0] " if width > 1 else ""
+            target.write(f"  {direction} {vector}{escaped(name)};\n")
+        target.write("endmodule\n")
+
+
 def rewrite(run, names, output):
+    if isinstance(run, Omitted):
+        write_stub(run, output)
+        return
     def rename(name):
         return names.get(name, f"{run.nick}.{name}" if name != run.top else name)
 
@@ -417,13 +452,14 @@ def main():
     parser.add_argument("--libs", nargs="+", required=True)
     parser.add_argument("--filelists", nargs="*", default=[])
     parser.add_argument("--slang", default="slang")
+    parser.add_argument("--omit", nargs="*", default=[])
     args = parser.parse_args()
 
     filelists = dict(item.split("=", 1) for item in args.filelists)
     os.makedirs(os.path.join(args.work, "netlists"), exist_ok=True)
     lib_cells = library_cells(args.libs)
     runs = {}
-    root = build(args.unit, args.config, [os.path.abspath(r) for r in args.roots], lib_cells, runs)
+    root = build(args.unit, args.config, [os.path.abspath(r) for r in args.roots], lib_cells, runs, set(args.omit))
     count_instances(root, 1)
     for run in runs.values():
         run.filelist = filelists.get(run.module, "pra_inline.f")
@@ -452,6 +488,8 @@ def main():
         groups = {}
         for cell, nick, differ, types in check_params(run, args.slang):
             state = "same" if not differ else "DIFFERENT " + " ".join(differ)
+            if isinstance(run.children[cell], Omitted):
+                state = "LEFT OUT, paths through it are not timed and its cells are not counted"
             approximate = approximate or bool(differ)
             groups.setdefault((box_module(cell), nick, state, " ".join(types)), []).append(cell)
         for (module, nick, state, types), cells in sorted(groups.items()):
@@ -460,6 +498,9 @@ def main():
             if state != "same":
                 report += [f"    {cell}" for cell in cells]
     report.append("STITCH approximate" if approximate else "STITCH exact parameters")
+    left_out = sorted(run.module for run in runs.values() if isinstance(run, Omitted))
+    if left_out:
+        report.append(f"STITCH partial, left out: {' '.join(left_out)}")
 
     names = {}
     for run in runs.values():
