@@ -292,7 +292,7 @@ def slang_values(slang, run, scopes):
 
 def wrapper_instance(run):
     source = module_source(run, run.top)
-    match = re.search(r"\b" + re.escape(run.module) + r"\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(\w+)\s*\(", source)
+    match = re.search(r"\b" + re.escape(run.module) + r"\b\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(\w+)\s*\(", source)
     if not match:
         raise StitchError(f"{run.nick}: no instance of {run.module} in {run.top}")
     return f"{run.top}.{match.group(1)}"
