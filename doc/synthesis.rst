@@ -1171,6 +1171,386 @@ have not tried them:
   needed at most once per attempt. A serial product would change the
   four-cycle wait of the nearest-point child in the sort note.
 
+Whole-unit timing
+-----------------
+
+A unit that leaves blocks as black boxes is timed whole by linking the
+netlist of its run with the netlists of the runs of its blocks in OpenSTA.
+Nothing is synthesized again, so every cell is the one of the block's own
+run, and a path that crosses a block boundary is timed from its real start
+point to its real end point instead of against the 666 ps port budget.
+
+``make synth-stitch UNIT=<unit> [CONFIG=full|reduced]
+[STITCH_FROM="<folders>"]`` does the following:
+
+* It finds the unit's netlist (``results/asap7/<unit>_<config>/base/1_2_yosys.v``)
+  and then, down the hierarchy, the netlist of every module that a run left
+  as a black box. The black boxes are the emptied modules in the run's own
+  ``1_1_yosys_canonicalize.rtlil``, so a run is stitched with the list it
+  was made with, whichever tree made it. Each netlist is searched in the
+  synthesis work folders of ``STITCH_FROM`` (default ``build/synth``), and
+  the first folder that has it wins. Under a reduced parent, a block whose
+  wrapper ``<module>_reduced`` is in the parent's source snapshot takes its
+  reduced run, and any other block its full run. A missing netlist, RTLIL
+  or ``synth_stat.txt`` stops the target.
+* It writes copies of the netlists to
+  ``build/synth/stitch/<unit>_<config>/netlists/``. In the copies, the
+  parent's references to a black box (``<module>$<instance path>``) are
+  renamed to the top module of the block's run (the module, or its reduced
+  wrapper), so every instance of a block shares one definition. The other
+  modules of a block's netlist, which ``pra_extend`` and ``pra_asort``
+  keep, take the run's name as a prefix.
+* The ports of every emptied module in the parent's RTLIL must match the
+  ports of the block's top module in name, direction and width, or the
+  target stops.
+* slang elaborates the source snapshot of the parent's run and of the
+  block's run, and the value of every parameter in the block's module header
+  is compared between the instance in the parent and the block's run (its top,
+  or the instance in its wrapper). A difference does not stop the target,
+  but the report then ends in ``STITCH approximate`` and names the
+  instances. Type parameters are compared only through the port widths they
+  set.
+* OpenSTA reads the libraries of both corners, links the hierarchy and reads
+  ``syn/orfs/constraints.sdc``, so the unit's own ports keep their budgets.
+  The reports are those of ``syn/orfs/timing.tcl`` (both scripts source
+  ``syn/orfs/timing_checks.tcl``). They are followed by the worst setup
+  slack through the inputs and through the outputs of every block instance,
+  the worst slack through each port of each block over all its instances,
+  and the worst crossing path in full.
+* The slack through a boundary pin is the smallest pin slack of the leaf
+  loads of its net on the far side (inside the block for an input, outside
+  for an output, where an output port of the unit counts as a load). A path
+  through such a load passes the net's only driver and the boundary, so this
+  is the slack that ``report_checks -through`` gives for the pin. We use the
+  pin slack because each ``-through`` search repeats the timing update,
+  which took 1.6 s for one query on ``pra_llr``. The pin slack is the worst
+  over both corners. On ``pra_llr`` it gave the same 316.4 ps at
+  ``scale_i`` as ``report_checks -through`` at the slow corner.
+* Cells and area add each run's figures from ``synth_stat.txt`` once per
+  instance in the hierarchy, less the black box cells of each parent. The
+  leaf instance count of the linked design must equal this total, or the
+  target stops.
+* A block named in ``STITCH_OMIT`` is replaced by a module that has its
+  ports and nothing else. Paths through it are not timed, its cells are
+  not counted, and the report says that the stitch is partial. We use this
+  only where a block's run does not match its instance.
+* OpenSTA runs under ``ulimit -v`` of ``STITCH_MEMORY_GB`` (12 GB). Peak
+  resident memory and wall time come from ``/usr/bin/time``.
+
+The target writes ``hierarchy.rpt`` (runs, commits, totals, parameters),
+``timing.rpt`` and ``usage.txt`` to the stitch folder and prints a summary.
+
+Exact and approximate
+~~~~~~~~~~~~~~~~~~~~~
+
+These parts are exact for the netlists used:
+
+* the cells of every block and of the unit's own logic,
+* every path inside the unit, including those that cross one or more block
+  boundaries, with the same libraries, corners and constraints as the runs,
+* the cell and area totals of the runs used, where the linked leaf count
+  confirms the cell total.
+
+These parts are approximate:
+
+* Each block was mapped by ABC against its own port budgets and not against
+  the logic that drives it inside the unit, so a block synthesized in place
+  could differ.
+* A block run with other parameter values than its instance is a stand-in
+  for that instance. The report names every such instance.
+* Type parameters are checked only by port width.
+* The netlists of one stitch can come from different commits and from runs
+  with and without the ABC clock period. The tables below name each run.
+* As for every row above, the clocks are ideal and the netlist has no wires
+  and no buffer trees.
+
+Results
+~~~~~~~
+
+Setup slack is at the slow corner and hold slack at the fast corner, in ps
+for the ``clk_i`` path group. The worst crossing path is the worst setup
+path through any block boundary. Blocks counts the block instances linked
+into the unit at every level, cells and area are the totals described
+above (square micrometres, macros included), and peak memory and time are
+those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
+"Netlists used".
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - blocks
+     - cells
+     - area
+     - setup
+     - register to register
+     - worst crossing
+     - hold
+     - peak memory
+     - time
+     - make target
+   * - ``pra_llr``
+     - 2
+     - 154,760
+     - 18,925
+     - 172.1
+     - 316.4
+     - 316.4
+     - 21.0
+     - 0.8 GB
+     - 37 s
+     - ``make synth-stitch UNIT=pra_llr STITCH_FROM=<A>``
+   * - ``pra_gram``
+     - 32
+     - 332,522
+     - 45,400
+     - -10.3
+     - 55.6
+     - 574.1
+     - -30.0
+     - 1.5 GB
+     - 76 s
+     - ``make synth-stitch UNIT=pra_gram STITCH_FROM=<A>``
+   * - ``pra_chol``, without ``pra_chol_rows``
+     - 13
+     - 869,508
+     - 107,621
+     - -774.4
+     - -774.4
+     - -774.4
+     - 24.9
+     - 3.5 GB
+     - 219 s
+     - ``make synth-stitch UNIT=pra_chol STITCH_FROM=<A>
+       STITCH_OMIT=pra_chol_rows``
+   * - ``pra_engine``
+     - 39
+     - 1,970,539
+     - 269,032
+     - 204.3
+     - 204.3
+     - 316.4
+     - 1.1
+     - 7.9 GB
+     - 406 s
+     - ``make synth-stitch UNIT=pra_engine STITCH_FROM="<A> <B> <C>"``
+   * - ``pra_precode``
+     - 98
+     - 1,542,688
+     - 207,033
+     - -683.1
+     - -683.1
+     - -683.1
+     - -30.0
+     - 5.7 GB
+     - 385 s
+     - ``make synth-stitch UNIT=pra_precode STITCH_FROM=<D>``
+   * - ``pra_whiten``, without ``pra_whiten_mac``
+     - 2
+     - 34,563
+     - 17,155
+     - 359.8
+     - 989.5
+     - 359.8
+     - -30.0
+     - 0.4 GB
+     - 51 s
+     - ``make synth-stitch UNIT=pra_whiten STITCH_FROM=<E>
+       STITCH_OMIT=pra_whiten_mac``
+   * - ``pra_inline_reduced``, without ``pra_chol_rows`` and
+       ``pra_whiten_mac``
+     - 229
+     - 6,781,587
+     - 922,460
+     - out of memory
+     - out of memory
+     - out of memory
+     - out of memory
+     - 12.6 GB
+     - 63 s
+     - ``make synth-stitch UNIT=pra_inline CONFIG=reduced
+       STITCH_FROM="<F> <A> <B> <C> <D>" STITCH_OMIT="pra_chol_rows
+       pra_whiten_mac"``
+   * - ``pra_inline``, without ``pra_chol_rows`` and ``pra_whiten_mac``
+     - 309
+     - 10,751,070
+     - 1,470,717
+     - out of memory
+     - out of memory
+     - out of memory
+     - out of memory
+     - 12.6 GB
+     - 84 s
+     - ``make synth-stitch UNIT=pra_inline STITCH_FROM="<F> <A> <B> <C>
+       <D> <E>" STITCH_OMIT="pra_chol_rows pra_whiten_mac"``
+
+The ``pra_llr``, ``pra_gram`` and ``pra_chol`` stitches are exact in their
+parameters. So are ``pra_engine``, ``pra_precode`` and ``pra_whiten``, but
+the blocks of ``pra_engine`` come from three sets of RTL, and ``pra_precode``
+and ``pra_whiten`` come from RTL that is not on this branch (see below).
+
+Notes on the rows:
+
+* ``pra_llr``. The worst setup path (172.1 ps) runs from the input
+  ``bank_readable_i`` to ``u_walk.seg_count_q``, as in the unit's own run.
+  The worst crossing path runs from ``set_scale_q`` into
+  ``u_scale.m1_low_q`` (316.4 ps).
+* ``pra_gram``. The worst setup path and the hold failure are the unit's own
+  port paths of its run (``beat_i`` into the column buffer macros), which
+  only a stitch of the top would time in place. The first level of the
+  adder tree, from the lane outputs into ``tree1_re_q``, has 574.1 ps.
+* ``pra_chol``. ``pra_chol_rows`` must be left out, because its run has a
+  1-bit tag (the default ``tag_t``) and ``pra_chol`` connects a 14-bit
+  ``row_tag_t`` (``tag_i`` and ``tag_o``). Its eight lanes are left out
+  with it (400,416 cells and 49,123 square micrometres in the lane runs). The worst path
+  (-774.4 ps) runs from ``pivot_q`` in ``pra_chol`` through a chain of 23
+  buffers, each with a fanout of 10, into ``u_subst.m_sum_q`` through the
+  port ``row_layer_i``. ``row_start_i`` of the substitution block fails by
+  317.0 ps in the same way. Neither path is timed by any block run.
+* ``pra_engine``. The worst setup path (204.3 ps) is inside ``pra_extend``,
+  the l^2 product of the PC block as in its own run. Every crossing path
+  passes: 316.4 ps into the LLR scaling, 367.7 ps at ``cfg_i`` of the
+  sorters, 477.7 ps at ``surv_i`` of ``pra_extend`` and 657.4 ps at
+  ``bank_readable_i`` of ``pra_llr``. The worst hold path (1.1 ps) is inside
+  a sorter, into a bank macro.
+* ``pra_precode``. The worst path (-683.1 ps) starts in
+  ``pra_precode_apply`` and ends at ``fact_ready_o``. The apply's output
+  ``read_o`` is driven by one ``INVx1``, which has 60 loads in place and
+  takes 1,812.6 ps. The apply's own run had no load on the port and gave
+  790.2 ps at worst. ``group_valid_i`` of the apply fails by 279.5 ps. Hold
+  fails by 30.0 ps at the factor store macros, as in the unit's own run.
+* ``pra_whiten``. ``pra_whiten_mac`` must be left out, because its run uses
+  the module defaults (``BankW`` 1, ``WriteCopies`` 1) and ``pra_whiten``
+  sets ``BankW`` 2 and ``WriteCopies`` 3, so five ports differ in width.
+  This also holds for the ``pra_whiten_mac`` row of the Results table,
+  whose run used ``BankW`` 1 while ``pra_whiten`` sets 2. The rest times
+  the unit's own logic and the context store together.
+* The tops. Both were read and linked, the reduced top in 43 s and the full
+  top in 76 s, and both ran out of the 12 GB limit at the start of the
+  timing update. On ``pra_engine`` OpenSTA needed about 4 KB per cell, so
+  the reduced top would need about 27 GB and the full top about 43 GB, which
+  is more than this machine has. The reduced top was stitched with the
+  full-size runs of ``pra_engine``, ``pra_chol`` and ``pra_precode``,
+  because these have no reduced wrapper, so it would have been an
+  approximation as well (``Cfg`` differs).
+
+Port paths timed whole
+~~~~~~~~~~~~~~~~~~~~~~
+
+The blocks of the Results table that fail only on port paths have these
+slacks when timed whole. The first column is from the block's own run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - path
+     - own run
+     - timed whole
+     - stitch
+   * - ``pra_llr_scale``
+     - ``scale_i``, chosen by ``diff_set_i``, into ``m1_low_q``
+     - -253.3
+     - 316.4
+     - ``pra_llr``, ``pra_engine``
+   * - ``pra_chol_pivot``
+     - ``diag_i`` into ``key_q``
+     - -34.2
+     - 530.0
+     - ``pra_chol``
+   * - ``pra_chol_column``
+     - ``subst_i`` into ``u_scale.part_q``
+     - -381.8
+     - 180.6
+     - ``pra_chol``
+   * - ``pra_chol_subst``
+     - ``qam_i`` into ``conv_part_q``
+     - -228.1
+     - 319.5
+     - ``pra_chol``
+   * - ``pra_chol_subst``
+     - ``conv_row_i``
+     - -226.7
+     - 172.6
+     - ``pra_chol``
+   * - ``pra_chol_subst``
+     - ``mlay_i`` into ``m_sum_q``
+     - -179.8
+     - 553.9
+     - ``pra_chol``
+   * - ``pra_chol_rows_lane``
+     - ``x_o``
+     - -4.4
+     - not timed
+     - ``pra_chol_rows`` left out
+   * - ``pra_whiten_mac``
+     - ``z_o``
+     - -215.8
+     - not timed
+     - ``pra_whiten_mac`` left out
+   * - ``pra_gram``
+     - ``beat_i`` into the column buffer macros
+     - -10.3
+     - not timed
+     - needs the top
+
+The ``pra_chol_matrix`` input ``swept_i`` (62.4 ps in its run) has 634.5 ps
+in ``pra_chol``. A slack given for a port is the worst over every path
+through that port, which need not be the path named in its own run.
+
+Netlists used
+~~~~~~~~~~~~~
+
+The commit of a run is the newest commit, at or before the start of the
+run, whose ``rtl/``, ``syn/wrappers/`` and ``syn/asap7/`` equal the run's
+source snapshot. "Later" marks a snapshot whose sources were committed only
+after the run started.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - runs
+     - commit
+     - ABC clock period
+   * - A
+     - ``pra_engine``, ``pra_llr``, ``pra_llr_table``, ``pra_llr_scale``,
+       ``pra_gram``, ``pra_gram_lane``, ``pra_chol`` and its six blocks and
+       lanes
+     - f681b1d
+     - 2220 ps
+   * - B
+     - ``pra_asort``, with the sorter area changes
+     - f62a192
+     - 2220 ps
+   * - C
+     - ``pra_extend``, earlier RTL
+     - 7adc5c8
+     - none
+   * - D
+     - ``pra_precode`` and its former, apply and lanes, with the factor
+       store split into banks
+     - a899a8e (later for ``pra_precode`` and ``pra_precode_form_lane``)
+     - 2220 ps
+   * - E
+     - ``pra_whiten`` and ``pra_ctx_store``, with the buffers cut into
+       slices
+     - 9ad46a1 (later for ``pra_whiten``)
+     - 2220 ps
+   * - F
+     - ``pra_inline``, ``pra_inline_reduced``, ``pra_gram_reduced``,
+       ``pra_whiten_reduced``, ``pra_ctx_store_reduced``
+     - b75684c, ab5d921 (reduced top), 8e39d15 (reduced whitening)
+     - 2220 ps
+
+Only set A is of the RTL on this branch. The ``pra_extend`` netlist of set
+C comes from earlier RTL and was synthesized without the ABC clock period.
+The stitches of ``pra_llr``, ``pra_gram``, ``pra_chol``, ``pra_whiten`` and
+both tops ran with the target as of commit 8aaa7fd. Those of
+``pra_engine`` and ``pra_precode`` ran at commit afd17c9, which lacks only
+``STITCH_OMIT`` and a fix to the wrapper lookup of reduced runs, and
+neither change applies to these two units.
+
 Not run
 -------
 
