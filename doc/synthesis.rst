@@ -1225,7 +1225,10 @@ point to its real end point instead of against the 666 ps port budget.
   pin slack because each ``-through`` search repeats the timing update,
   which took 1.6 s for one query on ``pra_llr``. The pin slack is the worst
   over both corners. On ``pra_llr`` it gave the same 316.4 ps at
-  ``scale_i`` as ``report_checks -through`` at the slow corner.
+  ``scale_i`` as ``report_checks -through`` at the slow corner. Note that a
+  path that stays inside a block is not a crossing path, even where a net on
+  it drives a block output that is loaded outside. Such a path shows only
+  in the unit's setup figures (see ``pra_precode`` below).
 * Cells and area add each run's figures from ``synth_stat.txt`` once per
   instance in the hierarchy, less the black box cells of each parent. The
   leaf instance count of the linked design must equal this total, or the
@@ -1298,7 +1301,7 @@ those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
      - 316.4
      - 21.0
      - 0.8 GB
-     - 37 s
+     - 50 s
      - ``make synth-stitch UNIT=pra_llr STITCH_FROM=<A>``
    * - ``pra_gram``
      - 32
@@ -1309,7 +1312,7 @@ those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
      - 574.1
      - -30.0
      - 1.5 GB
-     - 76 s
+     - 63 s
      - ``make synth-stitch UNIT=pra_gram STITCH_FROM=<A>``
    * - ``pra_chol``, without ``pra_chol_rows``
      - 13
@@ -1320,7 +1323,7 @@ those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
      - -774.4
      - 24.9
      - 3.5 GB
-     - 219 s
+     - 182 s
      - ``make synth-stitch UNIT=pra_chol STITCH_FROM=<A>
        STITCH_OMIT=pra_chol_rows``
    * - ``pra_engine``
@@ -1336,14 +1339,14 @@ those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
      - ``make synth-stitch UNIT=pra_engine STITCH_FROM="<A> <B> <C>"``
    * - ``pra_precode``
      - 98
-     - 1,542,688
-     - 207,033
-     - -683.1
-     - -683.1
-     - -683.1
+     - 1,542,682
+     - 206,997
+     - -178.3
+     - -178.3
+     - 152.8
      - -30.0
      - 5.7 GB
-     - 385 s
+     - 413 s
      - ``make synth-stitch UNIT=pra_precode STITCH_FROM=<D>``
    * - ``pra_whiten``, without ``pra_whiten_mac``
      - 2
@@ -1354,7 +1357,7 @@ those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
      - 359.8
      - -30.0
      - 0.4 GB
-     - 51 s
+     - 34 s
      - ``make synth-stitch UNIT=pra_whiten STITCH_FROM=<E>
        STITCH_OMIT=pra_whiten_mac``
    * - ``pra_inline_reduced``, without ``pra_chol_rows`` and
@@ -1413,12 +1416,16 @@ Notes on the rows:
   sorters, 477.7 ps at ``surv_i`` of ``pra_extend`` and 657.4 ps at
   ``bank_readable_i`` of ``pra_llr``. The worst hold path (1.1 ps) is inside
   a sorter, into a bank macro.
-* ``pra_precode``. The worst path (-683.1 ps) starts in
-  ``pra_precode_apply`` and ends at ``fact_ready_o``. The apply's output
-  ``read_o`` is driven by one ``INVx1``, which has 60 loads in place and
-  takes 1,812.6 ps. The apply's own run had no load on the port and gave
-  790.2 ps at worst. ``group_valid_i`` of the apply fails by 279.5 ps. Hold
-  fails by 30.0 ps at the factor store macros, as in the unit's own run.
+* ``pra_precode``. The worst path (-178.3 ps) starts and ends inside
+  ``pra_precode_apply``, from ``col_o[0]`` to ``col_o[2]``. The output
+  ``col_o[0]`` is driven by one ``INVx1``, which has 55 loads in place,
+  most of them in ``pra_precode``, and takes 1,696.0 ps. The apply's own
+  run had no load on the port and gave 790.2 ps at worst. The path does not
+  pass a boundary pin, so it is not a crossing path, although its delay
+  comes from the loads outside the block. The worst crossing path
+  (152.8 ps) runs from ``x_q`` of the apply into the product flops of a
+  lane. Hold fails by 30.0 ps at the factor store macros, as in the unit's
+  own run.
 * ``pra_whiten``. ``pra_whiten_mac`` must be left out, because its run uses
   the module defaults (``BankW`` 1, ``WriteCopies`` 1) and ``pra_whiten``
   sets ``BankW`` 2 and ``WriteCopies`` 3, so five ports differ in width.
@@ -1529,8 +1536,10 @@ after the run started.
      - none
    * - D
      - ``pra_precode`` and its former, apply and lanes, with the factor
-       store split into banks
-     - a899a8e (later for ``pra_precode`` and ``pra_precode_form_lane``)
+       store split into banks and, in ``pra_precode``, register copies for
+       the RAM reads
+     - 0a6f77c (later) for ``pra_precode``, a899a8e (later for
+       ``pra_precode_form_lane``) for the others
      - 2220 ps
    * - E
      - ``pra_whiten`` and ``pra_ctx_store``, with the buffers cut into
