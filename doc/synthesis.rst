@@ -1267,8 +1267,8 @@ These parts are approximate:
 * As for every row above, the clocks are ideal and the netlist has no wires
   and no buffer trees.
 
-Results
-~~~~~~~
+Stitched units
+~~~~~~~~~~~~~~
 
 Setup slack is at the slow corner and hold slack at the fast corner, in ps
 for the ``clk_i`` path group. The worst crossing path is the worst setup
@@ -1405,10 +1405,10 @@ Notes on the rows:
 * ``pra_chol``. ``pra_chol_rows`` must be left out, because its run has a
   1-bit tag (the default ``tag_t``) and ``pra_chol`` connects a 14-bit
   ``row_tag_t`` (``tag_i`` and ``tag_o``). Its eight lanes are left out
-  with it (400,416 cells and 49,123 square micrometres in the lane runs). The worst path
-  (-774.4 ps) runs from ``pivot_q`` in ``pra_chol`` through a chain of 23
-  buffers, each with a fanout of 10, into ``u_subst.m_sum_q`` through the
-  port ``row_layer_i``. ``row_start_i`` of the substitution block fails by
+  with it (400,416 cells and 49,123 square micrometres in the lane runs).
+  The worst path (-774.4 ps) runs from ``pivot_q`` in ``pra_chol`` through
+  a chain of 23 buffers that each drive about ten loads, into
+  ``u_subst.m_sum_q`` through the port ``row_layer_i``. ``row_start_i`` of the substitution block fails by
   317.0 ps in the same way. Neither path is timed by any block run.
 * ``pra_engine``. The worst setup path (204.3 ps) is inside ``pra_extend``,
   the l^2 product of the PC block as in its own run. Every crossing path
