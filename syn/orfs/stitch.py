@@ -281,6 +281,9 @@ def slang_values(slang, run, scopes):
         raise StitchError(f"{run.nick}: slang returned {len(symbols)} of {len(scopes)} parameters")
     values = {}
     for scope, symbol in zip(scopes, symbols):
+        name = symbol.rsplit(".", 1)[-1] if isinstance(symbol, str) else symbol.get("name")
+        if name != scope.rsplit(".", 1)[-1]:
+            raise StitchError(f"{run.nick}: slang returned {name} for {scope}")
         if isinstance(symbol, str) or symbol.get("kind") == "TypeParameter":
             values[scope] = None
         elif "value" in symbol:
