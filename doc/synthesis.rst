@@ -1335,7 +1335,7 @@ those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
      - 316.4
      - 1.1
      - 7.9 GB
-     - 406 s
+     - 408 s
      - ``make synth-stitch UNIT=pra_engine STITCH_FROM="<A> <B> <C>"``
    * - ``pra_precode``
      - 98
@@ -1554,11 +1554,12 @@ after the run started.
 
 Only set A is of the RTL on this branch. The ``pra_extend`` netlist of set
 C comes from earlier RTL and was synthesized without the ABC clock period.
-The stitches of ``pra_llr``, ``pra_gram``, ``pra_chol``, ``pra_whiten`` and
-both tops ran with the target as of commit 8aaa7fd. Those of
-``pra_engine`` and ``pra_precode`` ran at commit afd17c9, which lacks only
-``STITCH_OMIT`` and a fix to the wrapper lookup of reduced runs, and
-neither change applies to these two units.
+Every stitch above ran with the target as of commit 8aaa7fd. A run of
+``pra_engine`` and ``pra_precode`` with the target of commit afd17c9, before
+``STITCH_OMIT`` was added, gave the same figures for ``pra_engine``. For
+``pra_precode`` it gave -683.1 ps on the earlier runs of set D, through the
+apply output ``read_o``, which the register copies of commit 0a6f77c now
+drive.
 
 Not run
 -------
