@@ -1558,8 +1558,8 @@ Every stitch above ran with the target as of commit 8aaa7fd. A run of
 ``pra_engine`` and ``pra_precode`` with the target of commit afd17c9, before
 ``STITCH_OMIT`` was added, gave the same figures for ``pra_engine``. For
 ``pra_precode`` it gave -683.1 ps on the earlier runs of set D, through the
-apply output ``read_o``, which the register copies of commit 0a6f77c now
-drive.
+apply output ``read_o`` with 60 loads. In commit 0a6f77c register copies
+drive those RAM reads instead.
 
 Not run
 -------
