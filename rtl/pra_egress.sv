@@ -56,10 +56,12 @@ module pra_egress #(
     if (!rst_ni) begin
       busy_q <= 1'b0;
       beat_q <= '0;
+      last_q <= 1'b0;
     end else begin
       if (take) begin
         busy_q <= 1'b1;
         beat_q <= '0;
+        last_q <= rec_i.last;
       end else if (beat_taken) begin
         if (final_beat) begin
           busy_q <= 1'b0;
@@ -74,7 +76,6 @@ module pra_egress #(
     if (take) begin
       llr_q <= rec_i.llr;
       n_bits_q <= rec_i.n_bits;
-      last_q <= rec_i.last;
     end
   end
 

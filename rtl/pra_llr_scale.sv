@@ -171,9 +171,6 @@ module pra_llr_scale #(
         rec_o.last <= last_i[m3_set_q];
       end
     end
-    if (m3_valid_q && m3_end_q) begin
-      rec_set_o <= m3_set_q;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,11 +179,15 @@ module pra_llr_scale #(
       m2_valid_q  <= 1'b0;
       m3_valid_q  <= 1'b0;
       rec_valid_o <= 1'b0;
+      rec_set_o   <= 1'b0;
     end else begin
       m1_valid_q  <= diff_valid_i;
       m2_valid_q  <= m1_valid_q;
       m3_valid_q  <= m2_valid_q;
       rec_valid_o <= m3_valid_q && m3_end_q;
+      if (m3_valid_q && m3_end_q) begin
+        rec_set_o <= m3_set_q;
+      end
     end
   end
 

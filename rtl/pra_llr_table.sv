@@ -316,6 +316,16 @@ module pra_llr_table #(
         diff_o[j] <= read_slot_valid[j] ? DiffW'(one) - DiffW'(zero) : '0;
       end
       best_bits_o <= read_best_bits;
+    end
+  end
+
+  // Reset so that the sideband is known before the first record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_set_o   <= 1'b0;
+      out_depth_o <= '0;
+      out_last_o  <= 1'b0;
+    end else if (d_valid_q) begin
       out_set_o   <= fin_set_q;
       out_depth_o <= d_depth_q;
       out_last_o  <= d_last;
