@@ -367,3 +367,70 @@ without simulation. The rows below are its findings.
        comes from ``SurvSlots`` and ``PcStages`` of ``pra_extend_pkg``.
      - ``sort_cfg_ready_a`` and ``owners_agree_a`` in every run
      - notes corrected
+
+Sorter area review
+------------------
+
+The sorter area work (serial nearest-point step, two-stage placement, no
+write stage, no threshold copies, narrow segment counts) was reviewed after
+its RTL was written, by a reviewer who had no part in it. The reviewer
+worked the cases against the sort, engine and algorithm notes, checked the
+placement rule and the serial step against their formulas in small scripts
+(323,022 and about 400,000 cases, no mismatch) and ran the sorter alone
+before and after the change with the same stimulus. No case corrupted,
+lost or duplicated a path or hung the engine. The rows below are the faults
+of the notes that the review showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 24 16 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - SR-01
+     - The sort note's bank budget counted 3 cycles from the last child to
+       a readable bank. The close comes after the attempt report, so the
+       time is 7 cycles, before and after the change (close in cycle 67,
+       readable in 69, for a last child in 62).
+     - low
+     - The sort note's budget uses 7 from the last child, as the engine
+       note does. The hand-over is one cycle shorter instead.
+     - reading only
+     - notes corrected
+   * - SR-02
+     - A nearest-point child holds S1 of sorter 0 for 19 cycles, so a
+       child of another context dealt to PS block 0 behind it waits (taken
+       in cycle 28 instead of 9). The notes said the sorter never stalls a
+       child of an open bank.
+     - low
+     - The wait is stated in the sort and engine notes and in the cycle
+       budget. At the throughput target there is no fallback, so the rate
+       is unchanged. A one-entry side register would let other contexts
+       pass and is not built.
+     - ``make throughput``, ``unit-pra_engine``, ``top-all_fail_k1``
+       (latency bound of every vector with a nearest-point depth at K = 1
+       and one segment)
+     - 39.02 cycles per vector per engine; ``unit-pra_engine`` passes
+   * - SR-03
+     - The sort note did not say that the comparisons of the two-stage
+       placement are strict. Read as "at least", a metric of 126 at step
+       63 and 16 segments goes to segment 3 instead of 2. The RTL is
+       right.
+     - low
+     - The note gives the strict rule and the remainder as the RTL forms
+       it.
+     - the assertion in ``pra_asort`` that compares the placement with the
+       thresholds at every child, in every run
+     - notes corrected
+   * - SR-04
+     - Thirteen sentences of the engine note and one of the verification
+       note still described the three-stage sorter with threshold copies.
+     - low
+     - All corrected, among them the configuration margin (now two
+       cycles), the hand-over (one cycle) and the reset list.
+     - reading only
+     - notes corrected

@@ -158,26 +158,28 @@ Output banks
 A sorter bank is owned by one vector at a time. Each bank keeps its owner
 context and one next owner. The sorter configuration of a vector's first
 attempt makes the vector the owner of its bank when the bank has no owner,
-and its next owner otherwise. A configuration of the owner reloads the
-bank's thresholds. The start rule never sends a third context.
+and its next owner otherwise. A configuration of the owner leaves the
+ownership as it is. The start rule never sends a third context.
 
 * A child is written when its context owns the bank and the bank is not
   closed, and it waits in S1 otherwise.
 * A close request is kept per context until that context owns its bank and
-  no beat of it is in S1 to S3. The bank is then readable, also when the
+  no beat of it is in S1 or S2. The bank is then readable, also when the
   vector wrote nothing into this sorter.
 * The release of a readable bank clears its counts and hands the bank to
-  the next owner in the same cycle. The thresholds are loaded from the new
-  owner's configuration in the next cycle, and a waiting child is written
-  after that.
-* A nearest-point child forms its radius and step into its context's
-  configuration as soon as it reaches S1, also while it waits for the bank.
+  the next owner in the same cycle. A waiting child of the new owner leaves
+  S1 in the next cycle and is written in the cycle after that.
+* A nearest-point child writes its radius into its context's configuration
+  in its first cycle in S1 and its step in the 19th, also while it waits for
+  the bank. The step is formed one bit a cycle, and sorter 0 takes no beat
+  of any context meanwhile, so a nearest-point depth holds up the children
+  and eoa beats dealt to PS block 0 behind it by up to 19 cycles.
 * ``bank_owner_o`` and ``bank_owned_o`` give the owner of each bank. A token
   leaves a stage only once its bank is readable and owned by it, so the next
   stage's fetch and the LLR unit only see a bank that holds their vector.
 
-The sorters keep the configuration of every context and the 16 thresholds
-of each bank. The occupancy counter counts a bank as claimed from its
+The sorters keep the configuration of every context, and S1 places a child
+with its own context's step, radius and segment count. The occupancy counter counts a bank as claimed from its
 owner's first child write until its release.
 
 The sequencer takes the owner of each bank from sorter 0 alone. This holds
@@ -185,15 +187,15 @@ because all eight sorters take every configuration, release and close in
 the same cycle, which ``owners_agree_a`` in ``pra_stage`` checks.
 
 A sorter takes a configuration only while no beat of its context is in S1
-to S3 and no close of it is pending (``cfg_ready_o``), and the sequencer
+or S2 and no close of it is pending (``cfg_ready_o``), and the sequencer
 never offers one earlier. A first attempt uses a context whose earlier
 vector left the stage after its close. A retry or fallback is offered its
 configuration at least 5 cycles after the sorters took the eoa beat of the
 empty attempt (report queue, two report stages, stage vector, start), and
-that beat has left S3 4 cycles after it was taken, because only a child
-waits in S1. The margin is one cycle. The attempt word of the redesign
-would drop the stage vector cycle, so it must come with the ready or one
-more cycle. ``sort_cfg_ready_a`` checks the rule in every run.
+that beat has left S2 3 cycles after it was taken, because only a child
+waits in S1. The margin is two cycles, and the attempt word of the redesign,
+which would drop the stage vector cycle, still leaves one.
+``sort_cfg_ready_a`` checks the rule in every run.
 
 Retry and fallback
 ------------------
@@ -330,15 +332,16 @@ stage vector and tables in ``pra_pc``, behind another set-up            10 to 20
 fetch start to first survivor                                          5
 first survivor to its first child at the PS output, with its S0 wait   31 to 35
 later of pass and last survivor to the release at the sorters          2
-ownership hand-over to the next owner                                  2
+ownership hand-over to the next owner                                  1
+nearest-point step, nearest-point depth only                           0 to 19
 =====================================================================  ===============
 
 At K = 32 the last survivor enters the PC block before the first child
 leaves a PS block, but at K = 64 it comes about 30 cycles later and delays
 the release. The eoa token of an attempt is dealt only in a cycle in which
 all eight blocks have a free slot, and the PC block stalls until then,
-which is not in the table. The fixed part thus runs from about 61 to 116
-cycles plus the write span. The table is an estimate, and the measured
+which is not in the table. The fixed part thus runs from about 60 to 115
+cycles plus the write span, and a nearest-point depth adds up to 19 cycles. The table is an estimate, and the measured
 occupancy below is the figure we go by.
 
 The throughput run (``make throughput``, 4,096 vectors, seed 11) measures
@@ -514,8 +517,9 @@ Reset
 -----
 
 Reset clears the queue, the stage sequencers with their contexts and start
-state, the owner, next owner, close request and threshold state of every
-sorter bank, the counters, the ROB pointers, list and full bits, and the
+state, the state, counts, owner, next owner and close request of every
+sorter bank, the mode, nearest-done flag and segment count of every sorter
+context, the counters, the ROB pointers, list and full bits, and the
 egress state. RAM contents are kept. During reset and in the first cycle
 after it ``vec_ready_o``, ``rob_free_o``, ``rec_ready_o``, every
 ``tok_ready_o`` and the sorter ready outputs are low and ``tvalid`` is low.
@@ -705,8 +709,9 @@ design meets the throughput target without them.
   context read (3 to 22 cycles) and the intake wait out of the time a
   vector keeps a bank.
 * The attempt word. The stage vector is sent with every attempt, so a retry
-  sets up the tables again (about 10 cycles). The attempt word has to keep
-  the one-cycle margin of the sorter configuration (output banks section).
+  sets up the tables again (about 10 cycles). Without the stage vector
+  cycle the sorter configuration keeps a margin of one cycle (output banks
+  section).
 * The pass at the compare. A pass is taken when a child of the attempt is
   at a PS block output, about five cycles after the compare.
 * The owner in the token. Context c always writes bank c mod 2, and the

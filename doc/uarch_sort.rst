@@ -103,10 +103,12 @@ S2       low two bits of q, hand-over pick, count update, RAM write
 
 Because the thresholds below t_l are multiples of one step, the lowest
 segment i with metric <= t_i follows from q, the number of k in 1 to 15 with
-metric > k * step. S1 compares the metric with 4, 8 and 12 steps and
-registers the high two bits of q, the remainder metric - 4 * step * (q >> 2)
-and the comparison with the radius. S2 compares the remainder with 1, 2 and
-3 steps. Segment i < l reaches the child when q < i, and segments l and above
+metric > k * step, and every comparison is strict. S1 compares the metric
+with 4, 8 and 12 steps and registers the high two bits of q, whether the
+metric is above 4 * step * (q >> 2), the remainder
+metric - 4 * step * (q >> 2) - 1 and the comparison with the radius. When
+the metric is above that multiple, S2 counts the k in 1 to 3 with
+remainder >= k * step, so a metric of exactly k * step stays in segment k. Segment i < l reaches the child when q < i, and segments l and above
 reach it when q < l - 1 or metric <= radius (segments counted from 1 as
 above). An assertion compares this with the thresholds at every child. The
 search takes six comparisons where a comparison per threshold took fifteen.
@@ -138,6 +140,10 @@ sorter forms, from the child metric m:
 #. step = (radius * seg_recip(l) + 2^15) >> 16, one bit of seg_recip(l) a
    cycle from bit 0 to bit 16, with 2^15 added as the carry into bit 15,
 #. the write of the step as the context's step in the 19th cycle.
+
+S1 holds one beat, so the sorter takes no beat of any context during the
+wait. Beats dealt to the same PS block behind the nearest-point child, of a
+younger vector as well, wait up to 19 cycles.
 
 The product is needed once per attempt at most, so a 24-bit adder and a
 24-bit accumulator replace the 24 x 17 multiplier. The step is at most the
@@ -451,7 +457,8 @@ Latencies and budgets
 path                                        cycles
 ==========================================  ==================================
 child taken to RAM write                    2 (19 more in nearest-point mode)
-last write to readable, close pending       2
+last child to readable (eoa, report,       7
+close, placement)
 fetch start to first survivor               5, then 1 per survivor
 best-only start to survivor                 2
 LLR pick to table update                    7
@@ -468,10 +475,11 @@ per vector of an engine.
 A bank is occupied from its claim to its release, and the two banks of a
 pair must turn a vector every 45 cycles, so
 
-  write span + 3 + hand-over + 5 + first child of the next stage <= 90
+  write span + 7 + hand-over + 5 + first child of the next stage <= 90
 
 where the write span runs from the first to the last child of the vector in
-that sorter, 3 covers placement and close, the hand-over is the stage
+that sorter, 7 runs from the last child through the eoa, the attempt
+report and the close to the readable bank (engine note), the hand-over is the stage
 controller's time from readable to the next fetch start (token and context
 read), 5 is the fetch start to its first survivor, and the last term is the
 next stage's time from its first survivor to its first stored child, after
@@ -480,4 +488,5 @@ its last survivor leaves before that first child, which holds at K = 32
 because the fetch gives one survivor a cycle. The write span is the stage's
 examinations per PS block (survivors times points examined, divided by 8),
 because the sorter takes one child a cycle and never stalls a child of an
-open bank.
+open bank outside nearest-point mode. In nearest-point mode the write span
+is a lower bound, since the wait above can hold later beats.

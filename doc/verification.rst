@@ -355,6 +355,10 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
    * - ``all_fail_worst``
      - alpha = 1/256, worst-metric fill
      - the same in the paper's fill mode (DR-03)
+   * - ``all_fail_k1``
+     - four QPSK layers, K = 1, one segment, every child failing
+     - a nearest-point depth at every depth within the latency bound, with
+       the 19-cycle nearest-point wait of the sorter (SR-02)
    * - ``agree``
      - 35 dB, K = 2, worst-metric fill
      - all survivors agree on most bits, so the fill rule sets the LLRs
@@ -1971,7 +1975,7 @@ not part of the reset check. ``pra_rob``, ``pra_ingress``, ``pra_dma``,
 unchanged. ``pra_asort`` then fails as well. ``cfg_ready_o`` is X in every
 idle cycle, because it depends on the context in ``cfg_i`` while
 ``cfg_valid_i`` is low (the sort note has it low while a beat of that context
-is in S1 to S3).
+is in S1 or S2).
 
 A copy of the ``pra_rob`` netlist with the reset of one control flop tied
 off is listed under "Deliberate test bugs". In the copy, the line
