@@ -1470,18 +1470,17 @@ those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
      - 5.7 GB
      - 413 s
      - ``make synth-stitch UNIT=pra_precode STITCH_FROM=<D>``
-   * - ``pra_whiten``, without ``pra_whiten_mac``
-     - 2
-     - 34,563
-     - 17,155
+   * - ``pra_whiten``
+     - 34
+     - 626,993
+     - 88,372
      - 359.8
-     - 989.5
+     - 419.1
      - 359.8
      - -30.0
-     - 0.4 GB
-     - 34 s
-     - ``make synth-stitch UNIT=pra_whiten STITCH_FROM=<E>
-       STITCH_OMIT=pra_whiten_mac``
+     - 2.5 GB
+     - 217 s
+     - ``make synth-stitch UNIT=pra_whiten STITCH_FROM=<E>``
    * - ``pra_inline_reduced``, without ``pra_chol_rows`` and
        ``pra_whiten_mac``
      - 229
@@ -1548,12 +1547,14 @@ Notes on the rows:
   (152.8 ps) runs from ``x_q`` of the apply into the product flops of a
   lane. Hold fails by 30.0 ps at the factor store macros, as in the unit's
   own run.
-* ``pra_whiten``. ``pra_whiten_mac`` must be left out, because its run uses
-  the module defaults (``BankW`` 1, ``WriteCopies`` 1) and ``pra_whiten``
-  sets ``BankW`` 2 and ``WriteCopies`` 3, so five ports differ in width.
-  This also holds for the ``pra_whiten_mac`` row of the Results table,
-  whose run used ``BankW`` 1 while ``pra_whiten`` sets 2. The rest times
-  the unit's own logic and the context store together.
+* ``pra_whiten``. A first stitch had to leave ``pra_whiten_mac`` out,
+  because that run used the module defaults (``BankW`` 1, ``WriteCopies``
+  1) while ``pra_whiten`` sets 2 and 3. The module defaults are now those
+  of the instance, and the row above links the unit whole with the run of
+  commit 0cb223e (b8f6792 on this branch). The worst setup path (359.8 ps)
+  starts at an input of the unit, and the worst register-to-register path
+  (419.1 ps) is inside a lane, from ``prod_ir_o`` into ``acc_im_q``. Hold
+  fails by 30.0 ps at the buffer macros, as in the unit's own run.
 * The tops. Both were read and linked, the reduced top in 43 s and the full
   top in 76 s, and both ran out of the 12 GB limit at the start of the
   timing update. On ``pra_engine`` OpenSTA needed about 4 KB per cell, so
@@ -1614,9 +1615,9 @@ slacks when timed whole. The first column is from the block's own run.
      - ``pra_chol_rows`` left out
    * - ``pra_whiten_mac``
      - ``z_o``
-     - -215.8
-     - not timed
-     - ``pra_whiten_mac`` left out
+     - 499.4 (-215.8 before the z rounding moved)
+     - 1,057.3
+     - ``pra_whiten``
    * - ``pra_gram``
      - ``beat_i`` into the column buffer macros
      - -10.3
@@ -1664,9 +1665,10 @@ after the run started.
        ``pra_precode_form_lane``) for the others
      - 2220 ps
    * - E
-     - ``pra_whiten`` and ``pra_ctx_store``, with the buffers cut into
-       slices
-     - 9ad46a1 (later for ``pra_whiten``)
+     - ``pra_whiten``, ``pra_ctx_store``, ``pra_whiten_mac`` and
+       ``pra_whiten_lane``, with the buffers cut into slices
+     - 9ad46a1 (later for ``pra_whiten``), 0cb223e for
+       ``pra_whiten_mac``
      - 2220 ps
    * - F
      - ``pra_inline``, ``pra_inline_reduced``, ``pra_gram_reduced``,
