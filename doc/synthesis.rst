@@ -1551,7 +1551,7 @@ Notes on the rows:
   because that run used the module defaults (``BankW`` 1, ``WriteCopies``
   1) while ``pra_whiten`` sets 2 and 3. The module defaults are now those
   of the instance, and the row above links the unit whole with the run of
-  commit 0cb223e (b8f6792 on this branch). The worst setup path (359.8 ps)
+  commit 0cb223e. The worst setup path (359.8 ps)
   starts at an input of the unit, and the worst register-to-register path
   (419.1 ps) is inside a lane, from ``prod_ir_o`` into ``acc_im_q``. Hold
   fails by 30.0 ps at the buffer macros, as in the unit's own run.
