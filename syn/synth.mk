@@ -15,12 +15,13 @@ SYNTH_DIR := $(abspath $(BUILD))/synth
 # synthesized by its own run and left as a black box here, and the unit's
 # totals add the listed runs once per instance.
 SYNTH_BLACKBOXES_pra_engine := pra_extend pra_asort pra_llr
-SYNTH_BLACKBOXES_pra_inline := pra_engine pra_chol
 
-# A reduced run takes the list of its wrapper when there is one. The reduced
-# top did not get through the Yosys coarse passes with the Gram, whitening and
-# precoder units flat, so it times the top's own logic and the ROB only.
-SYNTH_BLACKBOXES_pra_inline_reduced := pra_engine pra_chol pra_gram pra_whiten pra_precode
+# The reduced top did not get through the Yosys coarse passes with the Gram,
+# whitening and precoder units flat, so both tops leave every large unit to
+# its own run and time their own logic and the ROB only. The reduced top
+# takes the same list, because a reduced run falls back to the unit's list.
+SYNTH_BLACKBOXES_pra_inline := pra_engine pra_chol pra_gram pra_whiten pra_precode
+SYNTH_BLACKBOXES_pra_lookaside := pra_engine pra_chol pra_gram pra_whiten
 
 # pra_chol and pra_llr did not finish within an hour as one flat run, so
 # their large blocks are synthesized one by one (make synth UNIT=<block>)
