@@ -167,13 +167,13 @@ list otherwise, so the full-size runs keep their lists.
    * - ``pra_engine``
      - ``pra_extend``, ``pra_asort``, ``pra_llr``
      - 4, 32, 1
-   * - ``pra_inline``
-     - ``pra_engine``, ``pra_chol``
-     - ``num_engines``, 1
-   * - ``pra_inline_reduced``
+   * - ``pra_inline``, both sizes
      - ``pra_engine``, ``pra_chol``, ``pra_gram``, ``pra_whiten``,
        ``pra_precode``
-     - 2, 1, 1, 1, 1
+     - ``num_engines``, 1, 1, 1, 1
+   * - ``pra_lookaside``
+     - ``pra_engine``, ``pra_chol``, ``pra_gram``, ``pra_whiten``
+     - 4, 1, 1, 1
    * - ``pra_chol``
      - ``pra_chol_pivot``, ``pra_chol_column``, ``pra_chol_matrix``,
        ``pra_chol_subst``, ``pra_chol_rows``, ``pra_chol_scalars``
@@ -209,6 +209,32 @@ list otherwise, so the full-size runs keep their lists.
 ``pra_extend`` and ``pra_asort`` keep their hierarchy above the platform's
 ``SYNTH_MINIMUM_KEEP_SIZE``, so their ``synth_stat.txt`` gives the area by
 submodule.
+
+Reduced configuration
+~~~~~~~~~~~~~~~~~~~~~
+
+``ReducedCfg`` differs from ``FullCfg`` in two fields only, 16 antennas
+(``max_rx``) and two engines (``num_engines``). We searched the RTL for every
+use of these two fields to find the blocks that change with them:
+
+* ``pra_gram`` has one antenna block instead of two, so its column buffers
+  hold 16 words instead of 32. Its 32 product lanes are the same.
+* ``pra_whiten`` has one antenna block, so its channel, sample and A buffers
+  have half the words, and its dispatch serves two engines.
+* ``pra_ctx_store`` serves two engines, with 10 requesters instead of 20.
+* ``pra_rob`` has two banks. It is part of the top's own run.
+
+Every other black box is the same at both sizes. ``pra_chol`` uses only
+``max_layers``, and nothing in ``pra_engine`` uses either field.
+``pra_whiten_mac`` and its lanes are sized by ``mac_lanes``. Note that
+``pra_precode`` is sized by the package constants ``MaxRx`` and
+``StreamLanes`` and not by ``max_rx``, so the reduced top contains the
+full-size precoder. The reduced runs are ``make synth UNIT=pra_gram
+CONFIG=reduced``, ``make synth UNIT=pra_whiten CONFIG=reduced`` and ``make
+synth UNIT=pra_ctx_store CONFIG=reduced``, each through its wrapper in
+``syn/wrappers/``. The first two keep the black boxes of their full-size
+runs, because the lanes, the context store and the multiplier array have
+the same names at both sizes.
 
 Constraints
 -----------
@@ -457,6 +483,22 @@ the macros.
      - 976.4
      - -30.0
      - ``make synth UNIT=pra_dma``
+   * - ``pra_inline``, without engines, factorization, Gram, whitening
+       and precoder
+     - 89,641
+     - 17,381
+     - 410.5
+     - 596.0
+     - 22.9
+     - ``make synth UNIT=pra_inline``
+   * - ``pra_lookaside``, without engines, factorization, Gram and
+       whitening
+     - 73,612
+     - 16,616
+     - 391.5
+     - 561.4
+     - -30.0
+     - ``make synth UNIT=pra_lookaside``
    * - ``pra_inline_reduced``, without engines, factorization, Gram,
        whitening and precoder
      - 78,199
@@ -465,10 +507,26 @@ the macros.
      - 874.6
      - 22.9
      - ``make synth UNIT=pra_inline CONFIG=reduced``
+   * - ``pra_gram_reduced``, without its lanes
+     - 88,788
+     - 15,578
+     - -10.3
+     - 131.9
+     - -5.7
+     - ``make synth UNIT=pra_gram CONFIG=reduced``
+   * - ``pra_ctx_store_reduced``
+     - 13,876
+     - 2,641
+     - 501.4
+     - 1,184.8
+     - -11.8
+     - ``make synth UNIT=pra_ctx_store CONFIG=reduced``
 
 Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
-``pra_precode_form`` and the reduced top, 15.1 ps for the others). The lane
+``pra_precode_form``, the three tops and ``pra_gram_reduced``, 15.1 ps for
+the others). The rows of the two full-size tops, ``pra_gram_reduced`` and
+``pra_ctx_store_reduced`` are runs of commit b75684c. The lane
 blocks (``pra_chol_rows_lane``, ``pra_chol_subst_lane``, ``pra_precode_lane``,
 ``pra_precode_form_lane``, ``pra_gram_lane`` and ``pra_whiten_lane``) hold
 only data registers and have no reset.
@@ -569,6 +627,46 @@ Paths
 * Hold fails by 30.0 ps at all 512 write data pins of the read buffer, which
   take the R data straight from ``axi_rsp_i`` (see below).
 
+``pra_inline`` (64 antennas, four engines):
+
+* The netlist holds the register file, the ingress, the egress, the ROB with
+  its 48 ``fakeregfile_32x46`` (3,956 of the area) and the glue of
+  ``pra_core``. The run is of commit b75684c. It took 2 minutes 38 seconds
+  to elaborate (1.6 GB peak) and 2 minutes 33 seconds for the Yosys
+  synthesis with ABC (1.0 GB peak).
+* The worst setup path (410.5 ps) runs from the APB address in
+  ``apb_req_i`` through the register read select to ``apb_rsp_o``, which is
+  combinational. The worst register-to-register path (596.0 ps) runs from
+  ``u_rob.release_ptr_q`` to ``u_rob.count_q``. Two ``INVx1`` cells with 14
+  and 15 loads take 408 ps each on it, which a buffer tree would shorten.
+* The worst hold path (22.9 ps) runs from the APB write data to
+  ``u_csr.gain_q``.
+* Paths into and out of the black boxes are not timed. OpenSTA finds 3,430
+  unconstrained endpoints: 2,368 data pins of the ROB bank macros (written
+  from the engines), the 1,026 bits of ``dl_req_o`` (driven by the
+  precoder), 32 register file flops and 4 ROB flops. We counted them with
+  ``check_setup -verbose -unconstrained_endpoints`` on the run's netlist,
+  with the libraries and constraints of ``syn/orfs/timing.tcl``. The hold
+  failure at the ROB macro pins of the ROB run therefore does not show here.
+
+``pra_lookaside``:
+
+* The netlist holds the register file, the DMA with its read buffer
+  (8 ``fakeregfile_128x64``), the framer, the beat routing, the ROB with its
+  48 ``fakeregfile_32x46`` and the glue of ``pra_core``. The run is of
+  commit b75684c. It took 2 minutes 39 seconds to elaborate (1.6 GB peak)
+  and 2 minutes 19 seconds for the Yosys synthesis with ABC (1.1 GB peak).
+* The worst setup path (391.5 ps) runs from the APB address in
+  ``apb_req_i`` through the register decode to a counter of the register
+  file (``u_csr.count_q``). The worst register-to-register path (561.4 ps)
+  is the ROB pair of ``pra_inline``.
+* Hold fails by 30.0 ps at the write data pins of the read buffer macros,
+  which take the R data straight from ``axi_rsp_i``, as in the
+  ``pra_dma`` run.
+* OpenSTA finds 2,395 unconstrained endpoints, counted as for
+  ``pra_inline``: 2,368 data pins of the ROB bank macros, 23 register file
+  flops and 4 ROB flops.
+
 ``pra_inline_reduced`` (16 antennas, two engines):
 
 * The netlist holds the register file, the ingress, the egress, the ROB with
@@ -632,6 +730,20 @@ Paths
 * The 32 lanes of ``pra_gram`` come to 228,032 cells and 27,611 square
   micrometres. The run took 34 seconds, and the lane has no reset.
 
+``pra_gram_reduced``, without its lanes:
+
+* The column buffers are still 46 ``fakeregfile_32x46``, because 16 words
+  need a full macro as much as 32 do, so only the logic shrinks. The run
+  took 6 minutes 52 seconds in Yosys and ABC (588 MB peak).
+* Setup fails on the same input path as in the full-size run, with the
+  same -10.3 ps and -475.6 ps in total, through the single ``AND3x1`` on
+  the write enables of the 46 macros.
+* The worst register-to-register path (131.9 ps) runs from
+  ``mac_state_q`` into ``col_q``. One ``INVx1`` with 51 loads takes
+  1,507.0 ps on it, so this is again the missing buffer tree.
+* Hold fails by 5.7 ps where ``beat_i`` drives the write data of the
+  column buffer macros through one gate.
+
 ``pra_ctx_store``:
 
 * The worst setup path (185.6 ps) runs from the input ``enable_i`` to the
@@ -640,6 +752,15 @@ Paths
   into the row macros.
 * Hold fails by 11.8 ps where the input ``load_l_i`` drives the row macros,
   for the reason given under ``pra_rob``.
+
+``pra_ctx_store_reduced`` (two engines):
+
+* The worst setup path (501.4 ps) runs from the input ``req_valid_i``
+  through the arbiter to the output ``req_ready_o``. The worst
+  register-to-register path (1,184.8 ps) runs from ``count_q`` into
+  ``grp_q``.
+* Hold fails by 11.8 ps where ``load_l_i`` drives the row macros, as in the
+  full-size run. The run took 52 seconds.
 
 ``pra_rob``:
 
@@ -1197,10 +1318,10 @@ took far longer than on an idle machine.
 * The reduced top (``make synth UNIT=pra_inline CONFIG=reduced``) was first
   stopped after 3 minutes of Yosys, in the coarse passes, at 5.6 GB and
   rising, with only ``pra_engine`` and ``pra_chol`` as black boxes. With the
-  Gram, whitening and precoder units also left as black boxes
-  (``SYNTH_BLACKBOXES_pra_inline_reduced``) it has a result. It has no total,
-  because none of its black boxes has been run at the reduced configuration,
-  and the paths into and out of them are timed by no run.
+  Gram, whitening and precoder units also left as black boxes it has a
+  result, and both full-size tops now take the same list. The paths into
+  and out of the black boxes of a top are timed by no run, and no top has
+  been synthesized flat.
 * ``pra_pc`` was not run on its own again (see "PC block").
 * ``pra_gram`` as one flat run came to 390,241 generic gates and was
   stopped after 16 minutes, 14 of them in ABC. Its product lanes now have a
