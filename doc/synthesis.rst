@@ -514,6 +514,13 @@ the macros.
      - 131.9
      - -5.7
      - ``make synth UNIT=pra_gram CONFIG=reduced``
+   * - ``pra_whiten_reduced``, without its context store and multipliers
+     - 19,458
+     - 9,895
+     - 586.6
+     - 674.8
+     - -30.0
+     - ``make synth UNIT=pra_whiten CONFIG=reduced``
    * - ``pra_ctx_store_reduced``
      - 13,876
      - 2,641
@@ -525,8 +532,8 @@ the macros.
 Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
 ``pra_precode_form``, the three tops and ``pra_gram_reduced``, 15.1 ps for
-the others). The rows of the two full-size tops, ``pra_gram_reduced`` and
-``pra_ctx_store_reduced`` are runs of commit b75684c. The lane
+the others). The rows of the two full-size tops and of the reduced Gram,
+whitening and context store units are runs of commit b75684c. The lane
 blocks (``pra_chol_rows_lane``, ``pra_chol_subst_lane``, ``pra_precode_lane``,
 ``pra_precode_form_lane``, ``pra_gram_lane`` and ``pra_whiten_lane``) hold
 only data registers and have no reset.
@@ -906,6 +913,19 @@ Paths
 * The run took 25 seconds. The macros (16 ``fakeregfile_128x64`` for the
   samples, 34 ``fakeregfile_64x64`` for the channel and A buffers) take
   about 12,200 of the area.
+
+``pra_whiten_reduced``, without its context store and multipliers:
+
+* The channel and A buffers are 49 ``fakeregfile_32x46`` and the sample
+  buffer is 16 ``fakeregfile_64x64``. The run took 25 seconds.
+* No setup path fails. The worst (586.6 ps) runs from ``beat_i`` to the
+  write enables of the channel buffer macros, and the worst
+  register-to-register path (674.8 ps) runs from ``whiten_bank_q`` through
+  the A buffer read address into ``out_q``, the path that fails by
+  546.8 ps at full size. Here its widest net has 46 loads and takes
+  717.3 ps.
+* Hold fails by 30.0 ps where ``beat_i`` drives the write data of the
+  channel buffer macros, as at full size.
 
 ``pra_whiten_mac``, without its lanes:
 
