@@ -921,9 +921,10 @@ Paths
 * No setup path fails. The worst (586.6 ps) runs from ``beat_i`` to the
   write enables of the channel buffer macros, and the worst
   register-to-register path (674.8 ps) runs from ``whiten_bank_q`` through
-  the A buffer read address into ``out_q``, the path that fails by
-  546.8 ps at full size. Here its widest net has 46 loads and takes
-  717.3 ps.
+  the read enable of the A buffer macros into ``out_q``. The read enable
+  has 46 loads and takes 717.3 ps. At full size the path from
+  ``whiten_bank_q`` into ``out_q`` fails by 546.8 ps through the read
+  address.
 * Hold fails by 30.0 ps where ``beat_i`` drives the write data of the
   channel buffer macros, as at full size.
 
