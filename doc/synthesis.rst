@@ -532,7 +532,7 @@ the macros.
 Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
 ``pra_precode_form``, the three tops and ``pra_gram_reduced``, 15.1 ps for
-the others). The rows of the two full-size tops and of the reduced Gram,
+the others). The rows of the three tops and of the reduced Gram,
 whitening and context store units are runs of commit b75684c. The lane
 blocks (``pra_chol_rows_lane``, ``pra_chol_subst_lane``, ``pra_precode_lane``,
 ``pra_precode_form_lane``, ``pra_gram_lane`` and ``pra_whiten_lane``) hold
@@ -678,9 +678,10 @@ Paths
 
 * The netlist holds the register file, the ingress, the egress, the ROB with
   its 24 ``fakeregfile_32x46`` (1,978 of the area) and the glue of
-  ``pra_core``. The run is of the RTL of commit 39f225e. It took 1 minute
-  2 seconds to elaborate (955 MB peak) and 1 minute 19 seconds for the
-  Yosys synthesis with ABC (642 MB peak).
+  ``pra_core``. The run is of commit b75684c and gave the same figures as
+  an earlier run of commit 39f225e. It took 1 minute 23 seconds to
+  elaborate (961 MB peak) and 1 minute 41 seconds for the Yosys synthesis
+  with ABC (620 MB peak).
 * The worst setup path (408.8 ps) runs from the APB address in
   ``apb_req_i`` through the register read select to ``apb_rsp_o``, which is
   combinational. The worst register-to-register path (874.6 ps) runs from
@@ -1336,7 +1337,7 @@ its run (a K register per bank and a field of the output buffer).
 part                         cells      area  full  reduced  lookaside  run
 =========================  =======  ========  ====  =======  =========  ========================
 ``pra_inline``              89,641  17,380.6     1                      b75684c
-``pra_inline_reduced``      78,199  14,017.9              1             earlier run, 39f225e
+``pra_inline_reduced``      78,199  14,017.9              1             b75684c
 ``pra_lookaside``           73,612  16,615.9                         1  b75684c
 ``pra_engine``             163,860  20,256.2     4        2          4  f681b1d
 ``pra_extend``             361,813  47,227.7    16        8         16  earlier run
@@ -1378,7 +1379,7 @@ from earlier runs.
 top                          cells         area  area from earlier runs (percent)
 ======================  ==========  ===========  ================================
 ``pra_inline``          12,646,132  1,698,941.6                              77.9
-``pra_inline_reduced``   8,226,031  1,096,755.0                              73.5
+``pra_inline_reduced``   8,226,031  1,096,755.0                              72.2
 ``pra_lookaside``       11,087,652  1,491,227.1                              74.8
 ======================  ==========  ===========  ================================
 
