@@ -1327,21 +1327,26 @@ at 64 antennas and four engines, ``reduced`` is ``pra_inline`` with
 ``ReducedCfg`` and ``lookaside`` is ``pra_lookaside``.
 
 The run column gives the commit of the run. Runs of commit f681b1d or later
-give ABC the clock period as its delay target. "earlier run" marks a run
-from before f681b1d, without that target. We compared the RTL snapshots of
-these runs with this tree, and their logic is the same except where the row
-says "earlier RTL". ``pra_whiten`` has gained the K field of a vector since
-its run (a K register per bank and a field of the output buffer).
+give ABC the clock period as its delay target. "earlier run" marks the one
+run from before f681b1d, without that target. Its RTL snapshot differs
+from this tree only in where a constant of the PC block is declared and in
+package fields that ``pra_extend`` does not use.
+"other RTL" marks a run of a commit that changes the unit and is not part
+of this tree: the buffer slices of ``pra_whiten`` (9ad46a1), the write
+copies of ``pra_whiten_mac`` (0cb223e), the banked factor store of
+``pra_precode`` (a899a8e) and the two-stage placement of ``pra_asort``
+(381808b). The ``pra_precode`` and ``pra_precode_apply`` figures are the
+rows recorded for commit a899a8e.
 
-=========================  =======  ========  ====  =======  =========  ========================
+=========================  =======  ========  ====  =======  =========  ==================
 part                         cells      area  full  reduced  lookaside  run
-=========================  =======  ========  ====  =======  =========  ========================
+=========================  =======  ========  ====  =======  =========  ==================
 ``pra_inline``              89,641  17,380.6     1                      b75684c
 ``pra_inline_reduced``      78,199  14,017.9              1             b75684c
 ``pra_lookaside``           73,612  16,615.9                         1  b75684c
 ``pra_engine``             163,860  20,256.2     4        2          4  f681b1d
 ``pra_extend``             361,813  47,227.7    16        8         16  earlier run
-``pra_asort``               13,445   2,123.1   128       64        128  earlier run
+``pra_asort``                6,397   1,279.4   128       64        128  381808b, other RTL
 ``pra_llr``                 40,983   4,976.8     4        2          4  f681b1d
 ``pra_llr_table``           66,430   8,224.0     4        2          4  f681b1d
 ``pra_llr_scale``           47,349   5,724.4     4        2          4  f681b1d
@@ -1357,43 +1362,42 @@ part                         cells      area  full  reduced  lookaside  run
 ``pra_gram``               104,522  17,788.7     1                   1  f681b1d
 ``pra_gram_reduced``        88,788  15,577.6              1             b75684c
 ``pra_gram_lane``            7,126     862.8    32       32         32  f681b1d
-``pra_whiten``              19,967  14,405.4     1                   1  earlier run, earlier RTL
+``pra_whiten``              20,421  14,473.5     1                   1  9ad46a1, other RTL
 ``pra_whiten_reduced``      19,458   9,894.6              1             b75684c
-``pra_ctx_store``           14,144   2,682.0     1                   1  earlier run
+``pra_ctx_store``           14,144   2,681.7     1                   1  9ad46a1
 ``pra_ctx_store_reduced``   13,876   2,640.8              1             b75684c
-``pra_whiten_mac``          38,239   4,920.1     1        1          1  earlier run
-``pra_whiten_lane``         17,343   2,073.0    32       32         32  earlier run
-``pra_precode``              1,836  16,462.5     1        1             earlier run
-``pra_precode_form``       113,094  16,659.9     1        1             earlier run
-``pra_precode_form_lane``   24,870   2,985.2    32       32             earlier run
-``pra_precode_apply``       52,708   7,751.6     1        1             earlier run
-``pra_precode_lane``         9,048   1,102.4    64       64             earlier run
-=========================  =======  ========  ====  =======  =========  ========================
+``pra_whiten_mac``          37,486   4,880.2     1        1          1  0cb223e, other RTL
+``pra_whiten_lane``         17,343   2,073.0    32       32         32  9ad46a1
+``pra_precode``              2,072  16,546.0     1        1             a899a8e, other RTL
+``pra_precode_form``       113,094  16,659.9     1        1             a899a8e
+``pra_precode_form_lane``   24,870   2,985.2    32       32             a899a8e
+``pra_precode_apply``       52,708   7,751.6     1        1             a899a8e
+``pra_precode_lane``         9,048   1,102.4    64       64             a899a8e
+=========================  =======  ========  ====  =======  =========  ==================
 
 The totals leave out the black boxes, which each parent run counts as one
-cell of no area. The last column gives the share of the area that comes
-from earlier runs.
+cell of no area. The last two columns give the share of the area that
+comes from the earlier run and from other RTL.
 
-
-======================  ==========  ===========  ================================
-top                          cells         area  area from earlier runs (percent)
-======================  ==========  ===========  ================================
-``pra_inline``          12,646,132  1,698,941.6                              77.9
-``pra_inline_reduced``   8,226,031  1,096,755.0                              72.2
-``pra_lookaside``       11,087,652  1,491,227.1                              74.8
-======================  ==========  ===========  ================================
+======================  ==========  ===========  =====================  ===================
+top                          cells         area  earlier run (percent)  other RTL (percent)
+======================  ==========  ===========  =====================  ===================
+``pra_inline``          11,743,925  1,591,059.4                   47.5                 12.5
+``pra_inline_reduced``   7,774,442  1,042,801.8                   36.2                  9.9
+``pra_lookaside``       10,185,209  1,383,261.4                   54.6                 13.2
+======================  ==========  ===========  =====================  ===================
 
 Area by unit, in square micrometres and in percent of the top:
 
 =============  ==================  ================  ==================
 unit                         full           reduced           lookaside
 =============  ==================  ================  ==================
-top logic          17,380.6 (1.0)    14,017.9 (1.3)      16,615.9 (1.1)
-engines        1,184,121.8 (69.7)  592,060.9 (54.0)  1,184,121.8 (79.4)
-factorization     156,745.9 (9.2)  156,745.9 (14.3)    156,745.9 (10.5)
-Gram               45,399.7 (2.7)    43,188.6 (3.9)      45,399.7 (3.0)
-whitening          88,343.9 (5.2)    83,791.9 (7.6)      88,343.9 (5.9)
-precoder         206,949.8 (12.2)  206,949.8 (18.9)                none
+top logic          17,380.6 (1.1)    14,017.9 (1.3)      16,615.9 (1.2)
+engines        1,076,128.1 (67.6)  538,064.0 (51.6)  1,076,128.1 (77.8)
+factorization     156,745.9 (9.9)  156,745.9 (15.0)    156,745.9 (11.3)
+Gram               45,399.7 (2.9)    43,188.6 (4.1)      45,399.7 (3.3)
+whitening          88,371.8 (5.6)    83,752.1 (8.0)      88,371.8 (6.4)
+precoder         207,033.3 (13.0)  207,033.3 (19.9)                none
 =============  ==================  ================  ==================
 
 Note the following about these totals:
@@ -1401,11 +1405,12 @@ Note the following about these totals:
 * No timing is added up here. The paths between a top and its black boxes,
   and between a unit and its lanes, are timed by no run.
 * The reduced top has half the engines, but its factorization, engine and
-  precoder units are the full-size ones, so it has 65 percent of the
-  full-size area. Its Gram and whitening units are only 4.9 and
-  5.2 percent smaller than at full size. The Gram column buffers
-  need 46 macros at both sizes, and the multiplier lanes of the whitening
-  unit do not scale with the antennas.
+  precoder units are the full-size ones, so it has 66 percent of the
+  full-size area. The Gram and whitening units shrink little, because the
+  Gram column buffers need 46 macros at both sizes and the multiplier lanes
+  of the whitening unit do not scale with the antennas.
+* The reduced whitening and context store runs are of this tree, without
+  the buffer slices of commit 9ad46a1.
 * Of the 15 units that were run again with the delay target on commit
   f681b1d, 12 came out with the same cells and area as in their earlier
   runs. ``pra_chol`` gained 2 cells, ``pra_engine`` gained 267 and
