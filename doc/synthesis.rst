@@ -1326,17 +1326,15 @@ one instance and the instance count in each top. ``full`` is ``pra_inline``
 at 64 antennas and four engines, ``reduced`` is ``pra_inline`` with
 ``ReducedCfg`` and ``lookaside`` is ``pra_lookaside``.
 
-The run column gives the commit of the run. Runs of commit f681b1d or later
-give ABC the clock period as its delay target. "earlier run" marks the one
-run from before f681b1d, without that target. Its RTL snapshot differs
-from this tree only in where a constant of the PC block is declared and in
-package fields that ``pra_extend`` does not use.
-"other RTL" marks a run of a commit that changes the unit and is not part
-of this tree: the buffer slices of ``pra_whiten`` (9ad46a1), the write
-copies of ``pra_whiten_mac`` (0cb223e), the banked factor store of
-``pra_precode`` (a899a8e) and the two-stage placement of ``pra_asort``
-(381808b). The ``pra_precode`` and ``pra_precode_apply`` figures are the
-rows recorded for commit a899a8e.
+The run column gives the commit of the run. Every run is of commit f681b1d
+or later, so ABC had the clock period as its delay target. "other RTL"
+marks a run of a commit that changes the unit and is not part of this
+tree: the second round of area cuts of ``pra_extend`` (aecb20a), the
+two-stage placement of ``pra_asort`` (381808b), the buffer slices of
+``pra_whiten`` (9ad46a1), the write copies of ``pra_whiten_mac`` (0cb223e)
+and the banked factor store of ``pra_precode`` (a899a8e). The
+``pra_precode`` and ``pra_precode_apply`` figures are the rows recorded for
+commit a899a8e.
 
 =========================  =======  ========  ====  =======  =========  ==================
 part                         cells      area  full  reduced  lookaside  run
@@ -1345,7 +1343,7 @@ part                         cells      area  full  reduced  lookaside  run
 ``pra_inline_reduced``      78,199  14,017.9              1             b75684c
 ``pra_lookaside``           73,612  16,615.9                         1  b75684c
 ``pra_engine``             163,860  20,256.2     4        2          4  f681b1d
-``pra_extend``             361,813  47,227.7    16        8         16  earlier run
+``pra_extend``             278,208  36,739.9    16        8         16  aecb20a, other RTL
 ``pra_asort``                6,397   1,279.4   128       64        128  381808b, other RTL
 ``pra_llr``                 40,983   4,976.8     4        2          4  f681b1d
 ``pra_llr_table``           66,430   8,224.0     4        2          4  f681b1d
@@ -1376,36 +1374,36 @@ part                         cells      area  full  reduced  lookaside  run
 =========================  =======  ========  ====  =======  =========  ==================
 
 The totals leave out the black boxes, which each parent run counts as one
-cell of no area. The last two columns give the share of the area that
-comes from the earlier run and from other RTL.
+cell of no area. The last column gives the share of the area that comes
+from other RTL.
 
-======================  ==========  ===========  =====================  ===================
-top                          cells         area  earlier run (percent)  other RTL (percent)
-======================  ==========  ===========  =====================  ===================
-``pra_inline``          11,743,925  1,591,059.4                   47.5                 12.5
-``pra_inline_reduced``   7,774,442  1,042,801.8                   36.2                  9.9
-``pra_lookaside``       10,185,209  1,383,261.4                   54.6                 13.2
-======================  ==========  ===========  =====================  ===================
+======================  ==========  ===========  ===================
+top                          cells         area  other RTL (percent)
+======================  ==========  ===========  ===================
+``pra_inline``          10,406,245  1,423,254.8                 55.3
+``pra_inline_reduced``   7,105,602    958,899.5                 41.4
+``pra_lookaside``        8,847,529  1,215,456.7                 63.4
+======================  ==========  ===========  ===================
 
 Area by unit, in square micrometres and in percent of the top:
 
-=============  ==================  ================  ==================
-unit                         full           reduced           lookaside
-=============  ==================  ================  ==================
-top logic          17,380.6 (1.1)    14,017.9 (1.3)      16,615.9 (1.2)
-engines        1,076,128.1 (67.6)  538,064.0 (51.6)  1,076,128.1 (77.8)
-factorization     156,745.9 (9.9)  156,745.9 (15.0)    156,745.9 (11.3)
-Gram               45,399.7 (2.9)    43,188.6 (4.1)      45,399.7 (3.3)
-whitening          88,371.8 (5.6)    83,752.1 (8.0)      88,371.8 (6.4)
-precoder         207,033.3 (13.0)  207,033.3 (19.9)                none
-=============  ==================  ================  ==================
+=============  ================  ================  ================
+unit                       full           reduced         lookaside
+=============  ================  ================  ================
+top logic        17,380.6 (1.2)    14,017.9 (1.5)    16,615.9 (1.4)
+engines        908,323.5 (63.8)  454,161.7 (47.4)  908,323.5 (74.7)
+factorization  156,745.9 (11.0)  156,745.9 (16.3)  156,745.9 (12.9)
+Gram             45,399.7 (3.2)    43,188.6 (4.5)    45,399.7 (3.7)
+whitening        88,371.8 (6.2)    83,752.1 (8.7)    88,371.8 (7.3)
+precoder       207,033.3 (14.5)  207,033.3 (21.6)              none
+=============  ================  ================  ================
 
 Note the following about these totals:
 
 * No timing is added up here. The paths between a top and its black boxes,
   and between a unit and its lanes, are timed by no run.
 * The reduced top has half the engines, but its factorization, engine and
-  precoder units are the full-size ones, so it has 66 percent of the
+  precoder units are the full-size ones, so it has 67 percent of the
   full-size area. The Gram and whitening units shrink little, because the
   Gram column buffers need 46 macros at both sizes and the multiplier lanes
   of the whitening unit do not scale with the antennas.
