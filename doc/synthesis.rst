@@ -167,13 +167,13 @@ list otherwise, so the full-size runs keep their lists.
    * - ``pra_engine``
      - ``pra_extend``, ``pra_asort``, ``pra_llr``
      - 4, 32, 1
-   * - ``pra_inline``
-     - ``pra_engine``, ``pra_chol``
-     - ``num_engines``, 1
-   * - ``pra_inline_reduced``
+   * - ``pra_inline``, both sizes
      - ``pra_engine``, ``pra_chol``, ``pra_gram``, ``pra_whiten``,
        ``pra_precode``
-     - 2, 1, 1, 1, 1
+     - ``num_engines``, 1, 1, 1, 1
+   * - ``pra_lookaside``
+     - ``pra_engine``, ``pra_chol``, ``pra_gram``, ``pra_whiten``
+     - 4, 1, 1, 1
    * - ``pra_chol``
      - ``pra_chol_pivot``, ``pra_chol_column``, ``pra_chol_matrix``,
        ``pra_chol_subst``, ``pra_chol_rows``, ``pra_chol_scalars``
@@ -209,6 +209,32 @@ list otherwise, so the full-size runs keep their lists.
 ``pra_extend`` and ``pra_asort`` keep their hierarchy above the platform's
 ``SYNTH_MINIMUM_KEEP_SIZE``, so their ``synth_stat.txt`` gives the area by
 submodule.
+
+Reduced configuration
+~~~~~~~~~~~~~~~~~~~~~
+
+``ReducedCfg`` differs from ``FullCfg`` in two fields only, 16 antennas
+(``max_rx``) and two engines (``num_engines``). We searched the RTL for every
+use of these two fields to find the blocks that change with them:
+
+* ``pra_gram`` has one antenna block instead of two, so its column buffers
+  hold 16 words instead of 32. Its 32 product lanes are the same.
+* ``pra_whiten`` has one antenna block, so its channel, sample and A buffers
+  have half the words, and its dispatch serves two engines.
+* ``pra_ctx_store`` serves two engines, with 10 requesters instead of 20.
+* ``pra_rob`` has two banks. It is part of the top's own run.
+
+Every other black box is the same at both sizes. ``pra_chol`` uses only
+``max_layers``, and nothing in ``pra_engine`` uses either field.
+``pra_whiten_mac`` and its lanes are sized by ``mac_lanes``. Note that
+``pra_precode`` is sized by the package constants ``MaxRx`` and
+``StreamLanes`` and not by ``max_rx``, so the reduced top contains the
+full-size precoder. The reduced runs are ``make synth UNIT=pra_gram
+CONFIG=reduced``, ``make synth UNIT=pra_whiten CONFIG=reduced`` and ``make
+synth UNIT=pra_ctx_store CONFIG=reduced``, each through its wrapper in
+``syn/wrappers/``. The first two keep the black boxes of their full-size
+runs, because the lanes, the context store and the multiplier array have
+the same names at both sizes.
 
 Constraints
 -----------
@@ -457,6 +483,22 @@ the macros.
      - 976.4
      - -30.0
      - ``make synth UNIT=pra_dma``
+   * - ``pra_inline``, without engines, factorization, Gram, whitening
+       and precoder
+     - 89,641
+     - 17,381
+     - 410.5
+     - 596.0
+     - 22.9
+     - ``make synth UNIT=pra_inline``
+   * - ``pra_lookaside``, without engines, factorization, Gram and
+       whitening
+     - 73,612
+     - 16,616
+     - 391.5
+     - 561.4
+     - -30.0
+     - ``make synth UNIT=pra_lookaside``
    * - ``pra_inline_reduced``, without engines, factorization, Gram,
        whitening and precoder
      - 78,199
@@ -465,10 +507,33 @@ the macros.
      - 874.6
      - 22.9
      - ``make synth UNIT=pra_inline CONFIG=reduced``
+   * - ``pra_gram_reduced``, without its lanes
+     - 88,788
+     - 15,578
+     - -10.3
+     - 131.9
+     - -5.7
+     - ``make synth UNIT=pra_gram CONFIG=reduced``
+   * - ``pra_whiten_reduced``, without its context store and multipliers
+     - 19,458
+     - 9,895
+     - 586.6
+     - 674.8
+     - -30.0
+     - ``make synth UNIT=pra_whiten CONFIG=reduced``
+   * - ``pra_ctx_store_reduced``
+     - 13,876
+     - 2,641
+     - 501.4
+     - 1,184.8
+     - -11.8
+     - ``make synth UNIT=pra_ctx_store CONFIG=reduced``
 
 Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
-``pra_precode_form`` and the reduced top, 15.1 ps for the others). The lane
+``pra_precode_form``, the three tops and ``pra_gram_reduced``, 15.1 ps for
+the others). The rows of the three tops and of the reduced Gram,
+whitening and context store units are runs of commit b75684c. The lane
 blocks (``pra_chol_rows_lane``, ``pra_chol_subst_lane``, ``pra_precode_lane``,
 ``pra_precode_form_lane``, ``pra_gram_lane`` and ``pra_whiten_lane``) hold
 only data registers and have no reset.
@@ -574,13 +639,54 @@ Paths
 * Hold fails by 30.0 ps at all 512 write data pins of the read buffer, which
   take the R data straight from ``axi_rsp_i`` (see below).
 
+``pra_inline`` (64 antennas, four engines):
+
+* The netlist holds the register file, the ingress, the egress, the ROB with
+  its 48 ``fakeregfile_32x46`` (3,956 of the area) and the glue of
+  ``pra_core``. The run is of commit b75684c. It took 2 minutes 38 seconds
+  to elaborate (1.6 GB peak) and 2 minutes 33 seconds for the Yosys
+  synthesis with ABC (1.0 GB peak).
+* The worst setup path (410.5 ps) runs from the APB address in
+  ``apb_req_i`` through the register read select to ``apb_rsp_o``, which is
+  combinational. The worst register-to-register path (596.0 ps) runs from
+  ``u_rob.release_ptr_q`` to ``u_rob.count_q``. Two ``INVx1`` cells with 14
+  and 15 loads take 408 ps each on it, which a buffer tree would shorten.
+* The worst hold path (22.9 ps) runs from the APB write data to
+  ``u_csr.gain_q``.
+* Paths into and out of the black boxes are not timed. OpenSTA finds 3,430
+  unconstrained endpoints: 2,368 data pins of the ROB bank macros (written
+  from the engines), the 1,026 bits of ``dl_req_o`` (driven by the
+  precoder), 32 register file flops and 4 ROB flops. We counted them with
+  ``check_setup -verbose -unconstrained_endpoints`` on the run's netlist,
+  with the libraries and constraints of ``syn/orfs/timing.tcl``. The hold
+  failure at the ROB macro pins of the ROB run therefore does not show here.
+
+``pra_lookaside``:
+
+* The netlist holds the register file, the DMA with its read buffer
+  (8 ``fakeregfile_128x64``), the framer, the beat routing, the ROB with its
+  48 ``fakeregfile_32x46`` and the glue of ``pra_core``. The run is of
+  commit b75684c. It took 2 minutes 39 seconds to elaborate (1.6 GB peak)
+  and 2 minutes 19 seconds for the Yosys synthesis with ABC (1.1 GB peak).
+* The worst setup path (391.5 ps) runs from the APB address in
+  ``apb_req_i`` through the register decode to a counter of the register
+  file (``u_csr.count_q``). The worst register-to-register path (561.4 ps)
+  is the ROB pair of ``pra_inline``.
+* Hold fails by 30.0 ps at the write data pins of the read buffer macros,
+  which take the R data straight from ``axi_rsp_i``, as in the
+  ``pra_dma`` run.
+* OpenSTA finds 2,395 unconstrained endpoints, counted as for
+  ``pra_inline``: 2,368 data pins of the ROB bank macros, 23 register file
+  flops and 4 ROB flops.
+
 ``pra_inline_reduced`` (16 antennas, two engines):
 
 * The netlist holds the register file, the ingress, the egress, the ROB with
   its 24 ``fakeregfile_32x46`` (1,978 of the area) and the glue of
-  ``pra_core``. The run is of the RTL of commit 39f225e. It took 1 minute
-  2 seconds to elaborate (955 MB peak) and 1 minute 19 seconds for the
-  Yosys synthesis with ABC (642 MB peak).
+  ``pra_core``. The run is of commit b75684c and gave the same figures as
+  an earlier run of commit 39f225e. It took 1 minute 23 seconds to
+  elaborate (961 MB peak) and 1 minute 41 seconds for the Yosys synthesis
+  with ABC (620 MB peak).
 * The worst setup path (408.8 ps) runs from the APB address in
   ``apb_req_i`` through the register read select to ``apb_rsp_o``, which is
   combinational. The worst register-to-register path (874.6 ps) runs from
@@ -637,6 +743,20 @@ Paths
 * The 32 lanes of ``pra_gram`` come to 228,032 cells and 27,611 square
   micrometres. The run took 34 seconds, and the lane has no reset.
 
+``pra_gram_reduced``, without its lanes:
+
+* The column buffers are still 46 ``fakeregfile_32x46``, because 16 words
+  need a full macro as much as 32 do, so only the logic shrinks. The run
+  took 6 minutes 52 seconds in Yosys and ABC (588 MB peak).
+* Setup fails on the same input path as in the full-size run, with the
+  same -10.3 ps and -475.6 ps in total, through the single ``AND3x1`` on
+  the write enables of the 46 macros.
+* The worst register-to-register path (131.9 ps) runs from
+  ``mac_state_q`` into ``col_q``. One ``INVx1`` with 51 loads takes
+  1,507.0 ps on it, so this is again the missing buffer tree.
+* Hold fails by 5.7 ps where ``beat_i`` drives the write data of the
+  column buffer macros through one gate.
+
 ``pra_ctx_store``:
 
 * The worst setup path (185.6 ps) runs from the input ``enable_i`` to the
@@ -645,6 +765,15 @@ Paths
   into the row macros.
 * Hold fails by 11.8 ps where the input ``load_l_i`` drives the row macros,
   for the reason given under ``pra_rob``.
+
+``pra_ctx_store_reduced`` (two engines):
+
+* The worst setup path (501.4 ps) runs from the input ``req_valid_i``
+  through the arbiter to the output ``req_ready_o``. The worst
+  register-to-register path (1,184.8 ps) runs from ``count_q`` into
+  ``grp_q``.
+* Hold fails by 11.8 ps where ``load_l_i`` drives the row macros, as in the
+  full-size run. The run took 52 seconds.
 
 ``pra_rob``:
 
@@ -809,6 +938,20 @@ Paths
 * The run took 44 seconds. The macros (16 ``fakeregfile_128x64`` for the
   samples, 34 ``fakeregfile_64x64`` for the channel and A buffers) take
   about 12,200 of the area.
+
+``pra_whiten_reduced``, without its context store and multipliers:
+
+* The channel and A buffers are 49 ``fakeregfile_32x46`` and the sample
+  buffer is 16 ``fakeregfile_64x64``. The run took 25 seconds.
+* No setup path fails. The worst (586.6 ps) runs from ``beat_i`` to the
+  write enables of the channel buffer macros, and the worst
+  register-to-register path (674.8 ps) runs from ``whiten_bank_q`` through
+  the read enable of the A buffer macros into ``out_q``. The read enable
+  has 46 loads and takes 717.3 ps. At full size the path from
+  ``whiten_bank_q`` into ``out_q`` fails by 546.8 ps through the read
+  address.
+* Hold fails by 30.0 ps where ``beat_i`` drives the write data of the
+  channel buffer macros, as at full size.
 
 ``pra_whiten_mac``, without its lanes:
 
@@ -1685,6 +1828,106 @@ Every stitch above ran with the target as of commit 8aaa7fd. A run of
 apply output ``read_o`` with 60 loads. In commit 0a6f77c register copies
 drive those RAM reads instead.
 
+Top totals
+----------
+
+A top's total adds its own run and the runs of all its black boxes, each
+once per instance, down to the lanes. Cells and area come from the
+``synth_stat.txt`` of each run, and the area includes the macros. Each
+figure comes from ``make synth UNIT=<part>``, with ``CONFIG=reduced`` for
+the parts whose name ends in ``_reduced``. The table gives the figures of
+one instance and the instance count in each top. ``full`` is ``pra_inline``
+at 64 antennas and four engines, ``reduced`` is ``pra_inline`` with
+``ReducedCfg`` and ``lookaside`` is ``pra_lookaside``.
+
+The run column gives the commit of the run. Every run is of commit f681b1d
+or later, so ABC had the clock period as its delay target. "other RTL"
+marks a run of a commit that changes the unit and is not part of this
+tree: the second round of area cuts of ``pra_extend`` (aecb20a), the
+two-stage placement of ``pra_asort`` (381808b), the buffer slices of
+``pra_whiten`` (9ad46a1), the write copies of ``pra_whiten_mac`` (0cb223e)
+and the banked factor store of ``pra_precode`` (a899a8e). The
+``pra_precode`` and ``pra_precode_apply`` figures are the rows recorded for
+commit a899a8e.
+
+=========================  =======  ========  ====  =======  =========  ==================
+part                         cells      area  full  reduced  lookaside  run
+=========================  =======  ========  ====  =======  =========  ==================
+``pra_inline``              89,641  17,380.6     1                      b75684c
+``pra_inline_reduced``      78,199  14,017.9              1             b75684c
+``pra_lookaside``           73,612  16,615.9                         1  b75684c
+``pra_engine``             163,860  20,256.2     4        2          4  f681b1d
+``pra_extend``             278,208  36,739.9    16        8         16  aecb20a, other RTL
+``pra_asort``                6,397   1,279.4   128       64        128  381808b, other RTL
+``pra_llr``                 40,983   4,976.8     4        2          4  f681b1d
+``pra_llr_table``           66,430   8,224.0     4        2          4  f681b1d
+``pra_llr_scale``           47,349   5,724.4     4        2          4  f681b1d
+``pra_chol``                82,948  11,162.1     1        1          1  f681b1d
+``pra_chol_pivot``          65,173   7,707.0     1        1          1  f681b1d
+``pra_chol_column``        238,964  29,669.1     1        1          1  f681b1d
+``pra_chol_matrix``         73,015   8,792.3     1        1          1  f681b1d
+``pra_chol_subst``         130,537  16,056.3     1        1          1  f681b1d
+``pra_chol_subst_lane``     36,763   4,513.3     7        7          7  f681b1d
+``pra_chol_rows``               17       2.4     1        1          1  f681b1d
+``pra_chol_rows_lane``      50,052   6,140.4     8        8          8  f681b1d
+``pra_chol_scalars``        21,543   2,641.0     1        1          1  f681b1d
+``pra_gram``               104,522  17,788.7     1                   1  f681b1d
+``pra_gram_reduced``        88,788  15,577.6              1             b75684c
+``pra_gram_lane``            7,126     862.8    32       32         32  f681b1d
+``pra_whiten``              20,421  14,473.5     1                   1  9ad46a1, other RTL
+``pra_whiten_reduced``      19,458   9,894.6              1             b75684c
+``pra_ctx_store``           14,144   2,681.7     1                   1  9ad46a1
+``pra_ctx_store_reduced``   13,876   2,640.8              1             b75684c
+``pra_whiten_mac``          37,486   4,880.2     1        1          1  0cb223e, other RTL
+``pra_whiten_lane``         17,343   2,073.0    32       32         32  9ad46a1
+``pra_precode``              2,072  16,546.0     1        1             a899a8e, other RTL
+``pra_precode_form``       113,094  16,659.9     1        1             a899a8e
+``pra_precode_form_lane``   24,870   2,985.2    32       32             a899a8e
+``pra_precode_apply``       52,708   7,751.6     1        1             a899a8e
+``pra_precode_lane``         9,048   1,102.4    64       64             a899a8e
+=========================  =======  ========  ====  =======  =========  ==================
+
+The totals leave out the black boxes, which each parent run counts as one
+cell of no area. The last column gives the share of the area that comes
+from other RTL.
+
+======================  ==========  ===========  ===================
+top                          cells         area  other RTL (percent)
+======================  ==========  ===========  ===================
+``pra_inline``          10,406,245  1,423,254.8                 55.3
+``pra_inline_reduced``   7,105,602    958,899.5                 41.4
+``pra_lookaside``        8,847,529  1,215,456.7                 63.4
+======================  ==========  ===========  ===================
+
+Area by unit, in square micrometres and in percent of the top:
+
+=============  ================  ================  ================
+unit                       full           reduced         lookaside
+=============  ================  ================  ================
+top logic        17,380.6 (1.2)    14,017.9 (1.5)    16,615.9 (1.4)
+engines        908,323.5 (63.8)  454,161.7 (47.4)  908,323.5 (74.7)
+factorization  156,745.9 (11.0)  156,745.9 (16.3)  156,745.9 (12.9)
+Gram             45,399.7 (3.2)    43,188.6 (4.5)    45,399.7 (3.7)
+whitening        88,371.8 (6.2)    83,752.1 (8.7)    88,371.8 (7.3)
+precoder       207,033.3 (14.5)  207,033.3 (21.6)              none
+=============  ================  ================  ================
+
+Note the following about these totals:
+
+* No timing is added up here. The paths between a top and its black boxes,
+  and between a unit and its lanes, are timed by no run.
+* The reduced top has half the engines, but its factorization, engine and
+  precoder units are the full-size ones, so it has 67 percent of the
+  full-size area. The Gram and whitening units shrink little, because the
+  Gram column buffers need 46 macros at both sizes and the multiplier lanes
+  of the whitening unit do not scale with the antennas.
+* The reduced whitening and context store runs are of this tree, without
+  the buffer slices of commit 9ad46a1.
+* Of the 15 units that were run again with the delay target on commit
+  f681b1d, 12 came out with the same cells and area as in their earlier
+  runs. ``pra_chol`` gained 2 cells, ``pra_engine`` gained 267 and
+  ``pra_llr`` lost 1,781. We have not looked into these three.
+
 Not run
 -------
 
@@ -1711,10 +1954,10 @@ took far longer than on an idle machine.
 * The reduced top (``make synth UNIT=pra_inline CONFIG=reduced``) was first
   stopped after 3 minutes of Yosys, in the coarse passes, at 5.6 GB and
   rising, with only ``pra_engine`` and ``pra_chol`` as black boxes. With the
-  Gram, whitening and precoder units also left as black boxes
-  (``SYNTH_BLACKBOXES_pra_inline_reduced``) it has a result. It has no total,
-  because none of its black boxes has been run at the reduced configuration,
-  and the paths into and out of them are timed by no run.
+  Gram, whitening and precoder units also left as black boxes it has a
+  result, and both full-size tops now take the same list. The paths into
+  and out of the black boxes of a top are timed by no run, and no top has
+  been synthesized flat.
 * ``pra_pc`` was not run on its own again (see "PC block").
 * ``pra_gram`` as one flat run came to 390,241 generic gates and was
   stopped after 16 minutes, 14 of them in ABC. Its product lanes now have a
