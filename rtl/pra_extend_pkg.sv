@@ -99,12 +99,6 @@ package pra_extend_pkg;
     logic signed [QW-1:0] im;
   } pra_ext_q_t;
 
-  // Multiples of both parts of q by the point magnitudes of the ring
-  typedef struct packed {
-    logic signed [3:0][MultW-1:0] re;
-    logic signed [3:0][MultW-1:0] im;
-  } pra_ext_mult_t;
-
   function automatic logic signed [MultW-1:0] times(logic signed [QW-1:0] value,
                                                     logic [3:0] magnitude);
     return MultW'(value) * $signed({1'b0, magnitude});
@@ -112,19 +106,17 @@ package pra_extend_pkg;
 
   // One ring, or the end of a survivor, for the walk
   typedef struct packed {
-    logic                 done;         // end marker of the survivor
+    logic                 done;        // end marker of the survivor
     logic                 eoa;
     logic [SurvSlotW-1:0] slot;
     logic                 force_pass;
-    logic                 dist_ok;      // r >= Gamma
-    logic [2:0]           quarter;      // points per quadrant
-    logic                 point;        // nearest point, not a ring
-    logic [7:0]           key;          // ring, or the point's two coordinates
+    logic                 dist_ok;     // r >= Gamma
+    logic [2:0]           quarter;     // points per quadrant
+    logic                 point;       // nearest point, not a ring
+    logic [7:0]           key;         // ring, or the point's two coordinates
     logic [1:0]           quad0;
     logic [1:0]           index0;
-    logic [PointW-1:0]    plus_limit;
-    logic [PointW-1:0]    minus_limit;
-    logic [EnergyW-1:0]   energy;       // pc2 + ring energy
+    logic [EnergyW-1:0]   energy;      // pc2 + ring energy
   } pra_ext_ring_t;
 
   // One examined point, or the end of a survivor, for the merger

@@ -252,8 +252,6 @@ module pra_psk
     desc_d.key = key_q;
     desc_d.quad0 = quad0_q;
     desc_d.index0 = index0_q;
-    desc_d.plus_limit = kind_q[2] == KindRing ? PointW'({quarter_q, 1'b0}) : '0;
-    desc_d.minus_limit = kind_q[2] == KindRing ? PointW'({quarter_q, 1'b0}) - PointW'(1) : '0;
   end
 
   always_ff @(posedge clk_i) begin
@@ -308,7 +306,8 @@ module pra_psk
   logic [3:0][3:0] base_re_q;  // first-quadrant points of the ring
   logic [3:0][3:0] base_im_q;
   logic signed [ThrW-1:0] walk_bias_q;  // 1 - 2 (energy - margin)
-  pra_ext_mult_t mult_q;
+  logic signed [DW:0] walk_base_q;  // 1 + 2 margin
+  pra_ext_q_t walk_q_q;
   logic ring_valid_q;
   logic compare_valid_q;
   logic first_q;
@@ -348,7 +347,6 @@ module pra_psk
   logic [SumW-1:0] save_sum;
   logic [SumW-1:0] save_carry;
   logic [SumW-1:0] total;
-  logic signed [SumW-1:0] point_sum;
   logic pass;
   logic plus_pending;
   logic minus_pending;
@@ -368,7 +366,6 @@ module pra_psk
   assign total = save_sum + save_carry;
   assign pass = walk_ring_q.force_pass ||
       (walk_ring_q.dist_ok && (!total[SumW-1] || (carry_im_q && &total)));
-  assign point_sum = operand_re + operand_im + SumW'(carry_re_q) + SumW'(carry_im_q);
 
   assign plus_pending = compare_valid_q && side_q == SidePlus;
   assign minus_pending = compare_valid_q && side_q == SideMinus;
@@ -385,9 +382,6 @@ module pra_psk
   logic [3:0] coord_b;
   logic [3:0] mag_re;
   logic [3:0] mag_im;
-  logic [1:0] mirror;
-  logic [1:0] pick_re;
-  logic [1:0] pick_im;
   logic sign_re;
   logic sign_im;
 
@@ -429,9 +423,6 @@ module pra_psk
     coord_b = base_im_q[index];
     mag_re  = quad[0] ? coord_b : coord_a;
     mag_im  = quad[0] ? coord_a : coord_b;
-    mirror  = 2'(walk_ring_q.quarter - 3'd1) - index;
-    pick_re = quad[0] ? mirror : index;
-    pick_im = quad[0] ? index : mirror;
     sign_re = quad == 2'd1 || quad == 2'd2;
     sign_im = quad[1];
   end
@@ -454,26 +445,15 @@ module pra_psk
 
   // RING POINTS AT LOAD
   // A ring is symmetric about the diagonal, so point j of the first quadrant
-  // is (a_j, a_{m-1-j}). Only the a_j are looked up, and four multiples per
-  // part cover every point. The nearest point keeps one multiple per part,
-  // for its own quadrant.
+  // is (a_j, a_{m-1-j}) and only the a_j are looked up.
   logic [3:0][3:0] ring_re;
   logic [3:0][3:0] ring_im;
-  logic [3:0][3:0] load_mag_re;
-  logic [3:0][3:0] load_mag_im;
 
   always_comb begin
     ring_re = pra_ring_table::ring_base_re(setup_i[desc_head.slot].qam, RingW'(desc_head.key));
     ring_im = '0;
     for (int j = 0; j < 4; j++) begin
       if (3'(j) < desc_head.quarter) ring_im[j] = ring_re[2'(desc_head.quarter-3'd1-3'(j))];
-    end
-    if (desc_head.point) begin
-      load_mag_re = {12'b0, desc_head.quad0[0] ? desc_head.key[3:0] : desc_head.key[7:4]};
-      load_mag_im = {12'b0, desc_head.quad0[0] ? desc_head.key[7:4] : desc_head.key[3:0]};
-    end else begin
-      load_mag_re = ring_re;
-      load_mag_im = ring_re;
     end
   end
 
@@ -486,8 +466,13 @@ module pra_psk
   // the side stops when that point fails its compare.
   logic [PointW-1:0] plus_count_next;
   logic [PointW-1:0] minus_count_next;
+  logic [PointW-1:0] plus_limit;
+  logic [PointW-1:0] minus_limit;
 
-  assign plus_count_next  = plus_count_q + 1'b1;
+  assign plus_limit = {walk_ring_q.quarter, 1'b0};
+  assign minus_limit = plus_limit - 1'b1;
+
+  assign plus_count_next = plus_count_q + 1'b1;
   assign minus_count_next = minus_count_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -511,16 +496,14 @@ module pra_psk
         base_re_q <= ring_re;
         base_im_q <= ring_im;
       end
+      walk_base_q <= (DW + 1)'(1) + ((DW + 1)'(setup_i[desc_head.slot].margin) <<< 1);
       walk_bias_q <= ThrW'(1) -
           ((ThrW'(desc_head.energy) - ThrW'(setup_i[desc_head.slot].margin)) <<< 1);
-      for (int j = 0; j < 4; j++) begin
-        mult_q.re[j] <= times(q_i[desc_head.slot].re, load_mag_re[j]);
-        mult_q.im[j] <= times(q_i[desc_head.slot].im, load_mag_im[j]);
-      end
+      walk_q_q <= q_i[desc_head.slot];
       first_q <= 1'b1;
       plus_next_q <= 1'b1;
-      plus_on_q <= desc_head.plus_limit != 0;
-      minus_on_q <= desc_head.minus_limit != 0;
+      plus_on_q <= !desc_head.point;
+      minus_on_q <= !desc_head.point;
       plus_count_q <= '0;
       minus_count_q <= '0;
       {plus_quad_q, plus_index_q} <= step_index(
@@ -537,14 +520,14 @@ module pra_psk
         plus_next_q <= side != SidePlus;
         if (side == SidePlus) begin
           plus_count_q <= plus_count_next;
-          plus_on_q <= plus_count_next < walk_ring_q.plus_limit;
+          plus_on_q <= plus_count_next < plus_limit;
           {plus_quad_q, plus_index_q} <= step_index(
               plus_quad_q, plus_index_q, walk_ring_q.quarter, 1'b1
           );
         end
         if (side == SideMinus) begin
           minus_count_q <= minus_count_next;
-          minus_on_q <= minus_count_next < walk_ring_q.minus_limit;
+          minus_on_q <= minus_count_next < minus_limit;
           {minus_quad_q, minus_index_q} <= step_index(
               minus_quad_q, minus_index_q, walk_ring_q.quarter, 1'b0
           );
@@ -553,8 +536,8 @@ module pra_psk
     end
     if (select) begin
       side_q <= side;
-      term_re_q <= sign_re ? ~mult_q.re[pick_re] : mult_q.re[pick_re];
-      term_im_q <= sign_im ? ~mult_q.im[pick_im] : mult_q.im[pick_im];
+      term_re_q <= sign_re ? ~times(walk_q_q.re, mag_re) : times(walk_q_q.re, mag_re);
+      term_im_q <= sign_im ? ~times(walk_q_q.im, mag_im) : times(walk_q_q.im, mag_im);
       carry_re_q <= sign_re;
       carry_im_q <= sign_im;
       sym_q <= {sym_index(mag_re, sign_re), sym_index(mag_im, sign_im)};
@@ -570,8 +553,9 @@ module pra_psk
   logic m1_pass_q;
   logic [SurvSlotW-1:0] m1_slot_q;
   logic [SymW-1:0] m1_sym_q;
-  logic signed [SumW-1:0] m1_sum_q;
-  logic [EnergyW:0] m1_twice_q;
+  logic signed [SumW-1:0] m1_total_q;  // S + bias - carry_im
+  logic m1_carry_q;
+  logic signed [DW:0] m1_base_q;
   logic m2_done_q;
   logic m2_eoa_q;
   logic m2_pass_q;
@@ -582,8 +566,11 @@ module pra_psk
   logic [MetricW:0] metric_sum;
   pra_ext_result_t result_d;
 
-  // E - ((S + 1) >> 1) is formed as (2E - S) >> 1, which needs one adder.
-  assign delta = ($signed({1'b0, (SumW)'(m1_twice_q)}) - (SumW + 1)'(m1_sum_q)) >>> 1;
+  // E - ((S + 1) >> 1) is formed as (2E - S) >> 1. The compare sum already
+  // holds S + 1 - 2E + 2D, so 2E - S is taken from it and 1 + 2D.
+  assign delta = ((SumW + 1)'(m1_base_q) - (SumW + 1)'(m1_total_q) - $signed(
+      (SumW + 1)'(m1_carry_q)
+  )) >>> 1;
   assign metric_sum = (MetricW + 1)'(gamma_i[m2_slot_q]) + m2_delta_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -597,8 +584,9 @@ module pra_psk
     m1_slot_q  <= emit_done ? desc_head.slot : walk_ring_q.slot;
     m1_pass_q  <= pass;
     m1_sym_q   <= sym_q;
-    m1_sum_q   <= point_sum;
-    m1_twice_q <= {walk_ring_q.energy, 1'b0};
+    m1_total_q <= total;
+    m1_carry_q <= carry_im_q;
+    m1_base_q  <= walk_base_q;
     m2_done_q  <= m1_done_q;
     m2_eoa_q   <= m1_eoa_q;
     m2_pass_q  <= m1_pass_q && !m1_done_q;
@@ -670,12 +658,9 @@ module pra_psk
     else if (select) seen_q[point_index] <= 1'b1;
   end
 
-  a_multiple_of_point :
-  assert property (@(posedge clk_i) disable iff (sva_off) select |-> mult_q.re[pick_re] == times(
-      q_i[walk_ring_q.slot].re, mag_re
-  ) && mult_q.im[pick_im] == times(
-      q_i[walk_ring_q.slot].im, mag_im
-  ));
+  a_q_of_slot :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      ring_valid_q |-> walk_q_q == q_i[walk_ring_q.slot]);
   a_point_once :
   assert property (@(posedge clk_i) disable iff (sva_off) select |-> !seen_q[point_index]);
   a_desc_no_overflow :
@@ -690,7 +675,7 @@ module pra_psk
   a_sides_bounded :
   assert property (@(posedge clk_i) disable iff (sva_off)
       ring_valid_q |->
-      plus_count_q <= walk_ring_q.plus_limit && minus_count_q <= walk_ring_q.minus_limit);
+      plus_count_q <= plus_limit && minus_count_q <= minus_limit);
 `endif
 
 endmodule
