@@ -267,10 +267,27 @@ module pra_pc
     end
   end
 
-  // S5 PRODUCTS AND SLICER COMPARES
+  // DELAY TO THE PRODUCTS
+  // Pc is carried to S15, and q, pc2 and the nearest point are formed at S16
+  // and S17. Pc takes 48 bits a stage and the three values 86.
+  localparam int unsigned PcCarry = CordicOut - 5;  // S5 to S15
+  localparam int unsigned Late = CordicOut - 1;
+  logic signed [PcCarry-1:0][PcW-1:0] pc_re_d;
+  logic signed [PcCarry-1:0][PcW-1:0] pc_im_d;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      pc_re_d <= {pc_re_d[PcCarry-2:0], pc_re_q};
+      pc_im_d <= {pc_im_d[PcCarry-2:0], pc_im_q};
+    end
+  end
+
+  // S16 PRODUCTS AND SLICER COMPARES
   localparam int unsigned ProdW = LttW + PcW + 1;
   localparam int unsigned ShiftedW = PcW + 4;
-  logic [LttW-1:0] l4;
+  logic [LttW-1:0] late_l;
+  logic signed [PcW-1:0] late_re;  // Pc at S15
+  logic signed [PcW-1:0] late_im;
   logic signed [ProdW-1:0] q_prod_re_q;
   logic signed [ProdW-1:0] q_prod_im_q;
   logic [2*PcW-1:0] square_re_q;
@@ -284,44 +301,46 @@ module pra_pc
   logic signed [ShiftedW-1:0] shifted_re;
   logic signed [ShiftedW-1:0] shifted_im;
 
-  logic [NearCount-1:0][NearW-1:0] near4;  // l times 2, 4, ..., 14
+  logic [NearCount-1:0][NearW-1:0] near_bound;  // l times 2, 4, ..., 14
 
-  assign l4 = table_l_q[vid_q[4]];
-  assign near4[0] = NearW'(l4) << 1;
-  assign near4[1] = NearW'(l4) << 2;
-  assign near4[2] = NearW'(table_odd_q[vid_q[4]][0]) << 1;
-  assign near4[3] = NearW'(l4) << 3;
-  assign near4[4] = NearW'(table_odd_q[vid_q[4]][1]) << 1;
-  assign near4[5] = NearW'(table_odd_q[vid_q[4]][0]) << 2;
-  assign near4[6] = NearW'(table_odd_q[vid_q[4]][2]) << 1;
-  assign shifted_re = ShiftedW'(pc_re_q) <<< 4;
-  assign shifted_im = ShiftedW'(pc_im_q) <<< 4;
+  assign late_l = table_l_q[vid_q[Late]];
+  assign late_re = pc_re_d[PcCarry-1];
+  assign late_im = pc_im_d[PcCarry-1];
+  assign near_bound[0] = NearW'(late_l) << 1;
+  assign near_bound[1] = NearW'(late_l) << 2;
+  assign near_bound[2] = NearW'(table_odd_q[vid_q[Late]][0]) << 1;
+  assign near_bound[3] = NearW'(late_l) << 3;
+  assign near_bound[4] = NearW'(table_odd_q[vid_q[Late]][1]) << 1;
+  assign near_bound[5] = NearW'(table_odd_q[vid_q[Late]][0]) << 2;
+  assign near_bound[6] = NearW'(table_odd_q[vid_q[Late]][2]) << 1;
+  assign shifted_re = ShiftedW'(late_re) <<< 4;
+  assign shifted_im = ShiftedW'(late_im) <<< 4;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      q_prod_re_q <= $signed({1'b0, l4}) * pc_re_q;
-      q_prod_im_q <= $signed({1'b0, l4}) * pc_im_q;
-      square_re_q <= (2 * PcW)'(pc_re_q) * (2 * PcW)'(pc_re_q);
-      square_im_q <= (2 * PcW)'(pc_im_q) * (2 * PcW)'(pc_im_q);
-      zero_re_q   <= pc_re_q >= 0;
-      zero_im_q   <= pc_im_q >= 0;
+      q_prod_re_q <= $signed({1'b0, late_l}) * late_re;
+      q_prod_im_q <= $signed({1'b0, late_l}) * late_im;
+      square_re_q <= (2 * PcW)'(late_re) * (2 * PcW)'(late_re);
+      square_im_q <= (2 * PcW)'(late_im) * (2 * PcW)'(late_im);
+      zero_re_q   <= late_re >= 0;
+      zero_im_q   <= late_im >= 0;
       for (int m = 0; m < NearCount; m++) begin
-        above_re_q[m] <= shifted_re >= $signed({1'b0, near4[m]});
-        above_im_q[m] <= shifted_im >= $signed({1'b0, near4[m]});
-        below_re_q[m] <= shifted_re >= -$signed({1'b0, near4[m]});
-        below_im_q[m] <= shifted_im >= -$signed({1'b0, near4[m]});
+        above_re_q[m] <= shifted_re >= $signed({1'b0, near_bound[m]});
+        above_im_q[m] <= shifted_im >= $signed({1'b0, near_bound[m]});
+        below_re_q[m] <= shifted_re >= -$signed({1'b0, near_bound[m]});
+        below_im_q[m] <= shifted_im >= -$signed({1'b0, near_bound[m]});
       end
     end
   end
 
-  // S6 Q, PC2 AND NEAREST POINT
+  // S17 Q, PC2 AND NEAREST POINT
   logic signed [QW-1:0] q_re_q;
   logic signed [QW-1:0] q_im_q;
   logic [Pc2W-1:0] pc2_q;
   logic [SymW-1:0] near_sym_q;
-  pra_qam_e qam5;
+  pra_qam_e near_qam;
 
-  assign qam5 = table_qam_q[vid_q[5]];
+  assign near_qam = table_qam_q[vid_q[CordicOut]];
 
   // With l < 2 and |Pc| <= 32, q stays inside s6.18, so it needs no saturation.
   function automatic logic signed [ProdW-1:0] round_q(logic signed [ProdW-1:0] value);
@@ -347,31 +366,9 @@ module pra_pc
       q_im_q <= QW'(round_q(q_prod_im_q));
       pc2_q <= Pc2W'((square_re_q + square_im_q + (2 * PcW)'(1 << 19)) >> 20);
       near_sym_q <= {
-        slice(qam5, zero_re_q, above_re_q, below_re_q),
-        slice(qam5, zero_im_q, above_im_q, below_im_q)
+        slice(near_qam, zero_re_q, above_re_q, below_re_q),
+        slice(near_qam, zero_im_q, above_im_q, below_im_q)
       };
-    end
-  end
-
-  // DELAY TO THE REACH TEST
-  localparam int unsigned Carry = Stages - 1 - 7;  // S7 to S17
-  logic signed [QW-1:0] q_re_d[Carry];
-  logic signed [QW-1:0] q_im_d[Carry];
-  logic [Carry-1:0][Pc2W-1:0] pc2_d;
-  logic [Carry-1:0][SymW-1:0] near_sym_d;
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      q_re_d[0] <= q_re_q;
-      q_im_d[0] <= q_im_q;
-      pc2_d[0] <= pc2_q;
-      near_sym_d[0] <= near_sym_q;
-      for (int i = 1; i < Carry; i++) begin
-        q_re_d[i] <= q_re_d[i-1];
-        q_im_d[i] <= q_im_d[i-1];
-      end
-      pc2_d[Carry-1:1] <= pc2_d[Carry-2:0];
-      near_sym_d[Carry-1:1] <= near_sym_d[Carry-2:0];
     end
   end
 
@@ -483,9 +480,9 @@ module pra_pc
       token_q.depth <= table_depth_q[vid17];
       token_q.qam <= table_qam_q[vid17];
       token_q.path <= path_q[Last-1];
-      token_q.q_re <= q_re_d[Carry-1];
-      token_q.q_im <= q_im_d[Carry-1];
-      token_q.pc2 <= pc2_d[Carry-1];
+      token_q.q_re <= q_re_q;
+      token_q.q_im <= q_im_q;
+      token_q.pc2 <= pc2_q;
       token_q.theta <= theta_q;
       token_q.margin <= DW'($signed(
           {1'b0, table_rad_q[vid17]}
@@ -495,7 +492,7 @@ module pra_pc
       token_q.l2 <= table_l2_q[vid_q[Last-1]];
       token_q.reach <= reach_q;
       token_q.k0 <= k0;
-      token_q.near_sym <= near_sym_d[Carry-1];
+      token_q.near_sym <= near_sym_q;
     end
   end
 
@@ -558,7 +555,7 @@ module pra_pc
   assert property (@(posedge clk_i) disable iff (sva_off) vec_take |-> !setup_busy_q);
   a_q_fits :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      advance && valid_q[5] |->
+      advance && valid_q[CordicOut] |->
       q_wide_re == ProdW'(QW'(q_wide_re)) && q_wide_im == ProdW'(QW'(q_wide_im)));
 `endif
 
