@@ -59,10 +59,10 @@ package pra_extend_pkg;
   // Survivor as the PC block hands it to a PS block
   typedef struct packed {
     logic [StageCtxW-1:0] vid;
-    logic                 eoa;         // end of attempt, no survivor
+    logic                 eoa;          // end of attempt, no survivor
     logic                 root;
     logic                 nearest;
-    logic                 force_pass;  // radius saturated
+    logic                 force_pass;   // radius saturated
     logic [LayerIdxW-1:0] depth;
     pra_qam_e             qam;
     pra_path_t            path;
@@ -70,9 +70,10 @@ package pra_extend_pkg;
     logic signed [QW-1:0] q_im;
     logic [Pc2W-1:0]      pc2;
     logic [AngleW-1:0]    theta;
-    logic signed [DW-1:0] margin;      // r - Gamma
+    logic signed [DW-1:0] margin;       // r - Gamma
     logic [L2W-1:0]       l2;
-    logic [MaxRings-1:0]  reach;
+    logic [RingCntW-1:0]  reach_first;  // first reached ring
+    logic [RingCntW-1:0]  reach_end;    // one past the last reached ring
     logic [RingCntW-1:0]  k0;
     logic [SymW-1:0]      near_sym;
   } pra_ext_token_t;
@@ -88,7 +89,8 @@ package pra_extend_pkg;
     logic [AngleW-1:0]    theta;
     logic signed [DW-1:0] margin;
     logic [L2W-1:0]       l2;
-    logic [MaxRings-1:0]  reach;
+    logic [RingCntW-1:0]  reach_first;  // first reached ring
+    logic [RingCntW-1:0]  reach_end;    // one past the last reached ring
     logic [RingCntW-1:0]  k0;
     logic [SymW-1:0]      near_sym;
   } pra_ext_setup_t;

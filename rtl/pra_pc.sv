@@ -431,7 +431,10 @@ module pra_pc
   pra_qam_e ring_qam;
   logic signed [BoundW-1:0] low_bound;
   logic signed [BoundW-1:0] high_bound;
-  logic [MaxRings-1:0] reach_q;
+  logic [RingCntW-1:0] reach_first;
+  logic [RingCntW-1:0] reach_end;
+  logic [RingCntW-1:0] reach_first_q;
+  logic [RingCntW-1:0] reach_end_q;
   logic [MaxRings-1:0] below_q;
   logic [AngleW-1:0] theta_q;
 
@@ -439,16 +442,28 @@ module pra_pc
   assign low_bound  = $signed(BoundW'(mag)) - $signed(BoundW'(RootW'(root_q[RootSteps])));
   assign high_bound = $signed(BoundW'(mag)) + $signed(BoundW'(RootW'(root_q[RootSteps])));
 
+  // R_k never decreases with k, so the reached rings are the interval from
+  // the first ring at or above the low bound to the first one above the high
+  // bound, and a slot keeps the two ends instead of a mask.
+  always_comb begin
+    reach_first = ring_count(ring_qam);
+    reach_end   = ring_count(ring_qam);
+    for (int k = MaxRings - 1; k >= 0; k--) begin
+      if (6'(k) < ring_count(ring_qam)) begin
+        if ($signed(BoundW'(table_radius_q[vid_q[CordicOut]][k])) >= low_bound)
+          reach_first = RingCntW'(k);
+        if ($signed(BoundW'(table_radius_q[vid_q[CordicOut]][k])) > high_bound)
+          reach_end = RingCntW'(k);
+      end
+    end
+    if (!dist_ok_q[RootSteps]) reach_end = '0;
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance) begin
+      reach_first_q <= reach_first;
+      reach_end_q   <= reach_end;
       for (int k = 0; k < MaxRings; k++) begin
-        reach_q[k] <= dist_ok_q[RootSteps] && 6'(k) < ring_count(
-            ring_qam
-        ) && $signed(
-            BoundW'(table_radius_q[vid_q[CordicOut]][k])
-        ) >= low_bound && $signed(
-            BoundW'(table_radius_q[vid_q[CordicOut]][k])
-        ) <= high_bound;
         below_q[k] <= table_radius_q[vid_q[CordicOut]][k] < mag;
       end
       theta_q <= theta;
@@ -490,7 +505,8 @@ module pra_pc
           {1'b0, path_q[Last-1].metric}
       ));
       token_q.l2 <= table_l2_q[vid_q[Last-1]];
-      token_q.reach <= reach_q;
+      token_q.reach_first <= reach_first_q;
+      token_q.reach_end <= reach_end_q;
       token_q.k0 <= k0;
       token_q.near_sym <= near_sym_q;
     end
@@ -538,6 +554,29 @@ module pra_pc
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  logic [MaxRings-1:0] reach_mask_q;
+  logic [MaxRings-1:0] reach_span;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int k = 0; k < MaxRings; k++) begin
+        reach_mask_q[k] <= dist_ok_q[RootSteps] && 6'(k) < ring_count(ring_qam) &&
+            $signed(BoundW'(table_radius_q[vid_q[CordicOut]][k])) >= low_bound &&
+            $signed(BoundW'(table_radius_q[vid_q[CordicOut]][k])) <= high_bound;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < MaxRings; k++) begin
+      reach_span[k] = 6'(k) >= reach_first_q && 6'(k) < reach_end_q;
+    end
+  end
+
+  a_reach_interval :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      valid_q[Last-1] |-> reach_span == reach_mask_q);
+
   logic signed [ProdW-1:0] q_wide_re;
   logic signed [ProdW-1:0] q_wide_im;
 

@@ -80,7 +80,8 @@ module pra_ps
       setup_q[load_slot_q].theta <= token_i.theta;
       setup_q[load_slot_q].margin <= token_i.margin;
       setup_q[load_slot_q].l2 <= token_i.l2;
-      setup_q[load_slot_q].reach <= token_i.reach;
+      setup_q[load_slot_q].reach_first <= token_i.reach_first;
+      setup_q[load_slot_q].reach_end <= token_i.reach_end;
       setup_q[load_slot_q].k0 <= token_i.k0;
       setup_q[load_slot_q].near_sym <= token_i.near_sym;
       q_q[load_slot_q].re <= token_i.q_re;

@@ -62,9 +62,11 @@ module pra_psk
 
   assign credit = 32'(desc_count_q) + 32'($countones(stage_valid_q)) < DescDepth;
   assign ring_limit = RingIndexW'(ring_count(setup_i[seq_slot_q].qam));
-  assign ring_ok = seq_ring_q >= 0 && seq_ring_q < $signed(
-      ring_limit
-  ) && setup_i[seq_slot_q].reach[RingW'(seq_ring_q)];
+  assign ring_ok = seq_ring_q >= $signed(
+      {1'b0, setup_i[seq_slot_q].reach_first}
+  ) && seq_ring_q < $signed(
+      {1'b0, setup_i[seq_slot_q].reach_end}
+  );
 
   always_comb begin
     issue = 1'b0;
