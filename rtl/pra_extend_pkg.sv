@@ -69,13 +69,12 @@ package pra_extend_pkg;
     logic signed [QW-1:0] q_re;
     logic signed [QW-1:0] q_im;
     logic [Pc2W-1:0]      pc2;
-    logic [AngleW-1:0]    theta;
+    logic [AngleW-1:0]    theta;        // nearest symbol in the top byte in nearest mode
     logic signed [DW-1:0] margin;       // r - Gamma
     logic [L2W-1:0]       l2;
     logic [RingCntW-1:0]  reach_first;  // first reached ring
     logic [RingCntW-1:0]  reach_end;    // one past the last reached ring
     logic [RingCntW-1:0]  k0;
-    logic [SymW-1:0]      near_sym;
   } pra_ext_token_t;
 
   // Ring setup data a PSK unit reads from its survivor slot
@@ -86,13 +85,12 @@ package pra_extend_pkg;
     logic                 force_pass;
     pra_qam_e             qam;
     logic [Pc2W-1:0]      pc2;
-    logic [AngleW-1:0]    theta;
+    logic [AngleW-1:0]    theta;        // nearest symbol in the top byte in nearest mode
     logic signed [DW-1:0] margin;
     logic [L2W-1:0]       l2;
     logic [RingCntW-1:0]  reach_first;  // first reached ring
     logic [RingCntW-1:0]  reach_end;    // one past the last reached ring
     logic [RingCntW-1:0]  k0;
-    logic [SymW-1:0]      near_sym;
   } pra_ext_setup_t;
 
   // q of a survivor slot

@@ -498,7 +498,7 @@ module pra_pc
       token_q.q_re <= q_re_q;
       token_q.q_im <= q_im_q;
       token_q.pc2 <= pc2_q;
-      token_q.theta <= theta_q;
+      token_q.theta <= table_nearest_q[vid17] ? {near_sym_q, (AngleW - SymW)'(0)} : theta_q;
       token_q.margin <= DW'($signed(
           {1'b0, table_rad_q[vid17]}
       )) - DW'($signed(
@@ -508,7 +508,6 @@ module pra_pc
       token_q.reach_first <= reach_first_q;
       token_q.reach_end <= reach_end_q;
       token_q.k0 <= k0;
-      token_q.near_sym <= near_sym_q;
     end
   end
 

@@ -83,7 +83,6 @@ module pra_ps
       setup_q[load_slot_q].reach_first <= token_i.reach_first;
       setup_q[load_slot_q].reach_end <= token_i.reach_end;
       setup_q[load_slot_q].k0 <= token_i.k0;
-      setup_q[load_slot_q].near_sym <= token_i.near_sym;
       q_q[load_slot_q].re <= token_i.q_re;
       q_q[load_slot_q].im <= token_i.q_im;
       path_q[load_slot_q] <= token_i.path;

@@ -182,8 +182,8 @@ module pra_psk
   logic [3:0] near_a;
   logic [3:0] near_b;
 
-  assign near_re = sym_coord(setup_i[slot_q[1]].near_sym[7:4]);
-  assign near_im = sym_coord(setup_i[slot_q[1]].near_sym[3:0]);
+  assign near_re = sym_coord(setup_i[slot_q[1]].theta[AngleW-1-:4]);
+  assign near_im = sym_coord(setup_i[slot_q[1]].theta[AngleW-5-:4]);
 
   always_comb begin
     quarter = pra_ring_table::ring_quarter(setup_i[slot_q[1]].qam, ring_q);
