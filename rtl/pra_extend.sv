@@ -35,6 +35,7 @@ module pra_extend
   logic [Blocks-1:0] token_push;
   logic [Blocks-1:0] token_room;
   pra_ext_token_t token;
+  pra_ext_ctx_t [Contexts-1:0] ctx;
 
   pra_pc #(
       .Cfg   (Cfg),
@@ -51,7 +52,8 @@ module pra_extend
       .surv_ready_o(surv_ready_o),
       .token_push_o(token_push),
       .token_o     (token),
-      .token_room_i(token_room)
+      .token_room_i(token_room),
+      .ctx_o       (ctx)
   );
 
   // PS BLOCKS
@@ -72,6 +74,7 @@ module pra_extend
         .token_push_i     (token_push[b]),
         .token_i          (token),
         .token_room_o     (token_room[b]),
+        .ctx_i            (ctx),
         .child_valid_o    (child_valid_o[b]),
         .child_o          (child_o[b]),
         .child_ready_i    (child_ready_i[b]),

@@ -56,22 +56,26 @@ package pra_extend_pkg;
   endfunction
 
   // PAYLOADS
+  // Values of a stage vector that the PS blocks read by vid
+  typedef struct packed {
+    logic                 root;
+    logic                 nearest;
+    logic                 force_pass;  // radius saturated
+    logic [LayerIdxW-1:0] depth;
+    pra_qam_e             qam;
+    logic [L2W-1:0]       l2;
+  } pra_ext_ctx_t;
+
   // Survivor as the PC block hands it to a PS block
   typedef struct packed {
     logic [StageCtxW-1:0] vid;
     logic                 eoa;          // end of attempt, no survivor
-    logic                 root;
-    logic                 nearest;
-    logic                 force_pass;   // radius saturated
-    logic [LayerIdxW-1:0] depth;
-    pra_qam_e             qam;
     pra_path_t            path;
     logic signed [QW-1:0] q_re;
     logic signed [QW-1:0] q_im;
     logic [Pc2W-1:0]      pc2;
     logic [AngleW-1:0]    theta;        // nearest symbol in the top byte in nearest mode
     logic signed [DW-1:0] margin;       // r - Gamma
-    logic [L2W-1:0]       l2;
     logic [RingCntW-1:0]  reach_first;  // first reached ring
     logic [RingCntW-1:0]  reach_end;    // one past the last reached ring
     logic [RingCntW-1:0]  k0;
@@ -79,15 +83,11 @@ package pra_extend_pkg;
 
   // Ring setup data a PSK unit reads from its survivor slot
   typedef struct packed {
+    logic [StageCtxW-1:0] vid;
     logic                 eoa;
-    logic                 root;
-    logic                 nearest;
-    logic                 force_pass;
-    pra_qam_e             qam;
     logic [Pc2W-1:0]      pc2;
     logic [AngleW-1:0]    theta;        // nearest symbol in the top byte in nearest mode
     logic signed [DW-1:0] margin;
-    logic [L2W-1:0]       l2;
     logic [RingCntW-1:0]  reach_first;  // first reached ring
     logic [RingCntW-1:0]  reach_end;    // one past the last reached ring
     logic [RingCntW-1:0]  k0;

@@ -9,17 +9,18 @@ module pra_pc
     localparam int unsigned Blocks = Cfg.ps_blocks,
     localparam int unsigned Contexts = 1 << StageCtxW
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        vec_valid_i,
-    input  vec_t                        vec_i,
-    output logic                        vec_ready_o,
-    input  logic                        surv_valid_i,
-    input  surv_t                       surv_i,
-    output logic                        surv_ready_o,
-    output logic           [Blocks-1:0] token_push_o,
-    output pra_ext_token_t              token_o,
-    input  logic           [Blocks-1:0] token_room_i
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          vec_valid_i,
+    input  vec_t                          vec_i,
+    output logic                          vec_ready_o,
+    input  logic                          surv_valid_i,
+    input  surv_t                         surv_i,
+    output logic                          surv_ready_o,
+    output logic           [  Blocks-1:0] token_push_o,
+    output pra_ext_token_t                token_o,
+    input  logic           [  Blocks-1:0] token_room_i,
+    output pra_ext_ctx_t   [Contexts-1:0] ctx_o
 );
 
   localparam int unsigned TermW = LW + 5;
@@ -489,11 +490,6 @@ module pra_pc
     if (advance) begin
       token_q.vid <= vid_q[Last-1];
       token_q.eoa <= 1'b0;
-      token_q.root <= table_root_q[vid17];
-      token_q.nearest <= table_nearest_q[vid17];
-      token_q.force_pass <= table_rad_q[vid17] == MetricMax;
-      token_q.depth <= table_depth_q[vid17];
-      token_q.qam <= table_qam_q[vid17];
       token_q.path <= path_q[Last-1];
       token_q.q_re <= q_re_q;
       token_q.q_im <= q_im_q;
@@ -504,10 +500,24 @@ module pra_pc
       )) - DW'($signed(
           {1'b0, path_q[Last-1].metric}
       ));
-      token_q.l2 <= table_l2_q[vid_q[Last-1]];
       token_q.reach_first <= reach_first_q;
       token_q.reach_end <= reach_end_q;
       token_q.k0 <= k0;
+    end
+  end
+
+  // VECTOR VALUES FOR THE PS BLOCKS
+  // A slot reads these by its vid. No stage vector can replace them while a
+  // survivor of that vid is in a slot, because the next vector of a vid waits
+  // for the report of its attempt.
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      ctx_o[c].root = table_root_q[c];
+      ctx_o[c].nearest = table_nearest_q[c];
+      ctx_o[c].force_pass = table_rad_q[c] == MetricMax;
+      ctx_o[c].depth = table_depth_q[c];
+      ctx_o[c].qam = table_qam_q[c];
+      ctx_o[c].l2 = table_l2_q[c];
     end
   end
 
@@ -524,8 +534,8 @@ module pra_pc
     eoa_token.eoa = 1'b1;
     target = '0;
     if (eoa_pending_q) target = '1;
-    else if (valid_q[Last] && token_q.nearest) target[0] = 1'b1;
-    else if (valid_q[Last] && token_q.root) target = '1;
+    else if (valid_q[Last] && table_nearest_q[vid_q[Last]]) target[0] = 1'b1;
+    else if (valid_q[Last] && table_root_q[vid_q[Last]]) target = '1;
     else if (valid_q[Last]) target[deal_q] = 1'b1;
   end
 
@@ -545,7 +555,7 @@ module pra_pc
         deal_q <= '0;
         eoa_pending_q <= 1'b1;
         eoa_vid_q <= vid_q[Last];
-      end else if (!token_q.root && !token_q.nearest) begin
+      end else if (!table_root_q[vid_q[Last]] && !table_nearest_q[vid_q[Last]]) begin
         deal_q <= deal_q == ($bits(deal_q))'(Blocks - 1) ? '0 : deal_q + 1'b1;
       end
     end

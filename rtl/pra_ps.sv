@@ -5,13 +5,15 @@ module pra_ps
 #(
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
     parameter int unsigned Block = 0,
-    parameter type child_t = pra_pkg::pra_child_t
+    parameter type child_t = pra_pkg::pra_child_t,
+    localparam int unsigned Contexts = 1 << StageCtxW
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           token_push_i,
     input  pra_ext_token_t                 token_i,
     output logic                           token_room_o,
+    input  pra_ext_ctx_t   [ Contexts-1:0] ctx_i,
     output logic                           child_valid_o,
     output child_t                         child_o,
     input  logic                           child_ready_i,
@@ -36,8 +38,6 @@ module pra_ps
   pra_ext_setup_t [SurvSlots-1:0] setup_q;
   pra_ext_q_t [SurvSlots-1:0] q_q;
   pra_path_t [SurvSlots-1:0] path_q;
-  logic [SurvSlots-1:0][StageCtxW-1:0] vid_q;
-  logic [SurvSlots-1:0][LayerIdxW-1:0] depth_q;
   logic [SurvSlots-1:0][MetricW-1:0] gamma;
   logic setup_done_a;
   logic setup_done_b;
@@ -71,23 +71,17 @@ module pra_ps
 
   always_ff @(posedge clk_i) begin
     if (token_push_i) begin
+      setup_q[load_slot_q].vid <= token_i.vid;
       setup_q[load_slot_q].eoa <= token_i.eoa;
-      setup_q[load_slot_q].root <= token_i.root;
-      setup_q[load_slot_q].nearest <= token_i.nearest;
-      setup_q[load_slot_q].force_pass <= token_i.force_pass;
-      setup_q[load_slot_q].qam <= token_i.qam;
       setup_q[load_slot_q].pc2 <= token_i.pc2;
       setup_q[load_slot_q].theta <= token_i.theta;
       setup_q[load_slot_q].margin <= token_i.margin;
-      setup_q[load_slot_q].l2 <= token_i.l2;
       setup_q[load_slot_q].reach_first <= token_i.reach_first;
       setup_q[load_slot_q].reach_end <= token_i.reach_end;
       setup_q[load_slot_q].k0 <= token_i.k0;
       q_q[load_slot_q].re <= token_i.q_re;
       q_q[load_slot_q].im <= token_i.q_im;
       path_q[load_slot_q] <= token_i.path;
-      vid_q[load_slot_q] <= token_i.vid;
-      depth_q[load_slot_q] <= token_i.depth;
     end
   end
 
@@ -111,6 +105,7 @@ module pra_ps
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .slot_todo_i   (todo_a_q),
+      .ctx_i         (ctx_i),
       .setup_i       (setup_q),
       .q_i           (q_q),
       .gamma_i       (gamma),
@@ -129,6 +124,7 @@ module pra_ps
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .slot_todo_i   (todo_b_q),
+      .ctx_i         (ctx_i),
       .setup_i       (setup_q),
       .q_i           (q_q),
       .gamma_i       (gamma),
@@ -225,13 +221,13 @@ module pra_ps
   always_ff @(posedge clk_i) begin
     if (emit_eoa) begin
       child_q <= '0;
-      child_q.vid <= vid_q[free_slot_q];
+      child_q.vid <= setup_q[free_slot_q].vid;
       child_q.eoa <= 1'b1;
     end else if (emit_child) begin
       child_q.path <= path_q[free_slot_q];
       child_q.path.metric <= result.metric;
-      child_q.path.sym[depth_q[free_slot_q]] <= result.sym;
-      child_q.vid <= vid_q[free_slot_q];
+      child_q.path.sym[ctx_i[setup_q[free_slot_q].vid].depth] <= result.sym;
+      child_q.vid <= setup_q[free_slot_q].vid;
       child_q.eoa <= 1'b0;
     end
   end
@@ -255,7 +251,7 @@ module pra_ps
 
   always_ff @(posedge clk_i) begin
     if (emit_eoa) begin
-      pending_vid_q <= vid_q[free_slot_q];
+      pending_vid_q <= setup_q[free_slot_q].vid;
       pending_children_q <= children_q;
       pending_examined_q <= examined_q;
     end
@@ -311,7 +307,7 @@ module pra_ps
   a_examined_bounded :
   assert property (@(posedge clk_i) disable iff (sva_off)
       slot_valid_q[free_slot_q] |-> survivor_examined_q <= qam_size(
-      setup_q[free_slot_q].qam
+      ctx_i[setup_q[free_slot_q].vid].qam
   ));
   a_result_of_slot :
   assert property (@(posedge clk_i) disable iff (sva_off) take |-> result.slot == free_slot_q);

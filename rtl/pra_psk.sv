@@ -5,11 +5,13 @@ module pra_psk
 #(
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
     parameter int unsigned Block = 0,
-    parameter bit Inward = 1'b0  // unit B
+    parameter bit Inward = 1'b0,  // unit B
+    localparam int unsigned Contexts = 1 << StageCtxW
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     input  logic            [SurvSlots-1:0]              slot_todo_i,
+    input  pra_ext_ctx_t    [ Contexts-1:0]              ctx_i,
     input  pra_ext_setup_t  [SurvSlots-1:0]              setup_i,
     input  pra_ext_q_t      [SurvSlots-1:0]              q_i,
     input  logic            [SurvSlots-1:0][MetricW-1:0] gamma_i,
@@ -61,7 +63,10 @@ module pra_psk
   logic [RingIndexW-1:0] ring_limit;
 
   assign credit = 32'(desc_count_q) + 32'($countones(stage_valid_q)) < DescDepth;
-  assign ring_limit = RingIndexW'(ring_count(setup_i[seq_slot_q].qam));
+  pra_ext_ctx_t seq_ctx;
+
+  assign seq_ctx = ctx_i[setup_i[seq_slot_q].vid];
+  assign ring_limit = RingIndexW'(ring_count(seq_ctx.qam));
   assign ring_ok = seq_ring_q >= $signed(
       {1'b0, setup_i[seq_slot_q].reach_first}
   ) && seq_ring_q < $signed(
@@ -75,7 +80,7 @@ module pra_psk
     if (credit) begin
       unique case (seq_q)
         SeqRings: begin
-          if (setup_i[seq_slot_q].root) begin
+          if (seq_ctx.root) begin
             if (seq_ring_q >= $signed(ring_limit)) begin
               issue = 1'b1;
             end else if (ring_ok) begin
@@ -113,9 +118,9 @@ module pra_psk
           if (slot_todo_i[seq_slot_q]) begin
             if (setup_i[seq_slot_q].eoa) begin
               seq_q <= SeqDone;
-            end else if (setup_i[seq_slot_q].nearest) begin
+            end else if (seq_ctx.nearest) begin
               seq_q <= Inward ? SeqDone : SeqPoint;
-            end else if (setup_i[seq_slot_q].root) begin
+            end else if (seq_ctx.root) begin
               seq_q <= SeqRings;
               seq_ring_q <= RingIndexW'(FirstRing);
             end else begin
@@ -134,7 +139,7 @@ module pra_psk
             seq_q <= SeqIdle;
             seq_slot_q <= next_slot(seq_slot_q);
           end else if (issue || issue_skip) begin
-            if (setup_i[seq_slot_q].root) seq_ring_q <= seq_ring_q + RingIndexW'(Units);
+            if (seq_ctx.root) seq_ring_q <= seq_ring_q + RingIndexW'(Units);
             else if (Inward) seq_ring_q <= seq_ring_q - RingIndexW'(1);
             else seq_ring_q <= seq_ring_q + RingIndexW'(1);
           end
@@ -186,10 +191,10 @@ module pra_psk
   assign near_im = sym_coord(setup_i[slot_q[1]].theta[AngleW-5-:4]);
 
   always_comb begin
-    quarter = pra_ring_table::ring_quarter(setup_i[slot_q[1]].qam, ring_q);
+    quarter = pra_ring_table::ring_quarter(ctx_i[setup_i[slot_q[1]].vid].qam, ring_q);
     key = 8'(ring_q);
-    mid = pra_ring_table::ring_mid(setup_i[slot_q[1]].qam, ring_q);
-    rho2 = pra_ring_table::ring_rho2(setup_i[slot_q[1]].qam, ring_q);
+    mid = pra_ring_table::ring_mid(ctx_i[setup_i[slot_q[1]].vid].qam, ring_q);
+    rho2 = pra_ring_table::ring_rho2(ctx_i[setup_i[slot_q[1]].vid].qam, ring_q);
     quad0 = setup_i[slot_q[1]].theta[AngleW-1-:2];
     index0 = '0;
     for (int j = 0; j < 3; j++) begin
@@ -247,7 +252,7 @@ module pra_psk
     desc_d.done = kind_q[2] == KindDone;
     desc_d.eoa = setup_i[slot_q[2]].eoa;
     desc_d.slot = slot_q[2];
-    desc_d.force_pass = setup_i[slot_q[2]].force_pass || kind_q[2] == KindPoint;
+    desc_d.force_pass = ctx_i[setup_i[slot_q[2]].vid].force_pass || kind_q[2] == KindPoint;
     desc_d.dist_ok = setup_i[slot_q[2]].margin >= 0;
     desc_d.quarter = quarter_q;
     desc_d.point = kind_q[2] == KindPoint;
@@ -258,7 +263,7 @@ module pra_psk
 
   always_ff @(posedge clk_i) begin
     desc_q[2] <= desc_d;
-    prod_q <= ProdW'(setup_i[slot_q[2]].l2) * ProdW'(rho2_q);
+    prod_q <= ProdW'(ctx_i[setup_i[slot_q[2]].vid].l2) * ProdW'(rho2_q);
     desc_q[3] <= desc_q[2];
     desc_q[3].energy <= EnergyW'(setup_i[slot_q[3]].pc2) + EnergyW'((prod_q + ProdW'(8)) >> 4);
   end
@@ -452,7 +457,8 @@ module pra_psk
   logic [3:0][3:0] ring_im;
 
   always_comb begin
-    ring_re = pra_ring_table::ring_base_re(setup_i[desc_head.slot].qam, RingW'(desc_head.key));
+    ring_re =
+        pra_ring_table::ring_base_re(ctx_i[setup_i[desc_head.slot].vid].qam, RingW'(desc_head.key));
     ring_im = '0;
     for (int j = 0; j < 4; j++) begin
       if (3'(j) < desc_head.quarter) ring_im[j] = ring_re[2'(desc_head.quarter-3'd1-3'(j))];
