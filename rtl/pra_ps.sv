@@ -38,7 +38,6 @@ module pra_ps
   pra_ext_setup_t [SurvSlots-1:0] setup_q;
   pra_ext_q_t [SurvSlots-1:0] q_q;
   pra_path_t [SurvSlots-1:0] path_q;
-  logic [SurvSlots-1:0][MetricW-1:0] gamma;
   logic setup_done_a;
   logic setup_done_b;
   logic [SurvSlotW-1:0] setup_slot_a;
@@ -85,10 +84,6 @@ module pra_ps
     end
   end
 
-  for (genvar s = 0; s < SurvSlots; s++) begin : gen_gamma
-    assign gamma[s] = path_q[s].metric;
-  end
-
   // PSK UNITS
   logic result_valid_a;
   logic result_valid_b;
@@ -108,7 +103,6 @@ module pra_ps
       .ctx_i         (ctx_i),
       .setup_i       (setup_q),
       .q_i           (q_q),
-      .gamma_i       (gamma),
       .setup_done_o  (setup_done_a),
       .setup_slot_o  (setup_slot_a),
       .result_valid_o(result_valid_a),
@@ -127,7 +121,6 @@ module pra_ps
       .ctx_i         (ctx_i),
       .setup_i       (setup_q),
       .q_i           (q_q),
-      .gamma_i       (gamma),
       .setup_done_o  (setup_done_b),
       .setup_slot_o  (setup_slot_b),
       .result_valid_o(result_valid_b),
@@ -153,6 +146,7 @@ module pra_ps
   logic emit_child;
   logic emit_eoa;
   logic [IndexW:0] points_taken;
+  logic [MetricW:0] metric_sum;
   logic [CountW-1:0] examined_q;
   logic [CountW-1:0] children_q;
   child_t child_q;
@@ -182,6 +176,7 @@ module pra_ps
   assign emit_child = take && !result.done;
   assign emit_eoa = finish && result.eoa;
   assign slot_free = finish;
+  assign metric_sum = (MetricW + 1)'(path_q[free_slot_q].metric) + result.delta;
 
   always_comb begin
     points_taken = '0;
@@ -225,7 +220,7 @@ module pra_ps
       child_q.eoa <= 1'b1;
     end else if (emit_child) begin
       child_q.path <= path_q[free_slot_q];
-      child_q.path.metric <= result.metric;
+      child_q.path.metric <= metric_sum[MetricW] ? '1 : metric_sum[MetricW-1:0];
       child_q.path.sym[ctx_i[setup_q[free_slot_q].vid].depth] <= result.sym;
       child_q.vid <= setup_q[free_slot_q].vid;
       child_q.eoa <= 1'b0;
@@ -309,8 +304,6 @@ module pra_ps
       slot_valid_q[free_slot_q] |-> survivor_examined_q <= qam_size(
       ctx_i[setup_q[free_slot_q].vid].qam
   ));
-  a_result_of_slot :
-  assert property (@(posedge clk_i) disable iff (sva_off) take |-> result.slot == free_slot_q);
   a_child_stable :
   assert property (@(posedge clk_i) disable iff (sva_off)
       child_valid_q && !child_ready_i |=> child_valid_q && $stable(

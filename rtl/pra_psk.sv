@@ -8,18 +8,17 @@ module pra_psk
     parameter bit Inward = 1'b0,  // unit B
     localparam int unsigned Contexts = 1 << StageCtxW
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic            [SurvSlots-1:0]              slot_todo_i,
-    input  pra_ext_ctx_t    [ Contexts-1:0]              ctx_i,
-    input  pra_ext_setup_t  [SurvSlots-1:0]              setup_i,
-    input  pra_ext_q_t      [SurvSlots-1:0]              q_i,
-    input  logic            [SurvSlots-1:0][MetricW-1:0] gamma_i,
-    output logic                                         setup_done_o,
-    output logic            [SurvSlotW-1:0]              setup_slot_o,
-    output logic                                         result_valid_o,
-    output pra_ext_result_t                              result_o,
-    input  logic                                         result_pop_i
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic            [SurvSlots-1:0] slot_todo_i,
+    input  pra_ext_ctx_t    [ Contexts-1:0] ctx_i,
+    input  pra_ext_setup_t  [SurvSlots-1:0] setup_i,
+    input  pra_ext_q_t      [SurvSlots-1:0] q_i,
+    output logic                            setup_done_o,
+    output logic            [SurvSlotW-1:0] setup_slot_o,
+    output logic                            result_valid_o,
+    output pra_ext_result_t                 result_o,
+    input  logic                            result_pop_i
 );
 
   localparam int unsigned Units = 2 * Cfg.ps_blocks;
@@ -553,13 +552,12 @@ module pra_psk
   end
 
   // METRIC
-  // M1 holds S and 2E and M2 the clamped increment. The child metric goes
-  // straight from M2 into the result queue.
+  // M1 holds the compare sum and M2 the clamped increment, which goes into
+  // the result queue. The merger adds Gamma, once per PS block.
   localparam logic [MetricW:0] DeltaMax = (MetricW + 1)'(1) << MetricW;
   logic m1_done_q;
   logic m1_eoa_q;
   logic m1_pass_q;
-  logic [SurvSlotW-1:0] m1_slot_q;
   logic [SymW-1:0] m1_sym_q;
   logic signed [SumW-1:0] m1_total_q;  // S + bias - carry_im
   logic m1_carry_q;
@@ -567,11 +565,9 @@ module pra_psk
   logic m2_done_q;
   logic m2_eoa_q;
   logic m2_pass_q;
-  logic [SurvSlotW-1:0] m2_slot_q;
   logic [SymW-1:0] m2_sym_q;
   logic [MetricW:0] m2_delta_q;
   logic signed [SumW:0] delta;
-  logic [MetricW:0] metric_sum;
   pra_ext_result_t result_d;
 
   // E - ((S + 1) >> 1) is formed as (2E - S) >> 1. The compare sum already
@@ -579,7 +575,6 @@ module pra_psk
   assign delta = ((SumW + 1)'(m1_base_q) - (SumW + 1)'(m1_total_q) - $signed(
       (SumW + 1)'(m1_carry_q)
   )) >>> 1;
-  assign metric_sum = (MetricW + 1)'(gamma_i[m2_slot_q]) + m2_delta_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) result_valid_d <= '0;
@@ -589,7 +584,6 @@ module pra_psk
   always_ff @(posedge clk_i) begin
     m1_done_q  <= emit_done;
     m1_eoa_q   <= desc_head.eoa;
-    m1_slot_q  <= emit_done ? desc_head.slot : walk_ring_q.slot;
     m1_pass_q  <= pass;
     m1_sym_q   <= sym_q;
     m1_total_q <= total;
@@ -598,7 +592,6 @@ module pra_psk
     m2_done_q  <= m1_done_q;
     m2_eoa_q   <= m1_eoa_q;
     m2_pass_q  <= m1_pass_q && !m1_done_q;
-    m2_slot_q  <= m1_slot_q;
     m2_sym_q   <= m1_sym_q;
     if (delta < 0) m2_delta_q <= '0;
     else if (delta > (SumW + 1)'(DeltaMax)) m2_delta_q <= DeltaMax;
@@ -618,12 +611,11 @@ module pra_psk
   assign result_push = result_valid_d[1] && (m2_done_q || m2_pass_q);
 
   always_comb begin
-    result_d.done = m2_done_q;
-    result_d.eoa = m2_eoa_q;
-    result_d.slot = m2_slot_q;
+    result_d.done  = m2_done_q;
+    result_d.eoa   = m2_eoa_q;
     result_d.index = m2_done_q ? point_count_q : point_count_q + 1'b1;
-    result_d.sym = m2_sym_q;
-    result_d.metric = metric_sum[MetricW] ? '1 : metric_sum[MetricW-1:0];
+    result_d.sym   = m2_sym_q;
+    result_d.delta = m2_delta_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
