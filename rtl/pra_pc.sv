@@ -387,14 +387,18 @@ module pra_pc
   assign radicand = dist_q < 0 ? '0 : RadicandW'(dist_q) << 8;
 
   // Restoring square-root step
+  // The remainder after step i is below 2^(32 - i), so its upper bits are
+  // cleared and synthesis drops them from the later stages.
   function automatic logic [2*RadicandW-1:0] root_step(logic [RadicandW-1:0] remainder,
                                                        logic [RadicandW-1:0] partial, int step);
     logic [RadicandW-1:0] bit_value;
     logic [RadicandW-1:0] trial;
+    logic [RadicandW-1:0] keep;
     bit_value = RadicandW'(1) << (RadicandW - 2 - 2 * step);
+    keep = RadicandW'((64'(1) << (RadicandW - step)) - 64'(1));
     trial = partial | bit_value;
-    if (remainder >= trial) return {remainder - trial, (partial >> 1) | bit_value};
-    return {remainder, partial >> 1};
+    if (remainder >= trial) return {(remainder - trial) & keep, (partial >> 1) | bit_value};
+    return {remainder & keep, partial >> 1};
   endfunction
 
   always_comb begin
