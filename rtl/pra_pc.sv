@@ -269,10 +269,9 @@ module pra_pc
   end
 
   // DELAY TO THE PRODUCTS
-  // Pc is carried to S15, and q, pc2 and the nearest point are formed at S16
-  // and S17. Pc takes 48 bits a stage and the three values 86.
-  localparam int unsigned PcCarry = CordicOut - 5;  // S5 to S15
-  localparam int unsigned Late = CordicOut - 1;
+  // Pc is carried to S16, and q, pc2 and the nearest point are formed in
+  // S17. Pc takes 48 bits a stage and the three values 86.
+  localparam int unsigned PcCarry = CordicOut - 4;  // S5 to S16
   logic signed [PcCarry-1:0][PcW-1:0] pc_re_d;
   logic signed [PcCarry-1:0][PcW-1:0] pc_im_d;
 
@@ -283,69 +282,49 @@ module pra_pc
     end
   end
 
-  // S16 PRODUCTS AND SLICER COMPARES
+  // S17 Q, PC2 AND NEAREST POINT
   localparam int unsigned ProdW = LttW + PcW + 1;
   localparam int unsigned ShiftedW = PcW + 4;
+  localparam int unsigned MagnitudeW = PcW - 1;
+  localparam int unsigned SquareW = 2 * PcW + 1;
   logic [LttW-1:0] late_l;
-  logic signed [PcW-1:0] late_re;  // Pc at S15
+  logic signed [PcW-1:0] late_re;  // Pc at S16
   logic signed [PcW-1:0] late_im;
-  logic signed [ProdW-1:0] q_prod_re_q;
-  logic signed [ProdW-1:0] q_prod_im_q;
-  logic [2*PcW-1:0] square_re_q;
-  logic [2*PcW-1:0] square_im_q;
-  logic [NearCount-1:0] above_re_q;
-  logic [NearCount-1:0] above_im_q;
-  logic [NearCount-1:0] below_re_q;
-  logic [NearCount-1:0] below_im_q;
-  logic zero_re_q;
-  logic zero_im_q;
+  logic signed [ProdW-1:0] q_wide_re;
+  logic signed [ProdW-1:0] q_wide_im;
+  logic [SquareW-1:0] square_sum;
+  logic [NearCount-1:0] above_re;
+  logic [NearCount-1:0] above_im;
+  logic [NearCount-1:0] below_re;
+  logic [NearCount-1:0] below_im;
   logic signed [ShiftedW-1:0] shifted_re;
   logic signed [ShiftedW-1:0] shifted_im;
-
-  logic [NearCount-1:0][NearW-1:0] near_bound;  // l times 2, 4, ..., 14
-
-  assign late_l = table_l_q[vid_q[Late]];
-  assign late_re = pc_re_d[PcCarry-1];
-  assign late_im = pc_im_d[PcCarry-1];
-  assign near_bound[0] = NearW'(late_l) << 1;
-  assign near_bound[1] = NearW'(late_l) << 2;
-  assign near_bound[2] = NearW'(table_odd_q[vid_q[Late]][0]) << 1;
-  assign near_bound[3] = NearW'(late_l) << 3;
-  assign near_bound[4] = NearW'(table_odd_q[vid_q[Late]][1]) << 1;
-  assign near_bound[5] = NearW'(table_odd_q[vid_q[Late]][0]) << 2;
-  assign near_bound[6] = NearW'(table_odd_q[vid_q[Late]][2]) << 1;
-  assign shifted_re = ShiftedW'(late_re) <<< 4;
-  assign shifted_im = ShiftedW'(late_im) <<< 4;
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      q_prod_re_q <= $signed({1'b0, late_l}) * late_re;
-      q_prod_im_q <= $signed({1'b0, late_l}) * late_im;
-      square_re_q <= (2 * PcW)'(late_re) * (2 * PcW)'(late_re);
-      square_im_q <= (2 * PcW)'(late_im) * (2 * PcW)'(late_im);
-      zero_re_q   <= late_re >= 0;
-      zero_im_q   <= late_im >= 0;
-      for (int m = 0; m < NearCount; m++) begin
-        above_re_q[m] <= shifted_re >= $signed({1'b0, near_bound[m]});
-        above_im_q[m] <= shifted_im >= $signed({1'b0, near_bound[m]});
-        below_re_q[m] <= shifted_re >= -$signed({1'b0, near_bound[m]});
-        below_im_q[m] <= shifted_im >= -$signed({1'b0, near_bound[m]});
-      end
-    end
-  end
-
-  // S17 Q, PC2 AND NEAREST POINT
   logic signed [QW-1:0] q_re_q;
   logic signed [QW-1:0] q_im_q;
   logic [Pc2W-1:0] pc2_q;
   logic [SymW-1:0] near_sym_q;
   pra_qam_e near_qam;
 
-  assign near_qam = table_qam_q[vid_q[CordicOut]];
+  logic [NearCount-1:0][NearW-1:0] near_bound;  // l times 2, 4, ..., 14
 
   // With l < 2 and |Pc| <= 32, q stays inside s6.18, so it needs no saturation.
   function automatic logic signed [ProdW-1:0] round_q(logic signed [ProdW-1:0] value);
     return (value + ProdW'(1 << 21)) >>> 22;
+  endfunction
+
+  // x^2 with every cross product taken once. With s the sign and
+  // a = x ^ s, |x| = a + s and x^2 = a^2 + s (2 a + 1).
+  function automatic logic [SquareW-1:0] square(logic signed [PcW-1:0] value);
+    logic [MagnitudeW-1:0] a;
+    logic sign;
+    logic [SquareW-1:0] sum;
+    sign = value[PcW-1];
+    a = MagnitudeW'(value) ^ {MagnitudeW{sign}};
+    sum = sign ? (SquareW'(a) << 1) + SquareW'(1) : '0;
+    for (int i = 0; i < MagnitudeW; i++) begin
+      if (a[i]) sum = sum + (SquareW'(1) << (2 * i)) + ((SquareW'(a) >> (i + 1)) << (2 * i + 2));
+    end
+    return sum;
   endfunction
 
   // Slicer index (x + 15) / 2 from the bounds inside the constellation
@@ -361,14 +340,40 @@ module pra_pc
     return 4'd7 - half + count;
   endfunction
 
+  assign late_l = table_l_q[vid_q[CordicOut]];
+  assign late_re = pc_re_d[PcCarry-1];
+  assign late_im = pc_im_d[PcCarry-1];
+  assign near_qam = table_qam_q[vid_q[CordicOut]];
+  assign near_bound[0] = NearW'(late_l) << 1;
+  assign near_bound[1] = NearW'(late_l) << 2;
+  assign near_bound[2] = NearW'(table_odd_q[vid_q[CordicOut]][0]) << 1;
+  assign near_bound[3] = NearW'(late_l) << 3;
+  assign near_bound[4] = NearW'(table_odd_q[vid_q[CordicOut]][1]) << 1;
+  assign near_bound[5] = NearW'(table_odd_q[vid_q[CordicOut]][0]) << 2;
+  assign near_bound[6] = NearW'(table_odd_q[vid_q[CordicOut]][2]) << 1;
+  assign shifted_re = ShiftedW'(late_re) <<< 4;
+  assign shifted_im = ShiftedW'(late_im) <<< 4;
+  assign q_wide_re = round_q($signed({1'b0, late_l}) * late_re);
+  assign q_wide_im = round_q($signed({1'b0, late_l}) * late_im);
+  assign square_sum = square(late_re) + square(late_im) + SquareW'(1 << 19);
+
+  always_comb begin
+    for (int m = 0; m < NearCount; m++) begin
+      above_re[m] = shifted_re >= $signed({1'b0, near_bound[m]});
+      above_im[m] = shifted_im >= $signed({1'b0, near_bound[m]});
+      below_re[m] = shifted_re >= -$signed({1'b0, near_bound[m]});
+      below_im[m] = shifted_im >= -$signed({1'b0, near_bound[m]});
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      q_re_q <= QW'(round_q(q_prod_re_q));
-      q_im_q <= QW'(round_q(q_prod_im_q));
-      pc2_q <= Pc2W'((square_re_q + square_im_q + (2 * PcW)'(1 << 19)) >> 20);
+      q_re_q <= QW'(q_wide_re);
+      q_im_q <= QW'(q_wide_im);
+      pc2_q <= Pc2W'(square_sum >> 20);
       near_sym_q <= {
-        slice(near_qam, zero_re_q, above_re_q, below_re_q),
-        slice(near_qam, zero_im_q, above_im_q, below_im_q)
+        slice(near_qam, late_re >= 0, above_re, below_re),
+        slice(near_qam, late_im >= 0, above_im, below_im)
       };
     end
   end
@@ -590,12 +595,6 @@ module pra_pc
   assert property (@(posedge clk_i) disable iff (sva_off)
       valid_q[Last-1] |-> reach_span == reach_mask_q);
 
-  logic signed [ProdW-1:0] q_wide_re;
-  logic signed [ProdW-1:0] q_wide_im;
-
-  assign q_wide_re = round_q(q_prod_re_q);
-  assign q_wide_im = round_q(q_prod_im_q);
-
   a_push_has_room :
   assert property (@(posedge clk_i) disable iff (sva_off) (token_push_o & ~token_room_i) == '0);
   a_s0_ready_tracks_table :
@@ -605,6 +604,10 @@ module pra_pc
   assert property (@(posedge clk_i) disable iff (sva_off) s0_move |-> table_ready_q[vid_q[0]]);
   a_setup_not_overlapped :
   assert property (@(posedge clk_i) disable iff (sva_off) vec_take |-> !setup_busy_q);
+  a_pc2_exact :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      advance && valid_q[CordicOut] |->
+      64'(square_sum) == 64'(late_re * late_re) + 64'(late_im * late_im) + 64'(1 << 19));
   a_q_fits :
   assert property (@(posedge clk_i) disable iff (sva_off)
       advance && valid_q[CordicOut] |->
