@@ -23,25 +23,27 @@ module pra_pc
     output pra_ext_ctx_t   [Contexts-1:0] ctx_o
 );
 
-  localparam int unsigned TermW = LW + 5;
   localparam int unsigned SetupRounds = MaxRings / 4;
   localparam int unsigned RadicandW = 32;
   localparam int unsigned Stages = PcStages;
   localparam int unsigned CordicOut = 16;
   localparam logic [MetricW-1:0] MetricMax = '1;
 
-  // Odd symbol coordinate times a factor entry, by shift and add
-  // The coordinate 2 * index - 15 has magnitude 2k + 1, with k the low index
-  // bits for a positive coordinate and their complement otherwise.
-  function automatic logic signed [TermW-1:0] odd_mult(logic signed [LW-1:0] value,
-                                                       logic [3:0] index);
-    logic signed [TermW-1:0] v;
-    logic signed [TermW-1:0] magnitude;
+  // Odd symbol coordinate times a factor entry, negated when minus is set
+  // The coordinate 2 * index - 15 has magnitude m = 2k + 1, with k the low
+  // index bits for a positive coordinate and their complement otherwise. A
+  // negative product is formed as ~value * m + m, so that the terms of a
+  // partial sum stay shifted rows of one carry-save tree with one adder.
+  function automatic logic signed [PcWideW-1:0] odd_term(logic signed [LW-1:0] value,
+                                                         logic [3:0] index, logic minus);
     logic [2:0] k;
-    v = TermW'(value);
+    logic negate;
+    logic signed [PcWideW-1:0] u;
     k = index[3] ? index[2:0] : ~index[2:0];
-    magnitude = v + (k[0] ? v <<< 1 : '0) + (k[1] ? v <<< 2 : '0) + (k[2] ? v <<< 3 : '0);
-    return index[3] ? magnitude : -magnitude;
+    negate = minus ^ !index[3];
+    u = negate ? ~PcWideW'(value) : PcWideW'(value);
+    return u + (k[0] ? u <<< 1 : '0) + (k[1] ? u <<< 2 : '0) + (k[2] ? u <<< 3 : '0) +
+        (negate ? PcWideW'({k, 1'b1}) : '0);
   endfunction
 
   logic live_q;
@@ -202,22 +204,51 @@ module pra_pc
     end
   end
 
-  // S1 PRODUCTS
-  logic signed [TermW-1:0] term_q[MaxLayers-1][4];
+  // S1 PARTIAL SUMS
+  // Four partial sums per part, of two depths each, and D
+  logic signed [PcWideW-1:0] part_re_q[4];
+  logic signed [PcWideW-1:0] part_im_q[4];
   logic signed [DW-1:0] dist_q;
+  pra_cplx_l_t [MaxLayers-2:0] row;
+
+  always_comb begin
+    for (int j = 0; j < MaxLayers - 1; j++) begin
+      row[j] = j < int'(table_depth_q[vid_q[0]]) ? table_row_q[vid_q[0]][j] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int j = 0; j < MaxLayers - 1; j++) begin
-        if (j < int'(table_depth_q[vid_q[0]])) begin
-          term_q[j][0] <= -odd_mult(table_row_q[vid_q[0]][j].re, path_q[0].sym[j][7:4]);
-          term_q[j][1] <= odd_mult(table_row_q[vid_q[0]][j].im, path_q[0].sym[j][3:0]);
-          term_q[j][2] <= -odd_mult(table_row_q[vid_q[0]][j].re, path_q[0].sym[j][3:0]);
-          term_q[j][3] <= -odd_mult(table_row_q[vid_q[0]][j].im, path_q[0].sym[j][7:4]);
-        end else begin
-          for (int p = 0; p < 4; p++) term_q[j][p] <= '0;
-        end
+      for (int g = 0; g < 3; g++) begin
+        part_re_q[g] <= odd_term(
+            row[2*g].re, path_q[0].sym[2*g][7:4], 1'b1
+        ) + odd_term(
+            row[2*g].im, path_q[0].sym[2*g][3:0], 1'b0
+        ) + odd_term(
+            row[2*g+1].re, path_q[0].sym[2*g+1][7:4], 1'b1
+        ) + odd_term(
+            row[2*g+1].im, path_q[0].sym[2*g+1][3:0], 1'b0
+        );
+        part_im_q[g] <= odd_term(
+            row[2*g].re, path_q[0].sym[2*g][3:0], 1'b1
+        ) + odd_term(
+            row[2*g].im, path_q[0].sym[2*g][7:4], 1'b1
+        ) + odd_term(
+            row[2*g+1].re, path_q[0].sym[2*g+1][3:0], 1'b1
+        ) + odd_term(
+            row[2*g+1].im, path_q[0].sym[2*g+1][7:4], 1'b1
+        );
       end
+      part_re_q[3] <= odd_term(
+          row[6].re, path_q[0].sym[6][7:4], 1'b1
+      ) + odd_term(
+          row[6].im, path_q[0].sym[6][3:0], 1'b0
+      ) + (PcWideW'(table_zt_q[vid_q[0]].re) <<< 3);
+      part_im_q[3] <= odd_term(
+          row[6].re, path_q[0].sym[6][3:0], 1'b1
+      ) + odd_term(
+          row[6].im, path_q[0].sym[6][7:4], 1'b1
+      ) + (PcWideW'(table_zt_q[vid_q[0]].im) <<< 3);
       dist_q <= DW'($signed(
           {1'b0, table_rad_q[vid_q[0]]}
       )) - DW'($signed(
@@ -226,28 +257,13 @@ module pra_pc
     end
   end
 
-  // S2 PARTIAL SUMS
-  logic signed [PcWideW-1:0] part_re_q[4];
-  logic signed [PcWideW-1:0] part_im_q[4];
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int g = 0; g < 3; g++) begin
-        part_re_q[g] <= PcWideW'(term_q[2*g][0]) + PcWideW'(term_q[2*g][1]) +
-            PcWideW'(term_q[2*g+1][0]) + PcWideW'(term_q[2*g+1][1]);
-        part_im_q[g] <= PcWideW'(term_q[2*g][2]) + PcWideW'(term_q[2*g][3]) +
-            PcWideW'(term_q[2*g+1][2]) + PcWideW'(term_q[2*g+1][3]);
-      end
-      part_re_q[3] <= PcWideW'(term_q[6][0]) + PcWideW'(term_q[6][1]) +
-          (PcWideW'(table_zt_q[vid_q[1]].re) <<< 3);
-      part_im_q[3] <= PcWideW'(term_q[6][2]) + PcWideW'(term_q[6][3]) +
-          (PcWideW'(table_zt_q[vid_q[1]].im) <<< 3);
-    end
-  end
-
-  // S3 AND S4 PC
+  // S2 TO S4 PC
+  // Pc is rounded in S3 and held one more stage, so that it leaves S4 as
+  // before.
   logic signed [PcWideW-1:0] wide_re_q;
   logic signed [PcWideW-1:0] wide_im_q;
+  logic signed [PcW-1:0] round_re_q;
+  logic signed [PcW-1:0] round_im_q;
   logic signed [PcW-1:0] pc_re_q;
   logic signed [PcW-1:0] pc_im_q;
 
@@ -261,10 +277,12 @@ module pra_pc
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      wide_re_q <= part_re_q[0] + part_re_q[1] + part_re_q[2] + part_re_q[3];
-      wide_im_q <= part_im_q[0] + part_im_q[1] + part_im_q[2] + part_im_q[3];
-      pc_re_q   <= round_pc(wide_re_q);
-      pc_im_q   <= round_pc(wide_im_q);
+      wide_re_q  <= part_re_q[0] + part_re_q[1] + part_re_q[2] + part_re_q[3];
+      wide_im_q  <= part_im_q[0] + part_im_q[1] + part_im_q[2] + part_im_q[3];
+      round_re_q <= round_pc(wide_re_q);
+      round_im_q <= round_pc(wide_im_q);
+      pc_re_q    <= round_re_q;
+      pc_im_q    <= round_im_q;
     end
   end
 
