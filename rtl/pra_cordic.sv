@@ -36,7 +36,7 @@ module pra_cordic
 
   logic signed [CordicW-1:0] x_q[2:CordicIter];
   logic signed [CordicW-1:0] y_q[2:CordicIter];
-  logic signed [CordicAngleW-1:0] z_q[2:CordicIter];
+  logic [CordicIter-1:1] up_q[2:CordicIter];  // rotation directions so far
   logic [CordicIter:2] neg_re_q;
   logic [CordicIter:2] neg_im_q;
 
@@ -56,12 +56,11 @@ module pra_cordic
       if (im_wins) begin
         x_q[2] <= (abs_re <<< 1) + (abs_im <<< 2) + (abs_im <<< 1);
         y_q[2] <= (abs_im <<< 1) - (abs_re <<< 2) - (abs_re <<< 1);
-        z_q[2] <= atan_step(0) + atan_step(1);
       end else begin
         x_q[2] <= (abs_re <<< 2) + (abs_re <<< 1) + (abs_im <<< 1);
         y_q[2] <= (abs_im <<< 2) + (abs_im <<< 1) - (abs_re <<< 1);
-        z_q[2] <= atan_step(0) - atan_step(1);
       end
+      up_q[2] <= (CordicIter - 1)'(im_wins);
       neg_re_q[2] <= re_i < 0;
       neg_im_q[2] <= im_i < 0;
     end
@@ -74,12 +73,12 @@ module pra_cordic
         if (y_q[i] >= 0) begin
           x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
           y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
-          z_q[i+1] <= z_q[i] + atan_step(i);
         end else begin
           x_q[i+1] <= x_q[i] - (y_q[i] >>> i);
           y_q[i+1] <= y_q[i] + (x_q[i] >>> i);
-          z_q[i+1] <= z_q[i] - atan_step(i);
         end
+        up_q[i+1] <= up_q[i];
+        up_q[i+1][i] <= y_q[i] >= 0;
         neg_re_q[i+1] <= neg_re_q[i];
         neg_im_q[i+1] <= neg_im_q[i];
       end
@@ -87,17 +86,26 @@ module pra_cordic
   end
 
   // QUADRANT AND GAIN
+  // The angle is summed once from the rotation directions instead of being
+  // carried through the stages. With every step taken down, z = A_0 minus
+  // the other steps, and each step taken up adds 2 A_i.
+  logic signed [CordicAngleW-1:0] angle;
   logic signed [CordicAngleW-1:0] turn;
   logic [ProductW-1:0] product;
 
   always_comb begin
+    angle = atan_step(0);
+    for (int i = 1; i < CordicIter; i++) angle = angle - atan_step(i);
+    for (int i = 1; i < CordicIter; i++) begin
+      if (up_q[CordicIter][i]) angle = angle + (atan_step(i) <<< 1);
+    end
     unique case ({
       neg_re_q[CordicIter], neg_im_q[CordicIter]
     })
-      2'b00:   turn = z_q[CordicIter];
-      2'b10:   turn = HalfTurn - z_q[CordicIter];
-      2'b11:   turn = HalfTurn + z_q[CordicIter];
-      default: turn = (QuarterTurn <<< 2) - z_q[CordicIter];
+      2'b00:   turn = angle;
+      2'b10:   turn = HalfTurn - angle;
+      2'b11:   turn = HalfTurn + angle;
+      default: turn = (QuarterTurn <<< 2) - angle;
     endcase
   end
 
