@@ -29,7 +29,7 @@ module pra_psk
   localparam int unsigned ResultPtrW = $clog2(ResultDepth);
   localparam int unsigned SetupStages = 4;
   localparam int unsigned RingIndexW = RingCntW + 1;  // signed ring index
-  localparam int unsigned ProdW = L2W + 9;
+  localparam int unsigned ProdW = EnergyW + 6;
 
   typedef enum logic [1:0] {
     KindRing,
@@ -148,7 +148,7 @@ module pra_psk
   end
 
   // SETUP PIPELINE
-  // G1 ring and slot, G2 table and start point, G3 l2 * rho2, G4 energy
+  // G1 ring and slot, G2 table and start point, G3 energy, G4 queue write
   kind_e [2:1] kind_q;
   logic [SetupStages-1:1][SurvSlotW-1:0] slot_q;
   logic [RingW-1:0] ring_q;
@@ -157,7 +157,6 @@ module pra_psk
   logic [1:0] quad0_q;
   logic [1:0] index0_q;
   logic [8:0] rho2_q;
-  logic [ProdW-1:0] prod_q;
   pra_ext_ring_t desc_d;
   pra_ext_ring_t [SetupStages-1:2] desc_q;
 
@@ -245,7 +244,9 @@ module pra_psk
     rho2_q <= rho2;
   end
 
-  // G3 and G4 ring energy
+  // G3 ring energy
+  // pc2 + ((l2 rho2 + 8) >> 4) is formed as (16 pc2 + l2 rho2 + 8) >> 4,
+  // which is the same value from one product and one adder.
   always_comb begin
     desc_d = '0;
     desc_d.done = kind_q[2] == KindDone;
@@ -258,13 +259,13 @@ module pra_psk
     desc_d.key = key_q;
     desc_d.quad0 = quad0_q;
     desc_d.index0 = index0_q;
+    desc_d.energy = EnergyW'(((ProdW'(setup_i[slot_q[2]].pc2) << 4) +
+        ProdW'(ctx_i[setup_i[slot_q[2]].vid].l2) * ProdW'(rho2_q) + ProdW'(8)) >> 4);
   end
 
   always_ff @(posedge clk_i) begin
     desc_q[2] <= desc_d;
-    prod_q <= ProdW'(ctx_i[setup_i[slot_q[2]].vid].l2) * ProdW'(rho2_q);
     desc_q[3] <= desc_q[2];
-    desc_q[3].energy <= EnergyW'(setup_i[slot_q[3]].pc2) + EnergyW'((prod_q + ProdW'(8)) >> 4);
   end
 
   // DESCRIPTOR QUEUE
