@@ -62,10 +62,12 @@ module pra_psk
   logic [RingIndexW-1:0] ring_limit;
 
   assign credit = 32'(desc_count_q) + 32'($countones(stage_valid_q)) < DescDepth;
-  pra_ext_ctx_t seq_ctx;
+  logic seq_root;
+  logic seq_nearest;
 
-  assign seq_ctx = ctx_i[setup_i[seq_slot_q].vid];
-  assign ring_limit = RingIndexW'(ring_count(seq_ctx.qam));
+  assign seq_root = ctx_i[setup_i[seq_slot_q].vid].root;
+  assign seq_nearest = ctx_i[setup_i[seq_slot_q].vid].nearest;
+  assign ring_limit = RingIndexW'(ring_count(ctx_i[setup_i[seq_slot_q].vid].qam));
   assign ring_ok = seq_ring_q >= $signed(
       {1'b0, setup_i[seq_slot_q].reach_first}
   ) && seq_ring_q < $signed(
@@ -79,7 +81,7 @@ module pra_psk
     if (credit) begin
       unique case (seq_q)
         SeqRings: begin
-          if (seq_ctx.root) begin
+          if (seq_root) begin
             if (seq_ring_q >= $signed(ring_limit)) begin
               issue = 1'b1;
             end else if (ring_ok) begin
@@ -117,9 +119,9 @@ module pra_psk
           if (slot_todo_i[seq_slot_q]) begin
             if (setup_i[seq_slot_q].eoa) begin
               seq_q <= SeqDone;
-            end else if (seq_ctx.nearest) begin
+            end else if (seq_nearest) begin
               seq_q <= Inward ? SeqDone : SeqPoint;
-            end else if (seq_ctx.root) begin
+            end else if (seq_root) begin
               seq_q <= SeqRings;
               seq_ring_q <= RingIndexW'(FirstRing);
             end else begin
@@ -138,7 +140,7 @@ module pra_psk
             seq_q <= SeqIdle;
             seq_slot_q <= next_slot(seq_slot_q);
           end else if (issue || issue_skip) begin
-            if (seq_ctx.root) seq_ring_q <= seq_ring_q + RingIndexW'(Units);
+            if (seq_root) seq_ring_q <= seq_ring_q + RingIndexW'(Units);
             else if (Inward) seq_ring_q <= seq_ring_q - RingIndexW'(1);
             else seq_ring_q <= seq_ring_q + RingIndexW'(1);
           end
@@ -150,7 +152,7 @@ module pra_psk
   // SETUP PIPELINE
   // G1 ring and slot, G2 table and start point, G3 energy, G4 queue write
   kind_e [2:1] kind_q;
-  logic [SetupStages-1:1][SurvSlotW-1:0] slot_q;
+  logic [2:1][SurvSlotW-1:0] slot_q;
   logic [RingW-1:0] ring_q;
   logic [2:0] quarter_q;
   logic [7:0] key_q;
@@ -170,7 +172,7 @@ module pra_psk
     slot_q[1] <= seq_slot_q;
     ring_q <= RingW'(seq_ring_q);
     kind_q[2] <= kind_q[1];
-    slot_q[SetupStages-1:2] <= slot_q[SetupStages-2:1];
+    slot_q[2] <= slot_q[1];
   end
 
   // G2 ring constants and start point
