@@ -77,8 +77,9 @@ module pra_pc
   logic [$clog2(SetupRounds+1)-1:0] setup_round_q;
   logic setup_write_q;
   logic [$clog2(SetupRounds)-1:0] setup_write_round_q;
-  logic [3:0][LttW+SqrtTabW-1:0] setup_product_q;
-  logic [2*LttW-1:0] setup_square_q;
+  logic [3:0][2*LttW-1:0] setup_product_q;
+  logic [LttW-1:0] setup_factor;
+  logic l2_write_q;
   logic vec_take;
   logic [NearW-2:0] setup_odd_l;
   logic signed [LW-1:0] vec_diag;
@@ -104,8 +105,10 @@ module pra_pc
       setup_vid_q   <= '0;
       setup_round_q <= '0;
       setup_write_q <= 1'b0;
+      l2_write_q    <= 1'b0;
     end else begin
       setup_write_q <= setup_busy_q;
+      l2_write_q    <= setup_write_q && !setup_busy_q;
       if (vec_take) begin
         table_ready_q[vec_i.vid] <= 1'b0;
         setup_busy_q <= 1'b1;
@@ -119,7 +122,14 @@ module pra_pc
     end
   end
 
-  // Ring radii four a round, with l_tt^2 and the slicer bounds
+  // Ring radii four a round, then l_tt^2
+  // The first multiplier forms l_tt^2 in the cycle after the last round, in
+  // which it is free, and l2 is written one cycle after the ready flag. A
+  // survivor of the vector reads l2 no earlier than 20 cycles later.
+  assign setup_factor = setup_busy_q ? LttW'(pra_ring_table::ring_sqrt(
+      table_qam_q[setup_vid_q], 5'(4 * setup_round_q)
+  )) : table_l_q[setup_vid_q];
+
   always_ff @(posedge clk_i) begin
     if (vec_take) begin
       table_root_q[vec_i.vid] <= vec_i.root;
@@ -131,28 +141,30 @@ module pra_pc
       table_rad_q[vec_i.vid] <= vec_i.radius;
       table_l_q[vec_i.vid] <= vec_l;
     end
-    if (setup_busy_q) begin
-      for (int i = 0; i < 4; i++) begin
-        setup_product_q[i] <= (LttW + SqrtTabW)'(table_l_q[setup_vid_q]) *
-            (LttW + SqrtTabW)'(pra_ring_table::ring_sqrt(table_qam_q[setup_vid_q],
-                                                         5'(4 * setup_round_q + i)));
+    if (setup_busy_q || setup_write_q) begin
+      setup_product_q[0] <= (2 * LttW)'(table_l_q[setup_vid_q]) * (2 * LttW)'(setup_factor);
+      for (int i = 1; i < 4; i++) begin
+        setup_product_q[i] <= (2 * LttW)'(table_l_q[setup_vid_q]) *
+            (2 * LttW)'(pra_ring_table::ring_sqrt(table_qam_q[setup_vid_q],
+                                                  5'(4 * setup_round_q + i)));
       end
+    end
+    if (setup_busy_q) begin
       setup_write_round_q <= ($clog2(SetupRounds))'(setup_round_q);
       if (setup_round_q == 0) begin
-        setup_square_q <= (2 * LttW)'(table_l_q[setup_vid_q]) * (2 * LttW)'(table_l_q[setup_vid_q]);
         table_odd_q[setup_vid_q][0] <= (setup_odd_l << 1) + setup_odd_l;
         table_odd_q[setup_vid_q][1] <= (setup_odd_l << 2) + setup_odd_l;
         table_odd_q[setup_vid_q][2] <= (setup_odd_l << 3) - setup_odd_l;
-      end
-      if (setup_round_q == 1) begin
-        table_l2_q[setup_vid_q] <= L2W'((setup_square_q + (2 * LttW)'(1 << 23)) >> 24);
       end
     end
     if (setup_write_q) begin
       for (int i = 0; i < 4; i++) begin
         table_radius_q[setup_vid_q][4*setup_write_round_q+i] <=
-            MagW'((setup_product_q[i] + (LttW + SqrtTabW)'(1 << 25)) >> 26);
+            MagW'(((LttW + SqrtTabW)'(setup_product_q[i]) + (LttW + SqrtTabW)'(1 << 25)) >> 26);
       end
+    end
+    if (l2_write_q) begin
+      table_l2_q[setup_vid_q] <= L2W'((setup_product_q[0] + (2 * LttW)'(1 << 23)) >> 24);
     end
   end
 
@@ -613,6 +625,19 @@ module pra_pc
   assert property (@(posedge clk_i) disable iff (sva_off)
       valid_q[Last-1] |-> reach_span == reach_mask_q);
 
+  logic [Contexts-1:0] l2_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l2_done_q <= '0;
+    end else begin
+      if (vec_take) l2_done_q[vec_i.vid] <= 1'b0;
+      if (l2_write_q) l2_done_q[setup_vid_q] <= 1'b1;
+    end
+  end
+
+  a_l2_before_deal :
+  assert property (@(posedge clk_i) disable iff (sva_off) dealt |-> l2_done_q[vid_q[Last]]);
   a_push_has_room :
   assert property (@(posedge clk_i) disable iff (sva_off) (token_push_o & ~token_room_i) == '0);
   a_s0_ready_tracks_table :
