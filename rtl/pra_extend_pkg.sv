@@ -121,11 +121,11 @@ package pra_extend_pkg;
 
   // One examined point, or the end of a survivor, for the merger
   typedef struct packed {
-    logic              done;
-    logic              eoa;
-    logic [IndexW-1:0] index;  // point number of a child, or points of the survivor
-    logic [SymW-1:0]   sym;
-    logic [MetricW:0]  delta;  // metric increment, at most 2^24
+    logic               done;
+    logic               eoa;
+    logic [IndexW-1:0]  index;  // point number of a child, or points of the survivor
+    logic [SymW-1:0]    sym;
+    logic [MetricW-1:0] delta;  // metric increment, clamped at 2^24 - 1
   } pra_ext_result_t;
 
 endpackage

@@ -176,7 +176,7 @@ module pra_ps
   assign emit_child = take && !result.done;
   assign emit_eoa = finish && result.eoa;
   assign slot_free = finish;
-  assign metric_sum = (MetricW + 1)'(path_q[free_slot_q].metric) + result.delta;
+  assign metric_sum = (MetricW + 1)'(path_q[free_slot_q].metric) + (MetricW + 1)'(result.delta);
 
   always_comb begin
     points_taken = '0;
@@ -237,23 +237,20 @@ module pra_ps
   logic [ReportDepth-1:0][CountW-1:0] report_examined_q;
   logic [$clog2(ReportDepth)-1:0] report_wr_q;
   logic [$clog2(ReportDepth)-1:0] report_rd_q;
-  logic [StageCtxW-1:0] pending_vid_q;
-  logic [CountW-1:0] pending_children_q;
-  logic [CountW-1:0] pending_examined_q;
+  logic [$clog2(ReportDepth)-1:0] report_slot;
   logic report_push;
 
+  // The counts are written into their entry when the eoa beat is formed, and
+  // the entry becomes valid when the beat is accepted. An eoa beat formed
+  // in the cycle of that acceptance goes to the next entry.
   assign report_push = child_valid_q && child_ready_i && child_q.eoa;
+  assign report_slot = report_wr_q + ($clog2(ReportDepth))'(report_push);
 
   always_ff @(posedge clk_i) begin
     if (emit_eoa) begin
-      pending_vid_q <= setup_q[free_slot_q].vid;
-      pending_children_q <= children_q;
-      pending_examined_q <= examined_q;
-    end
-    if (report_push) begin
-      report_vid_q[report_wr_q] <= pending_vid_q;
-      report_children_q[report_wr_q] <= pending_children_q;
-      report_examined_q[report_wr_q] <= pending_examined_q;
+      report_vid_q[report_slot] <= setup_q[free_slot_q].vid;
+      report_children_q[report_slot] <= children_q;
+      report_examined_q[report_slot] <= examined_q;
     end
   end
 
@@ -315,6 +312,9 @@ module pra_ps
   a_report_no_overflow :
   assert property (@(posedge clk_i) disable iff (sva_off)
       !(report_push && report_valid_q[report_wr_q]) && !(report_pop_i && !report_valid_q[report_rd_q]));
+  a_report_entry_free :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      emit_eoa |-> !report_valid_q[report_slot] || (report_pop_i && report_slot == report_rd_q));
 `endif
 
 endmodule

@@ -557,7 +557,9 @@ module pra_psk
   // METRIC
   // M1 holds the compare sum and M2 the clamped increment, which goes into
   // the result queue. The merger adds Gamma, once per PS block.
-  localparam logic [MetricW:0] DeltaMax = (MetricW + 1)'(1) << MetricW;
+  // The increment is clamped at 2^24 - 1, which gives the same saturated
+  // metric as 2^24 because Gamma is never negative.
+  localparam logic [MetricW-1:0] DeltaMax = '1;
   logic m1_done_q;
   logic m1_eoa_q;
   logic m1_pass_q;
@@ -569,7 +571,7 @@ module pra_psk
   logic m2_eoa_q;
   logic m2_pass_q;
   logic [SymW-1:0] m2_sym_q;
-  logic [MetricW:0] m2_delta_q;
+  logic [MetricW-1:0] m2_delta_q;
   logic signed [SumW:0] delta;
   pra_ext_result_t result_d;
 
@@ -598,7 +600,7 @@ module pra_psk
     m2_sym_q   <= m1_sym_q;
     if (delta < 0) m2_delta_q <= '0;
     else if (delta > (SumW + 1)'(DeltaMax)) m2_delta_q <= DeltaMax;
-    else m2_delta_q <= (MetricW + 1)'(delta);
+    else m2_delta_q <= MetricW'(delta);
   end
 
   // RESULT QUEUE
