@@ -110,6 +110,11 @@ one per stage, with the results defined by these steps.
 
 Pc = 0 gives a defined angle through the same steps.
 
+The pipeline does not carry z. Each stage keeps its direction bit (y_i >= 0,
+and b >= a for iteration 1), and the last stage forms z_12 = A_0 - (A_1 +
+... + A_11) + 2 (the sum of A_i over the directions that were taken up),
+which is the same value.
+
 Iterations 0 and 1 need no shifted remainder, so they are formed in one
 stage without changing any result. With a = abs(Pc.re) and b = abs(Pc.im),
 y_0 >= 0 always, so x_1 = 4 (a + b) and y_1 = 4 (b - a) are even and both
@@ -124,7 +129,15 @@ Ring reach test and k0
 For a survivor with D = r - Gamma, ring k is reached when D >= 0 and
 (mag - R_k)^2 <= D * 2^8, in exact integers. The hardware forms
 s = floor(sqrt(D * 2^8)) once per survivor and tests
-mag - s <= R_k <= mag + s, which is the same test.
+mag - s <= R_k <= mag + s, which is the same test. Because R_k never
+decreases with k, the reached rings form an interval, and the PC block hands
+a slot its two ends (the first reached ring and one past the last) instead of
+a mask of 32 bits. An assertion compares the interval with the mask of the
+test above.
+
+The restoring square root keeps 32 bits of remainder only in its first step.
+After step i the remainder is below 2^(32 - i), which we checked for every
+D from 0 to 2^24 - 1, so the upper bits are cleared and dropped by synthesis.
 
 k0 is the number of rings of the order with R_k < mag. Because R_k never
 decreases with k, this is the lowest ring with R_k >= mag, or the number of
@@ -197,18 +210,27 @@ The PC block takes one survivor a cycle.
 stage      work
 =========  =======================================================
 S0         input register, vector tables of the vid
-S1         products l_tj x_j by shift and add, D
-S2         four partial sums of up to four terms per part
-S3         Pc at 22 fraction bits
-S4         Pc rounded to s5.18
-S5         l * Pc, Pc.re^2, Pc.im^2, nearest compares, CORDIC
-           iterations 0 and 1
-S6         q, pc2, nearest point, CORDIC iteration 2
-S7 to S15  CORDIC iterations 3 to 11
-S16        angle, mag as one product with the rounding term
-S17        mag - s, mag + s and the R_k compares
-S18        k0, reach mask and D again, token to the dealer
+S1         four partial sums per part, each of two depths, and D
+S2         Pc at 22 fraction bits
+S3         Pc rounded to s5.18
+S4         Pc held
+S5         CORDIC iterations 0 and 1
+S6 to S15  CORDIC iterations 2 to 11
+S16        angle from the directions, mag as one product with the
+           rounding term
+S17        q, pc2, nearest point, mag - s, mag + s, the R_k compares
+           and the reached interval
+S18        k0 and D again, token to the dealer
 =========  =======================================================
+
+S1 forms each term l_tj x_j with x_j = +-(2k + 1) as the row u and the rows
+2u, 4u and 8u gated by the bits of k, with u = l_tj for a positive product
+and u = ~l_tj otherwise, plus 2k + 1 for a negative product (so that
+-l (2k + 1) = ~l (2k + 1) + 2k + 1). A partial sum is then one carry-save tree and
+one adder, and S1 registers 8 partial sums instead of 28 terms. Pc is
+carried from S4 to S16, which takes 48 bits a stage where q, pc2 and the
+nearest point took 86. pc2 comes from a squarer that takes every cross
+product once, with x^2 = a^2 + s (2a + 1) for the sign s and a = x ^ s.
 
 S16 adds 2^23 as one more partial product of the gain multiply, so mag
 leaves the product's final adder. The integer square root runs beside the
@@ -217,9 +239,8 @@ partial remainder is still narrow, and one bit a stage from S3 to S16. D is
 formed again in S18 from the vector's radius and the survivor's metric, so
 it is not carried beside the square root. The
 arithmetic of every value is the one defined above, so the children and
-their order do not depend on the pipeline depth. S5, S16 and S17 carry the
-most logic. We estimate them at 1.4 to 1.8 ns against the 2.22 ns clock, and
-they have not been synthesized yet (``make synth UNIT=pra_extend``).
+their order do not depend on the pipeline depth. S1, S16 and S17 carry the
+most logic (see the synthesis note for their slack).
 
 The dealer writes survivor n of an attempt into the next survivor slot of
 block n mod P and waits while that slot is taken, so stalls never change the
@@ -228,30 +249,40 @@ last survivor the dealer places an eoa token in every block, in a cycle when
 all of them have a free slot. A root survivor and the eoa token go to every
 block at once, and a nearest-mode survivor to block 0.
 
-A slot holds the survivor's setup values, its path and q. It is freed when
-the merger has taken both end markers of its survivor, so each unit can run
-up to two survivors ahead of the merger. Each PSK unit has a ring setup
-pipeline of four stages (ring choice, sector bounds and start point,
-l2 * rho2, pc2 + ring_k) that runs ahead of its walk into a four-entry
-descriptor queue. A descriptor carries the ring number rather than its
-points. When the walk loads a descriptor it looks up the ring's points,
-forms the loop bias from the slot's margin and multiplies each part of the
-slot's q by the ring's coordinates. The multiples are therefore kept once per
-unit and not once per slot.
+A slot holds the survivor's setup values, its path, its vid and q. The
+values of the stage vector (root, nearest, the saturated radius, depth, QAM
+order and l2) are not copied into the slot. The PC block offers its tables of
+all four contexts, and a slot reads them by its vid. No vector can replace
+them while a survivor of its vid is in a slot, because the next vector of a
+vid waits for the report of the attempt. The table setup forms l^2 on its
+first ring multiplier in the cycle after the last round, and l2 is written
+one cycle after the tables are marked ready. A survivor is dealt at least 19
+cycles after it is accepted, and an assertion checks that l2 is written by
+then. In nearest mode the nearest symbol is sent in the top byte of theta,
+which that mode does not use.
+
+A slot is freed when the merger has taken both end markers of its survivor,
+so each unit can run up to two survivors ahead of the merger. Each PSK unit
+has a ring setup pipeline of four stages (ring choice, sector bounds and
+start point, the ring energy, the queue write) that runs ahead of its walk
+into a four-entry descriptor queue. The energy pc2 + ((l2 * rho2 + 8) >> 4)
+is formed as (16 pc2 + l2 * rho2 + 8) >> 4, which is the same value from one
+product and one adder. A descriptor carries the ring number rather than its
+points. When the walk loads a descriptor it looks up the ring's points and
+forms the loop bias from the slot's margin, and it copies the slot's q.
 
 A ring is symmetric about the diagonal, so its first-quadrant points
 (a_0, b_0), ..., (a_{m-1}, b_{m-1}) have b_j = a_{m-1-j}. The table holds
-only the a_j, and a unit keeps the four products a_j * q.re and a_j * q.im.
-A point of an odd quadrant swaps its parts, so it reads index m - 1 - j for
-the real part and j for the imaginary part, and a point of an even quadrant
-the other way round. The nearest point is a ring of one point, for which the
-unit keeps the two products of its own quadrant. ``syn/gen_ring_table.py``
-stops when a ring is not symmetric, and an assertion compares every selected
-multiple with its coordinate times q.
+only the a_j. A point of an odd quadrant swaps its parts, so it reads index
+m - 1 - j for the real part and j for the imaginary part, and a point of an
+even quadrant the other way round. The nearest point is a ring of one point
+in its own quadrant. ``syn/gen_ring_table.py`` stops when a ring is not
+symmetric.
 
 The walk has a select cycle and a compare cycle. The select cycle picks the
-point and selects its two multiples, inverting them for negative
-coordinates, and the compare cycle adds them to the ring bias in one
+point and multiplies each part of q by the magnitude of the point's
+coordinate (an odd number up to 15), inverting the product for a negative
+coordinate. The compare cycle adds the two terms to the ring bias in one
 carry-save level and one adder and tests the sign. The plus and minus sides
 of a ring are independent chains, so we select a point of one side while the
 previous point, of the other side, is in its compare cycle. A side is never
@@ -259,9 +290,13 @@ selected while its own last point is being compared, so each side still
 closes its loop in two cycles. The select waits one cycle when the next
 point depends on the compare in flight, which happens when one side has
 stopped and at the end of a ring. The order of the examined points is the
-one of the algorithm note in every case. Two more stages form the metric
-(2 * energy - S, then the clamped increment), and Gamma plus the increment
-with saturation is written into the result queue.
+one of the algorithm note in every case. Two more stages form the
+increment, clamped at 2^24 - 1, which is written into the result queue.
+Because Gamma is never negative, this clamp gives the same saturated metric
+as a clamp at 2^24. The compare sum already holds S + 1 - 2 energy + 2D, so
+the first of the two stages takes 2 energy - S from it and from 1 + 2D,
+which the walk keeps beside the bias. The merger adds Gamma
+to the increment with saturation, once per PS block.
 
 A unit writes only its passing points into its result queue (six
 entries), each with its point number n within the survivor (1 for the first
