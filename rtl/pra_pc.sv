@@ -350,9 +350,9 @@ module pra_pc
     logic [SquareW-1:0] sum;
     sign = value[PcW-1];
     a = MagnitudeW'(value) ^ {MagnitudeW{sign}};
-    sum = sign ? (SquareW'(a) << 1) + SquareW'(1) : '0;
+    sum = sign ? (SquareW'(a) << 1) | SquareW'(1) : '0;
     for (int i = 0; i < MagnitudeW; i++) begin
-      if (a[i]) sum = sum + (SquareW'(1) << (2 * i)) + ((SquareW'(a) >> (i + 1)) << (2 * i + 2));
+      sum = sum + (a[i] ? (SquareW'(1) << (2 * i)) | ((SquareW'(a) >> (i + 1)) << (2 * i + 2)) : '0);
     end
     return sum;
   endfunction
