@@ -82,6 +82,7 @@ module pra_pc
   logic l2_write_q;
   logic vec_take;
   logic [NearW-2:0] setup_odd_l;
+  logic [LttW-1:0] setup_l_q;  // l_tt of the vector in setup
   logic signed [LW-1:0] vec_diag;
   logic [LttW-1:0] vec_l;
 
@@ -89,7 +90,7 @@ module pra_pc
   assign vec_take = vec_valid_i && vec_ready_o;
   assign vec_diag = vec_i.row[vec_i.depth].re;
   assign vec_l = vec_diag < 0 ? '0 : LttW'(vec_diag);
-  assign setup_odd_l = (NearW - 1)'(table_l_q[setup_vid_q]);
+  assign setup_odd_l = (NearW - 1)'(setup_l_q);
 
   // Flags after this edge, for the S0 ready bit
   always_comb begin
@@ -128,7 +129,7 @@ module pra_pc
   // survivor of the vector reads l2 no earlier than 20 cycles later.
   assign setup_factor = setup_busy_q ? LttW'(pra_ring_table::ring_sqrt(
       table_qam_q[setup_vid_q], 5'(4 * setup_round_q)
-  )) : table_l_q[setup_vid_q];
+  )) : setup_l_q;
 
   always_ff @(posedge clk_i) begin
     if (vec_take) begin
@@ -140,13 +141,13 @@ module pra_pc
       table_row_q[vec_i.vid] <= vec_i.row[MaxLayers-2:0];
       table_rad_q[vec_i.vid] <= vec_i.radius;
       table_l_q[vec_i.vid] <= vec_l;
+      setup_l_q <= vec_l;
     end
     if (setup_busy_q || setup_write_q) begin
-      setup_product_q[0] <= (2 * LttW)'(table_l_q[setup_vid_q]) * (2 * LttW)'(setup_factor);
+      setup_product_q[0] <= (2 * LttW)'(setup_l_q) * (2 * LttW)'(setup_factor);
       for (int i = 1; i < 4; i++) begin
-        setup_product_q[i] <= (2 * LttW)'(table_l_q[setup_vid_q]) *
-            (2 * LttW)'(pra_ring_table::ring_sqrt(table_qam_q[setup_vid_q],
-                                                  5'(4 * setup_round_q + i)));
+        setup_product_q[i] <= (2 * LttW)'(setup_l_q) * (2 * LttW)
+            '(pra_ring_table::ring_sqrt(table_qam_q[setup_vid_q], 5'(4 * setup_round_q + i)));
       end
     end
     if (setup_busy_q) begin
@@ -216,51 +217,18 @@ module pra_pc
     end
   end
 
-  // S1 PARTIAL SUMS
-  // Four partial sums per part, of two depths each, and D
-  logic signed [PcWideW-1:0] part_re_q[4];
-  logic signed [PcWideW-1:0] part_im_q[4];
+  // S1 ROW OF THE CONTEXT
+  // The row is taken from the vector tables and registered before the
+  // products, because the select of the context sits behind the fanout of
+  // vid_q[0].
+  pra_cplx_l_t [MaxLayers-2:0] row_q;
   logic signed [DW-1:0] dist_q;
-  pra_cplx_l_t [MaxLayers-2:0] row;
-
-  always_comb begin
-    for (int j = 0; j < MaxLayers - 1; j++) begin
-      row[j] = j < int'(table_depth_q[vid_q[0]]) ? table_row_q[vid_q[0]][j] : '0;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int g = 0; g < 3; g++) begin
-        part_re_q[g] <= odd_term(
-            row[2*g].re, path_q[0].sym[2*g][7:4], 1'b1
-        ) + odd_term(
-            row[2*g].im, path_q[0].sym[2*g][3:0], 1'b0
-        ) + odd_term(
-            row[2*g+1].re, path_q[0].sym[2*g+1][7:4], 1'b1
-        ) + odd_term(
-            row[2*g+1].im, path_q[0].sym[2*g+1][3:0], 1'b0
-        );
-        part_im_q[g] <= odd_term(
-            row[2*g].re, path_q[0].sym[2*g][3:0], 1'b1
-        ) + odd_term(
-            row[2*g].im, path_q[0].sym[2*g][7:4], 1'b1
-        ) + odd_term(
-            row[2*g+1].re, path_q[0].sym[2*g+1][3:0], 1'b1
-        ) + odd_term(
-            row[2*g+1].im, path_q[0].sym[2*g+1][7:4], 1'b1
-        );
+      for (int j = 0; j < MaxLayers - 1; j++) begin
+        row_q[j] <= j < int'(table_depth_q[vid_q[0]]) ? table_row_q[vid_q[0]][j] : '0;
       end
-      part_re_q[3] <= odd_term(
-          row[6].re, path_q[0].sym[6][7:4], 1'b1
-      ) + odd_term(
-          row[6].im, path_q[0].sym[6][3:0], 1'b0
-      ) + (PcWideW'(table_zt_q[vid_q[0]].re) <<< 3);
-      part_im_q[3] <= odd_term(
-          row[6].re, path_q[0].sym[6][3:0], 1'b1
-      ) + odd_term(
-          row[6].im, path_q[0].sym[6][7:4], 1'b1
-      ) + (PcWideW'(table_zt_q[vid_q[0]].im) <<< 3);
       dist_q <= DW'($signed(
           {1'b0, table_rad_q[vid_q[0]]}
       )) - DW'($signed(
@@ -269,32 +237,68 @@ module pra_pc
     end
   end
 
-  // S2 TO S4 PC
-  // Pc is rounded in S3 and held one more stage, so that it leaves S4 as
-  // before.
+  // S2 PARTIAL SUMS
+  // Four partial sums per part, of two depths each
+  logic signed [PcWideW-1:0] part_re_q[4];
+  logic signed [PcWideW-1:0] part_im_q[4];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int g = 0; g < 3; g++) begin
+        part_re_q[g] <= odd_term(
+            row_q[2*g].re, path_q[1].sym[2*g][7:4], 1'b1
+        ) + odd_term(
+            row_q[2*g].im, path_q[1].sym[2*g][3:0], 1'b0
+        ) + odd_term(
+            row_q[2*g+1].re, path_q[1].sym[2*g+1][7:4], 1'b1
+        ) + odd_term(
+            row_q[2*g+1].im, path_q[1].sym[2*g+1][3:0], 1'b0
+        );
+        part_im_q[g] <= odd_term(
+            row_q[2*g].re, path_q[1].sym[2*g][3:0], 1'b1
+        ) + odd_term(
+            row_q[2*g].im, path_q[1].sym[2*g][7:4], 1'b1
+        ) + odd_term(
+            row_q[2*g+1].re, path_q[1].sym[2*g+1][3:0], 1'b1
+        ) + odd_term(
+            row_q[2*g+1].im, path_q[1].sym[2*g+1][7:4], 1'b1
+        );
+      end
+      part_re_q[3] <= odd_term(
+          row_q[6].re, path_q[1].sym[6][7:4], 1'b1
+      ) + odd_term(
+          row_q[6].im, path_q[1].sym[6][3:0], 1'b0
+      ) + (PcWideW'(table_zt_q[vid_q[1]].re) <<< 3);
+      part_im_q[3] <= odd_term(
+          row_q[6].re, path_q[1].sym[6][3:0], 1'b1
+      ) + odd_term(
+          row_q[6].im, path_q[1].sym[6][7:4], 1'b1
+      ) + (PcWideW'(table_zt_q[vid_q[1]].im) <<< 3);
+    end
+  end
+
+  // S3 AND S4 PC
+  // S3 adds the rounding term with the partial sums, and S4 shifts and
+  // saturates.
   logic signed [PcWideW-1:0] wide_re_q;
   logic signed [PcWideW-1:0] wide_im_q;
-  logic signed [PcW-1:0] round_re_q;
-  logic signed [PcW-1:0] round_im_q;
   logic signed [PcW-1:0] pc_re_q;
   logic signed [PcW-1:0] pc_im_q;
 
-  function automatic logic signed [PcW-1:0] round_pc(logic signed [PcWideW-1:0] value);
-    logic signed [PcWideW-1:0] rounded;
-    rounded = (value + PcWideW'(8)) >>> 4;
-    if (rounded > PcWideW'(2 ** (PcW - 1) - 1)) return {1'b0, {(PcW - 1) {1'b1}}};
-    if (rounded < -PcWideW'(2 ** (PcW - 1))) return {1'b1, {(PcW - 1) {1'b0}}};
-    return PcW'(rounded);
+  function automatic logic signed [PcW-1:0] saturate_pc(logic signed [PcWideW-1:0] value);
+    logic signed [PcWideW-1:0] shifted;
+    shifted = value >>> 4;
+    if (shifted > PcWideW'(2 ** (PcW - 1) - 1)) return {1'b0, {(PcW - 1) {1'b1}}};
+    if (shifted < -PcWideW'(2 ** (PcW - 1))) return {1'b1, {(PcW - 1) {1'b0}}};
+    return PcW'(shifted);
   endfunction
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      wide_re_q  <= part_re_q[0] + part_re_q[1] + part_re_q[2] + part_re_q[3];
-      wide_im_q  <= part_im_q[0] + part_im_q[1] + part_im_q[2] + part_im_q[3];
-      round_re_q <= round_pc(wide_re_q);
-      round_im_q <= round_pc(wide_im_q);
-      pc_re_q    <= round_re_q;
-      pc_im_q    <= round_im_q;
+      wide_re_q <= part_re_q[0] + part_re_q[1] + part_re_q[2] + part_re_q[3] + PcWideW'(8);
+      wide_im_q <= part_im_q[0] + part_im_q[1] + part_im_q[2] + part_im_q[3] + PcWideW'(8);
+      pc_re_q   <= saturate_pc(wide_re_q);
+      pc_im_q   <= saturate_pc(wide_im_q);
     end
   end
 
@@ -304,11 +308,19 @@ module pra_pc
   localparam int unsigned PcCarry = CordicOut - 4;  // S5 to S16
   logic signed [PcCarry-1:0][PcW-1:0] pc_re_d;
   logic signed [PcCarry-1:0][PcW-1:0] pc_im_d;
+  logic [LttW-1:0] late_l_q;
+  logic [2:0][NearW-2:0] late_odd_q;
+  pra_qam_e late_qam_q;
 
+  // The vector values of S17 are taken at S16 by vid_q[15], to keep them off
+  // the fanout of vid_q[16], which selects the ring radii.
   always_ff @(posedge clk_i) begin
     if (advance) begin
       pc_re_d <= {pc_re_d[PcCarry-2:0], pc_re_q};
       pc_im_d <= {pc_im_d[PcCarry-2:0], pc_im_q};
+      late_l_q <= table_l_q[vid_q[CordicOut-1]];
+      late_odd_q <= table_odd_q[vid_q[CordicOut-1]];
+      late_qam_q <= table_qam_q[vid_q[CordicOut-1]];
     end
   end
 
@@ -370,17 +382,17 @@ module pra_pc
     return 4'd7 - half + count;
   endfunction
 
-  assign late_l = table_l_q[vid_q[CordicOut]];
+  assign late_l = late_l_q;
   assign late_re = pc_re_d[PcCarry-1];
   assign late_im = pc_im_d[PcCarry-1];
-  assign near_qam = table_qam_q[vid_q[CordicOut]];
+  assign near_qam = late_qam_q;
   assign near_bound[0] = NearW'(late_l) << 1;
   assign near_bound[1] = NearW'(late_l) << 2;
-  assign near_bound[2] = NearW'(table_odd_q[vid_q[CordicOut]][0]) << 1;
+  assign near_bound[2] = NearW'(late_odd_q[0]) << 1;
   assign near_bound[3] = NearW'(late_l) << 3;
-  assign near_bound[4] = NearW'(table_odd_q[vid_q[CordicOut]][1]) << 1;
-  assign near_bound[5] = NearW'(table_odd_q[vid_q[CordicOut]][0]) << 2;
-  assign near_bound[6] = NearW'(table_odd_q[vid_q[CordicOut]][2]) << 1;
+  assign near_bound[4] = NearW'(late_odd_q[1]) << 1;
+  assign near_bound[5] = NearW'(late_odd_q[0]) << 2;
+  assign near_bound[6] = NearW'(late_odd_q[2]) << 1;
   assign shifted_re = ShiftedW'(late_re) <<< 4;
   assign shifted_im = ShiftedW'(late_im) <<< 4;
   assign q_wide_re = round_q($signed({1'b0, late_l}) * late_re);
