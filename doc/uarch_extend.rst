@@ -210,24 +210,27 @@ The PC block takes one survivor a cycle.
 stage      work
 =========  =======================================================
 S0         input register, vector tables of the vid
-S1         four partial sums per part, each of two depths, and D
-S2         Pc at 22 fraction bits
-S3         Pc rounded to s5.18
-S4         Pc held
+S1         row of the context, D
+S2         four partial sums per part, each of two depths
+S3         Pc at 22 fraction bits plus the rounding term
+S4         Pc shifted and saturated to s5.18
 S5         CORDIC iterations 0 and 1
 S6 to S15  CORDIC iterations 2 to 11
 S16        angle from the directions, mag as one product with the
-           rounding term
+           rounding term, l, 3 l, 5 l, 7 l and the QAM order for S17
 S17        q, pc2, nearest point, mag - s, mag + s, the R_k compares
            and the reached interval
 S18        k0 and D again, token to the dealer
 =========  =======================================================
 
-S1 forms each term l_tj x_j with x_j = +-(2k + 1) as the row u and the rows
+S2 forms each term l_tj x_j with x_j = +-(2k + 1) as the row u and the rows
 2u, 4u and 8u gated by the bits of k, with u = l_tj for a positive product
 and u = ~l_tj otherwise, plus 2k + 1 for a negative product (so that
 -l (2k + 1) = ~l (2k + 1) + 2k + 1). A partial sum is then one carry-save tree and
-one adder, and S1 registers 8 partial sums instead of 28 terms. Pc is
+one adder, and S2 registers 8 partial sums instead of 28 terms. S1
+registers the row of the context first, because the select of the context
+sits behind the fanout of ``vid_q[0]``, and S16 registers the vector values
+that S17 needs for the same reason. Pc is
 carried from S4 to S16, which takes 48 bits a stage where q, pc2 and the
 nearest point took 86. pc2 comes from a squarer that takes every cross
 product once, with x^2 = a^2 + s (2a + 1) for the sign s and a = x ^ s.
@@ -239,7 +242,7 @@ partial remainder is still narrow, and one bit a stage from S3 to S16. D is
 formed again in S18 from the vector's radius and the survivor's metric, so
 it is not carried beside the square root. The
 arithmetic of every value is the one defined above, so the children and
-their order do not depend on the pipeline depth. S1, S16 and S17 carry the
+their order do not depend on the pipeline depth. S2, S16 and S17 carry the
 most logic (see the synthesis note for their slack).
 
 The dealer writes survivor n of an attempt into the next survivor slot of
