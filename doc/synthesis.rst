@@ -255,17 +255,17 @@ the macros.
      - 1.4
      - ``make synth UNIT=pra_asort``
    * - ``pra_extend``
-     - 361,813
-     - 47,228
-     - 204.3
-     - 204.3
-     - 22.9
+     - 278,208
+     - 36,740
+     - 160.8
+     - 160.8
+     - 30.8
      - ``make synth UNIT=pra_extend``
    * - ``pra_psk``
-     - 13,334
-     - 1,677
-     - 173.5
-     - 668.3
+     - 8,988
+     - 1,169
+     - 307.7
+     - 943.5
      - 17.8
      - ``make synth UNIT=pra_psk``
    * - ``pra_gram``, without its lanes
@@ -492,8 +492,9 @@ banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
 ``fakeregfile_32x46`` (3,956 of its area). ``pra_extend`` and ``pra_asort``
 are split by submodule under "Engine area" below. ``pra_psk`` is one PSK
 unit run on its own, so the cost of a change inside it can be seen in a few
-minutes. Its 173.5 ps of setup slack is at an input, and inside
-``pra_extend`` those inputs come from the survivor slot flops.
+minutes. Its 307.7 ps of setup slack is at an input, and inside
+``pra_extend`` those inputs come from the survivor slot flops. Both rows are
+runs of commit aecb20a.
 
 The ``pra_engine`` row counts the engine's own logic (four stage controls,
 four fetch units and the engine control) and the 37 black boxes as cells of
@@ -667,11 +668,24 @@ Paths
 ``pra_extend``:
 
 * The worst setup path is also the worst register-to-register path
-  (204.3 ps). It runs from ``u_pc.setup_vid_q`` through the selection of l
-  and the product l^2 to ``u_pc.setup_square_q`` (see "PC block").
-* ``surv_ready_o`` has 942.5 ps, and no input or output path fails.
-* The worst hold path (22.9 ps) runs from the input ``vec_i`` to
-  ``u_pc.setup_vid_q``.
+  (160.8 ps). It runs from the QAM order of the vector tables (flops that
+  the netlist names after ``ctx_o``) through the lookup of sqrt(rho2_k) and
+  the ring radius product into ``u_pc.setup_product_q``.
+* The paths that the second attempt changed have this slack: q in S17
+  (``q_re_q``) 263.9 ps, the S2 partial sums 277.9 ps, the nearest point
+  307.2 ps, pc2 316.0 ps, the sum of the partials in S3 419.6 ps, the
+  reached interval 476.9 ps and the CORDIC 764.7 ps. We timed these with
+  OpenSTA on the run's netlist (``report_checks -to`` the named flops).
+* ``surv_ready_o`` has 890.7 ps, and no input or output path fails.
+* The worst hold path (30.8 ps) runs from ``group_valid_q`` to
+  ``report_valid_o``.
+* An earlier run of the second attempt (commit dfd3969, 35,826.7 square
+  micrometres) failed by up to 2,916.2 ps. Its squarer added each row under
+  a condition, which made a chain of adders, and the selects of the context
+  in S1 and S17 sat behind the buffer chains of ``vid_q[0]`` (27 cells on
+  the worst path) and ``vid_q[16]``. The squarer now gates its rows, S1 registers the row of
+  the context, and S16 registers the vector values of S17 (see "RTL changes
+  for timing").
 
 ``pra_chol_scalars``:
 
@@ -1006,6 +1020,15 @@ RTL changes for timing
   1.6 ns in front of ``surv_ready_o`` (-343.6 ps at the output). The bit
   follows the table ready flags each cycle, so no survivor waits longer,
   and an assertion checks it against the flags.
+* ``pra_pc`` registers the row of the context in S1 and forms the partial
+  sums of Pc in S2, and it registers l, 3 l, 5 l, 7 l and the QAM order for
+  S17 at S16 by ``vid_q[15]``. The selects by ``vid_q[0]`` and
+  ``vid_q[16]`` sit behind long buffer chains in the unplaced netlist, and
+  with the carry-save partial sums and the products of S17 behind them the
+  paths failed by up to 779.8 ps. The table setup takes l from a register
+  of its own instead of the table. The values and the cycles are unchanged,
+  and the run of commit aecb20a meets setup (see ``pra_extend`` under
+  "Paths").
 * ``pra_pc`` forms 3 l, 5 l and 7 l in the first round of the table setup
   instead of forming the bounds 2 l to 14 l from the input ``vec_i``. The
   adders sat behind the 666 ps input delay (-90.1 ps at ``table_near_q``).
@@ -1032,30 +1055,42 @@ micrometres.
      - instances
      - before the area work
      - slots and queues cut
-     - now
+     - first attempt
+     - walk products
+     - second attempt
    * - PC block and dealer (``pra_pc`` without its CORDIC)
      - 1
      - 12,603.7
      - 12,508.1
      - 12,381.0
+     - 12,211.1
+     - 11,648.2
    * - CORDIC (``pra_cordic``)
      - 1
      - 1,701.7
      - 1,701.7
      - 1,701.7
+     - 1,701.7
+     - 1,422.0
    * - PS blocks (survivor slots, merger, attempt reports)
      - 8
      - 24,010.2
      - 5,984.2
      - 6,027.8
-   * - PSK units (ring setup and tables, descriptor queue, walk and
-       multiples, result queue)
+     - 5,730.6
+     - 5,330.9
+   * - PSK units (ring setup and tables, descriptor queue, walk, result
+       queue)
      - 16
      - 29,119.9
      - 27,153.7
      - 26,947.8
+     - 18,710.6
+     - 18,169.4
    * - attempt report sums (``pra_extend``)
      - 1
+     - 169.4
+     - 169.4
      - 169.4
      - 169.4
      - 169.4
@@ -1064,15 +1099,25 @@ micrometres.
      - 67,605.0
      - 47,517.1
      - 47,227.7
+     - 38,523.5
+     - 36,739.9
    * - cells
      -
      - 520,344
      - 360,859
      - 361,813
+     - 289,585
+     - 278,208
 
 The columns are the RTL before the area work (commit 4144077), the RTL with
-the merged area work (commit 715f13e) and the RTL with the cuts below
-(commit 5e7dfae). A run of commit 21dfcaf, whose logic is the same as that
+the merged area work (commit 715f13e), the RTL with the first attempt's cuts
+(commit 5e7dfae), and two runs of the second attempt. Commit 497b087 has
+the first three cuts of the second list below, and commit aecb20a has all of
+them. The runs of the second attempt give ABC the clock period (commit
+f681b1d), and the earlier runs did not. A ``make synth UNIT=pra_psk`` run of
+commit f681b1d, whose PSK unit is that of 5e7dfae, gave the same 13,334
+cells, 1,677.3 square micrometres and slacks as the run without the period,
+so the change of flow moves these figures little. A run of commit 21dfcaf, whose logic is the same as that
 of 5e7dfae, gave 47,027.4 (PSK units 26,765.5, PS blocks 5,991.8, PC block
 12,399.0), so two runs of the same logic differ by about 200 and the small
 changes below are of that order. The earlier figure of 47,375 square
@@ -1089,8 +1134,9 @@ The merged area work made these cuts, and the PS blocks fell to a quarter:
 * The PC block forms the survivor margin again at S18 instead of carrying
   it beside the square root.
 
-We then made these cuts. Each keeps the child order and every value, and
-``make unit-pra_extend`` runs the same 96,726 cycles as before.
+In the first attempt we made these cuts. Each keeps the child order and
+every value, and ``make unit-pra_extend`` runs the same 96,726 cycles as
+before.
 
 * A ring is symmetric about the diagonal, so a PSK unit keeps four
   multiples per part, a_j * q, indexed by point rather than by coordinate,
@@ -1103,6 +1149,46 @@ We then made these cuts. Each keeps the child order and every value, and
   nearest-point bounds 2 l to 14 l from them and from l by shifts. With
   the two changes under "RTL changes for timing", the PC block fell by
   127.1.
+
+In the second attempt we made these cuts. Each keeps the child order, every
+value and every cycle. ``make unit-pra_extend`` runs the same 96,726 cycles,
+``make unit-pra_engine`` prints the same cycle count for each of its tests,
+and ``make throughput`` gives the same 39.02 cycles per vector per engine.
+
+* A PSK unit keeps q and multiplies each part by the magnitude of the
+  point's coordinate in the select cycle, instead of keeping the four
+  multiples per part of the first attempt. This removes 232 flops and six
+  products per unit. A ``pra_psk`` run of this cut alone, on RTL that was
+  not committed by itself, gave 9,317 cells and 1,223.8 against 1,677.3.
+* The walk takes 2 energy - S for the metric from its compare sum and
+  1 + 2D, and the side limits from the ring's quarter count, so the energy
+  is not kept in the walk and the limits not in the descriptors.
+* The reached rings of a survivor are an interval (two ring numbers of 6
+  bits) in the token and in the 24 slots, instead of a 32-bit mask.
+* The PC block carries Pc (48 bits) to S16 and forms q, pc2 and the nearest
+  point in S17, instead of carrying those (86 bits) from S6. pc2 comes from
+  a squarer that takes each cross product once.
+* A slot reads the values of its stage vector (root, nearest, the
+  saturated radius, depth, QAM order and l2) from the PC block tables by
+  its vid, and the nearest symbol travels in theta, so a slot is 39 bits
+  narrower and the token too.
+* The merger adds Gamma to the increment once per PS block, so the PSK units
+  have no Gamma select and adder. The increment is clamped at 2^24 - 1,
+  which gives the same metric.
+* The square root clears the remainder bits that its bound keeps at zero.
+* S2 forms the eight partial sums of Pc as carry-save trees with one adder
+  each, instead of registering 28 terms (812 flops) in S1 that each took two
+  adders. S1 now registers the row of the context (336 flops).
+* The CORDIC sums its angle once from the rotation directions, instead of
+  carrying z through ten adders.
+* A PSK unit forms the ring energy in G3 from one product and one adder.
+* The table setup forms l^2 on its first ring multiplier after the last
+  round, which removes a 23 x 23 multiplier.
+* A PS block writes the attempt counts into its report queue when it forms
+  the eoa beat, and keeps no pending copy.
+
+From the first attempt to the second, the PSK units fell by 32.6 percent,
+the PS blocks by 11.6, the PC block by 5.9 and the CORDIC by 16.4.
 
 ``pra_asort`` (``make synth UNIT=pra_asort``):
 
@@ -1151,22 +1237,28 @@ Engine total
 part                                     instances  area
 =======================================  =========  ===========
 engine logic (``pra_engine`` row)        1          20,245.6
-``pra_extend``                           4          188,910.8
+``pra_extend``                           4          146,959.8
 ``pra_asort``                            32         67,939.2
 ``pra_llr``                              1          no result
-total without ``pra_llr``                           277,095.6
+total without ``pra_llr``                           235,144.6
 =======================================  =========  ===========
 
-The aim was to halve both units. ``pra_extend`` is at 69.9 percent of its
-area before the area work, and ``pra_asort`` at 71.9 percent (66.6 percent
-for its logic), so neither aim is met. We see these further candidates and
-have not tried them:
+The aim was to halve both units. ``pra_extend`` is at 54.3 percent of its
+area before the area work (36,739.9 of 67,605.0 square micrometres), and
+``pra_asort`` at 71.9 percent (66.6 percent for its logic), so neither aim is
+met. We see these further candidates and have not tried them:
 
-* The PSK units read the survivor slots with five 3-to-1 selects of about
-  250 bits in all (by ``seq_slot_q``, the setup stages and the descriptor's
-  slot). A unit could copy the few fields it needs at survivor start.
-* The PC block carries q, pc2 and the nearest symbol from S6 to S17 (86
-  bits a stage). Forming them at S16 and S17 from Pc would carry 48 bits.
+* The PC block keeps the 32 ring radii of each of its four contexts (2,304
+  flops) and selects a context for the 96 compares of S17.
+* A PSK unit keeps six result entries of 43 bits and four descriptors of
+  50 bits. Fewer entries change the cycles. With five result entries, a
+  copy of the tree ran ``make unit-pra_extend`` in 97,535 cycles instead of
+  96,726.
+* The survivor's path (88 bits) is carried through the 19 stages of the PC
+  block and held in every slot.
+* The PSK units still read the survivor slots through 3-to-1 selects (about
+  150 bits). Copying the fields at survivor start costs more flops than the
+  selects.
 * The nearest-point radius of a sorter uses a 24 x 17 product that is
   needed at most once per attempt. A serial product would change the
   four-cycle wait of the nearest-point child in the sort note.
