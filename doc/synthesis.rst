@@ -1112,13 +1112,15 @@ micrometres.
 The columns are the RTL before the area work (commit 4144077), the RTL with
 the merged area work (commit 715f13e), the RTL with the first attempt's cuts
 (commit 5e7dfae), and two runs of the second attempt. Commit 497b087 has
-the first three cuts of the second list below, and commit aecb20a has all of
-them. The runs of the second attempt give ABC the clock period (commit
-f681b1d), and the earlier runs did not. A ``make synth UNIT=pra_psk`` run of
-commit f681b1d, whose PSK unit is that of 5e7dfae, gave the same 13,334
-cells, 1,677.3 square micrometres and slacks as the run without the period,
-so the change of flow moves these figures little. A run of commit 21dfcaf, whose logic is the same as that
-of 5e7dfae, gave 47,027.4 (PSK units 26,765.5, PS blocks 5,991.8, PC block
+the first three cuts of the second list below and an earlier form of the
+fourth (Pc carried to S15, q, pc2 and the nearest point formed at S16 and
+S17), and commit aecb20a has all of them. The runs of the second attempt
+give ABC the clock period (commit f681b1d), and the earlier runs did not. A
+``make synth UNIT=pra_psk`` run of commit f681b1d, whose PSK unit is that of
+5e7dfae, gave the same 13,334 cells, 1,677.3 square micrometres and slacks
+as the run without the period, so the change of flow moves these figures
+little. A run of commit 21dfcaf, whose logic is the same as that of 5e7dfae,
+gave 47,027.4 (PSK units 26,765.5, PS blocks 5,991.8, PC block
 12,399.0), so two runs of the same logic differ by about 200 and the small
 changes below are of that order. The earlier figure of 47,375 square
 micrometres came from a run with the ring tables mocked and is not
