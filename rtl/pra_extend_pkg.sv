@@ -56,41 +56,41 @@ package pra_extend_pkg;
   endfunction
 
   // PAYLOADS
-  // Survivor as the PC block hands it to a PS block
+  // Values of a stage vector that the PS blocks read by vid
   typedef struct packed {
-    logic [StageCtxW-1:0] vid;
-    logic                 eoa;         // end of attempt, no survivor
     logic                 root;
     logic                 nearest;
     logic                 force_pass;  // radius saturated
     logic [LayerIdxW-1:0] depth;
     pra_qam_e             qam;
+    logic [L2W-1:0]       l2;
+  } pra_ext_ctx_t;
+
+  // Survivor as the PC block hands it to a PS block
+  typedef struct packed {
+    logic [StageCtxW-1:0] vid;
+    logic                 eoa;          // end of attempt, no survivor
     pra_path_t            path;
     logic signed [QW-1:0] q_re;
     logic signed [QW-1:0] q_im;
     logic [Pc2W-1:0]      pc2;
-    logic [AngleW-1:0]    theta;
-    logic signed [DW-1:0] margin;      // r - Gamma
-    logic [L2W-1:0]       l2;
-    logic [MaxRings-1:0]  reach;
+    logic [AngleW-1:0]    theta;        // nearest symbol in the top byte in nearest mode
+    logic signed [DW-1:0] margin;       // r - Gamma
+    logic [RingCntW-1:0]  reach_first;  // first reached ring
+    logic [RingCntW-1:0]  reach_end;    // one past the last reached ring
     logic [RingCntW-1:0]  k0;
-    logic [SymW-1:0]      near_sym;
   } pra_ext_token_t;
 
   // Ring setup data a PSK unit reads from its survivor slot
   typedef struct packed {
+    logic [StageCtxW-1:0] vid;
     logic                 eoa;
-    logic                 root;
-    logic                 nearest;
-    logic                 force_pass;
-    pra_qam_e             qam;
     logic [Pc2W-1:0]      pc2;
-    logic [AngleW-1:0]    theta;
+    logic [AngleW-1:0]    theta;        // nearest symbol in the top byte in nearest mode
     logic signed [DW-1:0] margin;
-    logic [L2W-1:0]       l2;
-    logic [MaxRings-1:0]  reach;
+    logic [RingCntW-1:0]  reach_first;  // first reached ring
+    logic [RingCntW-1:0]  reach_end;    // one past the last reached ring
     logic [RingCntW-1:0]  k0;
-    logic [SymW-1:0]      near_sym;
   } pra_ext_setup_t;
 
   // q of a survivor slot
@@ -99,12 +99,6 @@ package pra_extend_pkg;
     logic signed [QW-1:0] im;
   } pra_ext_q_t;
 
-  // Multiples of both parts of q by the point magnitudes of the ring
-  typedef struct packed {
-    logic signed [3:0][MultW-1:0] re;
-    logic signed [3:0][MultW-1:0] im;
-  } pra_ext_mult_t;
-
   function automatic logic signed [MultW-1:0] times(logic signed [QW-1:0] value,
                                                     logic [3:0] magnitude);
     return MultW'(value) * $signed({1'b0, magnitude});
@@ -112,29 +106,26 @@ package pra_extend_pkg;
 
   // One ring, or the end of a survivor, for the walk
   typedef struct packed {
-    logic                 done;         // end marker of the survivor
+    logic                 done;        // end marker of the survivor
     logic                 eoa;
     logic [SurvSlotW-1:0] slot;
     logic                 force_pass;
-    logic                 dist_ok;      // r >= Gamma
-    logic [2:0]           quarter;      // points per quadrant
-    logic                 point;        // nearest point, not a ring
-    logic [7:0]           key;          // ring, or the point's two coordinates
+    logic                 dist_ok;     // r >= Gamma
+    logic [2:0]           quarter;     // points per quadrant
+    logic                 point;       // nearest point, not a ring
+    logic [7:0]           key;         // ring, or the point's two coordinates
     logic [1:0]           quad0;
     logic [1:0]           index0;
-    logic [PointW-1:0]    plus_limit;
-    logic [PointW-1:0]    minus_limit;
-    logic [EnergyW-1:0]   energy;       // pc2 + ring energy
+    logic [EnergyW-1:0]   energy;      // pc2 + ring energy
   } pra_ext_ring_t;
 
   // One examined point, or the end of a survivor, for the merger
   typedef struct packed {
-    logic                 done;
-    logic                 eoa;
-    logic [SurvSlotW-1:0] slot;
-    logic [IndexW-1:0]    index;   // point number of a child, or points of the survivor
-    logic [SymW-1:0]      sym;
-    logic [MetricW-1:0]   metric;
+    logic               done;
+    logic               eoa;
+    logic [IndexW-1:0]  index;  // point number of a child, or points of the survivor
+    logic [SymW-1:0]    sym;
+    logic [MetricW-1:0] delta;  // metric increment, clamped at 2^24 - 1
   } pra_ext_result_t;
 
 endpackage

@@ -9,38 +9,41 @@ module pra_pc
     localparam int unsigned Blocks = Cfg.ps_blocks,
     localparam int unsigned Contexts = 1 << StageCtxW
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        vec_valid_i,
-    input  vec_t                        vec_i,
-    output logic                        vec_ready_o,
-    input  logic                        surv_valid_i,
-    input  surv_t                       surv_i,
-    output logic                        surv_ready_o,
-    output logic           [Blocks-1:0] token_push_o,
-    output pra_ext_token_t              token_o,
-    input  logic           [Blocks-1:0] token_room_i
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          vec_valid_i,
+    input  vec_t                          vec_i,
+    output logic                          vec_ready_o,
+    input  logic                          surv_valid_i,
+    input  surv_t                         surv_i,
+    output logic                          surv_ready_o,
+    output logic           [  Blocks-1:0] token_push_o,
+    output pra_ext_token_t                token_o,
+    input  logic           [  Blocks-1:0] token_room_i,
+    output pra_ext_ctx_t   [Contexts-1:0] ctx_o
 );
 
-  localparam int unsigned TermW = LW + 5;
   localparam int unsigned SetupRounds = MaxRings / 4;
   localparam int unsigned RadicandW = 32;
   localparam int unsigned Stages = PcStages;
   localparam int unsigned CordicOut = 16;
   localparam logic [MetricW-1:0] MetricMax = '1;
 
-  // Odd symbol coordinate times a factor entry, by shift and add
-  // The coordinate 2 * index - 15 has magnitude 2k + 1, with k the low index
-  // bits for a positive coordinate and their complement otherwise.
-  function automatic logic signed [TermW-1:0] odd_mult(logic signed [LW-1:0] value,
-                                                       logic [3:0] index);
-    logic signed [TermW-1:0] v;
-    logic signed [TermW-1:0] magnitude;
+  // Odd symbol coordinate times a factor entry, negated when minus is set
+  // The coordinate 2 * index - 15 has magnitude m = 2k + 1, with k the low
+  // index bits for a positive coordinate and their complement otherwise. A
+  // negative product is formed as ~value * m + m, so that the terms of a
+  // partial sum stay shifted rows of one carry-save tree with one adder.
+  function automatic logic signed [PcWideW-1:0] odd_term(logic signed [LW-1:0] value,
+                                                         logic [3:0] index, logic minus);
     logic [2:0] k;
-    v = TermW'(value);
+    logic negate;
+    logic signed [PcWideW-1:0] u;
     k = index[3] ? index[2:0] : ~index[2:0];
-    magnitude = v + (k[0] ? v <<< 1 : '0) + (k[1] ? v <<< 2 : '0) + (k[2] ? v <<< 3 : '0);
-    return index[3] ? magnitude : -magnitude;
+    negate = minus ^ !index[3];
+    u = negate ? ~PcWideW'(value) : PcWideW'(value);
+    return u + (k[0] ? u <<< 1 : '0) + (k[1] ? u <<< 2 : '0) + (k[2] ? u <<< 3 : '0) +
+        (negate ? PcWideW'({k, 1'b1}) : '0);
   endfunction
 
   logic live_q;
@@ -74,10 +77,12 @@ module pra_pc
   logic [$clog2(SetupRounds+1)-1:0] setup_round_q;
   logic setup_write_q;
   logic [$clog2(SetupRounds)-1:0] setup_write_round_q;
-  logic [3:0][LttW+SqrtTabW-1:0] setup_product_q;
-  logic [2*LttW-1:0] setup_square_q;
+  logic [3:0][2*LttW-1:0] setup_product_q;
+  logic [LttW-1:0] setup_factor;
+  logic l2_write_q;
   logic vec_take;
   logic [NearW-2:0] setup_odd_l;
+  logic [LttW-1:0] setup_l_q;  // l_tt of the vector in setup
   logic signed [LW-1:0] vec_diag;
   logic [LttW-1:0] vec_l;
 
@@ -85,7 +90,7 @@ module pra_pc
   assign vec_take = vec_valid_i && vec_ready_o;
   assign vec_diag = vec_i.row[vec_i.depth].re;
   assign vec_l = vec_diag < 0 ? '0 : LttW'(vec_diag);
-  assign setup_odd_l = (NearW - 1)'(table_l_q[setup_vid_q]);
+  assign setup_odd_l = (NearW - 1)'(setup_l_q);
 
   // Flags after this edge, for the S0 ready bit
   always_comb begin
@@ -101,8 +106,10 @@ module pra_pc
       setup_vid_q   <= '0;
       setup_round_q <= '0;
       setup_write_q <= 1'b0;
+      l2_write_q    <= 1'b0;
     end else begin
       setup_write_q <= setup_busy_q;
+      l2_write_q    <= setup_write_q && !setup_busy_q;
       if (vec_take) begin
         table_ready_q[vec_i.vid] <= 1'b0;
         setup_busy_q <= 1'b1;
@@ -116,7 +123,14 @@ module pra_pc
     end
   end
 
-  // Ring radii four a round, with l_tt^2 and the slicer bounds
+  // Ring radii four a round, then l_tt^2
+  // The first multiplier forms l_tt^2 in the cycle after the last round, in
+  // which it is free, and l2 is written one cycle after the ready flag. A
+  // survivor of the vector reads l2 no earlier than 20 cycles later.
+  assign setup_factor = setup_busy_q ? LttW'(pra_ring_table::ring_sqrt(
+      table_qam_q[setup_vid_q], 5'(4 * setup_round_q)
+  )) : setup_l_q;
+
   always_ff @(posedge clk_i) begin
     if (vec_take) begin
       table_root_q[vec_i.vid] <= vec_i.root;
@@ -127,29 +141,31 @@ module pra_pc
       table_row_q[vec_i.vid] <= vec_i.row[MaxLayers-2:0];
       table_rad_q[vec_i.vid] <= vec_i.radius;
       table_l_q[vec_i.vid] <= vec_l;
+      setup_l_q <= vec_l;
+    end
+    if (setup_busy_q || setup_write_q) begin
+      setup_product_q[0] <= (2 * LttW)'(setup_l_q) * (2 * LttW)'(setup_factor);
+      for (int i = 1; i < 4; i++) begin
+        setup_product_q[i] <= (2 * LttW)'(setup_l_q) * (2 * LttW)
+            '(pra_ring_table::ring_sqrt(table_qam_q[setup_vid_q], 5'(4 * setup_round_q + i)));
+      end
     end
     if (setup_busy_q) begin
-      for (int i = 0; i < 4; i++) begin
-        setup_product_q[i] <= (LttW + SqrtTabW)'(table_l_q[setup_vid_q]) *
-            (LttW + SqrtTabW)'(pra_ring_table::ring_sqrt(table_qam_q[setup_vid_q],
-                                                         5'(4 * setup_round_q + i)));
-      end
       setup_write_round_q <= ($clog2(SetupRounds))'(setup_round_q);
       if (setup_round_q == 0) begin
-        setup_square_q <= (2 * LttW)'(table_l_q[setup_vid_q]) * (2 * LttW)'(table_l_q[setup_vid_q]);
         table_odd_q[setup_vid_q][0] <= (setup_odd_l << 1) + setup_odd_l;
         table_odd_q[setup_vid_q][1] <= (setup_odd_l << 2) + setup_odd_l;
         table_odd_q[setup_vid_q][2] <= (setup_odd_l << 3) - setup_odd_l;
-      end
-      if (setup_round_q == 1) begin
-        table_l2_q[setup_vid_q] <= L2W'((setup_square_q + (2 * LttW)'(1 << 23)) >> 24);
       end
     end
     if (setup_write_q) begin
       for (int i = 0; i < 4; i++) begin
         table_radius_q[setup_vid_q][4*setup_write_round_q+i] <=
-            MagW'((setup_product_q[i] + (LttW + SqrtTabW)'(1 << 25)) >> 26);
+            MagW'(((LttW + SqrtTabW)'(setup_product_q[i]) + (LttW + SqrtTabW)'(1 << 25)) >> 26);
       end
+    end
+    if (l2_write_q) begin
+      table_l2_q[setup_vid_q] <= L2W'((setup_product_q[0] + (2 * LttW)'(1 << 23)) >> 24);
     end
   end
 
@@ -201,21 +217,17 @@ module pra_pc
     end
   end
 
-  // S1 PRODUCTS
-  logic signed [TermW-1:0] term_q[MaxLayers-1][4];
+  // S1 ROW OF THE CONTEXT
+  // The row is taken from the vector tables and registered before the
+  // products, because the select of the context sits behind the fanout of
+  // vid_q[0].
+  pra_cplx_l_t [MaxLayers-2:0] row_q;
   logic signed [DW-1:0] dist_q;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int j = 0; j < MaxLayers - 1; j++) begin
-        if (j < int'(table_depth_q[vid_q[0]])) begin
-          term_q[j][0] <= -odd_mult(table_row_q[vid_q[0]][j].re, path_q[0].sym[j][7:4]);
-          term_q[j][1] <= odd_mult(table_row_q[vid_q[0]][j].im, path_q[0].sym[j][3:0]);
-          term_q[j][2] <= -odd_mult(table_row_q[vid_q[0]][j].re, path_q[0].sym[j][3:0]);
-          term_q[j][3] <= -odd_mult(table_row_q[vid_q[0]][j].im, path_q[0].sym[j][7:4]);
-        end else begin
-          for (int p = 0; p < 4; p++) term_q[j][p] <= '0;
-        end
+        row_q[j] <= j < int'(table_depth_q[vid_q[0]]) ? table_row_q[vid_q[0]][j] : '0;
       end
       dist_q <= DW'($signed(
           {1'b0, table_rad_q[vid_q[0]]}
@@ -226,106 +238,135 @@ module pra_pc
   end
 
   // S2 PARTIAL SUMS
+  // Four partial sums per part, of two depths each
   logic signed [PcWideW-1:0] part_re_q[4];
   logic signed [PcWideW-1:0] part_im_q[4];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int g = 0; g < 3; g++) begin
-        part_re_q[g] <= PcWideW'(term_q[2*g][0]) + PcWideW'(term_q[2*g][1]) +
-            PcWideW'(term_q[2*g+1][0]) + PcWideW'(term_q[2*g+1][1]);
-        part_im_q[g] <= PcWideW'(term_q[2*g][2]) + PcWideW'(term_q[2*g][3]) +
-            PcWideW'(term_q[2*g+1][2]) + PcWideW'(term_q[2*g+1][3]);
+        part_re_q[g] <= odd_term(
+            row_q[2*g].re, path_q[1].sym[2*g][7:4], 1'b1
+        ) + odd_term(
+            row_q[2*g].im, path_q[1].sym[2*g][3:0], 1'b0
+        ) + odd_term(
+            row_q[2*g+1].re, path_q[1].sym[2*g+1][7:4], 1'b1
+        ) + odd_term(
+            row_q[2*g+1].im, path_q[1].sym[2*g+1][3:0], 1'b0
+        );
+        part_im_q[g] <= odd_term(
+            row_q[2*g].re, path_q[1].sym[2*g][3:0], 1'b1
+        ) + odd_term(
+            row_q[2*g].im, path_q[1].sym[2*g][7:4], 1'b1
+        ) + odd_term(
+            row_q[2*g+1].re, path_q[1].sym[2*g+1][3:0], 1'b1
+        ) + odd_term(
+            row_q[2*g+1].im, path_q[1].sym[2*g+1][7:4], 1'b1
+        );
       end
-      part_re_q[3] <= PcWideW'(term_q[6][0]) + PcWideW'(term_q[6][1]) +
-          (PcWideW'(table_zt_q[vid_q[1]].re) <<< 3);
-      part_im_q[3] <= PcWideW'(term_q[6][2]) + PcWideW'(term_q[6][3]) +
-          (PcWideW'(table_zt_q[vid_q[1]].im) <<< 3);
+      part_re_q[3] <= odd_term(
+          row_q[6].re, path_q[1].sym[6][7:4], 1'b1
+      ) + odd_term(
+          row_q[6].im, path_q[1].sym[6][3:0], 1'b0
+      ) + (PcWideW'(table_zt_q[vid_q[1]].re) <<< 3);
+      part_im_q[3] <= odd_term(
+          row_q[6].re, path_q[1].sym[6][3:0], 1'b1
+      ) + odd_term(
+          row_q[6].im, path_q[1].sym[6][7:4], 1'b1
+      ) + (PcWideW'(table_zt_q[vid_q[1]].im) <<< 3);
     end
   end
 
   // S3 AND S4 PC
+  // S3 adds the rounding term with the partial sums, and S4 shifts and
+  // saturates.
   logic signed [PcWideW-1:0] wide_re_q;
   logic signed [PcWideW-1:0] wide_im_q;
   logic signed [PcW-1:0] pc_re_q;
   logic signed [PcW-1:0] pc_im_q;
 
-  function automatic logic signed [PcW-1:0] round_pc(logic signed [PcWideW-1:0] value);
-    logic signed [PcWideW-1:0] rounded;
-    rounded = (value + PcWideW'(8)) >>> 4;
-    if (rounded > PcWideW'(2 ** (PcW - 1) - 1)) return {1'b0, {(PcW - 1) {1'b1}}};
-    if (rounded < -PcWideW'(2 ** (PcW - 1))) return {1'b1, {(PcW - 1) {1'b0}}};
-    return PcW'(rounded);
+  function automatic logic signed [PcW-1:0] saturate_pc(logic signed [PcWideW-1:0] value);
+    logic signed [PcWideW-1:0] shifted;
+    shifted = value >>> 4;
+    if (shifted > PcWideW'(2 ** (PcW - 1) - 1)) return {1'b0, {(PcW - 1) {1'b1}}};
+    if (shifted < -PcWideW'(2 ** (PcW - 1))) return {1'b1, {(PcW - 1) {1'b0}}};
+    return PcW'(shifted);
   endfunction
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      wide_re_q <= part_re_q[0] + part_re_q[1] + part_re_q[2] + part_re_q[3];
-      wide_im_q <= part_im_q[0] + part_im_q[1] + part_im_q[2] + part_im_q[3];
-      pc_re_q   <= round_pc(wide_re_q);
-      pc_im_q   <= round_pc(wide_im_q);
+      wide_re_q <= part_re_q[0] + part_re_q[1] + part_re_q[2] + part_re_q[3] + PcWideW'(8);
+      wide_im_q <= part_im_q[0] + part_im_q[1] + part_im_q[2] + part_im_q[3] + PcWideW'(8);
+      pc_re_q   <= saturate_pc(wide_re_q);
+      pc_im_q   <= saturate_pc(wide_im_q);
     end
   end
 
-  // S5 PRODUCTS AND SLICER COMPARES
-  localparam int unsigned ProdW = LttW + PcW + 1;
-  localparam int unsigned ShiftedW = PcW + 4;
-  logic [LttW-1:0] l4;
-  logic signed [ProdW-1:0] q_prod_re_q;
-  logic signed [ProdW-1:0] q_prod_im_q;
-  logic [2*PcW-1:0] square_re_q;
-  logic [2*PcW-1:0] square_im_q;
-  logic [NearCount-1:0] above_re_q;
-  logic [NearCount-1:0] above_im_q;
-  logic [NearCount-1:0] below_re_q;
-  logic [NearCount-1:0] below_im_q;
-  logic zero_re_q;
-  logic zero_im_q;
-  logic signed [ShiftedW-1:0] shifted_re;
-  logic signed [ShiftedW-1:0] shifted_im;
+  // DELAY TO THE PRODUCTS
+  // Pc is carried to S16, and q, pc2 and the nearest point are formed in
+  // S17. Pc takes 48 bits a stage and the three values 86.
+  localparam int unsigned PcCarry = CordicOut - 4;  // S5 to S16
+  logic signed [PcCarry-1:0][PcW-1:0] pc_re_d;
+  logic signed [PcCarry-1:0][PcW-1:0] pc_im_d;
+  logic [LttW-1:0] late_l_q;
+  logic [2:0][NearW-2:0] late_odd_q;
+  pra_qam_e late_qam_q;
 
-  logic [NearCount-1:0][NearW-1:0] near4;  // l times 2, 4, ..., 14
-
-  assign l4 = table_l_q[vid_q[4]];
-  assign near4[0] = NearW'(l4) << 1;
-  assign near4[1] = NearW'(l4) << 2;
-  assign near4[2] = NearW'(table_odd_q[vid_q[4]][0]) << 1;
-  assign near4[3] = NearW'(l4) << 3;
-  assign near4[4] = NearW'(table_odd_q[vid_q[4]][1]) << 1;
-  assign near4[5] = NearW'(table_odd_q[vid_q[4]][0]) << 2;
-  assign near4[6] = NearW'(table_odd_q[vid_q[4]][2]) << 1;
-  assign shifted_re = ShiftedW'(pc_re_q) <<< 4;
-  assign shifted_im = ShiftedW'(pc_im_q) <<< 4;
-
+  // The vector values of S17 are taken at S16 by vid_q[15], to keep them off
+  // the fanout of vid_q[16], which selects the ring radii.
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      q_prod_re_q <= $signed({1'b0, l4}) * pc_re_q;
-      q_prod_im_q <= $signed({1'b0, l4}) * pc_im_q;
-      square_re_q <= (2 * PcW)'(pc_re_q) * (2 * PcW)'(pc_re_q);
-      square_im_q <= (2 * PcW)'(pc_im_q) * (2 * PcW)'(pc_im_q);
-      zero_re_q   <= pc_re_q >= 0;
-      zero_im_q   <= pc_im_q >= 0;
-      for (int m = 0; m < NearCount; m++) begin
-        above_re_q[m] <= shifted_re >= $signed({1'b0, near4[m]});
-        above_im_q[m] <= shifted_im >= $signed({1'b0, near4[m]});
-        below_re_q[m] <= shifted_re >= -$signed({1'b0, near4[m]});
-        below_im_q[m] <= shifted_im >= -$signed({1'b0, near4[m]});
-      end
+      pc_re_d <= {pc_re_d[PcCarry-2:0], pc_re_q};
+      pc_im_d <= {pc_im_d[PcCarry-2:0], pc_im_q};
+      late_l_q <= table_l_q[vid_q[CordicOut-1]];
+      late_odd_q <= table_odd_q[vid_q[CordicOut-1]];
+      late_qam_q <= table_qam_q[vid_q[CordicOut-1]];
     end
   end
 
-  // S6 Q, PC2 AND NEAREST POINT
+  // S17 Q, PC2 AND NEAREST POINT
+  localparam int unsigned ProdW = LttW + PcW + 1;
+  localparam int unsigned ShiftedW = PcW + 4;
+  localparam int unsigned MagnitudeW = PcW - 1;
+  localparam int unsigned SquareW = 2 * PcW + 1;
+  logic [LttW-1:0] late_l;
+  logic signed [PcW-1:0] late_re;  // Pc at S16
+  logic signed [PcW-1:0] late_im;
+  logic signed [ProdW-1:0] q_wide_re;
+  logic signed [ProdW-1:0] q_wide_im;
+  logic [SquareW-1:0] square_sum;
+  logic [NearCount-1:0] above_re;
+  logic [NearCount-1:0] above_im;
+  logic [NearCount-1:0] below_re;
+  logic [NearCount-1:0] below_im;
+  logic signed [ShiftedW-1:0] shifted_re;
+  logic signed [ShiftedW-1:0] shifted_im;
   logic signed [QW-1:0] q_re_q;
   logic signed [QW-1:0] q_im_q;
   logic [Pc2W-1:0] pc2_q;
   logic [SymW-1:0] near_sym_q;
-  pra_qam_e qam5;
+  pra_qam_e near_qam;
 
-  assign qam5 = table_qam_q[vid_q[5]];
+  logic [NearCount-1:0][NearW-1:0] near_bound;  // l times 2, 4, ..., 14
 
   // With l < 2 and |Pc| <= 32, q stays inside s6.18, so it needs no saturation.
   function automatic logic signed [ProdW-1:0] round_q(logic signed [ProdW-1:0] value);
     return (value + ProdW'(1 << 21)) >>> 22;
+  endfunction
+
+  // x^2 with every cross product taken once. With s the sign and
+  // a = x ^ s, |x| = a + s and x^2 = a^2 + s (2 a + 1).
+  function automatic logic [SquareW-1:0] square(logic signed [PcW-1:0] value);
+    logic [MagnitudeW-1:0] a;
+    logic sign;
+    logic [SquareW-1:0] sum;
+    sign = value[PcW-1];
+    a = MagnitudeW'(value) ^ {MagnitudeW{sign}};
+    sum = sign ? (SquareW'(a) << 1) | SquareW'(1) : '0;
+    for (int i = 0; i < MagnitudeW; i++) begin
+      sum = sum + (a[i] ? (SquareW'(1) << (2 * i)) | ((SquareW'(a) >> (i + 1)) << (2 * i + 2)) : '0);
+    end
+    return sum;
   endfunction
 
   // Slicer index (x + 15) / 2 from the bounds inside the constellation
@@ -341,37 +382,41 @@ module pra_pc
     return 4'd7 - half + count;
   endfunction
 
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      q_re_q <= QW'(round_q(q_prod_re_q));
-      q_im_q <= QW'(round_q(q_prod_im_q));
-      pc2_q <= Pc2W'((square_re_q + square_im_q + (2 * PcW)'(1 << 19)) >> 20);
-      near_sym_q <= {
-        slice(qam5, zero_re_q, above_re_q, below_re_q),
-        slice(qam5, zero_im_q, above_im_q, below_im_q)
-      };
+  assign late_l = late_l_q;
+  assign late_re = pc_re_d[PcCarry-1];
+  assign late_im = pc_im_d[PcCarry-1];
+  assign near_qam = late_qam_q;
+  assign near_bound[0] = NearW'(late_l) << 1;
+  assign near_bound[1] = NearW'(late_l) << 2;
+  assign near_bound[2] = NearW'(late_odd_q[0]) << 1;
+  assign near_bound[3] = NearW'(late_l) << 3;
+  assign near_bound[4] = NearW'(late_odd_q[1]) << 1;
+  assign near_bound[5] = NearW'(late_odd_q[0]) << 2;
+  assign near_bound[6] = NearW'(late_odd_q[2]) << 1;
+  assign shifted_re = ShiftedW'(late_re) <<< 4;
+  assign shifted_im = ShiftedW'(late_im) <<< 4;
+  assign q_wide_re = round_q($signed({1'b0, late_l}) * late_re);
+  assign q_wide_im = round_q($signed({1'b0, late_l}) * late_im);
+  assign square_sum = square(late_re) + square(late_im) + SquareW'(1 << 19);
+
+  always_comb begin
+    for (int m = 0; m < NearCount; m++) begin
+      above_re[m] = shifted_re >= $signed({1'b0, near_bound[m]});
+      above_im[m] = shifted_im >= $signed({1'b0, near_bound[m]});
+      below_re[m] = shifted_re >= -$signed({1'b0, near_bound[m]});
+      below_im[m] = shifted_im >= -$signed({1'b0, near_bound[m]});
     end
   end
 
-  // DELAY TO THE REACH TEST
-  localparam int unsigned Carry = Stages - 1 - 7;  // S7 to S17
-  logic signed [QW-1:0] q_re_d[Carry];
-  logic signed [QW-1:0] q_im_d[Carry];
-  logic [Carry-1:0][Pc2W-1:0] pc2_d;
-  logic [Carry-1:0][SymW-1:0] near_sym_d;
-
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      q_re_d[0] <= q_re_q;
-      q_im_d[0] <= q_im_q;
-      pc2_d[0] <= pc2_q;
-      near_sym_d[0] <= near_sym_q;
-      for (int i = 1; i < Carry; i++) begin
-        q_re_d[i] <= q_re_d[i-1];
-        q_im_d[i] <= q_im_d[i-1];
-      end
-      pc2_d[Carry-1:1] <= pc2_d[Carry-2:0];
-      near_sym_d[Carry-1:1] <= near_sym_d[Carry-2:0];
+      q_re_q <= QW'(q_wide_re);
+      q_im_q <= QW'(q_wide_im);
+      pc2_q <= Pc2W'(square_sum >> 20);
+      near_sym_q <= {
+        slice(near_qam, late_re >= 0, above_re, below_re),
+        slice(near_qam, late_im >= 0, above_im, below_im)
+      };
     end
   end
 
@@ -389,14 +434,18 @@ module pra_pc
   assign radicand = dist_q < 0 ? '0 : RadicandW'(dist_q) << 8;
 
   // Restoring square-root step
+  // The remainder after step i is below 2^(32 - i), so its upper bits are
+  // cleared and synthesis drops them from the later stages.
   function automatic logic [2*RadicandW-1:0] root_step(logic [RadicandW-1:0] remainder,
                                                        logic [RadicandW-1:0] partial, int step);
     logic [RadicandW-1:0] bit_value;
     logic [RadicandW-1:0] trial;
+    logic [RadicandW-1:0] keep;
     bit_value = RadicandW'(1) << (RadicandW - 2 - 2 * step);
+    keep = RadicandW'((64'(1) << (RadicandW - step)) - 64'(1));
     trial = partial | bit_value;
-    if (remainder >= trial) return {remainder - trial, (partial >> 1) | bit_value};
-    return {remainder, partial >> 1};
+    if (remainder >= trial) return {(remainder - trial) & keep, (partial >> 1) | bit_value};
+    return {remainder & keep, partial >> 1};
   endfunction
 
   always_comb begin
@@ -434,7 +483,10 @@ module pra_pc
   pra_qam_e ring_qam;
   logic signed [BoundW-1:0] low_bound;
   logic signed [BoundW-1:0] high_bound;
-  logic [MaxRings-1:0] reach_q;
+  logic [RingCntW-1:0] reach_first;
+  logic [RingCntW-1:0] reach_end;
+  logic [RingCntW-1:0] reach_first_q;
+  logic [RingCntW-1:0] reach_end_q;
   logic [MaxRings-1:0] below_q;
   logic [AngleW-1:0] theta_q;
 
@@ -442,16 +494,28 @@ module pra_pc
   assign low_bound  = $signed(BoundW'(mag)) - $signed(BoundW'(RootW'(root_q[RootSteps])));
   assign high_bound = $signed(BoundW'(mag)) + $signed(BoundW'(RootW'(root_q[RootSteps])));
 
+  // R_k never decreases with k, so the reached rings are the interval from
+  // the first ring at or above the low bound to the first one above the high
+  // bound, and a slot keeps the two ends instead of a mask.
+  always_comb begin
+    reach_first = ring_count(ring_qam);
+    reach_end   = ring_count(ring_qam);
+    for (int k = MaxRings - 1; k >= 0; k--) begin
+      if (6'(k) < ring_count(ring_qam)) begin
+        if ($signed(BoundW'(table_radius_q[vid_q[CordicOut]][k])) >= low_bound)
+          reach_first = RingCntW'(k);
+        if ($signed(BoundW'(table_radius_q[vid_q[CordicOut]][k])) > high_bound)
+          reach_end = RingCntW'(k);
+      end
+    end
+    if (!dist_ok_q[RootSteps]) reach_end = '0;
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance) begin
+      reach_first_q <= reach_first;
+      reach_end_q   <= reach_end;
       for (int k = 0; k < MaxRings; k++) begin
-        reach_q[k] <= dist_ok_q[RootSteps] && 6'(k) < ring_count(
-            ring_qam
-        ) && $signed(
-            BoundW'(table_radius_q[vid_q[CordicOut]][k])
-        ) >= low_bound && $signed(
-            BoundW'(table_radius_q[vid_q[CordicOut]][k])
-        ) <= high_bound;
         below_q[k] <= table_radius_q[vid_q[CordicOut]][k] < mag;
       end
       theta_q <= theta;
@@ -477,25 +541,34 @@ module pra_pc
     if (advance) begin
       token_q.vid <= vid_q[Last-1];
       token_q.eoa <= 1'b0;
-      token_q.root <= table_root_q[vid17];
-      token_q.nearest <= table_nearest_q[vid17];
-      token_q.force_pass <= table_rad_q[vid17] == MetricMax;
-      token_q.depth <= table_depth_q[vid17];
-      token_q.qam <= table_qam_q[vid17];
       token_q.path <= path_q[Last-1];
-      token_q.q_re <= q_re_d[Carry-1];
-      token_q.q_im <= q_im_d[Carry-1];
-      token_q.pc2 <= pc2_d[Carry-1];
-      token_q.theta <= theta_q;
+      token_q.q_re <= q_re_q;
+      token_q.q_im <= q_im_q;
+      token_q.pc2 <= pc2_q;
+      token_q.theta <= table_nearest_q[vid17] ? {near_sym_q, (AngleW - SymW)'(0)} : theta_q;
       token_q.margin <= DW'($signed(
           {1'b0, table_rad_q[vid17]}
       )) - DW'($signed(
           {1'b0, path_q[Last-1].metric}
       ));
-      token_q.l2 <= table_l2_q[vid_q[Last-1]];
-      token_q.reach <= reach_q;
+      token_q.reach_first <= reach_first_q;
+      token_q.reach_end <= reach_end_q;
       token_q.k0 <= k0;
-      token_q.near_sym <= near_sym_d[Carry-1];
+    end
+  end
+
+  // VECTOR VALUES FOR THE PS BLOCKS
+  // A slot reads these by its vid. No stage vector can replace them while a
+  // survivor of that vid is in a slot, because the next vector of a vid waits
+  // for the report of its attempt.
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      ctx_o[c].root = table_root_q[c];
+      ctx_o[c].nearest = table_nearest_q[c];
+      ctx_o[c].force_pass = table_rad_q[c] == MetricMax;
+      ctx_o[c].depth = table_depth_q[c];
+      ctx_o[c].qam = table_qam_q[c];
+      ctx_o[c].l2 = table_l2_q[c];
     end
   end
 
@@ -512,8 +585,8 @@ module pra_pc
     eoa_token.eoa = 1'b1;
     target = '0;
     if (eoa_pending_q) target = '1;
-    else if (valid_q[Last] && token_q.nearest) target[0] = 1'b1;
-    else if (valid_q[Last] && token_q.root) target = '1;
+    else if (valid_q[Last] && table_nearest_q[vid_q[Last]]) target[0] = 1'b1;
+    else if (valid_q[Last] && table_root_q[vid_q[Last]]) target = '1;
     else if (valid_q[Last]) target[deal_q] = 1'b1;
   end
 
@@ -533,7 +606,7 @@ module pra_pc
         deal_q <= '0;
         eoa_pending_q <= 1'b1;
         eoa_vid_q <= vid_q[Last];
-      end else if (!token_q.root && !token_q.nearest) begin
+      end else if (!table_root_q[vid_q[Last]] && !table_nearest_q[vid_q[Last]]) begin
         deal_q <= deal_q == ($bits(deal_q))'(Blocks - 1) ? '0 : deal_q + 1'b1;
       end
     end
@@ -541,12 +614,42 @@ module pra_pc
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  logic signed [ProdW-1:0] q_wide_re;
-  logic signed [ProdW-1:0] q_wide_im;
+  logic [MaxRings-1:0] reach_mask_q;
+  logic [MaxRings-1:0] reach_span;
 
-  assign q_wide_re = round_q(q_prod_re_q);
-  assign q_wide_im = round_q(q_prod_im_q);
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int k = 0; k < MaxRings; k++) begin
+        reach_mask_q[k] <= dist_ok_q[RootSteps] && 6'(k) < ring_count(ring_qam) &&
+            $signed(BoundW'(table_radius_q[vid_q[CordicOut]][k])) >= low_bound &&
+            $signed(BoundW'(table_radius_q[vid_q[CordicOut]][k])) <= high_bound;
+      end
+    end
+  end
 
+  always_comb begin
+    for (int k = 0; k < MaxRings; k++) begin
+      reach_span[k] = 6'(k) >= reach_first_q && 6'(k) < reach_end_q;
+    end
+  end
+
+  a_reach_interval :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      valid_q[Last-1] |-> reach_span == reach_mask_q);
+
+  logic [Contexts-1:0] l2_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l2_done_q <= '0;
+    end else begin
+      if (vec_take) l2_done_q[vec_i.vid] <= 1'b0;
+      if (l2_write_q) l2_done_q[setup_vid_q] <= 1'b1;
+    end
+  end
+
+  a_l2_before_deal :
+  assert property (@(posedge clk_i) disable iff (sva_off) dealt |-> l2_done_q[vid_q[Last]]);
   a_push_has_room :
   assert property (@(posedge clk_i) disable iff (sva_off) (token_push_o & ~token_room_i) == '0);
   a_s0_ready_tracks_table :
@@ -556,9 +659,13 @@ module pra_pc
   assert property (@(posedge clk_i) disable iff (sva_off) s0_move |-> table_ready_q[vid_q[0]]);
   a_setup_not_overlapped :
   assert property (@(posedge clk_i) disable iff (sva_off) vec_take |-> !setup_busy_q);
+  a_pc2_exact :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      advance && valid_q[CordicOut] |->
+      64'(square_sum) == 64'(late_re * late_re) + 64'(late_im * late_im) + 64'(1 << 19));
   a_q_fits :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      advance && valid_q[5] |->
+      advance && valid_q[CordicOut] |->
       q_wide_re == ProdW'(QW'(q_wide_re)) && q_wide_im == ProdW'(QW'(q_wide_im)));
 `endif
 

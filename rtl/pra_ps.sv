@@ -5,13 +5,15 @@ module pra_ps
 #(
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
     parameter int unsigned Block = 0,
-    parameter type child_t = pra_pkg::pra_child_t
+    parameter type child_t = pra_pkg::pra_child_t,
+    localparam int unsigned Contexts = 1 << StageCtxW
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           token_push_i,
     input  pra_ext_token_t                 token_i,
     output logic                           token_room_o,
+    input  pra_ext_ctx_t   [ Contexts-1:0] ctx_i,
     output logic                           child_valid_o,
     output child_t                         child_o,
     input  logic                           child_ready_i,
@@ -36,9 +38,6 @@ module pra_ps
   pra_ext_setup_t [SurvSlots-1:0] setup_q;
   pra_ext_q_t [SurvSlots-1:0] q_q;
   pra_path_t [SurvSlots-1:0] path_q;
-  logic [SurvSlots-1:0][StageCtxW-1:0] vid_q;
-  logic [SurvSlots-1:0][LayerIdxW-1:0] depth_q;
-  logic [SurvSlots-1:0][MetricW-1:0] gamma;
   logic setup_done_a;
   logic setup_done_b;
   logic [SurvSlotW-1:0] setup_slot_a;
@@ -71,28 +70,18 @@ module pra_ps
 
   always_ff @(posedge clk_i) begin
     if (token_push_i) begin
+      setup_q[load_slot_q].vid <= token_i.vid;
       setup_q[load_slot_q].eoa <= token_i.eoa;
-      setup_q[load_slot_q].root <= token_i.root;
-      setup_q[load_slot_q].nearest <= token_i.nearest;
-      setup_q[load_slot_q].force_pass <= token_i.force_pass;
-      setup_q[load_slot_q].qam <= token_i.qam;
       setup_q[load_slot_q].pc2 <= token_i.pc2;
       setup_q[load_slot_q].theta <= token_i.theta;
       setup_q[load_slot_q].margin <= token_i.margin;
-      setup_q[load_slot_q].l2 <= token_i.l2;
-      setup_q[load_slot_q].reach <= token_i.reach;
+      setup_q[load_slot_q].reach_first <= token_i.reach_first;
+      setup_q[load_slot_q].reach_end <= token_i.reach_end;
       setup_q[load_slot_q].k0 <= token_i.k0;
-      setup_q[load_slot_q].near_sym <= token_i.near_sym;
       q_q[load_slot_q].re <= token_i.q_re;
       q_q[load_slot_q].im <= token_i.q_im;
       path_q[load_slot_q] <= token_i.path;
-      vid_q[load_slot_q] <= token_i.vid;
-      depth_q[load_slot_q] <= token_i.depth;
     end
-  end
-
-  for (genvar s = 0; s < SurvSlots; s++) begin : gen_gamma
-    assign gamma[s] = path_q[s].metric;
   end
 
   // PSK UNITS
@@ -111,9 +100,9 @@ module pra_ps
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .slot_todo_i   (todo_a_q),
+      .ctx_i         (ctx_i),
       .setup_i       (setup_q),
       .q_i           (q_q),
-      .gamma_i       (gamma),
       .setup_done_o  (setup_done_a),
       .setup_slot_o  (setup_slot_a),
       .result_valid_o(result_valid_a),
@@ -129,9 +118,9 @@ module pra_ps
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .slot_todo_i   (todo_b_q),
+      .ctx_i         (ctx_i),
       .setup_i       (setup_q),
       .q_i           (q_q),
-      .gamma_i       (gamma),
       .setup_done_o  (setup_done_b),
       .setup_slot_o  (setup_slot_b),
       .result_valid_o(result_valid_b),
@@ -157,6 +146,7 @@ module pra_ps
   logic emit_child;
   logic emit_eoa;
   logic [IndexW:0] points_taken;
+  logic [MetricW:0] metric_sum;
   logic [CountW-1:0] examined_q;
   logic [CountW-1:0] children_q;
   child_t child_q;
@@ -186,6 +176,7 @@ module pra_ps
   assign emit_child = take && !result.done;
   assign emit_eoa = finish && result.eoa;
   assign slot_free = finish;
+  assign metric_sum = (MetricW + 1)'(path_q[free_slot_q].metric) + (MetricW + 1)'(result.delta);
 
   always_comb begin
     points_taken = '0;
@@ -225,13 +216,13 @@ module pra_ps
   always_ff @(posedge clk_i) begin
     if (emit_eoa) begin
       child_q <= '0;
-      child_q.vid <= vid_q[free_slot_q];
+      child_q.vid <= setup_q[free_slot_q].vid;
       child_q.eoa <= 1'b1;
     end else if (emit_child) begin
       child_q.path <= path_q[free_slot_q];
-      child_q.path.metric <= result.metric;
-      child_q.path.sym[depth_q[free_slot_q]] <= result.sym;
-      child_q.vid <= vid_q[free_slot_q];
+      child_q.path.metric <= metric_sum[MetricW] ? '1 : metric_sum[MetricW-1:0];
+      child_q.path.sym[ctx_i[setup_q[free_slot_q].vid].depth] <= result.sym;
+      child_q.vid <= setup_q[free_slot_q].vid;
       child_q.eoa <= 1'b0;
     end
   end
@@ -246,23 +237,20 @@ module pra_ps
   logic [ReportDepth-1:0][CountW-1:0] report_examined_q;
   logic [$clog2(ReportDepth)-1:0] report_wr_q;
   logic [$clog2(ReportDepth)-1:0] report_rd_q;
-  logic [StageCtxW-1:0] pending_vid_q;
-  logic [CountW-1:0] pending_children_q;
-  logic [CountW-1:0] pending_examined_q;
+  logic [$clog2(ReportDepth)-1:0] report_slot;
   logic report_push;
 
+  // The counts are written into their entry when the eoa beat is formed, and
+  // the entry becomes valid when the beat is accepted. An eoa beat formed
+  // in the cycle of that acceptance goes to the next entry.
   assign report_push = child_valid_q && child_ready_i && child_q.eoa;
+  assign report_slot = report_wr_q + ($clog2(ReportDepth))'(report_push);
 
   always_ff @(posedge clk_i) begin
     if (emit_eoa) begin
-      pending_vid_q <= vid_q[free_slot_q];
-      pending_children_q <= children_q;
-      pending_examined_q <= examined_q;
-    end
-    if (report_push) begin
-      report_vid_q[report_wr_q] <= pending_vid_q;
-      report_children_q[report_wr_q] <= pending_children_q;
-      report_examined_q[report_wr_q] <= pending_examined_q;
+      report_vid_q[report_slot] <= setup_q[free_slot_q].vid;
+      report_children_q[report_slot] <= children_q;
+      report_examined_q[report_slot] <= examined_q;
     end
   end
 
@@ -311,10 +299,8 @@ module pra_ps
   a_examined_bounded :
   assert property (@(posedge clk_i) disable iff (sva_off)
       slot_valid_q[free_slot_q] |-> survivor_examined_q <= qam_size(
-      setup_q[free_slot_q].qam
+      ctx_i[setup_q[free_slot_q].vid].qam
   ));
-  a_result_of_slot :
-  assert property (@(posedge clk_i) disable iff (sva_off) take |-> result.slot == free_slot_q);
   a_child_stable :
   assert property (@(posedge clk_i) disable iff (sva_off)
       child_valid_q && !child_ready_i |=> child_valid_q && $stable(
@@ -326,6 +312,9 @@ module pra_ps
   a_report_no_overflow :
   assert property (@(posedge clk_i) disable iff (sva_off)
       !(report_push && report_valid_q[report_wr_q]) && !(report_pop_i && !report_valid_q[report_rd_q]));
+  a_report_entry_free :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      emit_eoa |-> !report_valid_q[report_slot] || (report_pop_i && report_slot == report_rd_q));
 `endif
 
 endmodule

@@ -5,19 +5,20 @@ module pra_psk
 #(
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
     parameter int unsigned Block = 0,
-    parameter bit Inward = 1'b0  // unit B
+    parameter bit Inward = 1'b0,  // unit B
+    localparam int unsigned Contexts = 1 << StageCtxW
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic            [SurvSlots-1:0]              slot_todo_i,
-    input  pra_ext_setup_t  [SurvSlots-1:0]              setup_i,
-    input  pra_ext_q_t      [SurvSlots-1:0]              q_i,
-    input  logic            [SurvSlots-1:0][MetricW-1:0] gamma_i,
-    output logic                                         setup_done_o,
-    output logic            [SurvSlotW-1:0]              setup_slot_o,
-    output logic                                         result_valid_o,
-    output pra_ext_result_t                              result_o,
-    input  logic                                         result_pop_i
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic            [SurvSlots-1:0] slot_todo_i,
+    input  pra_ext_ctx_t    [ Contexts-1:0] ctx_i,
+    input  pra_ext_setup_t  [SurvSlots-1:0] setup_i,
+    input  pra_ext_q_t      [SurvSlots-1:0] q_i,
+    output logic                            setup_done_o,
+    output logic            [SurvSlotW-1:0] setup_slot_o,
+    output logic                            result_valid_o,
+    output pra_ext_result_t                 result_o,
+    input  logic                            result_pop_i
 );
 
   localparam int unsigned Units = 2 * Cfg.ps_blocks;
@@ -28,7 +29,7 @@ module pra_psk
   localparam int unsigned ResultPtrW = $clog2(ResultDepth);
   localparam int unsigned SetupStages = 4;
   localparam int unsigned RingIndexW = RingCntW + 1;  // signed ring index
-  localparam int unsigned ProdW = L2W + 9;
+  localparam int unsigned ProdW = EnergyW + 6;
 
   typedef enum logic [1:0] {
     KindRing,
@@ -61,10 +62,17 @@ module pra_psk
   logic [RingIndexW-1:0] ring_limit;
 
   assign credit = 32'(desc_count_q) + 32'($countones(stage_valid_q)) < DescDepth;
-  assign ring_limit = RingIndexW'(ring_count(setup_i[seq_slot_q].qam));
-  assign ring_ok = seq_ring_q >= 0 && seq_ring_q < $signed(
-      ring_limit
-  ) && setup_i[seq_slot_q].reach[RingW'(seq_ring_q)];
+  logic seq_root;
+  logic seq_nearest;
+
+  assign seq_root = ctx_i[setup_i[seq_slot_q].vid].root;
+  assign seq_nearest = ctx_i[setup_i[seq_slot_q].vid].nearest;
+  assign ring_limit = RingIndexW'(ring_count(ctx_i[setup_i[seq_slot_q].vid].qam));
+  assign ring_ok = seq_ring_q >= $signed(
+      {1'b0, setup_i[seq_slot_q].reach_first}
+  ) && seq_ring_q < $signed(
+      {1'b0, setup_i[seq_slot_q].reach_end}
+  );
 
   always_comb begin
     issue = 1'b0;
@@ -73,7 +81,7 @@ module pra_psk
     if (credit) begin
       unique case (seq_q)
         SeqRings: begin
-          if (setup_i[seq_slot_q].root) begin
+          if (seq_root) begin
             if (seq_ring_q >= $signed(ring_limit)) begin
               issue = 1'b1;
             end else if (ring_ok) begin
@@ -111,9 +119,9 @@ module pra_psk
           if (slot_todo_i[seq_slot_q]) begin
             if (setup_i[seq_slot_q].eoa) begin
               seq_q <= SeqDone;
-            end else if (setup_i[seq_slot_q].nearest) begin
+            end else if (seq_nearest) begin
               seq_q <= Inward ? SeqDone : SeqPoint;
-            end else if (setup_i[seq_slot_q].root) begin
+            end else if (seq_root) begin
               seq_q <= SeqRings;
               seq_ring_q <= RingIndexW'(FirstRing);
             end else begin
@@ -132,7 +140,7 @@ module pra_psk
             seq_q <= SeqIdle;
             seq_slot_q <= next_slot(seq_slot_q);
           end else if (issue || issue_skip) begin
-            if (setup_i[seq_slot_q].root) seq_ring_q <= seq_ring_q + RingIndexW'(Units);
+            if (seq_root) seq_ring_q <= seq_ring_q + RingIndexW'(Units);
             else if (Inward) seq_ring_q <= seq_ring_q - RingIndexW'(1);
             else seq_ring_q <= seq_ring_q + RingIndexW'(1);
           end
@@ -142,16 +150,15 @@ module pra_psk
   end
 
   // SETUP PIPELINE
-  // G1 ring and slot, G2 table and start point, G3 l2 * rho2, G4 energy
+  // G1 ring and slot, G2 table and start point, G3 energy, G4 queue write
   kind_e [2:1] kind_q;
-  logic [SetupStages-1:1][SurvSlotW-1:0] slot_q;
+  logic [2:1][SurvSlotW-1:0] slot_q;
   logic [RingW-1:0] ring_q;
   logic [2:0] quarter_q;
   logic [7:0] key_q;
   logic [1:0] quad0_q;
   logic [1:0] index0_q;
   logic [8:0] rho2_q;
-  logic [ProdW-1:0] prod_q;
   pra_ext_ring_t desc_d;
   pra_ext_ring_t [SetupStages-1:2] desc_q;
 
@@ -165,7 +172,7 @@ module pra_psk
     slot_q[1] <= seq_slot_q;
     ring_q <= RingW'(seq_ring_q);
     kind_q[2] <= kind_q[1];
-    slot_q[SetupStages-1:2] <= slot_q[SetupStages-2:1];
+    slot_q[2] <= slot_q[1];
   end
 
   // G2 ring constants and start point
@@ -180,14 +187,14 @@ module pra_psk
   logic [3:0] near_a;
   logic [3:0] near_b;
 
-  assign near_re = sym_coord(setup_i[slot_q[1]].near_sym[7:4]);
-  assign near_im = sym_coord(setup_i[slot_q[1]].near_sym[3:0]);
+  assign near_re = sym_coord(setup_i[slot_q[1]].theta[AngleW-1-:4]);
+  assign near_im = sym_coord(setup_i[slot_q[1]].theta[AngleW-5-:4]);
 
   always_comb begin
-    quarter = pra_ring_table::ring_quarter(setup_i[slot_q[1]].qam, ring_q);
+    quarter = pra_ring_table::ring_quarter(ctx_i[setup_i[slot_q[1]].vid].qam, ring_q);
     key = 8'(ring_q);
-    mid = pra_ring_table::ring_mid(setup_i[slot_q[1]].qam, ring_q);
-    rho2 = pra_ring_table::ring_rho2(setup_i[slot_q[1]].qam, ring_q);
+    mid = pra_ring_table::ring_mid(ctx_i[setup_i[slot_q[1]].vid].qam, ring_q);
+    rho2 = pra_ring_table::ring_rho2(ctx_i[setup_i[slot_q[1]].vid].qam, ring_q);
     quad0 = setup_i[slot_q[1]].theta[AngleW-1-:2];
     index0 = '0;
     for (int j = 0; j < 3; j++) begin
@@ -239,28 +246,28 @@ module pra_psk
     rho2_q <= rho2;
   end
 
-  // G3 and G4 ring energy
+  // G3 ring energy
+  // pc2 + ((l2 rho2 + 8) >> 4) is formed as (16 pc2 + l2 rho2 + 8) >> 4,
+  // which is the same value from one product and one adder.
   always_comb begin
     desc_d = '0;
     desc_d.done = kind_q[2] == KindDone;
     desc_d.eoa = setup_i[slot_q[2]].eoa;
     desc_d.slot = slot_q[2];
-    desc_d.force_pass = setup_i[slot_q[2]].force_pass || kind_q[2] == KindPoint;
+    desc_d.force_pass = ctx_i[setup_i[slot_q[2]].vid].force_pass || kind_q[2] == KindPoint;
     desc_d.dist_ok = setup_i[slot_q[2]].margin >= 0;
     desc_d.quarter = quarter_q;
     desc_d.point = kind_q[2] == KindPoint;
     desc_d.key = key_q;
     desc_d.quad0 = quad0_q;
     desc_d.index0 = index0_q;
-    desc_d.plus_limit = kind_q[2] == KindRing ? PointW'({quarter_q, 1'b0}) : '0;
-    desc_d.minus_limit = kind_q[2] == KindRing ? PointW'({quarter_q, 1'b0}) - PointW'(1) : '0;
+    desc_d.energy = EnergyW'(((ProdW'(setup_i[slot_q[2]].pc2) << 4) +
+        ProdW'(ctx_i[setup_i[slot_q[2]].vid].l2) * ProdW'(rho2_q) + ProdW'(8)) >> 4);
   end
 
   always_ff @(posedge clk_i) begin
     desc_q[2] <= desc_d;
-    prod_q <= ProdW'(setup_i[slot_q[2]].l2) * ProdW'(rho2_q);
     desc_q[3] <= desc_q[2];
-    desc_q[3].energy <= EnergyW'(setup_i[slot_q[3]].pc2) + EnergyW'((prod_q + ProdW'(8)) >> 4);
   end
 
   // DESCRIPTOR QUEUE
@@ -308,7 +315,8 @@ module pra_psk
   logic [3:0][3:0] base_re_q;  // first-quadrant points of the ring
   logic [3:0][3:0] base_im_q;
   logic signed [ThrW-1:0] walk_bias_q;  // 1 - 2 (energy - margin)
-  pra_ext_mult_t mult_q;
+  logic signed [DW:0] walk_base_q;  // 1 + 2 margin
+  pra_ext_q_t walk_q_q;
   logic ring_valid_q;
   logic compare_valid_q;
   logic first_q;
@@ -348,7 +356,6 @@ module pra_psk
   logic [SumW-1:0] save_sum;
   logic [SumW-1:0] save_carry;
   logic [SumW-1:0] total;
-  logic signed [SumW-1:0] point_sum;
   logic pass;
   logic plus_pending;
   logic minus_pending;
@@ -368,7 +375,6 @@ module pra_psk
   assign total = save_sum + save_carry;
   assign pass = walk_ring_q.force_pass ||
       (walk_ring_q.dist_ok && (!total[SumW-1] || (carry_im_q && &total)));
-  assign point_sum = operand_re + operand_im + SumW'(carry_re_q) + SumW'(carry_im_q);
 
   assign plus_pending = compare_valid_q && side_q == SidePlus;
   assign minus_pending = compare_valid_q && side_q == SideMinus;
@@ -385,9 +391,6 @@ module pra_psk
   logic [3:0] coord_b;
   logic [3:0] mag_re;
   logic [3:0] mag_im;
-  logic [1:0] mirror;
-  logic [1:0] pick_re;
-  logic [1:0] pick_im;
   logic sign_re;
   logic sign_im;
 
@@ -429,9 +432,6 @@ module pra_psk
     coord_b = base_im_q[index];
     mag_re  = quad[0] ? coord_b : coord_a;
     mag_im  = quad[0] ? coord_a : coord_b;
-    mirror  = 2'(walk_ring_q.quarter - 3'd1) - index;
-    pick_re = quad[0] ? mirror : index;
-    pick_im = quad[0] ? index : mirror;
     sign_re = quad == 2'd1 || quad == 2'd2;
     sign_im = quad[1];
   end
@@ -454,26 +454,16 @@ module pra_psk
 
   // RING POINTS AT LOAD
   // A ring is symmetric about the diagonal, so point j of the first quadrant
-  // is (a_j, a_{m-1-j}). Only the a_j are looked up, and four multiples per
-  // part cover every point. The nearest point keeps one multiple per part,
-  // for its own quadrant.
+  // is (a_j, a_{m-1-j}) and only the a_j are looked up.
   logic [3:0][3:0] ring_re;
   logic [3:0][3:0] ring_im;
-  logic [3:0][3:0] load_mag_re;
-  logic [3:0][3:0] load_mag_im;
 
   always_comb begin
-    ring_re = pra_ring_table::ring_base_re(setup_i[desc_head.slot].qam, RingW'(desc_head.key));
+    ring_re =
+        pra_ring_table::ring_base_re(ctx_i[setup_i[desc_head.slot].vid].qam, RingW'(desc_head.key));
     ring_im = '0;
     for (int j = 0; j < 4; j++) begin
       if (3'(j) < desc_head.quarter) ring_im[j] = ring_re[2'(desc_head.quarter-3'd1-3'(j))];
-    end
-    if (desc_head.point) begin
-      load_mag_re = {12'b0, desc_head.quad0[0] ? desc_head.key[3:0] : desc_head.key[7:4]};
-      load_mag_im = {12'b0, desc_head.quad0[0] ? desc_head.key[7:4] : desc_head.key[3:0]};
-    end else begin
-      load_mag_re = ring_re;
-      load_mag_im = ring_re;
     end
   end
 
@@ -486,8 +476,13 @@ module pra_psk
   // the side stops when that point fails its compare.
   logic [PointW-1:0] plus_count_next;
   logic [PointW-1:0] minus_count_next;
+  logic [PointW-1:0] plus_limit;
+  logic [PointW-1:0] minus_limit;
 
-  assign plus_count_next  = plus_count_q + 1'b1;
+  assign plus_limit = {walk_ring_q.quarter, 1'b0};
+  assign minus_limit = plus_limit - 1'b1;
+
+  assign plus_count_next = plus_count_q + 1'b1;
   assign minus_count_next = minus_count_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -511,16 +506,14 @@ module pra_psk
         base_re_q <= ring_re;
         base_im_q <= ring_im;
       end
+      walk_base_q <= (DW + 1)'(1) + ((DW + 1)'(setup_i[desc_head.slot].margin) <<< 1);
       walk_bias_q <= ThrW'(1) -
           ((ThrW'(desc_head.energy) - ThrW'(setup_i[desc_head.slot].margin)) <<< 1);
-      for (int j = 0; j < 4; j++) begin
-        mult_q.re[j] <= times(q_i[desc_head.slot].re, load_mag_re[j]);
-        mult_q.im[j] <= times(q_i[desc_head.slot].im, load_mag_im[j]);
-      end
+      walk_q_q <= q_i[desc_head.slot];
       first_q <= 1'b1;
       plus_next_q <= 1'b1;
-      plus_on_q <= desc_head.plus_limit != 0;
-      minus_on_q <= desc_head.minus_limit != 0;
+      plus_on_q <= !desc_head.point;
+      minus_on_q <= !desc_head.point;
       plus_count_q <= '0;
       minus_count_q <= '0;
       {plus_quad_q, plus_index_q} <= step_index(
@@ -537,14 +530,14 @@ module pra_psk
         plus_next_q <= side != SidePlus;
         if (side == SidePlus) begin
           plus_count_q <= plus_count_next;
-          plus_on_q <= plus_count_next < walk_ring_q.plus_limit;
+          plus_on_q <= plus_count_next < plus_limit;
           {plus_quad_q, plus_index_q} <= step_index(
               plus_quad_q, plus_index_q, walk_ring_q.quarter, 1'b1
           );
         end
         if (side == SideMinus) begin
           minus_count_q <= minus_count_next;
-          minus_on_q <= minus_count_next < walk_ring_q.minus_limit;
+          minus_on_q <= minus_count_next < minus_limit;
           {minus_quad_q, minus_index_q} <= step_index(
               minus_quad_q, minus_index_q, walk_ring_q.quarter, 1'b0
           );
@@ -553,8 +546,8 @@ module pra_psk
     end
     if (select) begin
       side_q <= side;
-      term_re_q <= sign_re ? ~mult_q.re[pick_re] : mult_q.re[pick_re];
-      term_im_q <= sign_im ? ~mult_q.im[pick_im] : mult_q.im[pick_im];
+      term_re_q <= sign_re ? ~times(walk_q_q.re, mag_re) : times(walk_q_q.re, mag_re);
+      term_im_q <= sign_im ? ~times(walk_q_q.im, mag_im) : times(walk_q_q.im, mag_im);
       carry_re_q <= sign_re;
       carry_im_q <= sign_im;
       sym_q <= {sym_index(mag_re, sign_re), sym_index(mag_im, sign_im)};
@@ -562,29 +555,31 @@ module pra_psk
   end
 
   // METRIC
-  // M1 holds S and 2E and M2 the clamped increment. The child metric goes
-  // straight from M2 into the result queue.
-  localparam logic [MetricW:0] DeltaMax = (MetricW + 1)'(1) << MetricW;
+  // M1 holds the compare sum and M2 the clamped increment, which goes into
+  // the result queue. The merger adds Gamma, once per PS block.
+  // The increment is clamped at 2^24 - 1, which gives the same saturated
+  // metric as 2^24 because Gamma is never negative.
+  localparam logic [MetricW-1:0] DeltaMax = '1;
   logic m1_done_q;
   logic m1_eoa_q;
   logic m1_pass_q;
-  logic [SurvSlotW-1:0] m1_slot_q;
   logic [SymW-1:0] m1_sym_q;
-  logic signed [SumW-1:0] m1_sum_q;
-  logic [EnergyW:0] m1_twice_q;
+  logic signed [SumW-1:0] m1_total_q;  // S + bias - carry_im
+  logic m1_carry_q;
+  logic signed [DW:0] m1_base_q;
   logic m2_done_q;
   logic m2_eoa_q;
   logic m2_pass_q;
-  logic [SurvSlotW-1:0] m2_slot_q;
   logic [SymW-1:0] m2_sym_q;
-  logic [MetricW:0] m2_delta_q;
+  logic [MetricW-1:0] m2_delta_q;
   logic signed [SumW:0] delta;
-  logic [MetricW:0] metric_sum;
   pra_ext_result_t result_d;
 
-  // E - ((S + 1) >> 1) is formed as (2E - S) >> 1, which needs one adder.
-  assign delta = ($signed({1'b0, (SumW)'(m1_twice_q)}) - (SumW + 1)'(m1_sum_q)) >>> 1;
-  assign metric_sum = (MetricW + 1)'(gamma_i[m2_slot_q]) + m2_delta_q;
+  // E - ((S + 1) >> 1) is formed as (2E - S) >> 1. The compare sum already
+  // holds S + 1 - 2E + 2D, so 2E - S is taken from it and 1 + 2D.
+  assign delta = ((SumW + 1)'(m1_base_q) - (SumW + 1)'(m1_total_q) - $signed(
+      (SumW + 1)'(m1_carry_q)
+  )) >>> 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) result_valid_d <= '0;
@@ -594,19 +589,18 @@ module pra_psk
   always_ff @(posedge clk_i) begin
     m1_done_q  <= emit_done;
     m1_eoa_q   <= desc_head.eoa;
-    m1_slot_q  <= emit_done ? desc_head.slot : walk_ring_q.slot;
     m1_pass_q  <= pass;
     m1_sym_q   <= sym_q;
-    m1_sum_q   <= point_sum;
-    m1_twice_q <= {walk_ring_q.energy, 1'b0};
+    m1_total_q <= total;
+    m1_carry_q <= carry_im_q;
+    m1_base_q  <= walk_base_q;
     m2_done_q  <= m1_done_q;
     m2_eoa_q   <= m1_eoa_q;
     m2_pass_q  <= m1_pass_q && !m1_done_q;
-    m2_slot_q  <= m1_slot_q;
     m2_sym_q   <= m1_sym_q;
     if (delta < 0) m2_delta_q <= '0;
     else if (delta > (SumW + 1)'(DeltaMax)) m2_delta_q <= DeltaMax;
-    else m2_delta_q <= (MetricW + 1)'(delta);
+    else m2_delta_q <= MetricW'(delta);
   end
 
   // RESULT QUEUE
@@ -622,12 +616,11 @@ module pra_psk
   assign result_push = result_valid_d[1] && (m2_done_q || m2_pass_q);
 
   always_comb begin
-    result_d.done = m2_done_q;
-    result_d.eoa = m2_eoa_q;
-    result_d.slot = m2_slot_q;
+    result_d.done  = m2_done_q;
+    result_d.eoa   = m2_eoa_q;
     result_d.index = m2_done_q ? point_count_q : point_count_q + 1'b1;
-    result_d.sym = m2_sym_q;
-    result_d.metric = metric_sum[MetricW] ? '1 : metric_sum[MetricW-1:0];
+    result_d.sym   = m2_sym_q;
+    result_d.delta = m2_delta_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -670,12 +663,9 @@ module pra_psk
     else if (select) seen_q[point_index] <= 1'b1;
   end
 
-  a_multiple_of_point :
-  assert property (@(posedge clk_i) disable iff (sva_off) select |-> mult_q.re[pick_re] == times(
-      q_i[walk_ring_q.slot].re, mag_re
-  ) && mult_q.im[pick_im] == times(
-      q_i[walk_ring_q.slot].im, mag_im
-  ));
+  a_q_of_slot :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      ring_valid_q |-> walk_q_q == q_i[walk_ring_q.slot]);
   a_point_once :
   assert property (@(posedge clk_i) disable iff (sva_off) select |-> !seen_q[point_index]);
   a_desc_no_overflow :
@@ -690,7 +680,7 @@ module pra_psk
   a_sides_bounded :
   assert property (@(posedge clk_i) disable iff (sva_off)
       ring_valid_q |->
-      plus_count_q <= walk_ring_q.plus_limit && minus_count_q <= walk_ring_q.minus_limit);
+      plus_count_q <= plus_limit && minus_count_q <= minus_limit);
 `endif
 
 endmodule
