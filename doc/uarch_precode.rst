@@ -210,9 +210,14 @@ while the slot being filled is free. A close beat ends the fill:
 Factors of downlink groups arrive in stream order and pair with the closed
 slots in order. A factor is taken as soon as its slot is closed and is
 written, with its exponent, into a factor store of one word per slot, so the
-precoder never holds the factorization output. The former starts on the
-oldest slot with a factor once it is idle and the W buffer it will write is
-free. It then runs the steps above in this order:
+precoder never holds the factorization output. The factor of the oldest
+slot not yet formed is read from the store once, one cycle after the factor
+is taken or two cycles after the previous launch of the former, whichever is
+later, and stays at the store outputs until the former takes it. The former starts on that slot
+once its factor has been read, the former is idle and the W buffer it will
+write is free. When a factor arrives while the former is idle, the former
+therefore starts two cycles after the factor is taken. It then runs the
+steps above in this order:
 B (n(n+1)/2 cycles per antenna block), the norm pass (the same count), the
 norm sum, the reciprocal square root, the scaled factor (one entry a cycle),
 and the weight pass (the same count again). The W buffer then passes to the
@@ -228,6 +233,17 @@ a group has been issued, its slot and its W buffer are released.
 An RE leaves as ceil(n_rx / 32) beats, antennas 0 to 31 first. ``tlast``
 is set on the last beat of RE ``re_count`` - 1. ``event_o.re_precoded`` is
 asserted in the cycle in which the last beat of an RE is taken.
+
+The factor store is split into 15 banks of 276 bits (the last has 232),
+each six register-file macros wide in the synthesized netlist. Every bank
+has its own copy (``pra_precode_copy``) of the read enable, the read slot,
+the write permission and the write slot, so that no register drives the
+address or enable pins of more than six macros. The copies are registered
+from the next state of the slot flags and pointers, and ``fact_ready_o`` is
+registered from the same next state, so they agree with the slot flags in
+every cycle. A bank is declared 32 words deep, the depth of the macro, and
+uses the first three words. The write enable of a bank is ``fact_valid_i``
+gated by its write permission.
 
 Sharing with the uplink
 -----------------------

@@ -50,6 +50,7 @@ rtl/pra_stage.sv
 rtl/pra_engine.sv
 rtl/pra_rob.sv
 rtl/pra_egress.sv
+rtl/pra_precode_copy.sv
 rtl/pra_precode_form_lane.sv
 rtl/pra_precode_form.sv
 rtl/pra_precode_lane.sv

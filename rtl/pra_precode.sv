@@ -86,6 +86,7 @@ module pra_precode #(
   logic form_bank_q;
   logic apply_bank_q;
   logic [1:0] bank_full_q;
+  logic fact_ready_q;
   logic fact_take;
   logic form_launch;
   logic form_start_q;
@@ -94,12 +95,55 @@ module pra_precode #(
   logic form_busy_bank_q;
   logic apply_done;
 
+  // Next state of the pointers and flags that the factor store copies
+  logic [Slots-1:0] slot_closed_d;
+  logic [Slots-1:0] slot_factored_d;
+  logic [SlotIdxW-1:0] fact_ptr_d;
+  logic [SlotIdxW-1:0] form_ptr_d;
+  logic fact_ready_d;
+
+  // Factor read ahead of the launch
+  logic factor_read;
+  logic factor_read_q;  // read in this cycle
+  logic factor_held_q;  // at the store output since an earlier read
+  logic factor_ready;
+
   // Every closed slot takes its factor at once into the factor store, so a
   // downlink factor never holds the factorization while the former is busy.
-  assign fact_ready_o = alive_q && slot_closed_q[fact_ptr_q] && !slot_factored_q[fact_ptr_q];
+  // The ready flag is registered from the next state because its copies
+  // enable the store writes.
+  assign fact_ready_o = fact_ready_q;
   assign fact_take = fact_valid_i && fact_ready_o;
-  assign form_launch = form_ready && !form_start_q && slot_factored_q[form_ptr_q] &&
-      !slot_formed_q[form_ptr_q] && !bank_full_q[form_bank_q];
+
+  // The factor of the forming slot is read as soon as it is written, and the
+  // former is launched only once it has been read, so the store read enable
+  // comes from flops.
+  assign factor_ready = factor_read_q || factor_held_q;
+  assign factor_read = !factor_ready && !slot_formed_q[form_ptr_q] &&
+      (slot_factored_q[form_ptr_q] || (fact_take && (fact_ptr_q == form_ptr_q)));
+  assign form_launch = form_ready && !form_start_q && factor_ready && !bank_full_q[form_bank_q];
+
+  always_comb begin
+    slot_closed_d = slot_closed_q;
+    slot_factored_d = slot_factored_q;
+    fact_ptr_d = fact_ptr_q;
+    form_ptr_d = form_ptr_q;
+    if (fill_close) begin
+      slot_closed_d[fill_ptr_q] = 1'b1;
+    end
+    if (fact_take) begin
+      slot_factored_d[fact_ptr_q] = 1'b1;
+      fact_ptr_d = next_slot(fact_ptr_q);
+    end
+    if (form_launch) begin
+      form_ptr_d = next_slot(form_ptr_q);
+    end
+    if (apply_done) begin
+      slot_closed_d[apply_ptr_q]   = 1'b0;
+      slot_factored_d[apply_ptr_q] = 1'b0;
+    end
+    fact_ready_d = slot_closed_d[fact_ptr_d] && !slot_factored_d[fact_ptr_d];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,6 +152,9 @@ module pra_precode #(
       slot_formed_q <= '0;
       slot_factored_q <= '0;
       fact_ptr_q <= '0;
+      fact_ready_q <= 1'b0;
+      factor_read_q <= 1'b0;
+      factor_held_q <= 1'b0;
       form_start_q <= 1'b0;
       fill_ptr_q <= '0;
       fill_open_q <= 1'b0;
@@ -128,22 +175,27 @@ module pra_precode #(
         fill_open_q <= 1'b0;
       end
       if (fill_close) begin
-        slot_closed_q[fill_ptr_q] <= 1'b1;
-        fill_ptr_q <= next_slot(fill_ptr_q);
+        fill_ptr_q  <= next_slot(fill_ptr_q);
         fill_open_q <= 1'b0;
       end
 
       // Factor
-      if (fact_take) begin
-        slot_factored_q[fact_ptr_q] <= 1'b1;
-        fact_ptr_q <= next_slot(fact_ptr_q);
+      slot_closed_q <= slot_closed_d;
+      slot_factored_q <= slot_factored_d;
+      fact_ptr_q <= fact_ptr_d;
+      fact_ready_q <= fact_ready_d;
+      factor_read_q <= factor_read;
+      if (form_launch) begin
+        factor_held_q <= 1'b0;
+      end else if (factor_read_q) begin
+        factor_held_q <= 1'b1;
       end
 
       // Forming
       form_start_q <= form_launch;
+      form_ptr_q   <= form_ptr_d;
       if (form_launch) begin
         slot_formed_q[form_ptr_q] <= 1'b1;
-        form_ptr_q <= next_slot(form_ptr_q);
         form_bank_q <= !form_bank_q;
         form_busy_bank_q <= form_bank_q;
       end
@@ -154,9 +206,7 @@ module pra_precode #(
       // Release after the last RE has been issued
       if (apply_done) begin
         slot_busy_q[apply_ptr_q] <= 1'b0;
-        slot_closed_q[apply_ptr_q] <= 1'b0;
         slot_formed_q[apply_ptr_q] <= 1'b0;
-        slot_factored_q[apply_ptr_q] <= 1'b0;
         apply_ptr_q <= next_slot(apply_ptr_q);
         bank_full_q[apply_bank_q] <= 1'b0;
         apply_bank_q <= !apply_bank_q;
@@ -242,12 +292,10 @@ module pra_precode #(
   logic [AntBlockW-1:0] w_block;
   w_word_t w_write_data;
 
-  // The exponent sits in flops beside the store to keep a store word within
-  // the 4096 bits that the synthesis flow accepts for one memory row.
   typedef pra_cplx_m_t [MaxLayers-1:0][MaxLayers-1:0] factor_t;
 
   factor_t form_factor;
-  logic signed [ExpW-1:0] slot_exp_q[Slots];
+  logic signed [ExpW-1:0] slot_exp_q[Slots];  // beside the store, in flops
 
   always_ff @(posedge clk_i) begin
     if (fact_take) begin
@@ -255,18 +303,66 @@ module pra_precode #(
     end
   end
 
-  pra_ram_1r1w #(
-      .Depth (Slots),
-      .data_t(factor_t)
-  ) u_factor_store (
-      .clk_i  (clk_i),
-      .we_i   (fact_take),
-      .waddr_i(fact_ptr_q),
-      .wdata_i(fact_i.m),
-      .re_i   (form_launch),
-      .raddr_i(form_ptr_q),
-      .rdata_o(form_factor)
-  );
+  // FACTOR STORE
+  // The factor takes 90 register-file macros of 46 bits. A register that
+  // drives the address and enable pins of all of them misses the cycle before
+  // buffering, so the store is split into banks of at most six macros, each
+  // with its own copy of those registers. A bank is declared 32 words deep,
+  // the depth of the macro, so that it still maps to one, although only the
+  // first three words are used.
+  localparam int unsigned FactorW = $bits(factor_t);
+  localparam int unsigned FactorBankW = 276;
+  localparam int unsigned FactorBanks = (FactorW + FactorBankW - 1) / FactorBankW;
+  localparam int unsigned FactorDepth = 32;
+  localparam int unsigned FactorAddrW = $clog2(FactorDepth);
+
+  typedef struct packed {
+    logic                read;
+    logic [SlotIdxW-1:0] read_slot;
+    logic                write_open;
+    logic [SlotIdxW-1:0] write_slot;
+  } factor_ctl_t;
+
+  factor_ctl_t factor_ctl_d;
+  factor_ctl_t [FactorBanks-1:0] factor_ctl;
+  logic [FactorW-1:0] factor_write_data;
+  logic [FactorW-1:0] factor_read_data;
+
+  assign factor_ctl_d = '{
+          read: factor_read,
+          read_slot: form_ptr_d,
+          write_open: fact_ready_d,
+          write_slot: fact_ptr_d
+      };
+  assign factor_write_data = fact_i.m;
+  assign form_factor = factor_read_data;
+
+  for (genvar bank = 0; bank < FactorBanks; bank++) begin : g_factor
+    localparam int unsigned Low = bank * FactorBankW;
+    localparam int unsigned Width = (bank == FactorBanks - 1) ? FactorW - Low : FactorBankW;
+
+    pra_precode_copy #(
+        .Width($bits(factor_ctl_t))
+    ) u_ctl (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (factor_ctl_d),
+        .q_o   (factor_ctl[bank])
+    );
+
+    pra_ram_1r1w #(
+        .Depth (FactorDepth),
+        .data_t(logic [Width-1:0])
+    ) u_factor_store (
+        .clk_i  (clk_i),
+        .we_i   (fact_valid_i && factor_ctl[bank].write_open),
+        .waddr_i(FactorAddrW'(factor_ctl[bank].write_slot)),
+        .wdata_i(factor_write_data[Low+:Width]),
+        .re_i   (factor_ctl[bank].read),
+        .raddr_i(FactorAddrW'(factor_ctl[bank].read_slot)),
+        .rdata_o(factor_read_data[Low+:Width])
+    );
+  end
 
   always_ff @(posedge clk_i) begin
     if (form_launch) begin
@@ -377,6 +473,24 @@ module pra_precode #(
         fact_i.grp.job.seq,
         slot_seq_q[fact_ptr_q]
     );
+
+  // The registered ready flag and the bank copies follow the slot state
+  fact_ready_registered_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      fact_ready_o == (slot_closed_q[fact_ptr_q] && !slot_factored_q[fact_ptr_q]))
+  else $error("pra_precode: registered factor ready flag differs from the slot state");
+
+  for (genvar bank = 0; bank < FactorBanks; bank++) begin : g_factor_ctl_a
+    factor_ctl_copy_a :
+    assert property (@(posedge clk_i) disable iff (sva_off)
+        factor_ctl[bank] == {factor_read_q, form_ptr_q, fact_ready_q, fact_ptr_q})
+    else $error("pra_precode: factor store bank %0d lost its control copy", bank);
+  end
+
+  factor_read_owned_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      factor_ready |-> slot_factored_q[form_ptr_q] && !slot_formed_q[form_ptr_q])
+  else $error("pra_precode: factor read for slot %0d without a waiting factor", form_ptr_q);
 
   launch_into_idle_former_a :
   assert property (@(posedge clk_i) disable iff (sva_off) form_start_q |-> form_ready)

@@ -4,6 +4,7 @@ rtl/pra_rsqrt_table.sv
 rtl/pra_chol_seed.sv
 rtl/pra_chol_newton.sv
 rtl/pra_rsqrt.sv
+rtl/pra_precode_copy.sv
 rtl/pra_precode_form_lane.sv
 rtl/pra_precode_form.sv
 rtl/pra_precode_lane.sv
