@@ -100,11 +100,11 @@ fakeram macros drive X on an idle cycle.
      - 48 x 256
      - ``fakeregfile_64x64``
      - 4
-   * - factor store
+   * - factor store (15 banks)
      - ``pra_precode``
-     - 3 x 4096
+     - 32 x 276, three words used
      - ``fakeregfile_32x46``
-     - 90
+     - 6 per bank
    * - weight buffers (two)
      - ``pra_precode``
      - 16 x 1152
@@ -402,10 +402,10 @@ the macros.
      - 30.1
      - ``make synth UNIT=pra_precode_form``
    * - ``pra_precode``, without its former and apply
-     - 1,836
-     - 16,462
-     - -5,522.8
-     - -5,522.8
+     - 2,072
+     - 16,546
+     - 118.4
+     - 118.4
      - -30.0
      - ``make synth UNIT=pra_precode``
    * - ``pra_llr``, without its table and scaling
@@ -817,14 +817,21 @@ Paths
 
 * The unit is mostly macros (142 ``fakeregfile_32x46`` and 20
   ``fakeregfile_64x64`` for the channel, symbol, factor and weight stores)
-  and 1,836 cells of logic. Setup fails register to register by up to
-  5,522.8 ps (-1,074,223.9 ps in total). The worst path runs from
-  ``form_ptr_q`` to ``form_bank_q`` through two ``INVx1`` cells that each
-  drive the address pins of about 90 macros and take 2,897.5 ps and
-  2,901.7 ps. As in ``pra_whiten``, this is the missing buffer tree of the
-  unplaced netlist, and no run has buffered it.
-* Hold fails by 30.0 ps where the input ``beat_i`` drives the write data of
-  the channel store macros.
+  and 2,072 cells of logic. The netlist keeps the 15 control copies of the
+  factor store as modules of their own (13 cells and six flops each), so
+  the area in the table is the total over the hierarchy (``Chip area for
+  top module`` in ``synth_stat.txt``). The run is of commit a899a8e.
+* No setup path fails. The worst (118.4 ps) is register to register, from
+  ``apply_bank_q`` through one ``INVx1`` that drives the read address of
+  the 52 weight buffer macros (1,696.3 ps) into ``bank_full_q``.
+* At the factor store, the address and enable pins driven by the copies
+  have 1,995.5 ps, each copy flop driving six macro pins through one
+  ``INVx3``. The write enables, ``fact_valid_i`` gated by the copies, have
+  1,291.4 ps after the 666 ps input budget. We timed these with OpenSTA on
+  the run's netlist (``report_checks -to`` the ``ren_in``, ``wen_in`` and
+  address pins of ``g_factor*``).
+* Hold fails by 30.0 ps where the input ``fact_i`` drives the write data of
+  the factor store macros (see "Hold at the macro pins").
 
 ``pra_precode_apply``, without its lanes:
 
@@ -832,7 +839,9 @@ Paths
   to the output ``re_done_o``. The worst register-to-register path
   (1,732.7 ps) runs from ``write_ptr_q`` into the output queue.
 * With its 64 lanes the apply comes to 631,780 cells and 78,302 square
-  micrometres. The run took 1 minute 26 seconds.
+  micrometres. The run is of commit a899a8e and gives the same figures as
+  the earlier run without the ABC delay target. It took 5 minutes
+  7 seconds on the loaded machine (36 percent of a core).
 
 ``pra_precode_lane``:
 
@@ -841,7 +850,9 @@ Paths
   from the ``w_q`` flops. The worst register-to-register path (793.8 ps)
   runs from ``prod_q`` into the accumulator.
 * The 64 lanes of the apply come to 579,072 cells and 70,550 square
-  micrometres. The run took 37 seconds.
+  micrometres. The run is of commit a899a8e and gives the same figures as
+  the earlier run without the ABC delay target. It took 2 minutes
+  10 seconds on the loaded machine.
 
 ``pra_precode_form_lane``:
 
@@ -854,8 +865,9 @@ Paths
   the lane's copy of M. Inside ``pra_precode_form`` it is driven by the
   ``operand_m_q`` flop.
 * The 32 lanes of the former come to 795,840 cells and 95,525 square
-  micrometres. The run is of commit 6cc43e3 and took 1 minute 29 seconds
-  in Yosys and ABC.
+  micrometres. The run is of commit a899a8e and gives the same figures as
+  the earlier run of commit 6cc43e3, which had no ABC delay target. It
+  took 2 minutes 12 seconds in Yosys and ABC.
 
 ``pra_precode_form``, without its lanes:
 
@@ -870,9 +882,11 @@ Paths
   level of the norm sum, from the lane squares into ``quad_q``, is timed by
   no run.
 * With its 32 lanes the former comes to 908,934 cells and 112,185 square
-  micrometres. The run is of commit 6cc43e3 and took 4 minutes 11 seconds,
-  3 minutes 32 seconds of it in ABC, against 1,102,770 generic gates and no
-  result as one flat run.
+  micrometres. The run is of commit a899a8e and gives the same figures as
+  the earlier run of commit 6cc43e3, which had no ABC delay target. It took
+  6 minutes 57 seconds on the loaded machine (4 minutes 11 seconds in the
+  earlier run), against 1,102,770 generic gates and no result as one flat
+  run.
 
 ``pra_llr``, without its table and scaling:
 
@@ -989,6 +1003,37 @@ RTL changes for timing
   elab-pra_inline`` and the mutant of the former (``dv/mutants/run.sh M33``,
   killed). The other runs of ``make elab`` were not repeated, because
   neither the engine nor the stage contains the precoder.
+* The factor store of ``pra_precode`` is 15 banks of six
+  ``fakeregfile_32x46`` instead of one array of 90 macros, and each bank
+  takes its read enable, read slot, write permission and write slot from a
+  copy of those registers of its own (``pra_precode_copy``). With the
+  single array, the run of commit f681b1d failed register to register by
+  5,169.4 ps. ``form_ptr_q`` drove the read address of all 90 macros
+  through one ``INVx1`` (2,897.8 ps), and the launch condition of the
+  former, which was also the read enable, drove the 90 ``ren_in`` pins
+  through one ``AND3x1`` (2,912.0 ps) into ``form_start_q``. The read
+  enable now comes from flops. The factor of the next slot is read as soon
+  as it has been written and stays at the macro outputs until the former
+  takes it, and the former is launched only once it has been read.
+  ``fact_ready_o`` and the write permission are registered from the next
+  state of the slot flags. A bank is declared 32 words deep, the depth of
+  the macro, so that the wrapper still maps it to macros.
+* Yosys merges identical flops (``opt_merge``), so ``pra_precode_copy``
+  carries the ``keep_hierarchy`` attribute. On a small module read with
+  ``read_slang`` and synthesized with ``synth -flatten``, four identical
+  flops came out as one, with a ``keep`` attribute on their wire as well,
+  and four copies in kept modules stayed four. The ``pra_precode`` netlist
+  holds the 15 copies with six flops each. The cycles are unchanged.
+  ``make unit-pra_precode`` prints the same cycles per factor (54.8, 117.2
+  and 298.4 for one, four and eight layers) and passes. The 19 ``dl_*``
+  top-level tests, ``mix_back_to_back`` and ``mix_backpressure`` (``make
+  run-top-<test> VARIANT=inline SEED=3``), ``make lint-verilator-inline``,
+  ``make lint-slang-inline``, ``make elab-pra_inline`` and the mutant of
+  the precoder (``dv/mutants/run.sh M34``, killed) pass, and so does
+  ``make test VARIANT=inline SEED=3`` (72 of 72). The top-level downlink
+  rates under "Rates" in the precoder note (148.3, 150.8 and 308.5 cycles
+  per group) and ``make precode-sqnr`` (75.26 dB, 304.2 cycles per group)
+  are unchanged.
 * The 32 product lanes of ``pra_gram`` are a module of their own
   (``pra_gram_lane``) for the same reason. A lane holds the four real
   products of conj(h_row) h_col and their registers. The sums stay in the
@@ -1222,7 +1267,7 @@ took far longer than on an idle machine.
   ``pra_precode_form`` came to 1,102,770 generic gates and was stopped after
   7 minutes, as it entered ABC. Its 32 product lanes are now split off
   (``SYNTH_BLACKBOXES_pra_precode_form``), and both the lane and the rest of
-  the former have results. Added to the earlier runs of the apply and the
-  rest of the unit, ``pra_precode`` comes to 1,542,550 cells and 206,949
-  square micrometres. Those two rows come from earlier runs, which were
-  not repeated on this commit.
+  the former have results. With the former, the apply and their lanes,
+  ``pra_precode`` comes to 1,542,786 cells and 207,033 square
+  micrometres. All five runs are of commit a899a8e and had the ABC delay
+  target.
