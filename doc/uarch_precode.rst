@@ -245,6 +245,15 @@ every cycle. A bank is declared 32 words deep, the depth of the macro, and
 uses the first three words. The write enable of a bank is ``fact_valid_i``
 gated by its write permission.
 
+The symbol store and the two W buffer RAMs are read in every cycle that
+follows a cycle in which the applier owns a full W buffer, and not only in
+the cycles in which the applier issues. The applier issues only in such
+cycles, so every issue finds its read enabled, and the data of the other
+reads is not used. Each of the three RAMs takes its read enable from a copy
+of its own, and each W buffer RAM takes the bank bit of its read address
+from a copy of ``apply_bank_q``, so that the issue strobe of the applier
+and ``apply_bank_q`` drive no macro pins.
+
 Sharing with the uplink
 -----------------------
 

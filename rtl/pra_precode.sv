@@ -95,12 +95,13 @@ module pra_precode #(
   logic form_busy_bank_q;
   logic apply_done;
 
-  // Next state of the pointers and flags that the factor store copies
+  // Next state of the pointers and flags that the RAM control copies follow
   logic [Slots-1:0] slot_closed_d;
   logic [Slots-1:0] slot_factored_d;
   logic [SlotIdxW-1:0] fact_ptr_d;
   logic [SlotIdxW-1:0] form_ptr_d;
   logic fact_ready_d;
+  logic apply_bank_d;
 
   // Factor read ahead of the launch
   logic factor_read;
@@ -128,6 +129,7 @@ module pra_precode #(
     slot_factored_d = slot_factored_q;
     fact_ptr_d = fact_ptr_q;
     form_ptr_d = form_ptr_q;
+    apply_bank_d = apply_bank_q;
     if (fill_close) begin
       slot_closed_d[fill_ptr_q] = 1'b1;
     end
@@ -139,8 +141,9 @@ module pra_precode #(
       form_ptr_d = next_slot(form_ptr_q);
     end
     if (apply_done) begin
-      slot_closed_d[apply_ptr_q]   = 1'b0;
+      slot_closed_d[apply_ptr_q] = 1'b0;
       slot_factored_d[apply_ptr_q] = 1'b0;
+      apply_bank_d = !apply_bank_q;
     end
     fact_ready_d = slot_closed_d[fact_ptr_d] && !slot_factored_d[fact_ptr_d];
   end
@@ -194,6 +197,7 @@ module pra_precode #(
       // Forming
       form_start_q <= form_launch;
       form_ptr_q   <= form_ptr_d;
+      apply_bank_q <= apply_bank_d;
       if (form_launch) begin
         slot_formed_q[form_ptr_q] <= 1'b1;
         form_bank_q <= !form_bank_q;
@@ -209,7 +213,6 @@ module pra_precode #(
         slot_formed_q[apply_ptr_q] <= 1'b0;
         apply_ptr_q <= next_slot(apply_ptr_q);
         bank_full_q[apply_bank_q] <= 1'b0;
-        apply_bank_q <= !apply_bank_q;
       end
     end
   end
@@ -268,6 +271,37 @@ module pra_precode #(
   logic [ReIdxW-1:0] apply_re;
   x_word_t x_data;
 
+  // APPLY READ ENABLES
+  // The issue strobe of the apply is combinational, and as the read enable
+  // of the symbol store and the weight buffers it would drive 56 macro pins.
+  // These RAMs therefore read in every cycle after one in which the apply
+  // owns a full weight bank. The apply issues only in such cycles, and the
+  // data of the other reads is not used. The bank bit of the weight address
+  // comes from copies of apply_bank_q for the same reason.
+  logic symbol_read;
+  logic [Blocks-1:0] weight_read;
+  logic [Blocks-1:0] weight_bank;
+
+  pra_precode_copy #(
+      .Width(1)
+  ) u_symbol_read (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (bank_full_q[apply_bank_q]),
+      .q_o   (symbol_read)
+  );
+
+  for (genvar block = 0; block < Blocks; block++) begin : g_weight_read
+    pra_precode_copy #(
+        .Width(2)
+    ) u_read (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   ({bank_full_q[apply_bank_q], apply_bank_d}),
+        .q_o   ({weight_read[block], weight_bank[block]})
+    );
+  end
+
   assign x_write = beat_take && (beat_i.kind == BeatSymbol);
   assign x_write_addr = StoreAddrW'(32'(fill_ptr_q) * SlotWords + 32'(beat_i.re));
   assign x_write_data = beat_i.data[MaxLayers-1:0];
@@ -280,7 +314,7 @@ module pra_precode #(
       .we_i   (x_write),
       .waddr_i(x_write_addr),
       .wdata_i(x_write_data),
-      .re_i   (apply_read),
+      .re_i   (symbol_read),
       .raddr_i(StoreAddrW'(32'(apply_ptr_q) * SlotWords + 32'(apply_re))),
       .rdata_o(x_data)
   );
@@ -408,8 +442,8 @@ module pra_precode #(
         .we_i   (w_write && (w_block == AntBlockW'(block))),
         .waddr_i(WAddrW'({w_bank, w_col})),
         .wdata_i(w_write_data),
-        .re_i   (apply_read),
-        .raddr_i(WAddrW'({apply_bank_q, apply_col})),
+        .re_i   (weight_read[block]),
+        .raddr_i(WAddrW'({weight_bank[block], apply_col})),
         .rdata_o(w_data[block])
     );
   end
@@ -514,6 +548,15 @@ module pra_precode #(
   assert property (@(posedge clk_i) disable iff (sva_off)
       w_write |-> !bank_full_q[w_bank] && (w_bank == form_busy_bank_q))
   else $error("pra_precode: weights written into bank %0d while it is applied", w_bank);
+
+  apply_read_enabled_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      apply_read |-> symbol_read && (&weight_read))
+  else $error("pra_precode: apply issued without its RAM reads enabled");
+
+  weight_bank_copy_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) weight_bank == {Blocks{apply_bank_q}})
+  else $error("pra_precode: weight buffer lost its copy of the apply bank");
 
   weight_read_owned_a :
   assert property (@(posedge clk_i) disable iff (sva_off) apply_read |-> bank_full_q[apply_bank_q])
