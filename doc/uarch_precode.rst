@@ -250,9 +250,10 @@ follows a cycle in which the applier owns a full W buffer, and not only in
 the cycles in which the applier issues. The applier issues only in such
 cycles, so every issue finds its read enabled, and the data of the other
 reads is not used. Each of the three RAMs takes its read enable from a copy
-of its own, and each W buffer RAM takes the bank bit of its read address
-from a copy of ``apply_bank_q``, so that the issue strobe of the applier
-and ``apply_bank_q`` drive no macro pins.
+of its own. Each W buffer RAM takes the bank bit of its read address from a
+copy of ``apply_bank_q`` and the layer column from a copy of the applier's
+column counter, so that the issue strobe, ``apply_bank_q`` and the counter
+itself drive no macro pins.
 
 Sharing with the uplink
 -----------------------

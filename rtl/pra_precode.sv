@@ -267,7 +267,7 @@ module pra_precode #(
   logic [StoreAddrW-1:0] x_write_addr;
   x_word_t x_write_data;
   logic apply_read;
-  logic [LayerIdxW-1:0] apply_col;
+  logic [Blocks-1:0][LayerIdxW-1:0] apply_col;
   logic [ReIdxW-1:0] apply_re;
   x_word_t x_data;
 
@@ -443,7 +443,7 @@ module pra_precode #(
         .waddr_i(WAddrW'({w_bank, w_col})),
         .wdata_i(w_write_data),
         .re_i   (weight_read[block]),
-        .raddr_i(WAddrW'({weight_bank[block], apply_col})),
+        .raddr_i(WAddrW'({weight_bank[block], apply_col[block]})),
         .rdata_o(w_data[block])
     );
   end

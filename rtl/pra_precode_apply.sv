@@ -18,11 +18,11 @@ module pra_precode_apply #(
     input  logic [   pra_pkg::ReCntW-1:0] re_count_i,
 
     // Weight and symbol reads, data one cycle later
-    output logic                                                     read_o,
-    output logic                 [pra_pkg::LayerIdxW-1:0]            col_o,
-    output logic                 [   pra_pkg::ReIdxW-1:0]            re_o,
-    input  pra_pkg::pra_cplx_w_t [            Blocks-1:0][Lanes-1:0] w_data_i,
-    input  pra_pkg::pra_cplx16_t [pra_pkg::MaxLayers-1:0]            x_data_i,
+    output logic read_o,
+    output logic [Blocks-1:0][pra_pkg::LayerIdxW-1:0] col_o,  // per block
+    output logic [pra_pkg::ReIdxW-1:0] re_o,
+    input pra_pkg::pra_cplx_w_t [Blocks-1:0][Lanes-1:0] w_data_i,
+    input pra_pkg::pra_cplx16_t [pra_pkg::MaxLayers-1:0] x_data_i,
 
     // Downlink stream
     output axis_req_t dl_req_o,
@@ -77,6 +77,7 @@ module pra_precode_apply #(
   logic [AntBlockW-1:0] last_block_q;
   logic [ReIdxW-1:0] last_re_q;
   logic [LayerIdxW-1:0] col_q;
+  logic [LayerIdxW-1:0] col_d;
   logic [ReIdxW-1:0] re_q;
   logic [QueueCntW-1:0] reserved_q;  // queue entries held by REs in flight or queued
   logic issue;
@@ -91,6 +92,15 @@ module pra_precode_apply #(
   assign issue = active_q && (!first_col || (32'(reserved_q) < QueueDepth));
   assign group_done_o = issue && last_col && last_re;
 
+  always_comb begin
+    col_d = col_q;
+    if (!active_q && group_valid_i) begin
+      col_d = '0;
+    end else if (issue) begin
+      col_d = last_col ? '0 : col_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q   <= 1'b0;
@@ -98,12 +108,11 @@ module pra_precode_apply #(
       re_q       <= '0;
       reserved_q <= '0;
     end else begin
+      col_q <= col_d;
       if (!active_q && group_valid_i) begin
         active_q <= 1'b1;
-        col_q    <= '0;
         re_q     <= '0;
       end else if (issue) begin
-        col_q <= last_col ? '0 : col_q + 1'b1;
         if (last_col) begin
           re_q <= re_q + 1'b1;
         end
@@ -124,8 +133,21 @@ module pra_precode_apply #(
   end
 
   assign read_o = issue;
-  assign col_o  = col_q;
   assign re_o   = re_q;
+
+  // Each weight buffer RAM takes the column from a copy of its own, because
+  // col_q also steers the issue logic and cannot drive 52 macro address pins
+  // in the same cycle.
+  for (genvar block = 0; block < Blocks; block++) begin : g_col
+    pra_precode_copy #(
+        .Width(LayerIdxW)
+    ) u_col (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (col_d),
+        .q_o   (col_o[block])
+    );
+  end
 
   // PIPELINE CONTROL
   ctl_t ctl_q[1:Steps];
@@ -274,6 +296,10 @@ module pra_precode_apply #(
   assert property (@(posedge clk_i) disable iff (sva_off)
       (count_q <= reserved_q) && (32'(reserved_q) <= QueueDepth))
   else $error("pra_precode_apply: reservation count %0d below queue %0d", reserved_q, count_q);
+
+  column_copy_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) col_o == {Blocks{col_q}})
+  else $error("pra_precode_apply: weight buffer lost its copy of the column");
 
   group_shape_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
