@@ -381,10 +381,10 @@ the macros.
      - 43.6
      - ``make synth UNIT=pra_precode_lane``
    * - ``pra_precode_apply``, without its lanes
-     - 52,708
-     - 7,752
-     - 790.2
-     - 1,732.7
+     - 50,460
+     - 7,677
+     - 789.4
+     - 1,711.7
      - 12.1
      - ``make synth UNIT=pra_precode_apply``
    * - ``pra_precode_form_lane``, one lane
@@ -402,12 +402,21 @@ the macros.
      - 30.1
      - ``make synth UNIT=pra_precode_form``
    * - ``pra_precode``, without its former and apply
-     - 2,072
-     - 16,546
-     - 118.4
-     - 118.4
+     - 2,078
+     - 16,525
+     - 851.6
+     - 1,016.4
      - -30.0
      - ``make synth UNIT=pra_precode``
+   * - ``pra_precode`` with its former and apply, without their lanes
+     - 170,204
+     - 41,017
+     - 282.3
+     - 282.3
+     - -30.0
+     - ``make synth UNIT=pra_precode CONFIG=boundary
+       SYNTH_BLACKBOXES_pra_precode="pra_precode_form_lane
+       pra_precode_lane"``
    * - ``pra_llr``, without its table and scaling
      - 42,764
      - 5,130
@@ -817,31 +826,36 @@ Paths
 
 * The unit is mostly macros (142 ``fakeregfile_32x46`` and 20
   ``fakeregfile_64x64`` for the channel, symbol, factor and weight stores)
-  and 2,072 cells of logic. The netlist keeps the 15 control copies of the
-  factor store as modules of their own (13 cells and six flops each), so
-  the area in the table is the total over the hierarchy (``Chip area for
-  top module`` in ``synth_stat.txt``). The run is of commit a899a8e.
-* No setup path fails. The worst (118.4 ps) is register to register, from
-  ``apply_bank_q`` through one ``INVx1`` that drives the read address of
-  the 52 weight buffer macros (1,696.3 ps) into ``bank_full_q``.
-* At the factor store, the address and enable pins driven by the copies
-  have 1,995.5 ps, each copy flop driving six macro pins through one
-  ``INVx3``. The write enables, ``fact_valid_i`` gated by the copies, have
-  1,291.4 ps after the 666 ps input budget. We timed these with OpenSTA on
-  the run's netlist (``report_checks -to`` the ``ren_in``, ``wen_in`` and
-  address pins of ``g_factor*``).
+  and 2,078 cells of logic. The netlist keeps the 18 register copies
+  (``pra_precode_copy``, 95 flops in all) as modules of their own, so the
+  area in the table is the total over the hierarchy (``Chip area for top
+  module`` in ``synth_stat.txt``). The run is of commit 86b33bb.
+* The worst setup path (851.6 ps) runs from the input ``beat_valid_i``
+  through the channel write enable, one ``INVx1`` with 16 loads, into the
+  channel store macros. The worst register-to-register path (1,016.4 ps)
+  runs from ``fill_ptr_q`` through the next state of the slot flags into
+  ``fact_ready_o``.
+* The copies give the factor store address and enable pins 1,995.5 ps,
+  the weight buffer read enable and bank address 1,782.8 ps (one copy per
+  26 macros) and the symbol store read enable 2,016.8 ps. The factor store
+  write enables, ``fact_valid_i`` gated by the copies, have 1,292.4 ps
+  after the 666 ps input budget. We timed these with OpenSTA on the run's
+  netlist (``report_checks -to`` the ``ren_in``, ``wen_in`` and address
+  pins of each RAM).
 * Hold fails by 30.0 ps where the input ``fact_i`` drives the write data of
   the factor store macros (see "Hold at the macro pins").
+* The paths between this netlist and the former and apply are timed by the
+  run below, not by this one.
 
 ``pra_precode_apply``, without its lanes:
 
-* The worst setup path (790.2 ps) runs from the input ``dl_rsp_i`` (TREADY)
+* The worst setup path (789.4 ps) runs from the input ``dl_rsp_i`` (TREADY)
   to the output ``re_done_o``. The worst register-to-register path
-  (1,732.7 ps) runs from ``write_ptr_q`` into the output queue.
-* With its 64 lanes the apply comes to 631,780 cells and 78,302 square
-  micrometres. The run is of commit a899a8e and gives the same figures as
-  the earlier run without the ABC delay target. It took 5 minutes
-  7 seconds on the loaded machine (36 percent of a core).
+  (1,711.7 ps) runs from ``read_ptr_q`` to ``reserved_q``.
+* The two copies of the column counter (``g_col``) are kept as modules of
+  their own, so cells and area are totals over the hierarchy.
+* With its 64 lanes the apply comes to 629,532 cells and 78,227 square
+  micrometres. The run is of commit 86b33bb and took 2 minutes 59 seconds.
 
 ``pra_precode_lane``:
 
@@ -887,6 +901,27 @@ Paths
   6 minutes 57 seconds on the loaded machine (4 minutes 11 seconds in the
   earlier run), against 1,102,770 generic gates and no result as one flat
   run.
+
+``pra_precode`` with its former and apply, without their lanes:
+
+* This run times the paths between the rest of the unit, the former and the
+  apply, which the three runs above leave at black box pins. It is a check
+  and not part of any total. ``CONFIG=boundary`` only names the run folder
+  (``pra_precode_boundary``), and the black box list on the command line
+  replaces the unit's own. The run is of commit 86b33bb and took 7 minutes
+  25 seconds (943 MB peak).
+* No setup path fails. The worst (282.3 ps) is register to register inside
+  the former, from ``scale_part_q`` through the sum of the scaled factor
+  into ``scale_sum_q``.
+* Between the parts, the weight buffer write enables from the former have
+  925.3 ps and their write addresses 1,440.9 ps, the channel store read
+  address from the former 699.7 ps, and the weight buffer read enables and
+  addresses, now from copies, 1,782.8 ps. We timed these with OpenSTA on
+  the run's netlist (``report_checks -to`` the pins of each RAM).
+* On commit a899a8e this run failed register to register by 598.9 ps and
+  on commit 0a6f77c by 140.0 ps (see "RTL changes for timing").
+* Hold fails by 30.0 ps at the factor store write data, as in the run of the
+  rest of the unit.
 
 ``pra_llr``, without its table and scaling:
 
@@ -1023,7 +1058,9 @@ RTL changes for timing
   ``read_slang`` and synthesized with ``synth -flatten``, four identical
   flops came out as one, with a ``keep`` attribute on their wire as well,
   and four copies in kept modules stayed four. The ``pra_precode`` netlist
-  holds the 15 copies with six flops each. The cycles are unchanged.
+  of commit a899a8e holds the 15 copies with six flops each, and that of
+  commit 86b33bb holds 18 copies with 95 flops, and the apply two more
+  with three flops each. The cycles are unchanged.
   ``make unit-pra_precode`` prints the same cycles per factor (54.8, 117.2
   and 298.4 for one, four and eight layers) and passes. The 19 ``dl_*``
   top-level tests, ``mix_back_to_back`` and ``mix_backpressure`` (``make
@@ -1033,7 +1070,34 @@ RTL changes for timing
   ``make test VARIANT=inline SEED=3`` (72 of 72). The top-level downlink
   rates under "Rates" in the precoder note (148.3, 150.8 and 308.5 cycles
   per group) and ``make precode-sqnr`` (75.26 dB, 304.2 cycles per group)
-  are unchanged.
+  are unchanged. These checks were run on commit a899a8e and repeated on
+  commit 86b33bb (see the next item).
+* The symbol store and the weight buffers of ``pra_precode`` take their
+  read enables from three register copies of ``bank_full_q[apply_bank_q]``
+  and read in every cycle after one in which the apply owns a full weight
+  bank, and the weight buffers take the bank bit of their read address from
+  copies of ``apply_bank_q``. Before, the issue strobe of the apply, which
+  is combinational, was their read enable. The run with the former and the
+  apply in the netlist (see "Paths") then failed register to register by
+  598.9 ps, from ``u_apply.col_o`` through the issue logic to one
+  ``AOI21x1`` with 61 loads (1,806.4 ps) and on through ``group_done_o``
+  and the next state of the slot flags into ``fact_ready_o``. A run of
+  ``make synth UNIT=pra_precode`` on RTL with only the read enables moved
+  to copies (not committed) failed by 113.4 ps from ``apply_bank_q``, which drove the bank address of the 52 weight
+  buffer macros through one ``INVx1`` (1,688.1 ps), so the bank bit was
+  given copies as well. The run with the former and the apply of that
+  commit (0a6f77c) failed by 140.0 ps from ``u_apply.col_o``, the column
+  counter of the apply, which drove the column address of the same 52
+  macros and its own increment through one ``INVx1`` with 55 loads
+  (1,696.0 ps). ``pra_precode_apply`` therefore keeps one copy of the
+  counter per weight buffer RAM (``col_o`` is now one column per antenna
+  block), registered from the counter's next state, and the counter
+  itself steers only the issue logic. On commit 86b33bb ``make
+  unit-pra_precode`` prints the same cycles per factor and passes, ``make
+  test VARIANT=inline SEED=3`` passes (72 of 72), the downlink rates and
+  ``make precode-sqnr`` give the figures above with no sample mismatch,
+  and ``make lint-verilator-inline``, ``make lint-slang-inline``, ``make
+  elab-pra_inline`` and ``dv/mutants/run.sh M34`` (killed) pass.
 * The 32 product lanes of ``pra_gram`` are a module of their own
   (``pra_gram_lane``) for the same reason. A lane holds the four real
   products of conj(h_row) h_col and their registers. The sums stay in the
@@ -1268,6 +1332,8 @@ took far longer than on an idle machine.
   7 minutes, as it entered ABC. Its 32 product lanes are now split off
   (``SYNTH_BLACKBOXES_pra_precode_form``), and both the lane and the rest of
   the former have results. With the former, the apply and their lanes,
-  ``pra_precode`` comes to 1,542,786 cells and 207,033 square
-  micrometres. All five runs are of commit a899a8e and had the ABC delay
-  target.
+  ``pra_precode`` comes to 1,540,544 cells and 206,937 square
+  micrometres. All five runs had the ABC delay target. The runs of the rest
+  of the unit and of the apply are of commit 86b33bb, and the other three
+  are of commit a899a8e, whose former and lanes are the same as in
+  86b33bb.
