@@ -100,11 +100,11 @@ fakeram macros drive X on an idle cycle.
      - 48 x 256
      - ``fakeregfile_64x64``
      - 4
-   * - factor store
+   * - factor store (15 banks)
      - ``pra_precode``
-     - 3 x 4096
+     - 32 x 276, three words used
      - ``fakeregfile_32x46``
-     - 90
+     - 6 per bank
    * - weight buffers (two)
      - ``pra_precode``
      - 16 x 1152
@@ -407,10 +407,10 @@ the macros.
      - 43.6
      - ``make synth UNIT=pra_precode_lane``
    * - ``pra_precode_apply``, without its lanes
-     - 52,708
-     - 7,752
-     - 790.2
-     - 1,732.7
+     - 50,460
+     - 7,677
+     - 789.4
+     - 1,711.7
      - 12.1
      - ``make synth UNIT=pra_precode_apply``
    * - ``pra_precode_form_lane``, one lane
@@ -428,12 +428,21 @@ the macros.
      - 30.1
      - ``make synth UNIT=pra_precode_form``
    * - ``pra_precode``, without its former and apply
-     - 1,836
-     - 16,462
-     - -5,522.8
-     - -5,522.8
+     - 2,078
+     - 16,525
+     - 851.6
+     - 1,016.4
      - -30.0
      - ``make synth UNIT=pra_precode``
+   * - ``pra_precode`` with its former and apply, without their lanes
+     - 170,204
+     - 41,017
+     - 282.3
+     - 282.3
+     - -30.0
+     - ``make synth UNIT=pra_precode CONFIG=boundary
+       SYNTH_BLACKBOXES_pra_precode="pra_precode_form_lane
+       pra_precode_lane"``
    * - ``pra_llr``, without its table and scaling
      - 42,764
      - 5,130
@@ -1012,22 +1021,36 @@ Paths
 
 * The unit is mostly macros (142 ``fakeregfile_32x46`` and 20
   ``fakeregfile_64x64`` for the channel, symbol, factor and weight stores)
-  and 1,836 cells of logic. Setup fails register to register by up to
-  5,522.8 ps (-1,074,223.9 ps in total). The worst path runs from
-  ``form_ptr_q`` to ``form_bank_q`` through two ``INVx1`` cells that each
-  drive the address pins of about 90 macros and take 2,897.5 ps and
-  2,901.7 ps. As in ``pra_whiten``, this is the missing buffer tree of the
-  unplaced netlist, and no run has buffered it.
-* Hold fails by 30.0 ps where the input ``beat_i`` drives the write data of
-  the channel store macros.
+  and 2,078 cells of logic. The netlist keeps the 18 register copies
+  (``pra_precode_copy``, 95 flops in all) as modules of their own, so the
+  area in the table is the total over the hierarchy (``Chip area for top
+  module`` in ``synth_stat.txt``). The run is of commit 86b33bb.
+* The worst setup path (851.6 ps) runs from the input ``beat_valid_i``
+  through the channel write enable, one ``INVx1`` with 16 loads, into the
+  channel store macros. The worst register-to-register path (1,016.4 ps)
+  runs from ``fill_ptr_q`` through the next state of the slot flags into
+  ``fact_ready_o``.
+* The copies give the factor store address and enable pins 1,995.5 ps,
+  the weight buffer read enable and bank address 1,782.8 ps (one copy per
+  26 macros) and the symbol store read enable 2,016.8 ps. The factor store
+  write enables, ``fact_valid_i`` gated by the copies, have 1,292.4 ps
+  after the 666 ps input budget. We timed these with OpenSTA on the run's
+  netlist (``report_checks -to`` the ``ren_in``, ``wen_in`` and address
+  pins of each RAM).
+* Hold fails by 30.0 ps where the input ``fact_i`` drives the write data of
+  the factor store macros (see "Hold at the macro pins").
+* The paths between this netlist and the former and apply are timed by the
+  run below, not by this one.
 
 ``pra_precode_apply``, without its lanes:
 
-* The worst setup path (790.2 ps) runs from the input ``dl_rsp_i`` (TREADY)
+* The worst setup path (789.4 ps) runs from the input ``dl_rsp_i`` (TREADY)
   to the output ``re_done_o``. The worst register-to-register path
-  (1,732.7 ps) runs from ``write_ptr_q`` into the output queue.
-* With its 64 lanes the apply comes to 631,780 cells and 78,302 square
-  micrometres. The run took 1 minute 26 seconds.
+  (1,711.7 ps) runs from ``read_ptr_q`` to ``reserved_q``.
+* The two copies of the column counter (``g_col``) are kept as modules of
+  their own, so cells and area are totals over the hierarchy.
+* With its 64 lanes the apply comes to 629,532 cells and 78,227 square
+  micrometres. The run is of commit 86b33bb and took 2 minutes 59 seconds.
 
 ``pra_precode_lane``:
 
@@ -1036,7 +1059,9 @@ Paths
   from the ``w_q`` flops. The worst register-to-register path (793.8 ps)
   runs from ``prod_q`` into the accumulator.
 * The 64 lanes of the apply come to 579,072 cells and 70,550 square
-  micrometres. The run took 37 seconds.
+  micrometres. The run is of commit a899a8e and gives the same figures as
+  the earlier run without the ABC delay target. It took 2 minutes
+  10 seconds on the loaded machine.
 
 ``pra_precode_form_lane``:
 
@@ -1049,8 +1074,9 @@ Paths
   the lane's copy of M. Inside ``pra_precode_form`` it is driven by the
   ``operand_m_q`` flop.
 * The 32 lanes of the former come to 795,840 cells and 95,525 square
-  micrometres. The run is of commit 6cc43e3 and took 1 minute 29 seconds
-  in Yosys and ABC.
+  micrometres. The run is of commit a899a8e and gives the same figures as
+  the earlier run of commit 6cc43e3, which had no ABC delay target. It
+  took 2 minutes 12 seconds in Yosys and ABC.
 
 ``pra_precode_form``, without its lanes:
 
@@ -1065,9 +1091,32 @@ Paths
   level of the norm sum, from the lane squares into ``quad_q``, is timed by
   no run.
 * With its 32 lanes the former comes to 908,934 cells and 112,185 square
-  micrometres. The run is of commit 6cc43e3 and took 4 minutes 11 seconds,
-  3 minutes 32 seconds of it in ABC, against 1,102,770 generic gates and no
-  result as one flat run.
+  micrometres. The run is of commit a899a8e and gives the same figures as
+  the earlier run of commit 6cc43e3, which had no ABC delay target. It took
+  6 minutes 57 seconds on the loaded machine (4 minutes 11 seconds in the
+  earlier run), against 1,102,770 generic gates and no result as one flat
+  run.
+
+``pra_precode`` with its former and apply, without their lanes:
+
+* This run times the paths between the rest of the unit, the former and the
+  apply, which the three runs above leave at black box pins. It is a check
+  and not part of any total. ``CONFIG=boundary`` only names the run folder
+  (``pra_precode_boundary``), and the black box list on the command line
+  replaces the unit's own. The run is of commit 86b33bb and took 7 minutes
+  25 seconds (943 MB peak).
+* No setup path fails. The worst (282.3 ps) is register to register inside
+  the former, from ``scale_part_q`` through the sum of the scaled factor
+  into ``scale_sum_q``.
+* Between the parts, the weight buffer write enables from the former have
+  925.3 ps and their write addresses 1,440.9 ps, the channel store read
+  address from the former 699.7 ps, and the weight buffer read enables and
+  addresses, now from copies, 1,782.8 ps. We timed these with OpenSTA on
+  the run's netlist (``report_checks -to`` the pins of each RAM).
+* On commit a899a8e this run failed register to register by 598.9 ps and
+  on commit 0a6f77c by 140.0 ps (see "RTL changes for timing").
+* Hold fails by 30.0 ps at the factor store write data, as in the run of the
+  rest of the unit.
 
 ``pra_llr``, without its table and scaling:
 
@@ -1184,6 +1233,66 @@ RTL changes for timing
   elab-pra_inline`` and the mutant of the former (``dv/mutants/run.sh M33``,
   killed). The other runs of ``make elab`` were not repeated, because
   neither the engine nor the stage contains the precoder.
+* The factor store of ``pra_precode`` is 15 banks of six
+  ``fakeregfile_32x46`` instead of one array of 90 macros, and each bank
+  takes its read enable, read slot, write permission and write slot from a
+  copy of those registers of its own (``pra_precode_copy``). With the
+  single array, the run of commit f681b1d failed register to register by
+  5,169.4 ps. ``form_ptr_q`` drove the read address of all 90 macros
+  through one ``INVx1`` (2,897.8 ps), and the launch condition of the
+  former, which was also the read enable, drove the 90 ``ren_in`` pins
+  through one ``AND3x1`` (2,912.0 ps) into ``form_start_q``. The read
+  enable now comes from flops. The factor of the next slot is read as soon
+  as it has been written and stays at the macro outputs until the former
+  takes it, and the former is launched only once it has been read.
+  ``fact_ready_o`` and the write permission are registered from the next
+  state of the slot flags. A bank is declared 32 words deep, the depth of
+  the macro, so that the wrapper still maps it to macros.
+* Yosys merges identical flops (``opt_merge``), so ``pra_precode_copy``
+  carries the ``keep_hierarchy`` attribute. On a small module read with
+  ``read_slang`` and synthesized with ``synth -flatten``, four identical
+  flops came out as one, with a ``keep`` attribute on their wire as well,
+  and four copies in kept modules stayed four. The ``pra_precode`` netlist
+  of commit a899a8e holds the 15 copies with six flops each, and that of
+  commit 86b33bb holds 18 copies with 95 flops, and the apply two more
+  with three flops each. The cycles are unchanged.
+  ``make unit-pra_precode`` prints the same cycles per factor (54.8, 117.2
+  and 298.4 for one, four and eight layers) and passes. The 19 ``dl_*``
+  top-level tests, ``mix_back_to_back`` and ``mix_backpressure`` (``make
+  run-top-<test> VARIANT=inline SEED=3``), ``make lint-verilator-inline``,
+  ``make lint-slang-inline``, ``make elab-pra_inline`` and the mutant of
+  the precoder (``dv/mutants/run.sh M34``, killed) pass, and so does
+  ``make test VARIANT=inline SEED=3`` (72 of 72). The top-level downlink
+  rates under "Rates" in the precoder note (148.3, 150.8 and 308.5 cycles
+  per group) and ``make precode-sqnr`` (75.26 dB, 304.2 cycles per group)
+  are unchanged. These checks were run on commit a899a8e and repeated on
+  commit 86b33bb (see the next item).
+* The symbol store and the weight buffers of ``pra_precode`` take their
+  read enables from three register copies of ``bank_full_q[apply_bank_q]``
+  and read in every cycle after one in which the apply owns a full weight
+  bank, and the weight buffers take the bank bit of their read address from
+  copies of ``apply_bank_q``. Before, the issue strobe of the apply, which
+  is combinational, was their read enable. The run with the former and the
+  apply in the netlist (see "Paths") then failed register to register by
+  598.9 ps, from ``u_apply.col_o`` through the issue logic to one
+  ``AOI21x1`` with 61 loads (1,806.4 ps) and on through ``group_done_o``
+  and the next state of the slot flags into ``fact_ready_o``. A run of
+  ``make synth UNIT=pra_precode`` on RTL with only the read enables moved
+  to copies (not committed) failed by 113.4 ps from ``apply_bank_q``, which drove the bank address of the 52 weight
+  buffer macros through one ``INVx1`` (1,688.1 ps), so the bank bit was
+  given copies as well. The run with the former and the apply of that
+  commit (0a6f77c) failed by 140.0 ps from ``u_apply.col_o``, the column
+  counter of the apply, which drove the column address of the same 52
+  macros and its own increment through one ``INVx1`` with 55 loads
+  (1,696.0 ps). ``pra_precode_apply`` therefore keeps one copy of the
+  counter per weight buffer RAM (``col_o`` is now one column per antenna
+  block), registered from the counter's next state, and the counter
+  itself steers only the issue logic. On commit 86b33bb ``make
+  unit-pra_precode`` prints the same cycles per factor and passes, ``make
+  test VARIANT=inline SEED=3`` passes (72 of 72), the downlink rates and
+  ``make precode-sqnr`` give the figures above with no sample mismatch,
+  and ``make lint-verilator-inline``, ``make lint-slang-inline``, ``make
+  elab-pra_inline`` and ``dv/mutants/run.sh M34`` (killed) pass.
 * The 32 product lanes of ``pra_gram`` are a module of their own
   (``pra_gram_lane``) for the same reason. A lane holds the four real
   products of conj(h_row) h_col and their registers. The sums stay in the
@@ -2074,7 +2183,9 @@ took far longer than on an idle machine.
   ``pra_precode_form`` came to 1,102,770 generic gates and was stopped after
   7 minutes, as it entered ABC. Its 32 product lanes are now split off
   (``SYNTH_BLACKBOXES_pra_precode_form``), and both the lane and the rest of
-  the former have results. Added to the earlier runs of the apply and the
-  rest of the unit, ``pra_precode`` comes to 1,542,550 cells and 206,949
-  square micrometres. Those two rows come from earlier runs, which were
-  not repeated on this commit.
+  the former have results. With the former, the apply and their lanes,
+  ``pra_precode`` comes to 1,540,544 cells and 206,937 square
+  micrometres. All five runs had the ABC delay target. The runs of the rest
+  of the unit and of the apply are of commit 86b33bb, and the other three
+  are of commit a899a8e, whose former and lanes are the same as in
+  86b33bb.
