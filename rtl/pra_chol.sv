@@ -37,6 +37,7 @@ module pra_chol #(
   localparam int unsigned CopyOffset = 9;
   localparam int unsigned TapSelect = 1;
   localparam int unsigned TapRowStart = 2;
+  localparam int unsigned TapLastRow = Period - 1;
   localparam int unsigned TapFetch = 10;
   localparam int unsigned TapOperand = 11;
   localparam int unsigned TapRoot = 12;
@@ -472,12 +473,18 @@ module pra_chol #(
   // SUBSTITUTION
   // A row starts its terms two cycles after its pivot is chosen. The last
   // row starts at its own step, because its layer is known a step earlier
-  // and its terms must be done before the root.
-  logic row_start;
-  logic [IdxW-1:0] row_layer;
+  // and its terms must be done before the operand tap. The start, row and
+  // layer are registered a cycle ahead for the substitution alone, because
+  // its layer select fans out to every term operand and pivot_q already
+  // drives a wide load here. The last step is injected exactly Period
+  // cycles after the step before it, so its start is taken from that token.
+  logic row_start_q;
+  logic [IdxW-1:0] row_q;
+  logic [IdxW-1:0] row_layer_q;
+  logic last_row;
+  logic next_row;
   logic [IdxW-1:0] remaining;
   pra_cplx_l_t [Layers-1:0][Layers-1:0] l_rows;
-
 
   always_comb begin
     remaining = '0;
@@ -486,13 +493,27 @@ module pra_chol #(
         remaining |= IdxW'(lane);
       end
     end
-    row_start = 1'b0;
-    row_layer = pivot_q;
-    if (token.valid && token.factor && token.last) begin
-      row_start = 1'b1;
-      row_layer = remaining;
-    end else if (tok_q[TapRowStart].valid && tok_q[TapRowStart].factor && !tok_q[TapRowStart].last) begin
-      row_start = 1'b1;
+    last_row = tok_q[TapLastRow].valid && tok_q[TapLastRow].factor
+        && ((IdxW + 1)'(tok_q[TapLastRow].index) + 2'd2 == (IdxW + 1)'(layers_q));
+    next_row = tok_q[TapRowStart-1].valid && tok_q[TapRowStart-1].factor
+        && !tok_q[TapRowStart-1].last;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_start_q <= 1'b0;
+    end else begin
+      row_start_q <= last_row || next_row;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (last_row) begin
+      row_q <= tok_q[TapLastRow].index + 1'b1;
+      row_layer_q <= remaining;
+    end else begin
+      row_q <= tok_q[TapRowStart-1].index;
+      row_layer_q <= select_index;
     end
   end
 
@@ -502,9 +523,9 @@ module pra_chol #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(load),
-      .row_start_i(row_start),
-      .row_i((token.valid && token.factor && token.last) ? token.index : tok_q[TapRowStart].index),
-      .row_layer_i(row_layer),
+      .row_start_i(row_start_q),
+      .row_i(row_q),
+      .row_layer_i(row_layer_q),
       .mlay_i(mlay),
       .v_o(subst_v),
       .diag_valid_i(tok_q[TapRoot].valid && tok_q[TapRoot].factor),
@@ -709,6 +730,18 @@ module pra_chol #(
     tok_q[TapRoot].valid |-> !(tok_q[TapSubst].valid && tok_q[TapSubst].factor) && !(tok_q[TapColumn].valid
         && !tok_q[TapColumn].factor))
   else $error("pra_chol: two ops for the scale lanes in one cycle");
+
+  row_copy_a :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    tok_q[TapRowStart].valid && tok_q[TapRowStart].factor && !tok_q[TapRowStart].last
+        |-> row_start_q && (row_q == tok_q[TapRowStart].index) && (row_layer_q == pivot_q))
+  else $error("pra_chol: substitution row start differs from the pivot");
+
+  last_row_a :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    token.valid && token.factor && token.last && (token.index != '0)
+        |-> row_start_q && (row_q == token.index) && (row_layer_q == remaining))
+  else $error("pra_chol: last substitution row does not start with its step");
 
   scalars_ready_a :
   assert property (@(posedge clk_i) disable iff (in_reset) finish |-> scalars_done)
