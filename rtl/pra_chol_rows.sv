@@ -1,7 +1,7 @@
 // Lanes of the rank-one update X - rnd(a conj(b), 30), saturated, in three stages.
 module pra_chol_rows #(
     parameter int unsigned Lanes = 8,
-    parameter type tag_t = logic,
+    parameter type tag_t = logic [13:0],  // row tag of pra_chol at eight layers
     localparam int unsigned XW = 48
 ) (
     input  logic                                  clk_i,
