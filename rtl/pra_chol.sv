@@ -494,7 +494,7 @@ module pra_chol #(
       end
     end
     last_row = tok_q[TapLastRow].valid && tok_q[TapLastRow].factor
-        && ((IdxW + 1)'(tok_q[TapLastRow].index) + 2'd2 == (IdxW + 1)'(layers_q));
+        && ((IdxW + 1)'(tok_q[TapLastRow].index) + (IdxW + 1)'(2) == (IdxW + 1)'(layers_q));
     next_row = tok_q[TapRowStart-1].valid && tok_q[TapRowStart-1].factor
         && !tok_q[TapRowStart-1].last;
   end
