@@ -323,10 +323,10 @@ the macros.
      - 21.6
      - ``make synth UNIT=pra_chol_column``
    * - ``pra_chol``, without its six blocks
-     - 82,946
-     - 11,162
-     - 580.4
-     - 580.4
+     - 83,386
+     - 11,211
+     - 793.7
+     - 793.7
      - 24.9
      - ``make synth UNIT=pra_chol``
    * - ``pra_chol_matrix``
@@ -358,9 +358,9 @@ the macros.
      - 12.1
      - ``make synth UNIT=pra_chol_rows_lane``
    * - ``pra_chol_rows``, without its lanes
-     - 17
-     - 2
-     - 1,452.3
+     - 57
+     - 13
+     - 1,432.0
      - 2,081.3
      - 10.0
      - ``make synth UNIT=pra_chol_rows``
@@ -540,23 +540,26 @@ the macros.
 
 Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
-``pra_precode_form``, the three tops and ``pra_gram_reduced``, 15.1 ps for
+``pra_chol``, ``pra_precode_form``, the three tops and ``pra_gram_reduced``, 15.1 ps for
 the others). The rows of the three tops and of the reduced Gram,
 whitening and context store units are runs of commit b75684c. The lane
 blocks (``pra_chol_rows_lane``, ``pra_chol_subst_lane``, ``pra_precode_lane``,
 ``pra_precode_form_lane``, ``pra_gram_lane`` and ``pra_whiten_lane``) hold
 only data registers and have no reset.
 The factorization and LLR blocks above have the same RTL now as in their
-runs. The ``pra_chol_pivot`` and ``pra_chol_scalars`` rows come from earlier
-runs, and ``pra_pkg`` has changed since.
+runs. The ``pra_chol`` row is a run of commit fdac3a7 and the
+``pra_chol_rows`` row a run of commit f000904. The other factorization
+blocks were run again on commit f681b1d and gave the same figures as in the
+table.
 
-With each block counted once per instance, ``pra_chol`` comes to 1,269,952
-cells and 156,746 square micrometres (the row lanes are 400,416 cells of
+With each block counted once per instance, ``pra_chol`` comes to 1,270,432
+cells and 156,806 square micrometres (the row lanes are 400,416 cells of
 it and the substitution with its lanes 387,878), and ``pra_llr`` comes to
 156,543 cells and 19,078 square micrometres.
 
-The four whitening rows come from runs in which ABC gets the 2,220 ps
-clock period as its delay target. Every other row was measured without it.
+The four whitening rows and the factorization rows come from runs in which
+ABC gets the 2,220 ps clock period as its delay target. Every other row was
+measured without it.
 The ``pra_ctx_store``, ``pra_whiten`` and ``pra_whiten_lane`` rows are of
 commit 9ad46a1 and the ``pra_whiten_mac`` row of commit 0cb223e. Since
 9ad46a1 only ``pra_whiten_mac`` has changed, which ``pra_whiten`` leaves as
@@ -864,10 +867,15 @@ Paths
 
 ``pra_chol``, without its six blocks:
 
-* The worst setup path (580.4 ps) is register to register, from ``pivot_q``
-  into ``mdep_q``, the copy of M by depth. The run took 3 minutes 11
-  seconds, against 823,801 generic gates and no result while the row lanes
-  were still part of it.
+* The worst setup path (793.7 ps) is register to register, from ``pivot_q``
+  into ``mdep_q``, the copy of M by depth. ``pivot_q`` no longer drives the
+  substitution ports, and its buffer chain on this path fell from 22 to 12
+  buffers (580.4 ps in the run of commit f681b1d).
+* The row start, row and layer of the substitution are driven by the flops
+  ``row_start_q``, ``row_q`` and ``row_layer_q``, which have no other load.
+* The run took 5 minutes 4 seconds, 2 minutes of it in ABC, against
+  823,801 generic gates and no result while the row lanes were still part
+  of it.
 
 ``pra_chol_column``:
 
@@ -916,13 +924,22 @@ Paths
   the rounding and saturation into ``v_o``.
 * The lane has no reset, so no recovery or removal check applies.
 
+``pra_chol_rows``, without its lanes:
+
+* The run uses the 14-bit row tag of the instance in ``pra_chol``, which is
+  now the default of ``tag_t``. The earlier run had a 1-bit tag (17 cells).
+* The block holds only the valid, square and tag pipeline. The worst setup
+  path (1,432.0 ps) runs from the last tag register to ``tag_o``, and the
+  worst register-to-register path (2,081.3 ps) is ``valid_q[0]`` into
+  ``valid_q[1]``.
+
 ``pra_chol_rows_lane``:
 
 * The only failing path (-4.4 ps) runs from ``product_q`` through the
   subtraction, the shift and the saturation to the combinational output
   ``x_o``, against the 666 ps output budget. Inside ``pra_chol`` the output
   goes through the write multiplexers of ``pra_chol_matrix`` into ``x_q``,
-  and no run times that path whole.
+  and the stitch of ``pra_chol`` gives that path 384.6 ps.
 * The worst register-to-register path (673.2 ps) runs from ``rr_q`` through
   the five-term sum into ``product_q``.
 * Combining the three products into one subtrahend per part in the product
@@ -1355,6 +1372,19 @@ RTL changes for timing
   repeated, because neither contains the whitening unit. The three mutants
   on ``pra_whiten`` (M06, M32 and M38) are still killed at their new lines
   (``dv/mutants/run.sh --one <id>``).
+* ``pra_chol`` registers the row start, row and layer of the substitution
+  one cycle ahead in flops that drive only ``pra_chol_subst``
+  (``row_start_q``, ``row_q`` and ``row_layer_q``). Before, the start came
+  from the step token logic and the layer from ``pivot_q``, which also
+  selects the copy of M by depth and drives ``pra_chol_column``. The start
+  of the last depth has no slack to give, because its terms must be done by
+  the operand tap, so it is taken from the step before it, exactly 18
+  cycles earlier. Assertions check the flops against the step tokens and
+  ``pivot_q`` at every row start. ``make unit-pra_chol`` prints the same 147
+  and 291 cycles for four and eight layers and passes, and so do ``make
+  unit-pra_group``, ``make lint`` and ``make test VARIANT=inline SEED=3``
+  (73 tests, with ``test_factor_rtl``). The two mutants on ``pra_chol``
+  (M21 and M22) are still killed at their new lines.
 
 Engine area
 -----------
@@ -1783,18 +1813,17 @@ those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
      - 1.5 GB
      - 63 s
      - ``make synth-stitch UNIT=pra_gram STITCH_FROM=<A>``
-   * - ``pra_chol``, without ``pra_chol_rows``
-     - 13
-     - 869,508
-     - 107,621
-     - -774.4
-     - -774.4
-     - -774.4
+   * - ``pra_chol``
+     - 21
+     - 1,270,411
+     - 156,806
+     - 140.8
+     - 140.8
+     - 140.8
      - 24.9
-     - 3.5 GB
-     - 182 s
-     - ``make synth-stitch UNIT=pra_chol STITCH_FROM=<A>
-       STITCH_OMIT=pra_chol_rows``
+     - 5.0 GB
+     - 247 s
+     - ``make synth-stitch UNIT=pra_chol STITCH_FROM="<G> <A>"``
    * - ``pra_engine``
      - 39
      - 1,970,539
@@ -1870,14 +1899,24 @@ Notes on the rows:
   port paths of its run (``beat_i`` into the column buffer macros), which
   only a stitch of the top would time in place. The first level of the
   adder tree, from the lane outputs into ``tree1_re_q``, has 574.1 ps.
-* ``pra_chol``. ``pra_chol_rows`` must be left out, because its run has a
-  1-bit tag (the default ``tag_t``) and ``pra_chol`` connects a 14-bit
-  ``row_tag_t`` (``tag_i`` and ``tag_o``). Its eight lanes are left out
-  with it (400,416 cells and 49,123 square micrometres in the lane runs).
-  The worst path (-774.4 ps) runs from ``pivot_q`` in ``pra_chol`` through
-  a chain of 23 buffers that each drive about ten loads, into
-  ``u_subst.m_sum_q`` through the port ``row_layer_i``. ``row_start_i`` of the substitution block fails by
-  317.0 ps in the same way. Neither path is timed by any block run.
+* ``pra_chol``. Every block is linked, and ``pra_chol_rows`` now matches
+  its instance, because the 14-bit ``row_tag_t`` of ``pra_chol`` is the
+  width of its default ``tag_t``. The worst path (140.8 ps) runs from a
+  token flop (``tok_q``) through the step token logic of
+  ``pra_chol_column`` into the partial products of its scale lanes
+  (``u_scale.part_q``). The substitution ports that failed before now pass,
+  ``row_layer_i`` with 431.8 ps and ``row_start_i`` with 389.7 ps. The row
+  lanes have 323.0 ps at their inputs and 384.6 ps from ``x_o`` into the
+  working matrix.
+* ``pra_chol`` before the change, stitched from set A with
+  ``STITCH_OMIT=pra_chol_rows`` (13 blocks, 869,508 cells). The row lanes
+  were left out with ``pra_chol_rows``, because its run had a 1-bit tag.
+  The worst path (-774.4 ps) ran from ``pivot_q`` through a chain of 23
+  buffers that each drove about ten loads, into ``u_subst.m_sum_q`` through
+  the port ``row_layer_i``, and ``row_start_i`` failed by 317.0 ps from the
+  step token logic. Neither path is timed by a block run. ``pra_chol`` now
+  drives these ports from flops that have no other load (see "RTL changes
+  for timing").
 * ``pra_engine``. The worst setup path (204.3 ps) is inside ``pra_extend``,
   the l^2 product of the PC block as in its own run. Every crossing path
   passes: 316.4 ps into the LLR scaling, 367.7 ps at ``cfg_i`` of the
@@ -1948,7 +1987,7 @@ slacks when timed whole. The first column is from the block's own run.
    * - ``pra_chol_subst``
      - ``conv_row_i``
      - -226.7
-     - 172.6
+     - 171.8
      - ``pra_chol``
    * - ``pra_chol_subst``
      - ``mlay_i`` into ``m_sum_q``
@@ -1958,8 +1997,8 @@ slacks when timed whole. The first column is from the block's own run.
    * - ``pra_chol_rows_lane``
      - ``x_o``
      - -4.4
-     - not timed
-     - ``pra_chol_rows`` left out
+     - 384.6
+     - ``pra_chol``
    * - ``pra_whiten_mac``
      - ``z_o``
      - 499.4 (-215.8 before the z rounding moved)
@@ -2022,10 +2061,17 @@ after the run started.
        ``pra_whiten_reduced``, ``pra_ctx_store_reduced``
      - b75684c, ab5d921 (reduced top), 8e39d15 (reduced whitening)
      - 2220 ps
+   * - G
+     - ``pra_chol`` and ``pra_chol_rows``, with the substitution row flops
+       and the 14-bit row tag
+     - fdac3a7 for ``pra_chol``, f000904 for ``pra_chol_rows``
+     - 2220 ps
 
-Only set A is of the RTL on this branch. The ``pra_extend`` netlist of set
-C comes from earlier RTL and was synthesized without the ABC clock period.
-Every stitch above ran with the target as of commit 8aaa7fd. A run of
+Set G and the runs of set A other than ``pra_chol`` and ``pra_chol_rows``
+are of the RTL on this branch. The ``pra_extend`` netlist of set C comes
+from earlier RTL and was synthesized without the ABC clock period. Every
+stitch above ran with the target as of commit 8aaa7fd, except the
+``pra_chol`` stitches, which ran with the target as of commit b8dd287. A run of
 ``pra_engine`` and ``pra_precode`` with the target of commit afd17c9, before
 ``STITCH_OMIT`` was added, gave the same figures for ``pra_engine``. For
 ``pra_precode`` it gave -683.1 ps on the earlier runs of set D, through the

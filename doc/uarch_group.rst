@@ -461,6 +461,13 @@ step earlier. At the last depth the scale lanes take the substitution row and
 the last column of M together at cycle 12, L is converted at cycles 15 to 17,
 and the result enters the output register at cycle 18 if the output is free.
 
+The row start, the row and the layer of the substitution come from flops in
+``pra_chol`` that drive nothing else, set one cycle ahead. For depth i they
+are taken at the pivot choice in cycle 1. For the last depth they are taken at
+cycle 17 of the depth before it, because phase 2 steps are exactly 18 cycles
+apart. The layer selects every term operand of the substitution, and the
+shared ``pivot_q`` reached that select only through a long buffer chain.
+
 Row t of M in depth order is copied from the row of its pivot layer at cycle
 17 of depth t and rounded to the output format as it is copied. Its later
 columns are written as zero, which is what the pivot layer holds by then.
