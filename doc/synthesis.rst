@@ -883,8 +883,7 @@ Paths
   (-381.8 ps) runs from the step token ``subst_i`` through the operand
   select of the scale lanes into their partial products
   (``u_scale.part_q``). Inside ``pra_chol`` the tokens come from the
-  ``tok_q`` flops, so the 666 ps input budget is pessimistic here, but no
-  run times the path whole.
+  ``tok_q`` flops, and the stitch of ``pra_chol`` gives the path 180.6 ps.
 * The worst register-to-register path (269.6 ps) runs from
   ``u_scale.negate_q`` into ``u_scale.sum_q``. The run took 16 minutes
   30 seconds.
@@ -910,8 +909,8 @@ Paths
   -179.8 ps. Inside ``pra_chol`` these inputs come from flops (``job_q``,
   ``perm_q``, the step tokens and the registered ``mlay_o`` of
   ``pra_chol_column``), some of them through the step token logic. The
-  666 ps input budget is therefore pessimistic here, but no run times these
-  paths whole.
+  stitch of ``pra_chol`` gives these ports 319.5 ps, 171.8 ps and
+  553.9 ps.
 * The worst register-to-register path (370.0 ps) runs from ``term_q``
   through the read of the L' rows into ``l_sum_q``.
 
