@@ -547,8 +547,8 @@ blocks (``pra_chol_rows_lane``, ``pra_chol_subst_lane``, ``pra_precode_lane``,
 ``pra_precode_form_lane``, ``pra_gram_lane`` and ``pra_whiten_lane``) hold
 only data registers and have no reset.
 The factorization and LLR blocks above have the same RTL now as in their
-runs. The ``pra_chol`` row is a run of commit fdac3a7 and the
-``pra_chol_rows`` row a run of commit f000904. The other factorization
+runs. The ``pra_chol`` row is a run of commit 02f5db0 and the
+``pra_chol_rows`` row a run of commit 0c12403. The other factorization
 blocks were run again on commit f681b1d and gave the same figures as in the
 table.
 
@@ -596,14 +596,14 @@ libraries and constraints of ``syn/orfs/timing.tcl`` and
 ``report_checks -through [get_pins u_pc/token_room_i*]``.
 
 The PC block's figures below come from the ``pra_extend`` runs of commit
-715f13e and of commit 5e7dfae.
+bd39f28 and of commit f6b92e1.
 
 .. list-table::
    :header-rows: 1
 
    * - path
-     - 715f13e
-     - 5e7dfae
+     - bd39f28
+     - f6b92e1
    * - slot flops of a PS block through ``token_room_i``, the dealer and
        ``advance`` into ``u_cordic.x_q``
      - 1,213.9
@@ -620,12 +620,12 @@ The PC block's figures below come from the ``pra_extend`` runs of commit
 
 The dealer path is short, and the enable ``advance`` reaches every stage of
 the PC block in time. The worst register-to-register paths of the PC block
-are the products of the table setup. In the run of commit 715f13e it is the
+are the products of the table setup. In the run of commit bd39f28 it is the
 ring radius product (l times the table's sqrt(rho2_k), from
-``table_qam_q`` to ``setup_product_q``), and in the run of commit 5e7dfae
+``table_qam_q`` to ``setup_product_q``), and in the run of commit f6b92e1
 it is l^2 (``setup_vid_q`` to ``setup_square_q``, 204.3 ps), with the ring
 radius product at 218.6 ps. The ring radius product had -2.1 ps in the run
-of commit 4144077, so these products are the PC block's tightest paths and
+of commit 2f85430, so these products are the PC block's tightest paths and
 move by about 200 ps between runs. Registering ``table_l_q[setup_vid_q]``
 and the table value before the products would settle them. The two RTL
 changes behind the last two rows are listed under "RTL changes for timing".
@@ -1091,7 +1091,7 @@ Paths
   ``operand_m_q`` flop.
 * The 32 lanes of the former come to 795,840 cells and 95,525 square
   micrometres. The run is of commit a899a8e and gives the same figures as
-  the earlier run of commit 6cc43e3, which had no ABC delay target. It
+  the earlier run of commit bce2af0, which had no ABC delay target. It
   took 2 minutes 12 seconds in Yosys and ABC.
 
 ``pra_precode_form``, without its lanes:
@@ -1108,7 +1108,7 @@ Paths
   no run.
 * With its 32 lanes the former comes to 908,934 cells and 112,185 square
   micrometres. The run is of commit a899a8e and gives the same figures as
-  the earlier run of commit 6cc43e3, which had no ABC delay target. It took
+  the earlier run of commit bce2af0, which had no ABC delay target. It took
   6 minutes 57 seconds on the loaded machine (4 minutes 11 seconds in the
   earlier run), against 1,102,770 generic gates and no result as one flat
   run.
@@ -1318,7 +1318,7 @@ RTL changes for timing
   ``back_to_back``, ``eight_layers`` and ``dl_four_layers`` (``make
   run-top-<test> VARIANT=inline SEED=3``) pass, and so do ``make lint`` and
   ``make elab`` for both builds. Both runs above are of
-  commit 3f99011, and only a comment of ``pra_gram_lane`` has changed
+  commit 00fa475, and only a comment of ``pra_gram_lane`` has changed
   since.
 * ``pra_pc`` keeps the table ready bit of the survivor in S0 in a flop of its
   own (``s0_ready_q``). It was selected by ``vid_q[0]``, which also selects
@@ -1459,17 +1459,17 @@ micrometres.
      - 289,585
      - 278,208
 
-The columns are the RTL before the area work (commit 4144077), the RTL with
-the merged area work (commit 715f13e), the RTL with the first attempt's cuts
-(commit 5e7dfae), and two runs of the second attempt. Commit 497b087 has
+The columns are the RTL before the area work (commit 2f85430), the RTL with
+the merged area work (commit bd39f28), the RTL with the first attempt's cuts
+(commit f6b92e1), and two runs of the second attempt. Commit 497b087 has
 the first three cuts of the second list below and an earlier form of the
 fourth (Pc carried to S15, q, pc2 and the nearest point formed at S16 and
 S17), and commit aecb20a has all of them. The runs of the second attempt
 give ABC the clock period (commit f681b1d), and the earlier runs did not. A
 ``make synth UNIT=pra_psk`` run of commit f681b1d, whose PSK unit is that of
-5e7dfae, gave the same 13,334 cells, 1,677.3 square micrometres and slacks
+f6b92e1, gave the same 13,334 cells, 1,677.3 square micrometres and slacks
 as the run without the period, so the change of flow moves these figures
-little. A run of commit 21dfcaf, whose logic is the same as that of 5e7dfae,
+little. A run of commit 65f7d7f, whose logic is the same as that of f6b92e1,
 gave 47,027.4 (PSK units 26,765.5, PS blocks 5,991.8, PC block
 12,399.0), so two runs of the same logic differ by about 200 and the small
 changes below are of that order. The earlier figure of 47,375 square
@@ -1573,8 +1573,8 @@ the PS blocks by 11.6, the PC block by 5.9 and the CORDIC by 16.4.
      - 13,445
      - 6,397
 
-The columns are commit 715f13e, commit 70681f1 and commit 381808b. A run
-of commit f681b1d, whose sorter is that of 70681f1, gave the same figures
+The columns are commit bd39f28, commit b3e4c7c and commit 381808b. A run
+of commit f681b1d, whose sorter is that of b3e4c7c, gave the same figures
 and slacks with the delay target for ABC. The sorter is now at 43.3 percent
 of its area before the area work (32.5 percent for its logic), so the aim
 of halving it is met.
@@ -1585,7 +1585,7 @@ The first two cuts leave the sorter's outputs the same in every cycle:
   owner changed. It now keeps the owner's step, radius and segment count,
   taken in the same cycle, and S1 forms (i + 1) * step where it compares.
   This removes 896 flops and 16 of the 32 products. The sorter came to
-  2,199.7 (1,726.8 of logic) with this cut alone (commit d1c7d53).
+  2,199.7 (1,726.8 of logic) with this cut alone (commit 76e1c56).
 * A bank kept the first entry of each of its 16 segments. The base is now
   the segment times the segment size, formed at the write and read
   addresses, which removes 192 flops.
@@ -2040,7 +2040,7 @@ after the run started.
      - 2220 ps
    * - C
      - ``pra_extend``, earlier RTL
-     - 7adc5c8
+     - 94d388d
      - none
    * - D
      - ``pra_precode`` and its former, apply and lanes, with the factor
@@ -2063,7 +2063,7 @@ after the run started.
    * - G
      - ``pra_chol`` and ``pra_chol_rows``, with the substitution row flops
        and the 14-bit row tag
-     - fdac3a7 for ``pra_chol``, f000904 for ``pra_chol_rows``
+     - 02f5db0 for ``pra_chol``, 0c12403 for ``pra_chol_rows``
      - 2220 ps
 
 Set G and the runs of set A other than ``pra_chol`` and ``pra_chol_rows``
