@@ -2070,7 +2070,7 @@ Set G and the runs of set A other than ``pra_chol`` and ``pra_chol_rows``
 are of the RTL on this branch. The ``pra_extend`` netlist of set C comes
 from earlier RTL and was synthesized without the ABC clock period. Every
 stitch above ran with the target as of commit 8aaa7fd, except the
-``pra_chol`` stitches, which ran with the target as of commit b8dd287. A run of
+``pra_chol`` stitches, which ran with the target as of commit 26ede39. A run of
 ``pra_engine`` and ``pra_precode`` with the target of commit afd17c9, before
 ``STITCH_OMIT`` was added, gave the same figures for ``pra_engine``. For
 ``pra_precode`` it gave -683.1 ps on the earlier runs of set D, through the
