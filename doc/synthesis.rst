@@ -1825,25 +1825,25 @@ those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
      - ``make synth-stitch UNIT=pra_chol STITCH_FROM="<G> <A>"``
    * - ``pra_engine``
      - 39
-     - 1,970,539
-     - 269,032
-     - 204.3
-     - 204.3
+     - 1,636,119
+     - 227,081
+     - 160.8
+     - 160.8
      - 316.4
      - 1.1
-     - 7.9 GB
-     - 408 s
-     - ``make synth-stitch UNIT=pra_engine STITCH_FROM="<A> <B> <C>"``
+     - 6.6 GB
+     - 278 s
+     - ``make synth-stitch UNIT=pra_engine STITCH_FROM="<C> <B> <A>"``
    * - ``pra_precode``
      - 98
-     - 1,542,682
-     - 206,997
-     - -178.3
-     - -178.3
+     - 1,540,446
+     - 206,937
+     - 152.8
+     - 152.8
      - 152.8
      - -30.0
      - 5.7 GB
-     - 413 s
+     - 376 s
      - ``make synth-stitch UNIT=pra_precode STITCH_FROM=<D>``
    * - ``pra_whiten``
      - 34
@@ -1883,10 +1883,10 @@ those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
      - ``make synth-stitch UNIT=pra_inline STITCH_FROM="<F> <A> <B> <C>
        <D> <E>" STITCH_OMIT="pra_chol_rows pra_whiten_mac"``
 
-The ``pra_llr``, ``pra_gram`` and ``pra_chol`` stitches are exact in their
-parameters. So are ``pra_engine``, ``pra_precode`` and ``pra_whiten``, but
-the blocks of ``pra_engine`` come from three sets of RTL, and ``pra_precode``
-and ``pra_whiten`` come from RTL that is not on this branch (see below).
+Every stitch of a unit is exact in its parameters, and every netlist in it
+is of the RTL of this tree for that block (see "Netlists used"). The
+``pra_engine`` stitch takes ``pra_llr`` from set A, before the reset of its
+record sideband flops.
 
 Notes on the rows:
 
@@ -1916,22 +1916,21 @@ Notes on the rows:
   step token logic. Neither path is timed by a block run. ``pra_chol`` now
   drives these ports from flops that have no other load (see "RTL changes
   for timing").
-* ``pra_engine``. The worst setup path (204.3 ps) is inside ``pra_extend``,
-  the l^2 product of the PC block as in its own run. Every crossing path
+* ``pra_engine``. The worst setup path (160.8 ps) is inside ``pra_extend``,
+  from the context outputs of the PC block into ``setup_product_q``, as in
+  its own run. Every crossing path
   passes: 316.4 ps into the LLR scaling, 367.7 ps at ``cfg_i`` of the
   sorters, 477.7 ps at ``surv_i`` of ``pra_extend`` and 657.4 ps at
   ``bank_readable_i`` of ``pra_llr``. The worst hold path (1.1 ps) is inside
   a sorter, into a bank macro.
-* ``pra_precode``. The worst path (-178.3 ps) starts and ends inside
-  ``pra_precode_apply``, from ``col_o[0]`` to ``col_o[2]``. The output
-  ``col_o[0]`` is driven by one ``INVx1``, which has 55 loads in place,
-  most of them in ``pra_precode``, and takes 1,696.0 ps. The apply's own
-  run had no load on the port and gave 790.2 ps at worst. The path does not
-  pass a boundary pin, so it is not a crossing path, although its delay
-  comes from the loads outside the block. The worst crossing path
-  (152.8 ps) runs from ``x_q`` of the apply into the product flops of a
-  lane. Hold fails by 30.0 ps at the factor store macros, as in the unit's
-  own run.
+* ``pra_precode``. The worst path (152.8 ps) crosses into a lane, from
+  ``x_q`` of the apply into the product flops of lane 0. An earlier stitch
+  of commit 0a6f77c failed by 178.3 ps inside ``pra_precode_apply``, from
+  ``col_o[0]`` to ``col_o[2]``, because one ``INVx1`` drove the column
+  counter into 55 loads in place, most of them macro address pins in
+  ``pra_precode``. The apply's own run had no load on the port. The apply
+  now keeps one copy of the counter per weight RAM (commit 86b33bb). Hold
+  fails by 30.0 ps at the factor store macros, as in the unit's own run.
 * ``pra_whiten``. A first stitch had to leave ``pra_whiten_mac`` out,
   because that run used the module defaults (``BankW`` 1, ``WriteCopies``
   1) while ``pra_whiten`` sets 2 and 3. The module defaults are now those
@@ -2036,18 +2035,18 @@ after the run started.
      - 2220 ps
    * - B
      - ``pra_asort``, with the sorter area changes
-     - f62a192
+     - 381808b
      - 2220 ps
    * - C
-     - ``pra_extend``, earlier RTL
-     - 94d388d
-     - none
+     - ``pra_extend``, with the second round of area cuts
+     - aecb20a
+     - 2220 ps
    * - D
      - ``pra_precode`` and its former, apply and lanes, with the factor
-       store split into banks and, in ``pra_precode``, register copies for
-       the RAM reads
-     - 0a6f77c (later) for ``pra_precode``, a899a8e (later for
-       ``pra_precode_form_lane``) for the others
+       store split into banks, register copies for the RAM reads and a
+       column counter per weight RAM
+     - 86b33bb (later) for ``pra_precode`` and ``pra_precode_apply``,
+       a899a8e (later for ``pra_precode_form_lane``) for the others
      - 2220 ps
    * - E
      - ``pra_whiten``, ``pra_ctx_store``, ``pra_whiten_mac`` and
@@ -2066,11 +2065,12 @@ after the run started.
      - 02f5db0 for ``pra_chol``, 0c12403 for ``pra_chol_rows``
      - 2220 ps
 
-Set G and the runs of set A other than ``pra_chol`` and ``pra_chol_rows``
-are of the RTL on this branch. The ``pra_extend`` netlist of set C comes
-from earlier RTL and was synthesized without the ABC clock period. Every
-stitch above ran with the target as of commit 8aaa7fd, except the
-``pra_chol`` stitches, which ran with the target as of commit 26ede39. A run of
+The runs of sets B to E and G are of the RTL of this tree for their
+blocks. Of set A, ``pra_chol`` and ``pra_chol_rows`` have changed since
+(set G), and ``pra_llr_table`` and ``pra_llr_scale`` now reset their record
+sideband flops. The rows above ran with the target as of commit 8aaa7fd,
+except the ``pra_chol``, ``pra_whiten``, ``pra_engine`` and ``pra_precode``
+stitches, which ran with the target as of commit 26ede39. A run of
 ``pra_engine`` and ``pra_precode`` with the target of commit afd17c9, before
 ``STITCH_OMIT`` was added, gave the same figures for ``pra_engine``. For
 ``pra_precode`` it gave -683.1 ps on the earlier runs of set D, through the
