@@ -2085,97 +2085,93 @@ once per instance, down to the lanes. Cells and area come from the
 ``synth_stat.txt`` of each run, and the area includes the macros. Each
 figure comes from ``make synth UNIT=<part>``, with ``CONFIG=reduced`` for
 the parts whose name ends in ``_reduced``. The table gives the figures of
-one instance and the instance count in each top. ``full`` is ``pra_inline``
-at 64 antennas and four engines, ``reduced`` is ``pra_inline`` with
-``ReducedCfg`` and ``lookaside`` is ``pra_lookaside``.
+one instance, the instance count in each top and the commit of the run.
+``full`` is ``pra_inline`` at 64 antennas and four engines, ``reduced`` is
+``pra_inline`` with ``ReducedCfg`` and ``lookaside`` is ``pra_lookaside``.
+Every run had the ABC delay target, and every part has the same RTL in this
+tree as in its run, except the three top runs of commit b75684c, which
+predate the reset of the egress last flag (one flop), the LLR sideband
+resets and the two-stage sorter, none of which is in the tops' own logic
+but ``pra_egress``.
 
-The run column gives the commit of the run. Every run is of commit f681b1d
-or later, so ABC had the clock period as its delay target. "other RTL"
-marks a run of a commit that changes the unit and is not part of this
-tree: the second round of area cuts of ``pra_extend`` (aecb20a), the
-two-stage placement of ``pra_asort`` (381808b), the buffer slices of
-``pra_whiten`` (9ad46a1), the write copies of ``pra_whiten_mac`` (0cb223e)
-and the banked factor store of ``pra_precode`` (a899a8e). The
-``pra_precode`` and ``pra_precode_apply`` figures are the rows recorded for
-commit a899a8e.
-
-=========================  =======  ========  ====  =======  =========  ==================
+=========================  =======  ========  ====  =======  =========  =======
 part                         cells      area  full  reduced  lookaside  run
-=========================  =======  ========  ====  =======  =========  ==================
+=========================  =======  ========  ====  =======  =========  =======
 ``pra_inline``              89,641  17,380.6     1                      b75684c
-``pra_inline_reduced``      78,199  14,017.9              1             b75684c
+``pra_inline_reduced``      78,293  14,009.4              1             8e777a8
 ``pra_lookaside``           73,612  16,615.9                         1  b75684c
 ``pra_engine``             163,860  20,256.2     4        2          4  f681b1d
-``pra_extend``             278,208  36,739.9    16        8         16  aecb20a, other RTL
-``pra_asort``                6,397   1,279.4   128       64        128  381808b, other RTL
+``pra_extend``             278,208  36,739.9    16        8         16  aecb20a
+``pra_asort``                6,389   1,279.4   128       64        128  8e777a8
 ``pra_llr``                 40,983   4,976.8     4        2          4  f681b1d
-``pra_llr_table``           66,430   8,224.0     4        2          4  f681b1d
-``pra_llr_scale``           47,349   5,724.4     4        2          4  f681b1d
-``pra_chol``                82,948  11,162.1     1        1          1  f681b1d
+``pra_llr_table``           66,508   8,415.0     4        2          4  8e777a8
+``pra_llr_scale``           47,358   5,713.6     4        2          4  8e777a8
+``pra_chol``                83,386  11,211.0     1        1          1  02f5db0
 ``pra_chol_pivot``          65,173   7,707.0     1        1          1  f681b1d
 ``pra_chol_column``        238,964  29,669.1     1        1          1  f681b1d
 ``pra_chol_matrix``         73,015   8,792.3     1        1          1  f681b1d
 ``pra_chol_subst``         130,537  16,056.3     1        1          1  f681b1d
 ``pra_chol_subst_lane``     36,763   4,513.3     7        7          7  f681b1d
-``pra_chol_rows``               17       2.4     1        1          1  f681b1d
+``pra_chol_rows``               57      13.0     1        1          1  0c12403
 ``pra_chol_rows_lane``      50,052   6,140.4     8        8          8  f681b1d
 ``pra_chol_scalars``        21,543   2,641.0     1        1          1  f681b1d
 ``pra_gram``               104,522  17,788.7     1                   1  f681b1d
 ``pra_gram_reduced``        88,788  15,577.6              1             b75684c
 ``pra_gram_lane``            7,126     862.8    32       32         32  f681b1d
-``pra_whiten``              20,421  14,473.5     1                   1  9ad46a1, other RTL
-``pra_whiten_reduced``      19,458   9,894.6              1             b75684c
+``pra_whiten``              20,421  14,473.5     1                   1  9ad46a1
+``pra_whiten_reduced``      19,677  10,096.8              1             8e777a8
 ``pra_ctx_store``           14,144   2,681.7     1                   1  9ad46a1
 ``pra_ctx_store_reduced``   13,876   2,640.8              1             b75684c
-``pra_whiten_mac``          37,486   4,880.2     1        1          1  0cb223e, other RTL
+``pra_whiten_mac``          37,486   4,880.2     1        1          1  0cb223e
 ``pra_whiten_lane``         17,343   2,073.0    32       32         32  9ad46a1
-``pra_precode``              2,072  16,546.0     1        1             a899a8e, other RTL
+``pra_precode``              2,078  16,524.9     1        1             86b33bb
 ``pra_precode_form``       113,094  16,659.9     1        1             a899a8e
 ``pra_precode_form_lane``   24,870   2,985.2    32       32             a899a8e
-``pra_precode_apply``       52,708   7,751.6     1        1             a899a8e
+``pra_precode_apply``       50,460   7,676.7     1        1             86b33bb
 ``pra_precode_lane``         9,048   1,102.4    64       64             a899a8e
-=========================  =======  ========  ====  =======  =========  ==================
+=========================  =======  ========  ====  =======  =========  =======
 
 The totals leave out the black boxes, which each parent run counts as one
-cell of no area. The last column gives the share of the area that comes
-from other RTL.
+cell of no area.
 
-======================  ==========  ===========  ===================
-top                          cells         area  other RTL (percent)
-======================  ==========  ===========  ===================
-``pra_inline``          10,406,245  1,423,254.8                 55.3
-``pra_inline_reduced``   7,105,602    958,899.5                 41.4
-``pra_lookaside``        8,847,529  1,215,456.7                 63.4
-======================  ==========  ===========  ===================
+======================  ==========  ===========
+top                          cells         area
+======================  ==========  ===========
+``pra_inline``          10,403,805  1,423,945.8
+``pra_inline_reduced``   7,103,813    959,421.9
+``pra_lookaside``        8,847,331  1,216,239.6
+======================  ==========  ===========
 
 Area by unit, in square micrometres and in percent of the top:
 
 =============  ================  ================  ================
 unit                       full           reduced         lookaside
 =============  ================  ================  ================
-top logic        17,380.6 (1.2)    14,017.9 (1.5)    16,615.9 (1.4)
-engines        908,323.5 (63.8)  454,161.7 (47.4)  908,323.5 (74.7)
-factorization  156,745.9 (11.0)  156,745.9 (16.3)  156,745.9 (12.9)
-Gram             45,399.7 (3.2)    43,188.6 (4.5)    45,399.7 (3.7)
-whitening        88,371.8 (6.2)    83,752.1 (8.7)    88,371.8 (7.3)
-precoder       207,033.3 (14.5)  207,033.3 (21.6)              none
+top logic        17,380.6 (1.2)    14,009.4 (1.5)    16,615.9 (1.4)
+engines        909,048.0 (63.8)  454,524.0 (47.4)  909,048.0 (74.7)
+factorization  156,806.0 (11.0)  156,806.0 (16.3)  156,806.0 (12.9)
+Gram             45,398.3 (3.2)    43,187.2 (4.5)    45,398.3 (3.7)
+whitening        88,371.4 (6.2)    83,953.8 (8.8)    88,371.4 (7.3)
+precoder       206,941.5 (14.5)  206,941.5 (21.6)              none
 =============  ================  ================  ================
 
 Note the following about these totals:
 
-* No timing is added up here. The paths between a top and its black boxes,
-  and between a unit and its lanes, are timed by no run.
+* No timing is added up here. ``make synth-stitch`` times each unit whole
+  (see "Whole-unit timing"), but no run times the paths between a top and
+  its units, because the stitched tops need more memory than this machine
+  has.
 * The reduced top has half the engines, but its factorization, engine and
   precoder units are the full-size ones, so it has 67 percent of the
-  full-size area. The Gram and whitening units shrink little, because the
+  full-size area. The precoder is sized by package constants and not by
+  ``Cfg.max_rx``. The Gram and whitening units shrink little, because the
   Gram column buffers need 46 macros at both sizes and the multiplier lanes
   of the whitening unit do not scale with the antennas.
-* The reduced whitening and context store runs are of this tree, without
-  the buffer slices of commit 9ad46a1.
 * Of the 15 units that were run again with the delay target on commit
   f681b1d, 12 came out with the same cells and area as in their earlier
   runs. ``pra_chol`` gained 2 cells, ``pra_engine`` gained 267 and
-  ``pra_llr`` lost 1,781. We have not looked into these three.
+  ``pra_llr`` lost 1,781. The RTL of the last two had changed since their
+  earlier runs, and we have not looked into the differences further.
 
 Not run
 -------
