@@ -2089,10 +2089,9 @@ one instance, the instance count in each top and the commit of the run.
 ``full`` is ``pra_inline`` at 64 antennas and four engines, ``reduced`` is
 ``pra_inline`` with ``ReducedCfg`` and ``lookaside`` is ``pra_lookaside``.
 Every run had the ABC delay target, and every part has the same RTL in this
-tree as in its run, except the three top runs of commit b75684c, which
-predate the reset of the egress last flag (one flop), the LLR sideband
-resets and the two-stage sorter, none of which is in the tops' own logic
-but ``pra_egress``.
+tree as in its run, except ``pra_inline`` and ``pra_lookaside``. Their runs
+of commit b75684c predate the reset of the egress last flag, one flop of
+the tops' own logic. The reduced top was run again on commit 8e777a8.
 
 =========================  =======  ========  ====  =======  =========  =======
 part                         cells      area  full  reduced  lookaside  run
