@@ -272,13 +272,15 @@ the macros.
      - setup slack
      - register to register
      - hold slack
+     - commit
      - make target
    * - ``pra_asort``
-     - 6,397
+     - 6,389
      - 1,279
      - 534.5
      - 819.4
      - 1.1
+     - 8e777a8
      - ``make synth UNIT=pra_asort``
    * - ``pra_extend``
      - 278,208
@@ -286,6 +288,7 @@ the macros.
      - 160.8
      - 160.8
      - 30.8
+     - aecb20a
      - ``make synth UNIT=pra_extend``
    * - ``pra_psk``
      - 8,988
@@ -293,6 +296,7 @@ the macros.
      - 307.7
      - 943.5
      - 17.8
+     - aecb20a
      - ``make synth UNIT=pra_psk``
    * - ``pra_gram``, without its lanes
      - 104,522
@@ -300,6 +304,7 @@ the macros.
      - -10.3
      - 55.6
      - -30.0
+     - f681b1d
      - ``make synth UNIT=pra_gram``
    * - ``pra_gram_lane``, one lane
      - 7,126
@@ -307,6 +312,7 @@ the macros.
      - 194.6
      - no path
      - 43.2
+     - f681b1d
      - ``make synth UNIT=pra_gram_lane``
    * - ``pra_chol_pivot``
      - 65,173
@@ -314,6 +320,7 @@ the macros.
      - -34.2
      - 535.7
      - 12.1
+     - f681b1d
      - ``make synth UNIT=pra_chol_pivot``
    * - ``pra_chol_column``
      - 238,964
@@ -321,6 +328,7 @@ the macros.
      - -381.8
      - 269.6
      - 21.6
+     - f681b1d
      - ``make synth UNIT=pra_chol_column``
    * - ``pra_chol``, without its six blocks
      - 83,386
@@ -328,6 +336,7 @@ the macros.
      - 793.7
      - 793.7
      - 24.9
+     - 02f5db0
      - ``make synth UNIT=pra_chol``
    * - ``pra_chol_matrix``
      - 73,015
@@ -335,6 +344,7 @@ the macros.
      - 62.4
      - 611.5
      - 10.0
+     - f681b1d
      - ``make synth UNIT=pra_chol_matrix``
    * - ``pra_chol_subst``, without its lanes
      - 130,537
@@ -342,6 +352,7 @@ the macros.
      - -228.1
      - 370.0
      - 10.0
+     - f681b1d
      - ``make synth UNIT=pra_chol_subst``
    * - ``pra_chol_subst_lane``, one lane
      - 36,763
@@ -349,6 +360,7 @@ the macros.
      - 143.7
      - 727.8
      - 32.8
+     - f681b1d
      - ``make synth UNIT=pra_chol_subst_lane``
    * - ``pra_chol_rows_lane``, one lane
      - 50,052
@@ -356,6 +368,7 @@ the macros.
      - -4.4
      - 673.2
      - 12.1
+     - f681b1d
      - ``make synth UNIT=pra_chol_rows_lane``
    * - ``pra_chol_rows``, without its lanes
      - 57
@@ -363,6 +376,7 @@ the macros.
      - 1,432.0
      - 2,081.3
      - 10.0
+     - 0c12403
      - ``make synth UNIT=pra_chol_rows``
    * - ``pra_chol_scalars``
      - 21,543
@@ -370,6 +384,7 @@ the macros.
      - 290.8
      - 827.3
      - 10.0
+     - f681b1d
      - ``make synth UNIT=pra_chol_scalars``
    * - ``pra_ctx_store``
      - 14,144
@@ -377,6 +392,7 @@ the macros.
      - 185.6
      - 1,009.2
      - -11.8
+     - 9ad46a1
      - ``make synth UNIT=pra_ctx_store``
    * - ``pra_whiten``, without its context store and multipliers
      - 20,421
@@ -384,6 +400,7 @@ the macros.
      - 604.2
      - 1,468.1
      - -30.0
+     - 9ad46a1
      - ``make synth UNIT=pra_whiten``
    * - ``pra_whiten_mac``, without its lanes
      - 37,486
@@ -391,6 +408,7 @@ the macros.
      - 499.4
      - 873.8
      - 10.0
+     - 0cb223e
      - ``make synth UNIT=pra_whiten_mac``
    * - ``pra_whiten_lane``, one lane
      - 17,343
@@ -398,6 +416,7 @@ the macros.
      - 429.9
      - 429.9
      - 35.7
+     - 9ad46a1
      - ``make synth UNIT=pra_whiten_lane``
    * - ``pra_precode_lane``, one lane
      - 9,048
@@ -405,6 +424,7 @@ the macros.
      - 183.0
      - 793.8
      - 43.6
+     - a899a8e
      - ``make synth UNIT=pra_precode_lane``
    * - ``pra_precode_apply``, without its lanes
      - 50,460
@@ -412,6 +432,7 @@ the macros.
      - 789.4
      - 1,711.7
      - 12.1
+     - 86b33bb
      - ``make synth UNIT=pra_precode_apply``
    * - ``pra_precode_form_lane``, one lane
      - 24,870
@@ -419,6 +440,7 @@ the macros.
      - 416.4
      - 416.4
      - 12.1
+     - a899a8e
      - ``make synth UNIT=pra_precode_form_lane``
    * - ``pra_precode_form``, without its lanes
      - 113,094
@@ -426,6 +448,7 @@ the macros.
      - 260.3
      - 260.3
      - 30.1
+     - a899a8e
      - ``make synth UNIT=pra_precode_form``
    * - ``pra_precode``, without its former and apply
      - 2,078
@@ -433,6 +456,7 @@ the macros.
      - 851.6
      - 1,016.4
      - -30.0
+     - 86b33bb
      - ``make synth UNIT=pra_precode``
    * - ``pra_precode`` with its former and apply, without their lanes
      - 170,204
@@ -440,36 +464,41 @@ the macros.
      - 282.3
      - 282.3
      - -30.0
+     - 86b33bb
      - ``make synth UNIT=pra_precode CONFIG=boundary
        SYNTH_BLACKBOXES_pra_precode="pra_precode_form_lane
        pra_precode_lane"``
    * - ``pra_llr``, without its table and scaling
-     - 42,764
-     - 5,130
-     - 279.4
-     - 279.4
+     - 40,983
+     - 4,977
+     - 172.1
+     - 332.1
      - 21.0
+     - f681b1d
      - ``make synth UNIT=pra_llr``
    * - ``pra_llr_table``
-     - 66,430
-     - 8,224
-     - 576.8
-     - 756.5
+     - 66,508
+     - 8,415
+     - 604.5
+     - 804.6
      - 10.0
+     - 8e777a8
      - ``make synth UNIT=pra_llr_table``
    * - ``pra_llr_scale``
-     - 47,349
-     - 5,724
-     - -253.3
-     - 485.5
+     - 47,358
+     - 5,714
+     - -145.1
+     - 679.7
      - 10.0
+     - 8e777a8
      - ``make synth UNIT=pra_llr_scale``
    * - ``pra_ingress``
-     - 22,800
-     - 3,568
-     - 193.1
-     - 1,331.1
-     - 15.7
+     - 22,767
+     - 3,566
+     - 159.1
+     - 1,258.2
+     - 26.7
+     - f681b1d
      - ``make synth UNIT=pra_ingress``
    * - ``pra_rob``
      - 29,083
@@ -477,20 +506,23 @@ the macros.
      - 185.9
      - 527.6
      - -30.0
+     - f681b1d
      - ``make synth UNIT=pra_rob``
    * - ``pra_engine``, without its black boxes
-     - 163,593
-     - 20,246
-     - 1,007.7
-     - 1,007.7
+     - 163,860
+     - 20,256
+     - 967.8
+     - 967.8
      - 36.2
+     - f681b1d
      - ``make synth UNIT=pra_engine``
    * - ``pra_dma``
-     - 33,309
-     - 6,977
+     - 33,315
+     - 6,978
      - 699.0
      - 976.4
      - -30.0
+     - f681b1d
      - ``make synth UNIT=pra_dma``
    * - ``pra_inline``, without engines, factorization, Gram, whitening
        and precoder
@@ -499,6 +531,7 @@ the macros.
      - 410.5
      - 596.0
      - 22.9
+     - b75684c
      - ``make synth UNIT=pra_inline``
    * - ``pra_lookaside``, without engines, factorization, Gram and
        whitening
@@ -507,14 +540,16 @@ the macros.
      - 391.5
      - 561.4
      - -30.0
+     - b75684c
      - ``make synth UNIT=pra_lookaside``
    * - ``pra_inline_reduced``, without engines, factorization, Gram,
        whitening and precoder
-     - 78,199
-     - 14,018
-     - 408.8
-     - 874.6
+     - 78,293
+     - 14,009
+     - 395.1
+     - 768.7
      - 22.9
+     - 8e777a8
      - ``make synth UNIT=pra_inline CONFIG=reduced``
    * - ``pra_gram_reduced``, without its lanes
      - 88,788
@@ -522,13 +557,15 @@ the macros.
      - -10.3
      - 131.9
      - -5.7
+     - b75684c
      - ``make synth UNIT=pra_gram CONFIG=reduced``
    * - ``pra_whiten_reduced``, without its context store and multipliers
-     - 19,458
-     - 9,895
-     - 586.6
-     - 674.8
+     - 19,677
+     - 10,097
+     - 748.5
+     - 1,387.9
      - -30.0
+     - 8e777a8
      - ``make synth UNIT=pra_whiten CONFIG=reduced``
    * - ``pra_ctx_store_reduced``
      - 13,876
@@ -536,47 +573,35 @@ the macros.
      - 501.4
      - 1,184.8
      - -11.8
+     - b75684c
      - ``make synth UNIT=pra_ctx_store CONFIG=reduced``
+
+The commit column names the commit of each run. Every run had the ABC
+delay target, and every block has the same RTL in this tree as in its run,
+except the ``pra_inline`` and ``pra_lookaside`` runs, which predate the
+reset of the egress last flag. The factorization blocks of commit f681b1d
+gave the same figures as their earlier runs without the delay target, and
+so did the whitening lane, the context store and the precoder's former and
+lanes.
 
 Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
-``pra_chol``, ``pra_precode_form``, the three tops and ``pra_gram_reduced``, 15.1 ps for
-the others). The rows of the three tops and of the reduced Gram,
-whitening and context store units are runs of commit b75684c. The lane
-blocks (``pra_chol_rows_lane``, ``pra_chol_subst_lane``, ``pra_precode_lane``,
-``pra_precode_form_lane``, ``pra_gram_lane`` and ``pra_whiten_lane``) hold
-only data registers and have no reset.
-The factorization and LLR blocks above have the same RTL now as in their
-runs. The ``pra_chol`` row is a run of commit 02f5db0 and the
-``pra_chol_rows`` row a run of commit 0c12403. The other factorization
-blocks were run again on commit f681b1d and gave the same figures as in the
-table.
+``pra_chol``, ``pra_precode_form``, the three tops and ``pra_gram_reduced``,
+15.1 ps for the others). The lane blocks (``pra_chol_rows_lane``,
+``pra_chol_subst_lane``, ``pra_precode_lane``, ``pra_precode_form_lane``,
+``pra_gram_lane`` and ``pra_whiten_lane``) hold only data registers and have
+no reset.
 
-With each block counted once per instance, ``pra_chol`` comes to 1,270,432
-cells and 156,806 square micrometres (the row lanes are 400,416 cells of
-it and the substitution with its lanes 387,878), and ``pra_llr`` comes to
-156,543 cells and 19,078 square micrometres.
-
-The four whitening rows and the factorization rows come from runs in which
-ABC gets the 2,220 ps clock period as its delay target. Every other row was
-measured without it.
-The ``pra_ctx_store``, ``pra_whiten`` and ``pra_whiten_lane`` rows are of
-commit 9ad46a1 and the ``pra_whiten_mac`` row of commit 0cb223e. Since
-9ad46a1 only ``pra_whiten_mac`` has changed, which ``pra_whiten`` leaves as
-a black box. ``pra_whiten_lane`` and ``pra_ctx_store`` gave the same figures
-as their earlier runs without the delay target. With its 32 lanes
-``pra_whiten_mac`` comes to 592,462 cells and 71,217 square micrometres,
-and with its context store ``pra_whiten`` comes to 627,027 cells and 88,372
-square micrometres.
+The totals of the units with black boxes are under "Whole-unit timing",
+where each unit is linked and timed whole.
 
 The area of ``pra_asort`` splits into 806.4 of logic and 473.0 for its two
-banks (4 ``fakeram_64x22`` each, 236.5 a bank), and its row is of commit
-381808b. ``pra_rob`` holds 48 ``fakeregfile_32x46`` (3,956 of its area). ``pra_extend`` and ``pra_asort``
+banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
+``fakeregfile_32x46`` (3,956 of its area). ``pra_extend`` and ``pra_asort``
 are split by submodule under "Engine area" below. ``pra_psk`` is one PSK
 unit run on its own, so the cost of a change inside it can be seen in a few
 minutes. Its 307.7 ps of setup slack is at an input, and inside
-``pra_extend`` those inputs come from the survivor slot flops. Both rows are
-runs of commit aecb20a.
+``pra_extend`` those inputs come from the survivor slot flops.
 
 The ``pra_engine`` row counts the engine's own logic (four stage controls,
 four fetch units and the engine control) and the 37 black boxes as cells of
