@@ -660,8 +660,8 @@ Paths
 
 ``pra_engine``:
 
-* The worst path (1,007.7 ps) runs from ``u_ctrl.state_q`` of stage 0 to
-  the registered output ``fallbacks_o``. Paths into and out of the black
+* The worst path (967.8 ps) runs from ``u_ctrl.state_q`` of stage 0 to
+  the registered output ``retries_o``. Paths into and out of the black
   boxes are not timed in this run.
 * The worst hold path (36.2 ps) runs from ``u_ctrl.released_q`` of stage 0
   back to itself.
@@ -725,9 +725,9 @@ Paths
   an earlier run of commit 39f225e. It took 1 minute 23 seconds to
   elaborate (961 MB peak) and 1 minute 41 seconds for the Yosys synthesis
   with ABC (620 MB peak).
-* The worst setup path (408.8 ps) runs from the APB address in
+* The worst setup path (395.1 ps) runs from the APB address in
   ``apb_req_i`` through the register read select to ``apb_rsp_o``, which is
-  combinational. The worst register-to-register path (874.6 ps) runs from
+  combinational. The worst register-to-register path (768.7 ps) runs from
   ``u_rob.release_ptr_q`` to ``u_rob.count_q``, the same pair as in the ROB
   run.
 * The worst hold path (22.9 ps) runs from the APB write data to
@@ -744,10 +744,10 @@ Paths
 
 ``pra_ingress``:
 
-* The worst setup path (193.1 ps) runs from the input ``jobq_view_i`` through
+* The worst setup path (159.1 ps) runs from the input ``jobq_view_i`` through
   the job match to the output ``events_o``. The worst register-to-register
-  path (1,331.1 ps) runs from the skid buffer entry ``main_q`` to
-  ``u_framer.end_error_q``.
+  path (1,258.2 ps) runs from the skid buffer entry ``main_q`` to the spare
+  entry ``spare_q``.
 * ``s_axis_rsp_o`` (TREADY) starts at ``spare_valid_q`` and has no path from
   an input.
 
@@ -1161,29 +1161,30 @@ Paths
 
 ``pra_llr``, without its table and scaling:
 
-* The worst setup path (279.4 ps) is register to register, from the survivor
-  read ``r_path_q`` through the bit labels and the bias product of the first
-  leaf stage into ``b1_product_q``. The run took 2 minutes 33 seconds.
+* The worst setup path (172.1 ps) runs from the input ``bank_readable_i``
+  to ``u_walk.seg_count_q``. The worst register-to-register path (332.1 ps)
+  runs from the survivor read ``r_path_q`` through the bit labels and the
+  bias product of the first leaf stage into ``b1_product_q``.
 
 ``pra_llr_scale``:
 
-* Setup fails on input paths only. The worst (-253.3 ps) runs from the
-  input ``scale_i``, chosen by ``diff_set_i``, through the low partial
-  product of the noise scaling into ``m1_low_q``. Inside ``pra_llr`` both
-  inputs come from flops (``set_scale_q`` and the registered outputs of
-  ``pra_llr_table``), so the 666 ps input budget is pessimistic there, but
-  no run times the path whole.
-* The worst register-to-register path (485.5 ps) runs from ``m2_set_q``
+* Setup fails on input paths only. The worst (-145.1 ps) runs from the
+  input ``diff_set_i``, through the choice of ``scale_i`` and the low
+  partial product of the noise scaling into ``m1_low_q``. Inside
+  ``pra_llr`` both inputs come from flops (``set_scale_q`` and the
+  registered outputs of ``pra_llr_table``), and the stitched ``pra_llr``
+  times the path whole with 316.4 ps (see "Whole-unit timing").
+* The worst register-to-register path (679.7 ps) runs from ``m2_set_q``
   into the rounded value ``m3_rounded_q``.
 
 ``pra_llr_table``:
 
-* The worst setup path (576.8 ps) runs from the input ``radius_i`` to
-  ``t_clamp_q``. The worst register-to-register path (756.5 ps) runs from
-  ``d_valid_q`` through the depth select of the table read into the first
+* The worst setup path (604.5 ps) runs from the input ``radius_i`` to
+  ``t_clamp_q``. The worst register-to-register path (804.6 ps) runs from
+  ``m_depth_q`` through the depth select of the table read into the first
   level of the fill tree (``m1_entry_q``).
 * The metric table is 4,864 flops (2 x 64 entries of 38 bits) and no memory
-  cell. The run took 5 minutes 40 seconds in Yosys and ABC.
+  cell.
 
 Hold at the macro pins
 ----------------------
