@@ -1990,7 +1990,7 @@ slacks when timed whole. The first column is from the block's own run.
      - stitch
    * - ``pra_llr_scale``
      - ``scale_i``, chosen by ``diff_set_i``, into ``m1_low_q``
-     - -253.3
+     - -145.1 (-253.3 in the run of f681b1d)
      - 316.4
      - ``pra_llr``, ``pra_engine``
    * - ``pra_chol_pivot``
