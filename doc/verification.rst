@@ -1919,8 +1919,12 @@ egress and the routing between the units) is exercised:
 Results
 ~~~~~~~
 
-Every netlist was made by ``make synth UNIT=<unit>`` (``CONFIG=reduced`` for
-the top) from the RTL of commit f681b1d, which this section leaves unchanged.
+The first netlists were made by ``make synth UNIT=<unit>`` (``CONFIG=reduced``
+for the top) from the RTL of commit f681b1d. After the three failures below,
+the record sideband flops of ``pra_llr_table`` and ``pra_llr_scale`` and the
+last flag of ``pra_egress`` got a reset, and the sorter was reworked, so
+those four netlists were made again from commit 8e777a8 and run again. The
+table gives the runs of the final netlists.
 All but the engine and the LLR unit were synthesized in this tree. Those two
 came from a separate run of the same commands at the same commit and were
 passed with ``NETLIST=``. That run also gave the netlists of ``pra_rob``,
@@ -1936,11 +1940,11 @@ unit                    cells    result                       compile           
 ======================  =======  ===========================  ===================  ===================
 ``pra_ingress``         22,767   PASS, with framing test      2.4 s, 0.25 GB       2.1 s, 0.08 GB
 ``pra_rob``             29,083   PASS, with traffic test      2.5 s, 0.33 GB       3.1 s, 0.11 GB
-``pra_asort``           13,445   PASS, with placement test    1.5 s, 0.17 GB       1.6 s, 0.06 GB
+``pra_asort``            6,389   PASS, with placement test    0.6 s, 0.09 GB       0.7 s, 0.03 GB
 ``pra_dma``             33,315   PASS, with descriptor test   5.3 s, 0.38 GB       8.9 s, 0.13 GB
-``pra_llr_table``       66,430   FAIL                         5.8 s, 0.69 GB       6.6 s, 0.25 GB
-``pra_llr_scale``       47,349   FAIL                         4.5 s, 0.50 GB       3.4 s, 0.18 GB
-``pra_inline_reduced``  78,199   FAIL, register test passes   8.4 s, 0.94 GB       8.8 s, 0.30 GB
+``pra_llr_table``       66,508   PASS                         4.7 s, 0.71 GB       5.7 s, 0.26 GB
+``pra_llr_scale``       47,358   PASS                         4.2 s, 0.50 GB       3.2 s, 0.18 GB
+``pra_inline_reduced``  78,293   PASS, with register test     8.4 s, 0.94 GB       9.4 s, 0.30 GB
 ``pra_llr``             40,983   PASS, black boxes tied off   3.8 s, 0.45 GB       3.4 s, 0.16 GB
 ``pra_engine``          163,860  PASS, black boxes tied off   14.2 s, 1.70 GB      14.3 s, 0.56 GB
 ======================  =======  ===========================  ===================  ===================
@@ -1951,8 +1955,8 @@ under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and
 libraries compile on their own as well (``iverilog -g2012`` on the five
 files, 202 cell modules, each elaborated as a root).
 
-The failures, with the stimulus of every one being the reset sequence with
-idle inputs:
+The first netlists failed in three places, with the stimulus of every one
+being the reset sequence with idle inputs:
 
 * ``pra_llr_table``: ``out_set_o``, ``out_depth_o`` and ``out_last_o`` are X
   in every cycle after reset while ``out_valid_o`` is low. No table pass ran,
@@ -1964,15 +1968,16 @@ idle inputs:
   flop without reset, ANDed with a beat compare. Every other output and
   every register read passes.
 
-Whether a field that is used only with its valid may stay X is for the
-specification to settle. As written, the requirement of known control
-outputs is not met by these three netlists.
+We count these fields as control outputs, so their flops now have a reset
+(``pra_llr_table``, ``pra_llr_scale``, ``pra_egress``), and the netlists of
+commit 8e777a8 pass.
 
 With ``GLS_ARGS=+x_payload`` the payload inputs are X instead of zero while
 their valid is low, and configuration inputs stay known. This is a probe and
 not part of the reset check. ``pra_rob``, ``pra_ingress``, ``pra_dma``,
-``pra_llr`` and ``pra_engine`` still pass, and the three failures above are
-unchanged. ``pra_asort`` then fails as well. ``cfg_ready_o`` is X in every
+``pra_llr`` and ``pra_engine`` pass, and so do the netlists of commit
+8e777a8 of ``pra_llr_table``, ``pra_llr_scale`` and the reduced top.
+``pra_asort`` fails, on the netlist of commit 8e777a8 as on the first one. ``cfg_ready_o`` is X in every
 idle cycle, because it depends on the context in ``cfg_i`` while
 ``cfg_valid_i`` is low (the sort note has it low while a beat of that context
 is in S1 or S2).
