@@ -82,6 +82,7 @@ include model/model.mk
 -include dv/top/top.mk
 -include dv/lookaside/lookaside.mk
 include syn/synth.mk
+include syn/pnr.mk
 include dv/formal/formal.mk
 include dv/test.mk
 

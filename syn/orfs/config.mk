@@ -38,6 +38,10 @@ export SYNTH_CANONICALIZE_TCL = $(if $(strip $(SYN_BLACKBOXES)),$(SYN_HOME)/orfs
 export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))
 export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
 export GDS_ALLOW_EMPTY = fake.*
+
+# The platform's 10 um halo would give a 5.9 x 11.2 um fakeram_64x22 more
+# than ten times its own area. 2 um matches the halo of the platform's macro
+# power grid.
 export MACRO_PLACE_HALO = 2 2
 
 # CORNERS
@@ -50,3 +54,8 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN   = 2
+
+# PINS
+# pra_ingress has 5,589 port bits, and at the default spacing of two tracks
+# the edge of its die at 40 percent holds about 4,000 pins
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -1,0 +1,70 @@
+# PLACE AND ROUTE
+# make pnr UNIT=pra_asort [CONFIG=full|reduced] takes one unit from the RTL
+# to a routed layout, make pnr runs PNR_UNITS one after another. The flow
+# configuration and constraints are those of make synth.
+PNR_UNITS ?= pra_asort pra_ingress pra_rob pra_dma
+PNR_CORES ?= 4
+PNR_DIR := $(abspath $(BUILD))/pnr
+
+pnr_blackboxes = $(strip $(or $(SYNTH_BLACKBOXES_$(call synth_top,$(1),$(2))),$(SYNTH_BLACKBOXES_$(1))))
+
+# The layout is always of a flat netlist. The kept hierarchy of some
+# synthesis runs only serves their area report.
+pnr_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(PNR_DIR) FLOW_HOME=$(FLOW_HOME) \
+	  NUM_CORES=$(PNR_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(PNR_DIR)/src/$(3) \
+	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_NICKNAME=$(3) \
+	  SYN_FILELIST=$(or $(SYNTH_FILELIST_$(1)),pra_inline.f) SYN_BLACKBOXES= SYN_HIERARCHICAL=0
+
+pnr_results = $(PNR_DIR)/results/asap7/$(1)/base
+pnr_reports = $(PNR_DIR)/reports/asap7/$(1)/base
+pnr_logs = $(PNR_DIR)/logs/asap7/$(1)/base
+
+# The flow is stopped at its final report, because the GDS merge adds
+# nothing to the checks below.
+define pnr_run
+	@echo "pnr: $(1) ($(2))"
+	@rm -rf $(PNR_DIR)/src/$(3) $(foreach d,results logs reports objects,$(PNR_DIR)/$(d)/asap7/$(3))
+	@mkdir -p $(PNR_DIR)/src/$(3)/syn
+	@cp -rp rtl $(PNR_DIR)/src/$(3)/
+	@cp -rp syn/wrappers syn/asap7 $(PNR_DIR)/src/$(3)/syn/
+	@cd $(PNR_DIR)/src/$(3) && ls -l --time-style=+%Y-%m-%dT%H:%M:%S rtl syn/wrappers syn/asap7 > ../$(3).stamp
+	@start=$$(date +%s); \
+	$(call pnr_flow,$(1),$(2),$(3)) $(call pnr_logs,$(3))/6_report.log \
+	  > $(PNR_DIR)/$(3).log 2>&1 || { tail -30 $(PNR_DIR)/$(3).log; exit 1; }; \
+	echo "pnr: flow took $$(( $$(date +%s) - start )) s" | tee -a $(PNR_DIR)/$(3).log
+	@$(call pnr_flow,$(1),$(2),$(3)) elapsed >> $(PNR_DIR)/$(3).log 2>&1 || true
+	@$(call pnr_check,$(1),$(2),$(3))
+endef
+
+# OpenROAD reads the routed design with its extracted parasitics at both
+# corners and fails when a check is unmet or cannot be read.
+pnr_check = SYN_WC_LIBS="$(call pnr_libs,$(1),$(2),$(3),WC_LIB_FILES)" \
+	  SYN_BC_LIBS="$(call pnr_libs,$(1),$(2),$(3),BC_LIB_FILES)" \
+	  PNR_RESULTS=$(call pnr_results,$(3)) PNR_LOGS=$(call pnr_logs,$(3)) \
+	  openroad -no_splash -exit $(abspath syn/orfs/pnr_check.tcl) \
+	  > $(call pnr_reports,$(3))/pnr_check.rpt 2>&1; status=$$?; \
+	  grep -h "^PNR" $(call pnr_reports,$(3))/pnr_check.rpt; \
+	  grep -q "^PNR PASS" $(call pnr_reports,$(3))/pnr_check.rpt && [ $$status -eq 0 ]
+pnr_libs = $$($(call pnr_flow,$(1),$(2),$(3)) print-$(4) | sed -n 's/^$(4): //p')
+
+.PHONY: pnr pnr-one pnr-all pnr-check
+pnr: $(if $(UNIT),pnr-one,pnr-all)
+
+pnr-one:
+	@if [ -n "$(call pnr_blackboxes,$(UNIT),$(CONFIG))" ]; then \
+	  echo "pnr: $(UNIT) ($(CONFIG)) has black boxes ($(call pnr_blackboxes,$(UNIT),$(CONFIG))) and cannot be placed"; \
+	  exit 1; \
+	fi
+	$(call pnr_run,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG)))
+
+# make pnr-check UNIT=... repeats the checks of a finished run
+pnr-check:
+	@$(call pnr_check,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG)))
+
+pnr-all:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-one UNIT=$$unit CONFIG=$(CONFIG) || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
