@@ -59,3 +59,9 @@ export CORE_MARGIN   = 2
 # pra_ingress has 5,589 port bits, and at the default spacing of two tracks
 # the edge of its die at 40 percent holds about 4,000 pins
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# TIMING REPAIR
+# Hold is repaired on global route parasitics. With the extracted ones a
+# data pin of a pra_asort bank macro then failed hold by 1.0 ps, so the
+# repair keeps a margin.
+export HOLD_SLACK_MARGIN = 10

@@ -1,3 +1,4 @@
+suppress_message STA 1212
 define_corners WC BC
 foreach lib $::env(SYN_WC_LIBS) {
   read_liberty -corner WC $lib
@@ -6,7 +7,7 @@ foreach lib $::env(SYN_BC_LIBS) {
   read_liberty -corner BC $lib
 }
 read_db $::env(PNR_RESULTS)/6_final.odb
-read_sdc $::env(PNR_RESULTS)/6_final.sdc
+read_sdc $::env(PNR_RESULTS)/6_1_fill.sdc
 read_spef $::env(PNR_RESULTS)/6_final.spef
 set_propagated_clock [all_clocks]
 
