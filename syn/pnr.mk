@@ -20,19 +20,29 @@ pnr_results = $(PNR_DIR)/results/asap7/$(1)/base
 pnr_reports = $(PNR_DIR)/reports/asap7/$(1)/base
 pnr_logs = $(PNR_DIR)/logs/asap7/$(1)/base
 
-# The flow is stopped at its final report, because the GDS merge adds
-# nothing to the checks below.
-define pnr_run
+# Synthesis and layout are two targets, so that a layout can be repeated
+# on the same netlist after a change of the place and route settings. The
+# flow tracks no settings, so the layout steps are cleaned first.
+define pnr_synth
 	@echo "pnr: $(1) ($(2))"
 	@rm -rf $(PNR_DIR)/src/$(3) $(foreach d,results logs reports objects,$(PNR_DIR)/$(d)/asap7/$(3))
 	@mkdir -p $(PNR_DIR)/src/$(3)/syn
 	@cp -rp rtl $(PNR_DIR)/src/$(3)/
 	@cp -rp syn/wrappers syn/asap7 $(PNR_DIR)/src/$(3)/syn/
 	@cd $(PNR_DIR)/src/$(3) && ls -l --time-style=+%Y-%m-%dT%H:%M:%S rtl syn/wrappers syn/asap7 > ../$(3).stamp
+	@$(call pnr_flow,$(1),$(2),$(3)) $(call pnr_results,$(3))/1_2_yosys.v \
+	  > $(PNR_DIR)/$(3).log 2>&1 || { tail -30 $(PNR_DIR)/$(3).log; exit 1; }
+endef
+
+# The flow is stopped at its final report, because the GDS merge adds
+# nothing to the checks below.
+define pnr_layout
+	@$(call pnr_flow,$(1),$(2),$(3)) clean_floorplan clean_place clean_cts clean_route clean_finish \
+	  >> $(PNR_DIR)/$(3).log 2>&1
 	@start=$$(date +%s); \
 	$(call pnr_flow,$(1),$(2),$(3)) $(call pnr_logs,$(3))/6_report.log \
-	  > $(PNR_DIR)/$(3).log 2>&1 || { tail -30 $(PNR_DIR)/$(3).log; exit 1; }; \
-	echo "pnr: flow took $$(( $$(date +%s) - start )) s" | tee -a $(PNR_DIR)/$(3).log
+	  >> $(PNR_DIR)/$(3).log 2>&1 || { tail -30 $(PNR_DIR)/$(3).log; exit 1; }; \
+	echo "pnr: layout took $$(( $$(date +%s) - start )) s" | tee -a $(PNR_DIR)/$(3).log
 	@$(call pnr_flow,$(1),$(2),$(3)) elapsed >> $(PNR_DIR)/$(3).log 2>&1 || true
 	@$(call pnr_check,$(1),$(2),$(3))
 endef
@@ -48,15 +58,22 @@ pnr_check = SYN_WC_LIBS="$(call pnr_libs,$(1),$(2),$(3),WC_LIB_FILES)" \
 	  grep -q "^PNR PASS" $(call pnr_reports,$(3))/pnr_check.rpt && [ $$status -eq 0 ]
 pnr_libs = $$($(call pnr_flow,$(1),$(2),$(3)) print-$(4) | sed -n 's/^$(4): //p')
 
-.PHONY: pnr pnr-one pnr-all pnr-check
+.PHONY: pnr pnr-one pnr-all pnr-synth pnr-layout pnr-check
 pnr: $(if $(UNIT),pnr-one,pnr-all)
 
-pnr-one:
+pnr-one: pnr-synth
+	$(call pnr_layout,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG)))
+
+pnr-synth:
 	@if [ -n "$(call pnr_blackboxes,$(UNIT),$(CONFIG))" ]; then \
 	  echo "pnr: $(UNIT) ($(CONFIG)) has black boxes ($(call pnr_blackboxes,$(UNIT),$(CONFIG))) and cannot be placed"; \
 	  exit 1; \
 	fi
-	$(call pnr_run,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG)))
+	$(call pnr_synth,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG)))
+
+# make pnr-layout UNIT=... repeats the layout of a finished synthesis
+pnr-layout:
+	$(call pnr_layout,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG)))
 
 # make pnr-check UNIT=... repeats the checks of a finished run
 pnr-check:
