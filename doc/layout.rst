@@ -94,7 +94,7 @@ Checks
 ------
 
 ``syn/orfs/pnr_check.tcl`` reads ``6_final.odb`` with the libraries of
-both corners, the final SDC and the extracted SPEF, and sets the clocks
+both corners, the SDC of the fill step and the extracted SPEF, and sets the clocks
 propagated. It prints one line per check, starting with ``PNR``, and
 ``PNR PASS`` only when every check is met. A check that cannot be read
 (a missing metric, a path group with no path) fails the run.
@@ -236,21 +236,48 @@ Paths
   first run), and the repair after global routing inserted none (28 in the
   first run).
 
+Ingress layout
+--------------
+
+``pra_ingress`` was synthesized (22,767 cells, ``make pnr-synth
+UNIT=pra_ingress``) and first taken through floorplan and pin placement
+alone, to check the pin spacing (the flow's ``3_2_place_iop`` target with
+the variables of ``make pnr``). Its core is 94.3 x 94.2 um (8,889 square
+micrometres), and the pin placer found 8,080 slots at one track for the
+5,589 pins. At two tracks there are about 4,040 slots, so the default
+spacing cannot place it.
+
+Its layout (``make pnr-layout UNIT=pra_ingress``) placed 27,904 cells and
+then stopped in the clock tree step. After the clock tree, 3,190 endpoints
+failed hold at the fast corner (-386.2 ns in total). The worst was the
+removal check of ``u_route.valid_o`` at -231.3 ps, and most of the others
+were the data pins of the skid buffer entry ``spare_q``, which takes the
+1,031 bits of ``s_axis_req_i`` straight from the ports (-213.7 ps). The hold
+repair inserted 5,704 buffers, reached the flow's limit on inserted buffers
+with -172.3 ps left at ``spare_q``, and stopped the run (RSZ-0060).
+
+The cause is in the port budgets, not in the placement. The minimum input
+delays (20 ps, 32 ps on ``rst_ni``) are taken from the ideal clock edge,
+while the flops of the unit get the clock through its tree, so every path
+from an input straight into a flop must be delayed by about the insertion
+delay. In the parent the driving flops sit on the same tree, so these
+failures would not be there. ``pra_asort`` has few such paths, and its hold
+buffers covered them. We have not changed the constraints, because they are
+shared with synthesis. A unit like ``pra_ingress`` can only pass once the
+port budgets model the clock latency of the flops that drive them in the
+parent, and ``make pnr`` has been run again.
+
 Not run
 -------
 
 The machine was shared with other builds during these runs (load average
-10 to 19 on 8 cores), and detailed routing took most of each run.
+4 to 19 on 8 cores), and detailed routing took most of each ``pra_asort``
+run.
 
-* ``pra_ingress`` was synthesized (22,767 cells, ``make pnr-synth
-  UNIT=pra_ingress``) and first taken through floorplan and pin placement
-  alone, to check the pin spacing (the flow's ``3_2_place_iop`` target with
-  the variables of ``make pnr``). Its core is 94.3 x 94.2 um (8,889 square
-  micrometres), and the pin placer found 8,080 slots at one track for the
-  5,589 pins. At two tracks there are about 4,040 slots, so the default
-  spacing cannot place it. Its layout (``make pnr-layout UNIT=pra_ingress``)
-  was started after the ``pra_asort`` runs and has no result yet.
-* ``pra_rob`` and ``pra_dma`` were not run, for the same reason.
+* ``pra_rob`` and ``pra_dma`` were not run, because neither layout would
+  have finished in the time left. Their ports also feed flops and macro
+  pins directly (the ROB writes ``wr_rec_i`` straight into its bank
+  macros), so the hold failure above is expected there too.
 * No other unit was run. The flat units below 40,000 cells that are parts
   of a larger unit (``pra_psk``, ``pra_ctx_store``, ``pra_chol_scalars``
   and the lane blocks) could be placed by ``make pnr`` as they are, but a
