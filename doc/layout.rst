@@ -260,7 +260,11 @@ The cause is in the port budgets, not in the placement. The minimum input
 delays (20 ps, 32 ps on ``rst_ni``) are taken from the ideal clock edge,
 while the flops of the unit get the clock through its tree, so every path
 from an input straight into a flop must be delayed by about the insertion
-delay. In the parent the driving flops sit on the same tree, so these
+delay. We repeated the clock tree step without the repair
+(``SKIP_CTS_REPAIR_TIMING=1``) and timed ``s_axis_req_i[602]`` into
+``spare_q[602]`` on placement parasitics. The path starts at the ideal edge
+and arrives at 60.5 ps, while the clock reaches the flop at 170.9 ps at the
+fast corner. In the parent the driving flops sit on the same tree, so these
 failures would not be there. ``pra_asort`` has few such paths, and its hold
 buffers covered them. We have not changed the constraints, because they are
 shared with synthesis. A unit like ``pra_ingress`` can only pass once the
