@@ -152,9 +152,8 @@ Every other unit is not placed by ``make pnr`` yet:
   ``pra_precode_form``, ``pra_chol_rows``, ``pra_chol_subst`` and the
   reduced top have black box lists, so ``make pnr`` refuses them.
 * ``pra_extend`` (361,813 cells), the blocks of ``pra_chol`` and the
-  lanes are flat but well above 40,000 cells or only parts of a unit. About
-  30,000 cells route in an hour on this machine, and 60,000 cells take
-  18 GB.
+  lanes are flat but well above 40,000 cells or only parts of a unit. On
+  this machine the layout of ``pra_asort`` alone took 44 to 56 minutes.
 
 Results
 -------
@@ -201,7 +200,9 @@ layout from floorplan to final report, without synthesis.
      - 44 min
      - ``make pnr-layout UNIT=pra_asort``
 
-The second run passes every check (``PNR PASS``). The recovery and removal
+The second run passes every check (``PNR PASS``). The flat synthesis of
+the layout runs gave 13,594 cells, against 13,445 in the synthesis run,
+which keeps the hierarchy. The recovery and removal
 checks at the reset pins passed in both runs, with 1,299.5 ps and 32.4 ps
 in the first and 1,208.2 ps and 49.5 ps in the second. The die is 78.3 x
 78.3 um, and the eight ``fakeram_64x22`` take 527.7 square micrometres of

@@ -1,6 +1,6 @@
 # PLACE AND ROUTE
 # make pnr UNIT=pra_asort [CONFIG=full|reduced] takes one unit from the RTL
-# to a routed layout, make pnr runs PNR_UNITS one after another. The flow
+# to a routed layout, and make pnr runs PNR_UNITS one after another. The flow
 # configuration and constraints are those of make synth.
 PNR_UNITS ?= pra_asort pra_ingress pra_rob pra_dma
 PNR_CORES ?= 4
