@@ -237,8 +237,8 @@ Paths
   first run), and the repair after global routing inserted none (28 in the
   first run).
 
-Ingress layout
---------------
+Ingress and ROB layouts
+-----------------------
 
 ``pra_ingress`` was synthesized (22,767 cells, ``make pnr-synth
 UNIT=pra_ingress``) and first taken through floorplan and pin placement
@@ -272,6 +272,14 @@ shared with synthesis. A unit like ``pra_ingress`` can only pass once the
 port budgets model the clock latency of the flops that drive them in the
 parent, and ``make pnr`` has been run again.
 
+The ROB layout (``make pnr-synth UNIT=pra_rob`` and ``make pnr-layout
+UNIT=pra_rob``, 29,083 cells in synthesis, 35,030 after placement, die
+152.0 x 152.0 um with its 48 macros) stopped in the clock tree step in the
+same way. 5,144 endpoints failed hold (-1,101.7 ns in total), the worst by
+491.6 ps at the write data pins of the bank macros, which take
+``wr_rec_i`` straight from the ports. The repair inserted 7,124 buffers and
+stopped at the limit with -343.5 ps left.
+
 Not run
 -------
 
@@ -279,10 +287,9 @@ The machine was shared with other builds during these runs (load average
 4 to 19 on 8 cores), and detailed routing took most of each ``pra_asort``
 run.
 
-* ``pra_rob`` and ``pra_dma`` were not run, because neither layout would
-  have finished in the time left. Their ports also feed flops and macro
-  pins directly (the ROB writes ``wr_rec_i`` straight into its bank
-  macros), so the hold failure above is expected there too.
+* ``pra_dma`` was not run, because its layout would not have finished in
+  the time left. Its read buffer macros take the R data straight from
+  ``axi_rsp_i``, so the hold failure above is expected there too.
 * No other unit was run. The flat units below 40,000 cells that are parts
   of a larger unit (``pra_psk``, ``pra_ctx_store``, ``pra_chol_scalars``
   and the lane blocks) could be placed by ``make pnr`` as they are, but a
