@@ -73,7 +73,7 @@ whitening, engines and reorder buffer) behind their own front end.
 | `rtl/` | RTL, one module per file, with `pra_inline.f` and `pra_lookaside.f` |
 | `dv/` | unit testbenches (`dv/unit`), Python checks (`dv/py`), inline harness and tests (`dv/top`), lookaside harness and tests (`dv/lookaside`), proofs, mutants |
 | `model/` | bit-exact C++ models of detection and precoding, double-precision references, `pra_ber` |
-| `doc/` | interface, registers, algorithm, microarchitecture notes, design review, verification, synthesis |
+| `doc/` | interface, registers, algorithm, microarchitecture notes, design review, verification, synthesis, layout |
 | `include/` | C register header `pra_regs.h` |
 | `syn/` | lint waivers, synthesis scripts and macro tiles, table generators |
 
@@ -110,6 +110,9 @@ separately and do not fail the run (the list is empty now).
 | `make precode-sqnr` | the precoder SQNR run, 2,048 REs at condition number 100 |
 | `make ber` | the full accuracy sweep of `model/pra_ber` |
 | `make synth UNIT=...` | ASAP7 synthesis and timing of one unit |
+| `make synth-stitch UNIT=...` | timing and totals of a unit linked whole from the netlists of its runs |
+| `make gls UNIT=...` | gate-level simulation of a unit's netlist in Icarus |
+| `make pnr UNIT=...` | place and route of a flat unit with the stock flow, and the routed checks (`doc/layout.rst`) |
 
 `make elab` reads each top at the full configuration with Yosys and checks
 it flat, with the engines emptied. The engine (with its stages emptied) and
@@ -186,42 +189,49 @@ short run includes the fill of the first group, which the 4,096 vectors of
 examinations and bank occupancy per stage are tabled there too.
 
 Synthesis before placement at 2.22 ns, setup at the slow corner and hold at
-the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
-4,096 bits are macros, and nothing is mocked.
+the fast corner (see `doc/synthesis.rst`). RAMs above 4,096 bits are
+macros, and nothing is mocked. Large units are synthesized block by block
+(`make synth UNIT=...`), and `make synth-stitch UNIT=...` links the netlists
+of a unit and its blocks in OpenSTA and times the unit whole, including the
+paths between blocks. The hold failures of 30 ps are at macro pins driven
+straight from ports or flops, before any hold repair.
 
-| unit | cells | setup slack (register to register) | hold slack |
-|---|---|---|---|
-| `pra_asort` | 13,445 (8 macros) | +425.7 ps (+762.8 ps) | +1.4 ps |
-| `pra_extend` | 361,813 | +204.3 ps (+204.3 ps) | +22.9 ps |
-| `pra_gram`, without its 32 lanes | 104,522 (46 macros) | -10.3 ps at an input (+55.6 ps) | -30.0 ps at the macros |
-| `pra_gram_lane` (32 per `pra_gram`) | 7,126 | +194.6 ps (no register-to-register path) | +43.2 ps |
-| `pra_chol_pivot` | 65,173 | -34.2 ps at an input (+535.7 ps) | +12.1 ps |
-| `pra_chol_scalars` | 21,543 | +290.8 ps (+827.3 ps) | +10.0 ps |
-| `pra_chol_matrix` | 73,015 | +62.4 ps (+611.5 ps) | +10.0 ps |
-| `pra_chol_subst`, without its 7 lanes | 130,537 | -228.1 ps at an input (+370.0 ps) | +10.0 ps |
-| `pra_chol_subst_lane` | 36,763 | +143.7 ps (+727.8 ps) | +32.8 ps |
-| `pra_chol_rows_lane` (8 per `pra_chol_rows`) | 50,052 | -4.4 ps at an output (+673.2 ps) | +12.1 ps |
-| `pra_chol`, without its six blocks | 82,946 | +580.4 ps | +24.9 ps |
-| `pra_chol_column` | 238,964 | -381.8 ps at an input (+269.6 ps) | +21.6 ps |
-| `pra_llr`, without table and scaling | 42,764 | +279.4 ps | +21.0 ps |
-| `pra_llr_table` | 66,430 | +576.8 ps (+756.5 ps) | +10.0 ps |
-| `pra_llr_scale` | 47,349 | -253.3 ps at an input (+485.5 ps) | +10.0 ps |
-| `pra_whiten`, without context store and multipliers | 19,967 (50 macros) | -546.8 ps | -30.0 ps at the macros |
-| `pra_whiten_mac`, without its 32 lanes | 38,239 | -215.8 ps at an output (+232.1 ps) | +10.0 ps |
-| `pra_whiten_lane` | 17,343 | +429.9 ps (+429.9 ps) | +35.7 ps |
-| `pra_precode`, without former and apply | 1,836 (162 macros) | -5,522.8 ps | -30.0 ps at the macros |
-| `pra_precode_apply`, without its 64 lanes | 52,708 | +790.2 ps (+1,732.7 ps) | +12.1 ps |
-| `pra_precode_lane` | 9,048 | +183.0 ps (+793.8 ps) | +43.6 ps |
-| `pra_precode_form`, without its 32 lanes | 113,094 (26 macros) | +260.3 ps (+260.3 ps) | +30.1 ps |
-| `pra_precode_form_lane` (32 per `pra_precode_form`) | 24,870 | +416.4 ps (+416.4 ps) | +12.1 ps |
-| `pra_ctx_store` | 14,144 (9 macros) | +185.6 ps (+1,009.2 ps) | -11.8 ps at the macros |
-| `pra_ingress` | 22,800 | +193.1 ps (+1,331.1 ps) | +15.7 ps |
-| `pra_rob` | 29,083 (48 macros) | +185.9 ps (+527.6 ps) | -30.0 ps at the macros |
-| `pra_engine`, without extend, sorters and LLR unit | 163,593 | +1,007.7 ps | +36.2 ps |
-| `pra_dma` | 33,309 (8 macros) | +699.0 ps (+976.4 ps) | -30.0 ps at the macros |
-| `pra_inline` reduced, without engines, factorization, Gram, whitening and precoder (`CONFIG=reduced`) | 78,199 (24 macros) | +408.8 ps (+874.6 ps) | +22.9 ps |
+| unit | cells | area (µm²) | setup slack (register to register) | hold slack | make target |
+|---|---|---|---|---|---|
+| `pra_engine`: 4 `pra_extend`, 32 `pra_asort`, `pra_llr` | 1,636,119 | 227,081 | +160.8 ps (+160.8 ps) | +1.1 ps | `synth-stitch UNIT=pra_engine` |
+| `pra_extend` | 278,208 | 36,740 | +160.8 ps (+160.8 ps) | +30.8 ps | `synth UNIT=pra_extend` |
+| `pra_asort` (8 macros) | 6,389 | 1,279 | +534.5 ps (+819.4 ps) | +1.1 ps | `synth UNIT=pra_asort` |
+| `pra_llr`, with table and scaling | 154,760 | 18,925 | +172.1 ps (+316.4 ps) | +21.0 ps | `synth-stitch UNIT=pra_llr` |
+| `pra_chol`, with its 21 blocks | 1,270,411 | 156,806 | +140.8 ps (+140.8 ps) | +24.9 ps | `synth-stitch UNIT=pra_chol` |
+| `pra_gram`, with its 32 lanes (46 macros) | 332,522 | 45,400 | -10.3 ps at an input (+55.6 ps) | -30.0 ps at the macros | `synth-stitch UNIT=pra_gram` |
+| `pra_whiten`, with context store and multipliers | 626,993 | 88,372 | +359.8 ps (+419.1 ps) | -30.0 ps at the macros | `synth-stitch UNIT=pra_whiten` |
+| `pra_precode`, with former, apply and lanes | 1,540,446 | 206,937 | +152.8 ps (+152.8 ps) | -30.0 ps at the macros | `synth-stitch UNIT=pra_precode` |
+| `pra_ingress` | 22,767 | 3,566 | +159.1 ps (+1,258.2 ps) | +26.7 ps | `synth UNIT=pra_ingress` |
+| `pra_rob` (48 macros) | 29,083 | 7,811 | +185.9 ps (+527.6 ps) | -30.0 ps at the macros | `synth UNIT=pra_rob` |
+| `pra_dma` (8 macros) | 33,315 | 6,978 | +699.0 ps (+976.4 ps) | -30.0 ps at the macros | `synth UNIT=pra_dma` |
+| `pra_inline`, own logic (48 macros) | 89,641 | 17,381 | +410.5 ps (+596.0 ps) | +22.9 ps | `synth UNIT=pra_inline` |
+| `pra_lookaside`, own logic | 73,612 | 16,616 | +391.5 ps (+561.4 ps) | -30.0 ps at the macros | `synth UNIT=pra_lookaside` |
+| `pra_inline` reduced, own logic | 78,293 | 14,009 | +395.1 ps (+768.7 ps) | +22.9 ps | `synth UNIT=pra_inline CONFIG=reduced` |
 
-`make pnr` has not been run.
+Added over the runs of all their parts ("Top totals" in `doc/synthesis.rst`),
+the full-size inline top comes to 10.4 million cells and 1,423,946 µm², 64
+percent of it in the four engines, the reduced top to 7.1 million cells and
+959,422 µm², and the lookaside top to 8.8 million cells and 1,216,240 µm².
+The area of `pra_extend` is 54.3 percent and that of `pra_asort` 43.3
+percent of their area before the area work.
+
+`make gls UNIT=...` simulates a synthesized netlist in Icarus from an
+all-X start with macro models that hold their read data
+(`doc/verification.rst`, "Gate-level simulation"). The netlists of
+`pra_ingress`, `pra_rob`, `pra_asort`, `pra_dma`, `pra_llr`, `pra_llr_table`,
+`pra_llr_scale`, `pra_engine` and the reduced top leave reset with every
+control output known, and five of them also pass a short transaction test.
+
+Place and route at 2.22 ns (`make pnr UNIT=pra_asort`, `doc/layout.rst`):
+`pra_asort` routes with every net routed and no DRC violation, +355.0 ps
+setup at the slow corner and +13.4 ps hold at the fast corner, in a 5,489
+µm² core at 43.6 percent utilisation. No other unit has a layout yet (known
+issues).
 
 ## Known issues
 
@@ -255,38 +265,43 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- There is no synthesis total of a top. The reduced top has a result only
-  with the Gram, whitening and precoder units left as black boxes beside
-  the engines and the factorization, none of which has a run at the reduced
-  size, and the paths into and out of those units are not timed. The
-  full-size units have results block by block: `pra_chol` totals 1,269,952
-  cells, `pra_llr` 156,543, `pra_gram` 332,554 with its 32 lanes,
-  `pra_whiten` 627,326, `pra_precode` 1,542,550, and an engine without its
-  LLR unit 277,096 square micrometres (`doc/synthesis.rst`). The flat runs
-  of `pra_gram`, `pra_whiten_mac`, `pra_precode_apply` and
-  `pra_precode_form` did not finish in ABC, so their product lanes are
-  synthesized once as modules of their own.
-- Setup fails in `pra_whiten` (-546.8 ps) and `pra_precode` (-5,522.8 ps)
-  where single cells drive the address pins of 18 and about 90 macros,
-  before any buffering. `pra_gram` fails by 10.3 ps at an input for the
-  same reason, where one cell drives the write enables of its 46 column
-  buffer macros, and the first adder level behind its product lanes is
-  timed by no run. `pra_chol_pivot`, `pra_chol_column`,
-  `pra_chol_subst`, `pra_chol_rows_lane`, `pra_whiten_mac` and
-  `pra_llr_scale` fail setup only on port paths of their block runs, whose
-  other end is a flop of the parent that no run times whole. ABC gets no clock period from our
-  constraints, which may explain part of it.
-- Hold fails by up to 30 ps at fakeregfile macro inputs before placement.
-  The flow's hold repair after clock tree synthesis was not run.
-- Area: the aim of halving `pra_extend` and `pra_asort` is not met. With
-  every table in place `pra_extend` went from 67,605 to 47,228 square
-  micrometres and `pra_asort` from 2,951 to 2,123 (`make synth
-  UNIT=pra_extend`, `make synth UNIT=pra_asort`, see "Engine area" in
-  `doc/synthesis.rst`). An engine holds four of the first and 32 of the
-  second.
-- The platform's fakeram Verilog models drive X when idle, so a gate-level
-  simulation needs models that hold their read data.
-- `make pnr` has not been run.
+- No run times the paths between a top and its units. `make synth-stitch`
+  links and reads both tops, but the timing update needs about 27 GB for
+  the reduced top and 43 GB for the full top, more than this 23 GB machine
+  has. No top is synthesized flat, and the synthesized netlist has not
+  passed a top-level test, because no complete top netlist exists.
+- `pra_gram` fails setup by 10.3 ps at its input `beat_i`, where one cell
+  drives the write enables of its 46 column buffer macros before any
+  buffering. Inside the tops `beat_i` comes from one flop in
+  `pra_beat_route`, which only a stitched top would time. Its address
+  fields also reach 16 to 32 macro pins of `pra_whiten`.
+- Hold fails by up to 30 ps at macro inputs before placement, where ports
+  or flops drive the macro pins directly. The flow's hold repair has run
+  only in the layouts of `make pnr`.
+- `make pnr` passes only for `pra_asort`. The layouts of `pra_ingress` and
+  `pra_rob` stop in the clock tree step, because the minimum port delays
+  are taken from the ideal clock edge, so after the clock tree every path
+  from a port into a flop or macro fails hold and the hold repair runs out
+  of buffers (`doc/layout.rst`). The port budgets of the constraints have
+  to allow for the clock latency of the driving flops first. `pra_dma` and
+  the reduced top have no layout, and a unit with black boxes cannot be
+  placed.
+- Area: `pra_extend` is 36,740 µm², 54.3 percent of its area before the
+  area work, so the aim of halving it is missed after two rounds
+  (`make synth UNIT=pra_extend`, "Engine area" in `doc/synthesis.rst`).
+  `pra_asort` is at 43.3 percent and meets it.
+- The reduced build carries the full 64-antenna precoder, because
+  `pra_precode` is sized by package constants and not by `Cfg.max_rx`.
+- A nearest-point child holds stage S1 of sorter 0 for 19 cycles while its
+  step is formed, so beats dealt to PS block 0 behind it wait (review
+  finding SR-02). The throughput run has no fallback and is not affected.
+- `make gls` uses macro models that hold their read data. The platform's
+  fakeram model changes its read data in a write cycle, and nothing here
+  shows which the real macro does. The RAM wrappers assume it holds. With
+  payload inputs driven X while their valid is low, `cfg_ready_o` of
+  `pra_asort` goes X, because it depends on the context in `cfg_i`.
+- `rtl/pra_whiten.sv` has about 690 lines of logic, past the guide of
+  splitting a module at about 600.
 - The ROB ordering and progress proofs are bounded (BMC depth 14); the other
   proofs are unbounded.
 - Mutants M10 and M23 survive their tests and are equivalent by reading,
@@ -297,8 +312,10 @@ the fast corner (`make synth UNIT=...`, see `doc/synthesis.rst`). RAMs above
   `make mutants` without failing it. M02 and M13 are waived with reasons
   (`dv/mutants/waivers.tsv`). M07 left the table when the context arbiter
   was rewritten and M32 was drawn in its place, M27 left when the stage
-  sequencer was rewritten and M37 was drawn in its place, and M08 left when
-  the whitening unit got three group banks and M38 was drawn in its place.
+  sequencer was rewritten and M37 was drawn in its place, M08 left when the
+  whitening unit got three group banks and M38 was drawn in its place, and
+  M18 left when the sorter lost its write stage and M39 was drawn in its
+  place.
   The table has more mutants on control lines than on data lines, because
   each unit's odd share went to control, and a one-row draw gives a control
   line.
