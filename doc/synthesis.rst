@@ -1207,14 +1207,17 @@ We leave these paths to the flow and change no RTL for them:
   takes every endpoint with a hold check, and the ``hold_rising`` arcs of
   the macro pins are such checks, so buffers are inserted in front of them up
   to ``HOLD_SLACK_MARGIN``.
-* ``syn/orfs/config.mk`` sets neither variable, so the defaults (repair on,
-  margin 0) apply.
+* ``syn/orfs/config.mk`` leaves the repair on and sets a hold margin of
+  10 ps for the layouts (``doc/layout.rst``).
 
 Note that the clock tree also moves these figures, because the clock pins of
 the macros and of the flops get different insertion delays. The cost is a few
 buffers on each failing bit, which matters on the 1,024-bit write data of the
-channel and sample buffers if those fail. We have read the flow scripts but
-not run CTS on any unit, so the repair has not been seen in a run.
+channel and sample buffers if those fail. ``make pnr UNIT=pra_asort`` ran the
+repair and passes hold at every macro pin after routing. In the layouts of
+``pra_ingress`` and ``pra_rob`` the repair stopped at the flow's buffer
+limit, because the minimum port delays are taken from the ideal clock edge
+(``doc/layout.rst``).
 
 RTL changes for timing
 ----------------------
@@ -2201,8 +2204,8 @@ Note the following about these totals:
 Not run
 -------
 
-Place and route was not started. The machine was shared with other builds
-during these runs (load average 22 to 26 on 8 cores), so the flat runs below
+Place and route is in ``doc/layout.rst``. The machine was shared with other
+builds during these runs (load average 22 to 26 on 8 cores), so the flat runs below
 took far longer than on an idle machine.
 
 * ``pra_chol`` as one flat run did not finish. It was stopped after 76
