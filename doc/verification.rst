@@ -1412,72 +1412,86 @@ CI runs
 
 We timed ``.ci/run`` on clean clones with ``CI=true``, an empty ``HOME``
 and no standard input. The first three runs were on an earlier tree, before
-the engine fixes and the block splits of the synthesis work were merged.
-The last run is on the tree as it stands. Other builds and syntheses shared
-the machine during every run (load average 13 to 35 in the first, 5 to 25
-in the second and third, 3 to 8 in the last), so the times are longer
-than on a machine of its own. Each figure is the wall time of one check
+the engine fixes and the block splits of the synthesis work were merged,
+and the fourth before the register copies, the stitched timing and the
+gate-level simulation. The last run is on the tree as it stands. Other
+builds and syntheses shared the machine during the first four runs (load
+average 13 to 35 in the first, 5 to 25 in the second and third, 3 to 8 in
+the fourth), so the times are longer than on a machine of its own. During
+the last run the machine had little other work, and the 5- and 15-minute
+load averages read 4.6 and 6.6 just after it. Each figure is the wall time of one check
 from ``build-times.log``, and the checks overlap as described above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 16 16 16 16
+   :widths: 30 14 14 14 14 14
 
    * - Check
      - First run
      - Second run
      - Third run
+     - Fourth run
      - Last run
    * - ``make lint``
      - 10.3 min
      - 5.0 min
      - 3.9 min
      - 1.7 min
+     - 2.1 min
    * - ``make elab VARIANT=inline``
      - 20.3 min
      - 7.6 min
      - 5.3 min
      - 2.9 min
+     - 3.7 min
    * - ``make elab VARIANT=lookaside``, after the inline one
      - 5.3 min
      - 2.8 min
      - 2.4 min
      - 1.9 min
+     - 2.0 min
    * - ``make formal``
      - 4.4 min
      - 2.2 min
      - 1.5 min
      - 0.7 min
+     - 0.8 min
    * - ``make test-build``
      - 10.0 min
      - 4.9 min
      - 3.6 min
      - 1.7 min
+     - 1.9 min
    * - ``make test VARIANT=inline SEED=3``
      - 8.7 min
      - 2.1 min
      - 1.1 min
      - 1.0 min
+     - 1.2 min
    * - ``make test VARIANT=lookaside SEED=3``
      - 0.9 min
      - 0.4 min
      - 0.4 min
+     - 0.2 min
      - 0.2 min
    * - ``make mutants``
      - 11.2 min, failed
      - 9.6 min
      - 6.8 min
      - 3.3 min
+     - 3.8 min
    * - ``make coverage``
      - 15.1 min
      - 11.6 min
      - 8.4 min
      - 4.8 min
+     - 5.7 min
    * - ``.ci/run`` in all
      - 25.7 min, failed
      - 16.5 min, passed
      - 12.0 min, passed
      - 6.6 min, passed
+     - 7.6 min, passed
 
 The first run failed in ``make mutants`` alone. M08 and M27 had lost their
 lines when the whitening unit got three group banks and the stage sequencer
@@ -1486,10 +1500,10 @@ were replaced by new draws (M38 and M37), which their unit tests kill
 (``dv/mutants/run.sh "M37 M38"``). The second and third runs passed, with
 ``top-engine_reset_mid`` as the one known failure of that tree.
 
-The last run passed every check in 6.6 minutes: 72 inline and 43 lookaside
+The last run passed every check in 7.6 minutes: 73 inline and 43 lookaside
 tests passed with no known failure, both elaborations and the six proofs
 passed, 29 mutants were killed with 2 waived and 3 open, and coverage was
-98.7 % of lines (2,584 of 2,619), 97.7 % of branches (1,893 of 1,938) and
+98.7 % of lines (2,696 of 2,732), 97.7 % of branches (1,928 of 1,974) and
 66 of 66 cover points. The mutants and the coverage build, which run at a
 lower priority, were the last to finish.
 

@@ -126,8 +126,8 @@ CI runs `.ci/run` on a clean clone. It runs `make lint`, `make elab` for
 both builds, `make test VARIANT=inline SEED=3`, the same for the lookaside
 build, `make formal`, `make mutants` and `make coverage`, side by side where
 they do not share build folders, and fails if any of them fails. The last
-timed run on a clean clone took 6.6 minutes on the 8-core machine, shared
-with other builds at a load average of 3 to 8 (`doc/verification.rst`, CI
+timed run on a clean clone took 7.6 minutes on the 8-core machine, with
+little other work on it (`doc/verification.rst`, CI
 time).
 
 The harness takes the options of the requirements, for example:
