@@ -239,7 +239,8 @@ the same names at both sizes.
 Constraints
 -----------
 
-* One clock ``clk_i`` at 2220 ps.
+* One clock ``clk_i`` at 2220 ps. The period is set as ``clk_period``,
+  which the flow also hands to ABC as its delay target.
 * Input and output delays of 666 ps (30 percent of the cycle) at the slow
   corner on every port except ``clk_i``.
 * Minimum input delay of 20 ps on every input but ``rst_ni``, and minimum
@@ -249,6 +250,11 @@ Constraints
   delay of ``DFFHQNx1`` at its lightest load. With 20 ps the removal check of
   ``DFFASRHQNx1`` failed by 5.8 ps.
 * No false paths or multicycle paths.
+* The minimum input delays are taken from the ideal clock edge. This holds
+  before placement, but after the clock tree the capturing flops see the
+  tree's delay, so the layouts of ``pra_ingress`` and ``pra_rob`` fail hold
+  at their ports (``doc/layout.rst``). The budgets have to allow for the
+  clock latency of the driving flops in the parent, which they do not yet.
 * Corners ``WC`` (slow, used by synthesis) and ``BC`` (fast).
 
 The netlist has ideal clocks and no wires, so the slack below is an upper
@@ -880,11 +886,11 @@ Paths
 * We tried two changes to the key and took both back, because each made the
   block's own run worse. Summing the terms of the key in two levels of adds
   gave -177.2 ps on the same input path (65,303 cells). ABC does not see
-  the input delay and built the adds as a ripple of ``MAJx2`` cells. Note
-  that ABC gets no clock period either. The flow reads it from a ``set
-  clk_period`` line or a numeric ``-period``, the constraints have neither,
-  and ``clock_period.txt`` in the results folder is empty.
-  Registering the diagonal ahead of the weighing moved the adds behind a
+  the input delay and built the adds as a ripple of ``MAJx2`` cells. Those
+  runs also gave ABC no clock period, which the constraints now pass as
+  ``clk_period``. The block's rerun with it (commit f681b1d) gave the same
+  figures as the row's earlier run, and the input path is 530.0 ps when
+  ``pra_chol`` is timed whole (see "Whole-unit timing"). Registering the diagonal ahead of the weighing moved the adds behind a
   flop but put them in front of the comparison, and the path from
   ``diag_q`` to the combinational output ``pivot_o`` then failed by
   370.7 ps against the output budget (75,302 cells, 154.8 ps register to
