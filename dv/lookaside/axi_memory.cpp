@@ -76,6 +76,14 @@ AxiResponse AxiMemory::drive(long cycle) {
   response.aw_ready = chance();
   response.w_ready = chance();
 
+  // Ready on every channel in the first cycle after reset, so that a valid
+  // raised there would be a transfer
+  if (cycles_out_of_reset_ == 0) {
+    response.ar_ready = true;
+    response.aw_ready = true;
+    response.w_ready = true;
+  }
+
   // A beat once shown stays until it is taken
   if (!r_shown_ && !reads_.empty() && reads_.front().due <= cycle && chance()) {
     Burst& burst = reads_.front();

@@ -35,7 +35,12 @@ int main(int argc, char** argv) {
   if (options.bus_errors > 0) std::printf(" x %d on drawn descriptors", options.bus_errors);
   for (lookaside::BadDescriptor bad : options.bad) std::printf(", bad %s", lookaside::bad_descriptor_name(bad));
   if (options.near_4k) std::printf(", buffers below 4 KB boundaries");
-  if (point.reset_mid) std::printf(", reset in mid-job");
+  if (options.reset_at != lookaside::ResetPoint::kNone) {
+    std::printf(", reset in the %s of a drawn job", lookaside::reset_point_name(options.reset_at));
+  } else if (point.reset_mid) {
+    std::printf(", reset in mid-job");
+  }
+  if (options.irq_bus_error) std::printf(", interrupt on bus errors only");
   std::printf("\n");
 
   top::Stimulus stimulus(point);

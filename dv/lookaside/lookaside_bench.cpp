@@ -14,9 +14,9 @@ constexpr int kResetCycles = 4;
 constexpr int kDrainCycles = 300;
 constexpr int kPollGap = 8;
 
-// A request raised this many cycles after an error response may still
-// belong to the aborted job, because the DMA needs a few cycles to react.
-constexpr long kReactCycles = 4;
+// Reaction to an error response, counted from the cycle of its handshake
+constexpr long kAbortCycles = 1;  // last cycle in which a request of the job may rise
+constexpr long kIrqCycles = 2;    // irq_o rises in this cycle
 constexpr double kTargetCycles = 45.0;
 constexpr uint32_t kBuildValue = 0x01408440u;
 constexpr uint64_t kRingBase = 0x80000000ull;
@@ -57,6 +57,7 @@ Bench::Bench(const Options& options, top::Stimulus& stimulus, VerilatedContext* 
     watchdog_ = std::max(watchdog_, top::engine_quiet_cycles(stimulus.plans()) + options.mem_latency);
   }
   plan_descriptors();
+  if (options.stimulus.reset_mid) draw_reset_point();
 }
 
 void Bench::fail(const std::string& text) {
@@ -334,6 +335,7 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
       return;
     }
     descriptors_[slot_owner_[slot]].fetched = true;
+    descriptors_[slot_owner_[slot]].fetch_cycle = dut_.cycle() - 1;
     int held = 0;
     for (int index : phase_descriptors_) held += descriptors_[index].fetched && !descriptors_[index].status_done;
     if (held > 8) fail(std::to_string(held) + " descriptors held between their read and their status write");
@@ -362,8 +364,8 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
       fail("data read for " + name + ", whose descriptor read failed");
     } else if (!descriptor.fetched) {
       fail("data read for " + name + " before its descriptor was read");
-    } else if (descriptor.error_cycle >= 0 && first_valid > descriptor.error_cycle + kReactCycles) {
-      fail("read issued for " + name + " after its bus error");
+    } else if (beat == 0) {
+      check_reaction(descriptor, first_valid, false);
     }
     if (beat > 0 || descriptor.plan < 0 || descriptor.dead || region->kind == Kind::kLlr ||
         region->kind == Kind::kStatus) {
@@ -419,14 +421,16 @@ void Bench::read_beat(uint64_t address, int response, bool last) {
   if (last && (region == nullptr || region->kind != Kind::kRing)) --data_reads_;
 
   // A failed descriptor read skips the descriptor, which then has no status write
-  if (region != nullptr && region->kind == Kind::kRing && response != kOkay) {
+  if (region != nullptr && region->kind == Kind::kRing) {
     const int owner = slot_owner_[(address - start) / 64];
     if (owner < 0) return;
     Descriptor& descriptor = descriptors_[owner];
+    descriptor.fetch_answered = true;
+    if (response == kOkay) return;
     descriptor.skipped = true;
     descriptor.status_issued = true;
     descriptor.status_done = true;
-    descriptor.error_cycle = dut_.cycle();
+    error_response(descriptor);
     return;
   }
   if (region == nullptr || region->descriptor < 0) return;
@@ -434,7 +438,7 @@ void Bench::read_beat(uint64_t address, int response, bool last) {
   const int word = static_cast<int>((address - start) / 64);
   if (region->kind == Kind::kChannel && word < descriptor.h_words) ++descriptor.h_reads[word];
   if (region->kind == Kind::kSamples && word < descriptor.y_words) ++descriptor.y_reads[word];
-  if (response != kOkay && descriptor.error_cycle < 0) descriptor.error_cycle = dut_.cycle();
+  if (response != kOkay && descriptor.error_cycle < 0) error_response(descriptor);
 }
 
 void Bench::write_burst(uint64_t address, int beats, long first_valid) {
@@ -459,9 +463,7 @@ void Bench::write_burst(uint64_t address, int beats, long first_valid) {
       fail("LLR record " + std::to_string(record) + " of " + name + " written where record " +
            std::to_string(descriptor.next_record) + " was due");
     }
-    if (descriptor.error_cycle >= 0 && first_valid > descriptor.error_cycle + kReactCycles) {
-      fail("LLR write issued for " + name + " after its bus error");
-    }
+    check_reaction(descriptor, first_valid, true);
     descriptor.next_record = record + 1;
     ++descriptor.llr_outstanding;
     return;
@@ -561,11 +563,67 @@ void Bench::write_done(uint64_t address, int response) {
   if (region->kind == Kind::kLlr) {
     --descriptor.llr_outstanding;
     if (response == kOkay) ++descriptor.records_okay;
-    if (response != kOkay && descriptor.error_cycle < 0) descriptor.error_cycle = dut_.cycle();
+    if (response != kOkay && descriptor.error_cycle < 0) error_response(descriptor);
   } else if (region->kind == Kind::kStatus) {
+    if (response != kOkay) error_response(descriptor);
     descriptor.status_done = true;
     last_status_cycle_ = dut_.cycle();
   }
+}
+
+// ERROR RESPONSES
+// Called from the memory edge, so the handshake was in the cycle before the
+// current count.
+void Bench::error_response(Descriptor& descriptor) {
+  descriptor.error_cycle = dut_.cycle() - 1;
+  error_cycles_.push_back(descriptor.error_cycle);
+}
+
+// A request that rose after the error response of its job must rise within
+// kAbortCycles of it. Requests raised before the response may still go out.
+void Bench::check_reaction(const Descriptor& descriptor, long first_valid, bool write) {
+  if (descriptor.error_cycle < 0 || first_valid <= descriptor.error_cycle) return;
+  const long delay = first_valid - descriptor.error_cycle;
+  long& reaction = write ? write_reaction_ : read_reaction_;
+  reaction = std::max(reaction, delay);
+  if (delay > kAbortCycles) {
+    fail(std::string(write ? "LLR write" : "read") + " for descriptor " + std::to_string(descriptor.index) +
+         " raised " + std::to_string(delay) + " cycles after its error response in cycle " +
+         std::to_string(descriptor.error_cycle) + ", at most " + std::to_string(kAbortCycles) + " allowed");
+  }
+}
+
+// With IRQ_ENABLE holding BUS_ERROR only, irq_o must be high exactly
+// kIrqCycles after every error response and rise only then. Firmware clears
+// the bit after each rise, so every error that finds it clear is timed.
+void Bench::check_interrupt() {
+  if (!options_.irq_bus_error) return;
+  const long cycle = dut_.cycle();
+  const bool irq = dut_.irq();
+  for (long error : error_cycles_) {
+    if (error + kIrqCycles != cycle) continue;
+    ++irq_timed_;
+    if (!irq) {
+      fail("irq_o low " + std::to_string(kIrqCycles) + " cycles after the error response in cycle " +
+           std::to_string(error));
+    }
+  }
+  if (irq && !irq_last_) {
+    ++irq_rises_;
+    long last = -1;
+    bool timed = false;
+    for (long error : error_cycles_) {
+      if (error < cycle) last = std::max(last, error);
+      timed = timed || error + kIrqCycles == cycle;
+    }
+    if (!timed) {
+      const std::string since = last < 0 ? "without an error response"
+                                         : std::to_string(cycle - last) + " cycles after the last error response";
+      fail("irq_o rose " + since + ", expected " + std::to_string(kIrqCycles));
+    }
+    apb_.write(PRA_REG_STATUS, PRA_ST_BUS_ERROR);
+  }
+  irq_last_ = irq;
 }
 
 // CYCLE
@@ -581,6 +639,7 @@ void Bench::step() {
   // OUTPUTS
   const top::ApbResponse apb = dut_.apb();
   const AxiRequest request = dut_.axi();
+  check_interrupt();
   if (drain_ && (request.ar_valid || request.aw_valid || request.w_valid)) {
     fail("AXI request after the ring went idle");
     drain_ = false;
@@ -691,6 +750,71 @@ void Bench::run_until(const std::function<bool()>& stop) {
 }
 
 // PHASES
+// The reset of --reset-at hits a job in the middle third of the first batch,
+// so that other jobs are in flight around it. The point inside the phase is
+// drawn with a generator of its own. Plain --reset-mid keeps its fixed point,
+// half of the sample words of the last job.
+void Bench::draw_reset_point() {
+  std::vector<int> first;
+  for (const Descriptor& descriptor : descriptors_) {
+    if (descriptor.phase == 0) first.push_back(descriptor.index);
+  }
+  if (options_.reset_at == ResetPoint::kNone) {
+    options_.reset_at = ResetPoint::kSamples;
+    reset_target_ = first.back();
+    reset_count_ = descriptors_[reset_target_].y_words / 2;
+    return;
+  }
+
+  std::mt19937_64 draw(options_.stimulus.seed * 0xbf58476d1ce4e5b9ull + 23);
+  const size_t low = std::max<size_t>(1, first.size() / 3);
+  const size_t high = std::max(low, 2 * first.size() / 3);
+  reset_target_ = first[low + draw() % (high - low + 1)];
+  const Descriptor& target = descriptors_[reset_target_];
+  switch (options_.reset_at) {
+    case ResetPoint::kDescriptor:
+      reset_count_ = static_cast<int>(draw() % options_.mem_latency);
+      break;
+    case ResetPoint::kColumns:
+      reset_count_ = 1 + static_cast<int>(draw() % (target.h_words - 1));
+      break;
+    case ResetPoint::kSamples:
+      reset_count_ = 1 + static_cast<int>(draw() % (target.y_words - 1));
+      break;
+    case ResetPoint::kLlr:
+      reset_count_ = 1 + static_cast<int>(draw() % std::max(1, target.records - 1));
+      break;
+    case ResetPoint::kStatus:
+    case ResetPoint::kNone:
+      reset_count_ = 0;
+      break;
+  }
+}
+
+bool Bench::reset_point_reached() const {
+  const Descriptor& target = descriptors_[reset_target_];
+  auto words_read = [](const std::vector<int>& reads) {
+    int words = 0;
+    for (int count : reads) words += count > 0;
+    return words;
+  };
+  switch (options_.reset_at) {
+    case ResetPoint::kDescriptor:
+      return target.fetch_cycle >= 0 && dut_.cycle() - 1 - target.fetch_cycle >= reset_count_;
+    case ResetPoint::kColumns:
+      return words_read(target.h_reads) >= reset_count_;
+    case ResetPoint::kSamples:
+      return words_read(target.y_reads) >= reset_count_;
+    case ResetPoint::kLlr:
+      return target.next_record >= reset_count_;
+    case ResetPoint::kStatus:
+      return target.status_issued && !target.status_done;
+    case ResetPoint::kNone:
+      break;
+  }
+  return false;
+}
+
 // Reset, with an APB read whose access phase falls in the first cycle after
 // reset. Its setup phase is driven in the last reset cycle.
 void Bench::reset() {
@@ -698,6 +822,8 @@ void Bench::reset() {
   memory_.reset();
   data_reads_ = 0;
   descriptor_reads_ = 0;
+  error_cycles_.clear();
+  irq_last_ = false;
   memory_.set_reset(true);
   dut_.set_reset(true);
 
@@ -768,7 +894,7 @@ void Bench::start_phase(int phase) {
   apb_.read(PRA_REG_BUILD, [this](const top::ApbResponse& read) {
     if (read.data != kBuildValue || read.error) fail("BUILD read " + hex(read.data) + ", expected " + hex(kBuildValue));
   });
-  apb_.write(PRA_REG_IRQ_ENABLE, PRA_ST_ALL);
+  apb_.write(PRA_REG_IRQ_ENABLE, options_.irq_bus_error ? PRA_ST_BUS_ERROR : PRA_ST_ALL);
 
   // The lookaside build has no job queue, so a push is refused with cause 12
   apb_.read(PRA_REG_JOB_PUSH, [this](const top::ApbResponse& read) {
@@ -861,10 +987,15 @@ void Bench::check_registers() {
   if (expected.fallbacks > 0) status |= PRA_ST_FALLBACK;
   if (expected.dropped > 0) status |= PRA_ST_PATHS_DROPPED;
   if (expected.rank_deficient > 0) status |= PRA_ST_RANK_DEFICIENT;
+  // Firmware clears BUS_ERROR after every interrupt with --irq-bus-error, so
+  // there the bit follows irq_o instead
   apb_.read(PRA_REG_STATUS, [this, status](const top::ApbResponse& read) {
-    registers_.push_back("STATUS " + hex(read.data) + " (expected " + hex(status) + ")");
-    if (read.data != status) fail("STATUS read " + hex(read.data) + ", expected " + hex(status));
-    if (dut_.irq() != (read.data != 0)) fail("irq_o does not follow STATUS with every bit enabled");
+    uint32_t expected = status;
+    if (options_.irq_bus_error) expected = (status & ~PRA_ST_BUS_ERROR) | (dut_.irq() ? PRA_ST_BUS_ERROR : 0u);
+    registers_.push_back("STATUS " + hex(read.data) + " (expected " + hex(expected) + ")");
+    if (read.data != expected) fail("STATUS read " + hex(read.data) + ", expected " + hex(expected));
+    const uint32_t enabled = options_.irq_bus_error ? PRA_ST_BUS_ERROR : PRA_ST_ALL;
+    if (dut_.irq() != ((read.data & enabled) != 0)) fail("irq_o does not follow STATUS and IRQ_ENABLE");
   });
 }
 
@@ -948,6 +1079,14 @@ void Bench::report() {
   std::printf("descriptors: %zu, status written %d, refused %d, aborted %d, skipped %d\n", phase_descriptors_.size(),
               done, refused, aborted, skipped);
 
+  // REACTION TO ERRORS
+  auto reaction = [](long cycles) { return cycles < 0 ? std::string("none") : "+" + std::to_string(cycles); };
+  std::printf("requests raised after the error response of their job: reads %s, LLR writes %s (at most +%ld)\n",
+              reaction(read_reaction_).c_str(), reaction(write_reaction_).c_str(), kAbortCycles);
+  if (options_.irq_bus_error) {
+    std::printf("irq_o: %d rises, %d error responses timed at +%ld\n", irq_rises_, irq_timed_, kIrqCycles);
+  }
+
   // THROUGHPUT
   const long window = last_status_cycle_ > first_read_cycle_ ? last_status_cycle_ - first_read_cycle_ : 0;
   std::printf("\ncycles per vector per engine (window of %ld cycles from the first AR to the last status write)\n",
@@ -977,6 +1116,43 @@ void Bench::report() {
   for (const std::string& line : registers_) std::printf("  %s\n", line.c_str());
 }
 
+// The reset must fall inside the phase it was drawn for, with the traffic
+// around it printed
+void Bench::check_reset_point() {
+  const Descriptor& target = descriptors_[reset_target_];
+  int channel = 0;
+  int samples = 0;
+  for (int reads : target.h_reads) channel += reads > 0;
+  for (int reads : target.y_reads) samples += reads > 0;
+  bool inside = reset_point_reached();
+  switch (options_.reset_at) {
+    case ResetPoint::kDescriptor:
+      inside = inside && !target.fetch_answered;
+      break;
+    case ResetPoint::kColumns:
+      inside = inside && channel < target.h_words && samples == 0;
+      break;
+    case ResetPoint::kSamples:
+      inside = inside && samples < target.y_words;
+      break;
+    case ResetPoint::kLlr:
+      inside = inside && target.next_record < target.records && !target.status_issued;
+      break;
+    case ResetPoint::kStatus:
+    case ResetPoint::kNone:
+      break;
+  }
+
+  int finished = 0;
+  for (int index : phase_descriptors_) finished += descriptors_[index].status_done;
+  const char* where = reset_point_name(options_.reset_at);
+  std::printf("reset in the %s of descriptor %d at cycle %ld: %d of %zu descriptors finished, %ld records checked, "
+              "%d read and %d write bursts in flight\n",
+              where, reset_target_, dut_.cycle(), finished, phase_descriptors_.size(), scoreboard_.records(),
+              memory_.reads_in_flight(), memory_.writes_in_flight());
+  if (!inside) fail("the reset missed the " + std::string(where) + " of descriptor " + std::to_string(reset_target_));
+}
+
 int Bench::run() {
   const int phases = options_.stimulus.reset_mid ? 2 : 1;
   for (int phase = 0; phase < phases && !stopped_; ++phase) {
@@ -985,17 +1161,9 @@ int Bench::run() {
     reset();
     start_phase(phase);
     if (phase + 1 < phases) {
-      // Reset in mid-job: once half the samples of the last descriptor are in
-      const Descriptor& last = descriptors_[phase_descriptors_.back()];
-      run_until([&]() {
-        int words = 0;
-        for (int reads : last.y_reads) words += reads > 0;
-        return words >= last.y_words / 2;
-      });
-      int finished = 0;
-      for (int index : phase_descriptors_) finished += descriptors_[index].status_done;
-      std::printf("reset in mid-job at cycle %ld: %d of %zu descriptors finished, %ld records checked\n", dut_.cycle(),
-                  finished, phase_descriptors_.size(), scoreboard_.records());
+      run_until([this]() { return reset_point_reached() || phase_done(); });
+      if (stopped_) break;
+      check_reset_point();
       continue;
     }
     run_until([this]() { return phase_done(); });

@@ -45,10 +45,12 @@ struct Descriptor {
   uint32_t old_status = 0;  // status buffer contents before the run
 
   bool fetched = false;
+  long fetch_cycle = -1;  // AR handshake of the descriptor read
+  bool fetch_answered = false;
   bool dead = false;  // lost to a reset
   bool injected = false;
   bool skipped = false;  // descriptor read answered with an error
-  long error_cycle = -1;
+  long error_cycle = -1;  // cycle of the error response handshake
   uint64_t next_read = 0;  // address the next data read must start at
   bool status_issued = false;
   int next_record = 0;
@@ -99,11 +101,19 @@ class Bench : public MemoryObserver {
   void run_until(const std::function<bool()>& stop);
 
   // PHASES
+  void draw_reset_point();
+  bool reset_point_reached() const;
+  void check_reset_point();
   void reset();
   void start_phase(int phase);
   bool phase_done() const;
   void check_registers();
   void check_buffers();
+
+  // ERROR RESPONSES
+  void error_response(Descriptor& descriptor);
+  void check_reaction(const Descriptor& descriptor, long first_valid, bool write);
+  void check_interrupt();
 
   // RESULTS
   void fail(const std::string& text);
@@ -146,6 +156,18 @@ class Bench : public MemoryObserver {
   int data_reads_ = 0;  // data and descriptor bursts in flight
   int descriptor_reads_ = 0;
   int last_data_descriptor_ = -1;
+  // Reset point of the first batch
+  int reset_target_ = -1;
+  int reset_count_ = 0;  // words read, records issued or cycles waited before the reset
+
+  // Reaction to error responses, in cycles after the handshake
+  long read_reaction_ = -1;
+  long write_reaction_ = -1;
+  std::vector<long> error_cycles_;
+  bool irq_last_ = false;
+  int irq_rises_ = 0;
+  int irq_timed_ = 0;
+
   std::vector<std::string> registers_;
   std::vector<std::string> failures_;
 };

@@ -14,6 +14,7 @@ namespace {
                "               [--bus-error columns|samples|write|descriptor|status|none] [--bus-errors N]\n"
                "               [--bad-descriptor field|align|downlink]\n"
                "               [--batch N] [--starve N] [--near-4k] [--min-in-flight N] [--reset-mid]\n"
+               "               [--reset-at descriptor|columns|samples|llr|status] [--irq-bus-error]\n"
                "               [--rx N] [--layers N] [--qam q0,q1,..] [--k K] [--segments L] [--alpha A]\n"
                "               [--esn0 dB] [--group G] [--seed S] [--mmse] [--fill clamped|worst] [--gain G]\n"
                "               [--watchdog N]\n");
@@ -39,6 +40,18 @@ const char* bad_descriptor_name(BadDescriptor bad) {
     case BadDescriptor::kField: return "field";
     case BadDescriptor::kAlign: return "alignment";
     case BadDescriptor::kDownlink: return "downlink";
+  }
+  return "?";
+}
+
+const char* reset_point_name(ResetPoint point) {
+  switch (point) {
+    case ResetPoint::kNone: return "none";
+    case ResetPoint::kDescriptor: return "descriptor read";
+    case ResetPoint::kColumns: return "channel read";
+    case ResetPoint::kSamples: return "sample read";
+    case ResetPoint::kLlr: return "LLR writes";
+    case ResetPoint::kStatus: return "status write";
   }
   return "?";
 }
@@ -97,6 +110,24 @@ Options parse_options(int argc, char** argv) {
       options.near_4k = true;
     } else if (flag == "--min-in-flight") {
       options.min_in_flight = std::atoi(value().c_str());
+    } else if (flag == "--reset-at") {
+      const std::string point = value();
+      if (point == "descriptor") {
+        options.reset_at = ResetPoint::kDescriptor;
+      } else if (point == "columns") {
+        options.reset_at = ResetPoint::kColumns;
+      } else if (point == "samples") {
+        options.reset_at = ResetPoint::kSamples;
+      } else if (point == "llr") {
+        options.reset_at = ResetPoint::kLlr;
+      } else if (point == "status") {
+        options.reset_at = ResetPoint::kStatus;
+      } else {
+        usage("--reset-at takes descriptor, columns, samples, llr or status");
+      }
+      options.stimulus.reset_mid = true;
+    } else if (flag == "--irq-bus-error") {
+      options.irq_bus_error = true;
     } else if (flag == "--vectors") {
       usage("--vectors follows from --jobs and --group in the lookaside build");
     } else if (!top::parse_flag(options.stimulus, flag, value)) {

@@ -9,6 +9,7 @@ namespace lookaside {
 
 enum class BusError { kNone, kColumns, kSamples, kWrite, kDescriptor, kStatus };
 enum class BadDescriptor { kField, kAlign, kDownlink };
+enum class ResetPoint { kNone, kDescriptor, kColumns, kSamples, kLlr, kStatus };
 
 struct Options {
   top::Options stimulus;  // operating point, seed, --backpressure as AXI stall percent
@@ -23,11 +24,14 @@ struct Options {
   int starve = 0;  // idle cycles with the ring empty before each refill
   bool near_4k = false;
   int min_in_flight = 0;  // DMA_RD_HWM must reach it
+  ResetPoint reset_at = ResetPoint::kNone;  // phase of a drawn job of the first batch
+  bool irq_bus_error = false;  // IRQ_ENABLE holds BUS_ERROR only, cleared after each rise
 };
 
 Options parse_options(int argc, char** argv);
 
 const char* bus_error_name(BusError error);
 const char* bad_descriptor_name(BadDescriptor bad);
+const char* reset_point_name(ResetPoint point);
 
 }  // namespace lookaside
