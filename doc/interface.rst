@@ -375,6 +375,14 @@ record of a job has its B response, the DMA writes the 32-bit status word at
      - ``DONE``
      - always 1
 
+A reset abandons every descriptor in flight and clears ``RING_HEAD`` with the
+ring registers, so firmware rebuilds the ring after it. The memory system
+must be reset with the block, because a response to a request issued before
+the reset cannot be matched after it.
+
+Lookaside bus errors
+--------------------
+
 A SLVERR or DECERR response on R or B aborts the job it belongs to. The DMA
 issues no further read or LLR write for it, takes and drops the rest of its
 outstanding read data, and the framer closes the group as for an early
@@ -384,6 +392,45 @@ the error and raises the interrupt, and goes on with the next descriptor. An
 error on a descriptor read skips that descriptor without a status write
 (its status address is not known), and an error on the B response of a
 status write is counted only. Both still advance ``RING_HEAD``.
+
+Cycles below are counted from cycle t, in which the error response is taken
+(RVALID and RREADY, or BVALID and BREADY, high with RRESP or BRESP of 2 or 3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Error response on
+     - Outcome
+     - Requests of the job after cycle t
+   * - R of a descriptor read
+     - The descriptor is skipped. It has no data read, LLR write or status
+       write, and ``RING_HEAD`` passes it once every descriptor ahead of it
+       has retired. It counts in ``CNT_BUS_ERROR`` and ``CNT_DESC_ERROR``.
+     - none, because no data read can start before the descriptor arrives
+   * - R of a channel or sample read
+     - The job is aborted. Its remaining R beats are taken and dropped, the
+       core gets the complete REs that precede the error, no LLR write is
+       issued, and the status word has ``BUS_ERROR`` and ``RECORDS`` = 0. It
+       counts in ``CNT_BUS_ERROR`` and ``CNT_DESC_ERROR``.
+     - no ARVALID of the job rises in cycle t + 2 or later
+   * - B of an LLR write
+     - The job is aborted. Its later records are dropped, and the status word
+       has ``BUS_ERROR`` and ``RECORDS`` equal to the OKAY responses. It
+       counts in ``CNT_BUS_ERROR`` and ``CNT_DESC_ERROR``.
+     - no AWVALID of an LLR write of the job rises in cycle t + 2 or later
+   * - B of a status write
+     - Counted in ``CNT_BUS_ERROR`` only. ``RING_HEAD`` advances and
+       ``CNT_DESC_DONE`` counts as after an OKAY response.
+     - none, the job has no request left
+
+A burst of the job whose valid rises in cycle t + 1 can still be issued, and
+it completes as usual, including the W beat of an LLR write. Its read data is
+dropped, and such an LLR write counts in ``RECORDS`` when its response is
+OKAY. Every error response that counts sets ``STATUS.BUS_ERROR`` and
+increments ``CNT_BUS_ERROR`` at the clock edge that ends cycle t + 1. With
+``IRQ_ENABLE.BUS_ERROR`` set and the status bit clear before, ``irq_o``
+therefore rises in cycle t + 2, for each of the four cases.
 
 The outcome of an error depends only on where it falls in the job's data:
 
@@ -404,11 +451,6 @@ The outcome of an error depends only on where it falls in the job's data:
 response arrives, whatever the response, in the same cycle as ``RING_HEAD``
 advances. A skipped descriptor counts in ``CNT_DESC_ERROR`` but not in
 ``CNT_DESC_DONE``.
-
-A reset abandons every descriptor in flight and clears ``RING_HEAD`` with the
-ring registers, so firmware rebuilds the ring after it. The memory system
-must be reset with the block, because a response to a request issued before
-the reset cannot be matched after it.
 
 Reset
 -----
