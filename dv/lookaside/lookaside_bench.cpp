@@ -438,7 +438,10 @@ void Bench::read_beat(uint64_t address, int response, bool last) {
   const int word = static_cast<int>((address - start) / 64);
   if (region->kind == Kind::kChannel && word < descriptor.h_words) ++descriptor.h_reads[word];
   if (region->kind == Kind::kSamples && word < descriptor.y_words) ++descriptor.y_reads[word];
-  if (response != kOkay && descriptor.error_cycle < 0) error_response(descriptor);
+  if (response != kOkay && descriptor.error_cycle < 0) {
+    error_response(descriptor);
+    reads_due_ += descriptor.next_read != descriptor.y_addr + 64ull * descriptor.y_words;
+  }
 }
 
 void Bench::write_burst(uint64_t address, int beats, long first_valid) {
@@ -563,7 +566,10 @@ void Bench::write_done(uint64_t address, int response) {
   if (region->kind == Kind::kLlr) {
     --descriptor.llr_outstanding;
     if (response == kOkay) ++descriptor.records_okay;
-    if (response != kOkay && descriptor.error_cycle < 0) error_response(descriptor);
+    if (response != kOkay && descriptor.error_cycle < 0) {
+      error_response(descriptor);
+      writes_due_ += descriptor.next_record < descriptor.records;
+    }
   } else if (region->kind == Kind::kStatus) {
     if (response != kOkay) error_response(descriptor);
     descriptor.status_done = true;
@@ -1083,6 +1089,7 @@ void Bench::report() {
   auto reaction = [](long cycles) { return cycles < 0 ? std::string("none") : "+" + std::to_string(cycles); };
   std::printf("requests raised after the error response of their job: reads %s, LLR writes %s (at most +%ld)\n",
               reaction(read_reaction_).c_str(), reaction(write_reaction_).c_str(), kAbortCycles);
+  std::printf("aborts with requests of the job still due: %d on reads, %d on LLR writes\n", reads_due_, writes_due_);
   if (options_.irq_bus_error) {
     std::printf("irq_o: %d rises, %d error responses timed at +%ld\n", irq_rises_, irq_timed_, kIrqCycles);
   }

@@ -163,6 +163,8 @@ class Bench : public MemoryObserver {
   // Reaction to error responses, in cycles after the handshake
   long read_reaction_ = -1;
   long write_reaction_ = -1;
+  int reads_due_ = 0;   // read aborts before the last read of the job was issued
+  int writes_due_ = 0;  // write aborts before the last LLR write was issued
   std::vector<long> error_cycles_;
   bool irq_last_ = false;
   int irq_rises_ = 0;
