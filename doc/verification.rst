@@ -832,7 +832,9 @@ shown stays until it is taken. The first R beat of a burst is returned
 ``--mem-latency`` cycles after its AR, bursts return in order, W may arrive
 ahead of its AW, and a write answered with an error leaves the memory
 unchanged. The model is reset with the block and forgets every transaction
-in flight, as the interface note requires of the memory system.
+in flight, as the interface note requires of the memory system. In the first
+cycle after a reset it holds ARREADY, AWREADY and WREADY high, so that a
+valid raised in that cycle would be a transfer.
 
 The ring is placed at a random 64-byte offset. Every descriptor gets a 64 KB
 window of its own, with its channel and sample parts, LLR records and status
@@ -924,6 +926,32 @@ then rebuilds the ring from index 0 for a second batch, which is checked in
 full. Any read or write that touches a buffer of the first batch after the
 reset fails the run.
 
+``--reset-at`` places that reset in one phase of a job instead. The job is
+drawn from the middle third of the first batch, so that other jobs run before
+and after it, and the point inside the phase is drawn as well.
+Both draws use a generator of their own.
+
+===============  ==============================================================
+phase            reset
+===============  ==============================================================
+``descriptor``   0 to latency - 1 cycles after the AR of the job's descriptor
+                 read, before its R beat
+``columns``      after 1 to all but one of the channel words have arrived
+``samples``      after 1 to all but one of the sample words have arrived
+``llr``          after the AW of 1 to all but one of the job's LLR writes
+``status``       in the cycle after the AW of the status write, before its B
+===============  ==============================================================
+
+The harness fails the run if the reset falls outside its phase, and it
+prints the job, the descriptors finished and the bursts in flight at the
+reset. Every reset of a run ends with an APB read whose access phase falls in
+the first cycle after it.
+
+With ``--irq-bus-error`` firmware enables only ``BUS_ERROR`` in
+``IRQ_ENABLE`` and clears the status bit after every rise of ``irq_o``. Each
+error response that counts must then find ``irq_o`` high exactly two cycles
+after its handshake, and ``irq_o`` may rise in no other cycle.
+
 Checks
 ~~~~~~
 
@@ -947,8 +975,13 @@ On every cycle the harness checks the AXI4 master:
   the data of an earlier job. Every word of a good job read exactly once.
 * LLR records written in RE order, each once, with WSTRB on bytes 0 to
   bits - 1, and compared bit-exactly with the model.
-* No read or LLR write raised for a job more than 4 cycles after its error
-  response.
+* No ARVALID of a job's data read and no AWVALID of its LLR write rises
+  later than the cycle after the error response of that job (the limit of
+  the interface note, with no slack). The run prints the latest rise seen
+  after an error response, and how many aborts came while the job still had
+  reads or LLR writes to issue, which are the aborts that test the limit.
+* With ``--irq-bus-error``, ``irq_o`` high two cycles after every error
+  response and rising at no other time.
 * The status word written once per descriptor, in ring order, with WSTRB 0xF,
   only after every LLR write of the job has its B response, and equal to the
   expected ``CAUSE``, ``BUS_ERROR``, ``RECORDS``, ``SEQ`` (ring index modulo
@@ -983,8 +1016,10 @@ register               expected
 ``DMA_RD_HWM``         the high-water mark of read bursts in flight seen by the
                        harness, descriptor reads included
 ``STATUS``             exactly the bits of the events above, with
-                       ``DESC_DONE`` and ``PUSH_REFUSED`` always set
-``irq_o``              high exactly when ``STATUS`` is nonzero
+                       ``DESC_DONE`` and ``PUSH_REFUSED`` always set, and with
+                       ``--irq-bus-error`` ``BUS_ERROR`` equal to ``irq_o``
+``irq_o``              high exactly when ``STATUS`` has a bit of
+                       ``IRQ_ENABLE`` set
 =====================  ========================================================
 
 Each run prints the LLR mismatch count, the hard-decision BER against the
@@ -1022,6 +1057,10 @@ option                      meaning
 ``--near-4k``               data parts just below 4 KB boundaries
 ``--min-in-flight N``       fail when fewer read bursts were ever in flight
 ``--reset-mid``             reset in mid-job, then a fresh batch
+``--reset-at PHASE``        reset in ``descriptor``, ``columns``, ``samples``,
+                            ``llr`` or ``status`` of a drawn job
+``--irq-bus-error``         interrupt on ``BUS_ERROR`` only, cleared after
+                            each rise, with exact timing
 ==========================  ===================================================
 
 Test plan
@@ -1127,6 +1166,51 @@ of 16 and a memory latency of 20 cycles.
      - ``bus_error_samples`` with seed 4 in the arguments, which makes the
        memory answer DECERR instead of SLVERR
      - DR-13 with the other error response
+   * - ``reset_descriptor_read``
+     - ring of 4 slots, 20 descriptors of 4 REs, memory latency 200, reset
+       while a drawn job's descriptor read is outstanding
+     - reset in the descriptor fetch, 10 read bursts and an LLR write in
+       flight at seed 3, ring rebuilt from 0
+   * - ``reset_channel_read``
+     - 16 descriptors in groups of 8, reset after a drawn number of a drawn
+       job's channel words
+     - reset in the channel read, 31 read bursts in flight at seed 3
+   * - ``reset_sample_read``
+     - the same with the reset in the sample read
+     - reset in the sample read at a drawn word
+   * - ``reset_llr_writes``
+     - 32 descriptors in groups of 8, reset after a drawn number of a drawn
+       job's LLR writes
+     - reset in the LLR writes, 5 read bursts of later jobs in flight at
+       seed 3
+   * - ``reset_status_write``
+     - 16 descriptors in groups of 8, reset between the AW and the B of a
+       drawn job's status write
+     - reset with the status write outstanding
+   * - ``reset_status_bus_errors``
+     - reset in a status write, then 12 descriptors with 4 drawn errors,
+       interrupt on bus errors only
+     - error handling and the interrupt timing after that reset
+   * - ``bus_errors_interrupt``
+     - 16 descriptors in groups of 8, 6 errors of drawn kinds, interrupt on
+       bus errors only
+     - ``irq_o`` two cycles after each error response, cleared and raised
+       again
+   * - ``bus_errors_descriptor_reads``
+     - ring of 8 slots, 12 descriptors of 4 REs, 4 descriptor read errors on
+       drawn descriptors
+     - several skipped descriptors per ring pass, their interrupt timing
+   * - ``bus_errors_status_writes``
+     - the same with 4 status write errors
+     - status write errors counted only, their interrupt timing
+   * - ``abort_reaction_reads``
+     - 12 descriptors of 16 REs, 5 channel-part errors on drawn bursts and
+       beats, memory latency 2, so that the job still has bursts to issue
+     - no AR of the job after cycle t + 1
+   * - ``abort_reaction_writes``
+     - 12 descriptors of 16 REs, 5 LLR write errors, 70 percent stalls, so
+       that records wait for AW
+     - no LLR AW of the job after cycle t + 1
 
 The throughput case of the requirements runs through the DMA as ``make
 throughput-lookaside``: 4,096 vectors in 256 descriptors of 16 REs at 20 dB,
@@ -1137,9 +1221,13 @@ the target of 45 and is kept out of ``make test`` for its run time.
 Results
 ~~~~~~~
 
-``make test VARIANT=lookaside SEED=3`` passed on the design of this commit,
-41 of 41 tests including ``lookaside-memory-test``, with zero LLR mismatches.
-On an earlier four-engine design every test of the plan except
+``make test VARIANT=lookaside SEED=3`` passed 41 of 41 tests including
+``lookaside-memory-test``, with zero LLR mismatches, before the reset-phase,
+interrupt and reaction tests were added. With them, all 34 top-level tests of
+the plan and ``lookaside-memory-test`` passed with ``make run-top-<name>
+VARIANT=lookaside SEED=3`` and ``make lookaside-memory-test``. The unit tests
+and Python checks of the list were not rerun, because the change touches the
+lookaside harness only. On an earlier four-engine design every test of the plan except
 ``client_command`` also passed with seeds 1, 2 and 4, run through
 ``pra_sim_lookaside`` directly, and those seeds were not repeated. Read
 bursts in flight peaked at 32 in every run of that design, at a memory
@@ -1174,6 +1262,27 @@ a descriptor read, 9 times on a status write, 11 times on an LLR write, 8
 times in a channel part and 7 times in a sample part, with both responses.
 An error on the status write of a job that was already aborted is not
 drawn, because the interface note does not say whether it counts.
+
+The eleven tests added for resets in each phase, interrupt timing and the
+reaction to an error response also passed with seeds 1, 2, 4 and 5, run
+directly through ``build/pra_sim_lookaside``. Every reset fell inside its
+drawn phase. The reaction limit of the interface note held in every run with
+no slack. The table gives what the two reaction tests and the interrupt test
+saw over seeds 1 to 5.
+
+=========================  ==========================  ===============  ==================
+test                       aborts with requests due    latest request   ``irq_o`` timed
+                                                       after the error  at t + 2
+=========================  ==========================  ===============  ==================
+``abort_reaction_reads``   11 on reads                 t + 1 (5 runs)   25 of 25
+``abort_reaction_writes``  20 on LLR writes            t + 1 (2 runs)   25 of 25
+``bus_errors_interrupt``   6 on LLR writes             t + 1 (1 run)    30 of 30
+=========================  ==========================  ===============  ==================
+
+In the older bus error tests the job had almost always issued all its reads
+before the error response arrived, so their reaction check rarely had a
+request left to hold back. ``abort_reaction_reads`` reads with a memory
+latency of 2 cycles for that reason.
 
 CI time
 -------
