@@ -628,6 +628,18 @@ void Bench::check_interrupt() {
       fail("irq_o rose " + since + ", expected " + std::to_string(kIrqCycles));
     }
     apb_.write(PRA_REG_STATUS, PRA_ST_BUS_ERROR);
+
+    // The callback runs at the edge that ends the access cycle
+    apb_.read(PRA_REG_CNT_BUS_ERROR, [this](const top::ApbResponse& read) {
+      const long access = dut_.cycle() - 1;
+      long counted = 0;
+      for (long error : error_cycles_) counted += error + kIrqCycles <= access;
+      ++count_reads_;
+      if (read.data != counted) {
+        fail("CNT_BUS_ERROR read " + std::to_string(read.data) + " in cycle " + std::to_string(access) + ", expected " +
+             std::to_string(counted));
+      }
+    });
   }
   irq_last_ = irq;
 }
@@ -1091,7 +1103,8 @@ void Bench::report() {
               reaction(read_reaction_).c_str(), reaction(write_reaction_).c_str(), kAbortCycles);
   std::printf("aborts with requests of the job still due: %d on reads, %d on LLR writes\n", reads_due_, writes_due_);
   if (options_.irq_bus_error) {
-    std::printf("irq_o: %d rises, %d error responses timed at +%ld\n", irq_rises_, irq_timed_, kIrqCycles);
+    std::printf("irq_o: %d rises, %d error responses timed at +%ld, CNT_BUS_ERROR read %d times after a rise\n",
+                irq_rises_, irq_timed_, kIrqCycles, count_reads_);
   }
 
   // THROUGHPUT

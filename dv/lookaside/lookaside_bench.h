@@ -169,6 +169,7 @@ class Bench : public MemoryObserver {
   bool irq_last_ = false;
   int irq_rises_ = 0;
   int irq_timed_ = 0;
+  int count_reads_ = 0;
 
   std::vector<std::string> registers_;
   std::vector<std::string> failures_;
