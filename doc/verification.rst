@@ -948,9 +948,11 @@ reset. Every reset of a run ends with an APB read whose access phase falls in
 the first cycle after it.
 
 With ``--irq-bus-error`` firmware enables only ``BUS_ERROR`` in
-``IRQ_ENABLE`` and clears the status bit after every rise of ``irq_o``. Each
-error response that counts must then find ``irq_o`` high exactly two cycles
-after its handshake, and ``irq_o`` may rise in no other cycle.
+``IRQ_ENABLE``, and after every rise of ``irq_o`` it clears the status bit and
+reads ``CNT_BUS_ERROR``. Each error response that counts must then find
+``irq_o`` high exactly two cycles after its handshake, ``irq_o`` may rise in
+no other cycle, and the counter must hold the error responses taken at least
+two cycles before the access cycle of the read.
 
 Checks
 ~~~~~~
@@ -981,7 +983,8 @@ On every cycle the harness checks the AXI4 master:
   after an error response, and how many aborts came while the job still had
   reads or LLR writes to issue, which are the aborts that test the limit.
 * With ``--irq-bus-error``, ``irq_o`` high two cycles after every error
-  response and rising at no other time.
+  response and rising at no other time, and ``CNT_BUS_ERROR`` counting the
+  error responses up to two cycles before each read of it.
 * The status word written once per descriptor, in ring order, with WSTRB 0xF,
   only after every LLR write of the job has its B response, and equal to the
   expected ``CAUSE``, ``BUS_ERROR``, ``RECORDS``, ``SEQ`` (ring index modulo
@@ -1266,18 +1269,20 @@ drawn, because the interface note does not say whether it counts.
 The eleven tests added for resets in each phase, interrupt timing and the
 reaction to an error response also passed with seeds 1, 2, 4 and 5, run
 directly through ``build/pra_sim_lookaside``. Every reset fell inside its
-drawn phase. The reaction limit of the interface note held in every run with
-no slack. The table gives what the two reaction tests and the interrupt test
-saw over seeds 1 to 5.
+drawn phase, and no request of an aborted job rose later than cycle t + 1.
+The table gives what the two reaction tests and the interrupt test saw over
+seeds 1 to 5.
 
-=========================  ==========================  ===============  ==================
-test                       aborts with requests due    latest request   ``irq_o`` timed
-                                                       after the error  at t + 2
-=========================  ==========================  ===============  ==================
-``abort_reaction_reads``   11 on reads                 t + 1 (5 runs)   25 of 25
-``abort_reaction_writes``  20 on LLR writes            t + 1 (2 runs)   25 of 25
-``bus_errors_interrupt``   6 on LLR writes             t + 1 (1 run)    30 of 30
-=========================  ==========================  ===============  ==================
+=========================  ==================  ====================  ===============
+test                       aborts with         runs with a request   ``irq_o`` timed
+                           requests due        in cycle t + 1        at t + 2
+=========================  ==================  ====================  ===============
+``abort_reaction_reads``   11 on reads         5 of 5                25 of 25
+``abort_reaction_writes``  20 on LLR writes    2 of 5                25 of 25
+``bus_errors_interrupt``   6 on LLR writes     1 of 5                30 of 30
+=========================  ==================  ====================  ===============
+
+``CNT_BUS_ERROR`` matched in all 78 reads after a rise of ``irq_o``.
 
 In the older bus error tests the job had almost always issued all its reads
 before the error response arrived, so their reaction check rarely had a
