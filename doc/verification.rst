@@ -940,6 +940,9 @@ phase            reset
 ``samples``      after 1 to all but one of the sample words have arrived
 ``llr``          after the AW of 1 to all but one of the job's LLR writes
 ``status``       in the cycle after the AW of the status write, before its B
+``abort``        0 to latency - 1 cycles after a read error that the harness
+                 places on a drawn beat of the job's channel or sample part,
+                 before the status write of the aborted job
 ===============  ==============================================================
 
 The harness fails the run if the reset falls outside its phase, and it
@@ -1061,7 +1064,7 @@ option                      meaning
 ``--min-in-flight N``       fail when fewer read bursts were ever in flight
 ``--reset-mid``             reset in mid-job, then a fresh batch
 ``--reset-at PHASE``        reset in ``descriptor``, ``columns``, ``samples``,
-                            ``llr`` or ``status`` of a drawn job
+                            ``llr``, ``status`` or ``abort`` of a drawn job
 ``--irq-bus-error``         interrupt on ``BUS_ERROR`` only, cleared after
                             each rise, with exact timing
 ==========================  ===================================================
@@ -1190,6 +1193,11 @@ of 16 and a memory latency of 20 cycles.
      - 16 descriptors in groups of 8, reset between the AW and the B of a
        drawn job's status write
      - reset with the status write outstanding
+   * - ``reset_abort_drain``
+     - 16 descriptors in groups of 8, memory latency 50, reset while a
+       drawn job of the first batch drains after a read error
+     - reset while aborted data is still being dropped, 32 read bursts in
+       flight at seed 3
    * - ``reset_status_bus_errors``
      - reset in a status write, then 12 descriptors with 4 drawn errors,
        interrupt on bus errors only
@@ -1226,7 +1234,7 @@ Results
 
 ``make test VARIANT=lookaside SEED=3`` passed 41 of 41 tests including
 ``lookaside-memory-test``, with zero LLR mismatches, before the reset-phase,
-interrupt and reaction tests were added. With them, all 34 top-level tests of
+interrupt and reaction tests were added. With them, all 35 top-level tests of
 the plan and ``lookaside-memory-test`` passed with ``make run-top-<name>
 VARIANT=lookaside SEED=3`` and ``make lookaside-memory-test``. The unit tests
 and Python checks of the list were not rerun, because the change touches the
@@ -1266,7 +1274,7 @@ times in a channel part and 7 times in a sample part, with both responses.
 An error on the status write of a job that was already aborted is not
 drawn, because the interface note does not say whether it counts.
 
-The eleven tests added for resets in each phase, interrupt timing and the
+The twelve tests added for resets in each phase, interrupt timing and the
 reaction to an error response also passed with seeds 1, 2, 4 and 5, run
 directly through ``build/pra_sim_lookaside``. Every reset fell inside its
 drawn phase, and no request of an aborted job rose later than cycle t + 1.

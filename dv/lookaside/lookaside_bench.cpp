@@ -802,6 +802,19 @@ void Bench::draw_reset_point() {
     case ResetPoint::kLlr:
       reset_count_ = 1 + static_cast<int>(draw() % std::max(1, target.records - 1));
       break;
+    case ResetPoint::kAbort: {
+      // A read error of the channel or sample part, placed when its burst is
+      // issued, and the reset while the aborted job drains
+      Descriptor& job = descriptors_[reset_target_];
+      job.error = draw() % 2 ? BusError::kSamples : BusError::kColumns;
+      job.error_response = draw() % 2 ? kSlvErr : kDecErr;
+      const int words = job.error == BusError::kSamples ? job.y_words : job.h_words;
+      job.error_burst = static_cast<int>(draw() % ((words + 3) / 4));
+      job.error_beat = static_cast<int>(draw() % 3);
+      if (job.error_beat == 2) job.error_beat = 2 + static_cast<int>(draw() % 4);
+      reset_count_ = static_cast<int>(draw() % options_.mem_latency);
+      break;
+    }
     case ResetPoint::kStatus:
     case ResetPoint::kNone:
       reset_count_ = 0;
@@ -827,6 +840,8 @@ bool Bench::reset_point_reached() const {
       return target.next_record >= reset_count_;
     case ResetPoint::kStatus:
       return target.status_issued && !target.status_done;
+    case ResetPoint::kAbort:
+      return target.error_cycle >= 0 && dut_.cycle() - 1 - target.error_cycle >= reset_count_;
     case ResetPoint::kNone:
       break;
   }
@@ -1157,6 +1172,9 @@ void Bench::check_reset_point() {
       break;
     case ResetPoint::kLlr:
       inside = inside && target.next_record < target.records && !target.status_issued;
+      break;
+    case ResetPoint::kAbort:
+      inside = inside && !target.status_issued;
       break;
     case ResetPoint::kStatus:
     case ResetPoint::kNone:

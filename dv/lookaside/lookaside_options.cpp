@@ -14,7 +14,7 @@ namespace {
                "               [--bus-error columns|samples|write|descriptor|status|none] [--bus-errors N]\n"
                "               [--bad-descriptor field|align|downlink]\n"
                "               [--batch N] [--starve N] [--near-4k] [--min-in-flight N] [--reset-mid]\n"
-               "               [--reset-at descriptor|columns|samples|llr|status] [--irq-bus-error]\n"
+               "               [--reset-at descriptor|columns|samples|llr|status|abort] [--irq-bus-error]\n"
                "               [--rx N] [--layers N] [--qam q0,q1,..] [--k K] [--segments L] [--alpha A]\n"
                "               [--esn0 dB] [--group G] [--seed S] [--mmse] [--fill clamped|worst] [--gain G]\n"
                "               [--watchdog N]\n");
@@ -52,6 +52,7 @@ const char* reset_point_name(ResetPoint point) {
     case ResetPoint::kSamples: return "sample read";
     case ResetPoint::kLlr: return "LLR writes";
     case ResetPoint::kStatus: return "status write";
+    case ResetPoint::kAbort: return "abort after a read error";
   }
   return "?";
 }
@@ -122,8 +123,10 @@ Options parse_options(int argc, char** argv) {
         options.reset_at = ResetPoint::kLlr;
       } else if (point == "status") {
         options.reset_at = ResetPoint::kStatus;
+      } else if (point == "abort") {
+        options.reset_at = ResetPoint::kAbort;
       } else {
-        usage("--reset-at takes descriptor, columns, samples, llr or status");
+        usage("--reset-at takes descriptor, columns, samples, llr, status or abort");
       }
       options.stimulus.reset_mid = true;
     } else if (flag == "--irq-bus-error") {

@@ -9,7 +9,7 @@ namespace lookaside {
 
 enum class BusError { kNone, kColumns, kSamples, kWrite, kDescriptor, kStatus };
 enum class BadDescriptor { kField, kAlign, kDownlink };
-enum class ResetPoint { kNone, kDescriptor, kColumns, kSamples, kLlr, kStatus };
+enum class ResetPoint { kNone, kDescriptor, kColumns, kSamples, kLlr, kStatus, kAbort };
 
 struct Options {
   top::Options stimulus;  // operating point, seed, --backpressure as AXI stall percent
