@@ -220,6 +220,8 @@ ExtendResult extend_attempt(const StageVec& vec, const std::vector<Path>& surviv
   // Units A and B take alternate examinations, A first
   auto merge = [&](int block, const Path& parent, const std::vector<Examined>& a, const std::vector<Examined>& b) {
     result.examined += static_cast<int>(a.size() + b.size());
+    result.load[block].examined += static_cast<int>(a.size() + b.size());
+    result.load[block].survivors += 1;
     for (size_t i = 0; i < std::max(a.size(), b.size()); ++i) {
       if (i < a.size() && a[i].passed) result.children[block].push_back(child_of(parent, a[i].point, a[i].metric));
       if (i < b.size() && b[i].passed) result.children[block].push_back(child_of(parent, b[i].point, b[i].metric));
@@ -234,6 +236,7 @@ ExtendResult extend_attempt(const StageVec& vec, const std::vector<Path>& surviv
     result.children[0].push_back(child_of(survivors[0], terms.nearest, metric));
     result.passed = 1;
     result.examined = 1;
+    result.load[0] = {1, 1};
     return result;
   }
 
@@ -469,6 +472,8 @@ DetectResult detect(const Context& ctx, const Vector& vec) {
         extended = extend_attempt(stage, survivors);
         stats.fetched += static_cast<int>(survivors.size());
         stats.examined += extended.examined;
+        stats.attempt_fetched[stats.attempts] = static_cast<int>(survivors.size());
+        stats.load[stats.attempts++] = extended.load;
         stats.passed += extended.passed;
         if (extended.passed > 0) break;
         if (attempt == 0) {
@@ -500,6 +505,8 @@ DetectResult detect(const Context& ctx, const Vector& vec) {
       extended = extend_attempt(stage, survivors);
       stats.examined += extended.examined;
       stats.passed += extended.passed;
+      stats.attempt_fetched[stats.attempts] = 1;
+      stats.load[stats.attempts++] = extended.load;
     }
 
     for (int block = 0; block < kPsBlocks; ++block) {

@@ -76,10 +76,17 @@ struct Examined {
 std::vector<Examined> psk_walk(const PcTerms& terms, const StageVec& vec, uint32_t parent_metric,
                                const std::vector<int>& rings, bool stop_at_unreached);
 
+// Work of one PS block in one attempt
+struct BlockLoad {
+  int examined = 0;
+  int survivors = 0;
+};
+
 struct ExtendResult {
   std::array<std::vector<Path>, kPsBlocks> children;  // per PS block, in emission order
   int passed = 0;
   int examined = 0;
+  std::array<BlockLoad, kPsBlocks> load{};
 };
 
 // One attempt of pra_extend over the fetched survivors
@@ -138,9 +145,14 @@ struct LlrResult {
 LlrResult llr_unit(const Context& ctx, const std::vector<Path>& leaves, uint32_t radius);
 
 // WHOLE VECTOR
+constexpr int kMaxAttempts = 3;  // first, retry, fallback
+
 struct StageStats {
   int fetched = 0;   // survivors sent to the PC block, every attempt
   int examined = 0;
+  int attempts = 0;
+  std::array<int, kMaxAttempts> attempt_fetched{};
+  std::array<std::array<BlockLoad, kPsBlocks>, kMaxAttempts> load{};
   int passed = 0;
   int stored = 0;
   int dropped = 0;
