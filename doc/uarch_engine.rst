@@ -385,8 +385,9 @@ Latency bound
 
 The bound runs from dispatch (the ROB allocation) to the ROB write. The LLR
 unit never waits on the ROB, so no output stall cycle falls inside it. There
-are two bounds. The harness checks the tight one, B(v), for every vector of
-every top-level run. The ROB checks a coarse one as a hang detector.
+are three bounds. The harness checks B(v) and the stage bound E(v) for every
+vector of every top-level run. The ROB checks a coarse one as a hang
+detector.
 
 For a vector v with K survivors, l segments and n layers, let a_t be its
 attempts at depth t (one plus its retries and fallbacks there), f_t the
@@ -444,6 +445,83 @@ engines' vector handshakes and record outputs, which are the ROB's
 so does a write or a reservation that it cannot match to a vector of the
 stream. For four 64-QAM layers at K = 32 and l = 16, T is about 1,800
 cycles.
+
+Stage bound
+~~~~~~~~~~~
+
+B(v) charges each vector of C(v) with its whole time, although the stages
+work on several vectors at once. Under full load C(v) holds up to 14
+vectors, so B(v) of a four-layer 64-QAM vector reaches about 20,000 cycles
+while the latency stays near 500. The stage bound E(v) runs from v's
+admission into the stages to its record and charges each vector ahead of v
+with single passes instead.
+
+A pass is the time a vector takes for one depth in its stage once nothing
+else holds it up. For depth t with attempts i = 1 to a_t
+
+* p_t = the sum over the attempts of K + l + 128 + r_i * w_i,
+* w_i = the largest over the PS blocks b of 2 * e_ib + (f_ib + 1) *
+  (R_t + 2),
+* r_i = ceil(f_i / 24),
+
+where f_i is the number of survivors of attempt i, and f_ib and e_ib are
+the survivors dealt to PS block b and the points examined there. The LLR
+unit adds a last pass of K + 64. Survivor j of an attempt goes to block j
+mod 8, the root to every block and a nearest-point survivor to block 0, so
+the model gives f_ib and e_ib. w_i is the walk of the busiest block with
+the end markers of its survivors and its eoa beat. The survivor slots take
+24 survivors, and up to that many the dealer never waits. Past that it can
+wait on a full block while the others idle, and every further 24 survivors
+add at most one more busiest walk, hence r_i. The 128 cycles cover the
+fixed part of the cycle budget, up to 115 cycles, and K + l covers the
+fetch. A nearest-point step adds up to 19 cycles, which the 13 spare cycles,
+the walk of its one survivor (at least 8 cycles) and its fetch (at least 2)
+cover.
+
+A(v) holds the vectors that can be ahead of v in a stage:
+
+* the vectors in the stages when v is admitted (at most 10),
+* every vector admitted after v and written before v,
+* every vector admitted after v and before v's record, under the third
+  rule of C(v).
+
+When v and every vector of A(v) have at most four layers and v made no extra
+attempt, E(v) is the sum of the N + 5 largest passes of v and of A(v), where
+N is the number of vectors in A(v). Otherwise E(v) is the sum of all their
+passes.
+
+For the first case we follow the chain of waits back from v's record. In a
+stage a vector waits only for
+
+* the vector before it in the stage (start rule, fetch, PC block, token
+  order),
+* the vector two places before it, which owns the bank it writes until the
+  next stage releases it, so the wait is on that vector's pass in the next
+  stage,
+* a free context in the next stage, which is a wait on the vector four
+  places before it there.
+
+Vectors of up to four layers that share two stages pass them in the same
+order, so the chain only moves forward through A(v) and meets each vector
+once. A link within a stage moves at least one place ahead, a link into the
+next stage at least two places ahead, and a link to the previous pass of the
+same vector one stage back. The chain starts in the LLR unit and cannot go
+back past stage 0, so it has at most four more links back than links into a
+next stage. The places ahead add up to at most N, so the chain covers at
+most N + 5 passes, none twice, and lasts at most the sum of the N + 5
+largest. A vector of more than four layers, or an extra attempt of v, breaks
+the order (the case of ER-01, and the one younger attempt between two
+attempts of v), and then every pass is charged once, as in B(v). Like B(v),
+this is an argument and not a proof, and the check in every run backs it.
+
+For four 64-QAM layers at K = 32 a pass takes about 200 to 300 cycles, so a
+vector with 10 vectors ahead has an E(v) of about 4,000 cycles.
+
+The harness takes the admission from ``in_stages_o``, which counts a vector
+from its admission to its record. Admission is in dispatch order, so the
+admissions up to a clock edge are ``in_stages_o`` after it plus the records
+written before it. A count that falls below the admissions already seen, or
+rises above the vectors taken, fails the run.
 
 The coarse bound of the ROB uses worst-case counts. For a vector with K
 survivors, l segments, n layers and a extra attempts

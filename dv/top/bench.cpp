@@ -636,6 +636,9 @@ int Bench::run() {
   std::printf("               %ld vectors of up to four layers with a longer one reserved behind them,\n"
               "               %ld of them over the bound that charges later vectors only when written first\n",
               bound_.overtaken(), bound_.over_without_rule());
+  std::printf("stage bound: largest latency from admission %ld cycles, largest latency / bound %.3f, "
+              "most vectors ahead %d\n",
+              bound_.stage_largest_latency(), bound_.stage_largest_ratio(), bound_.stage_most_ahead());
   std::printf("\ncycles simulated: %ld\n", dut_.cycle());
   if (failures_.empty()) {
     std::printf("pra_sim: PASS\n");

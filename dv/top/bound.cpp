@@ -1,6 +1,7 @@
 #include "bound.h"
 
 #include <algorithm>
+#include <functional>
 
 namespace top {
 
@@ -17,11 +18,16 @@ constexpr int kSeqW = 4;
 constexpr int kReW = 4;
 constexpr int kTagW = 4;
 
+// Four stages and the LLR unit
+constexpr size_t kChainStages = 5;
+
 }  // namespace
 
 void LatencyBound::clear() {
   plan_of_seq_.clear();
   for (auto& engine : entries_) engine.clear();
+  writes_.fill(0);
+  admitted_.fill(0);
 }
 
 void LatencyBound::problem(const std::string& text) {
@@ -44,6 +50,9 @@ void LatencyBound::allocate(int engine, const EnginePorts& port, long cycle) {
     entry.own = vector_time(plans_[entry.plan], re, entry.extra);
     entry.long_vector = plans_[entry.plan].job.n_layers > 4;
     entry.large_k = plans_[entry.plan].job.k > kSlotSurvivors;
+    const PassTimes times = pass_times(plans_[entry.plan], re);
+    entry.passes = times.passes;
+    entry.passes.push_back(times.llr);
   }
   for (const Entry& other : entries_[engine]) {
     if (!other.written) entry.older += other.own;
@@ -87,6 +96,8 @@ void LatencyBound::write(int engine, const EnginePorts& port, long cycle) {
     if (self->long_vector || self->extra || ahead) narrow += later->own;
   }
 
+  check_stage_bound(engine, *self, self + 1, cycle, charge_all);
+
   const long latency = cycle - self->alloc;
   ++checked_;
   over_without_rule_ += self->plan >= 0 && latency > narrow;
@@ -104,6 +115,73 @@ void LatencyBound::write(int engine, const EnginePorts& port, long cycle) {
             std::to_string(bound));
   }
   while (!list.empty() && list.front().written) list.pop_front();
+}
+
+// in_stages_o counts vectors from admission to record, so the admissions
+// made up to the last edge are in_stages_o plus the records written before
+// this cycle. Admission is in dispatch order.
+void LatencyBound::admit(int engine, int in_stages, long cycle) {
+  const long admissions = in_stages + writes_[engine];
+  if (admissions < admitted_[engine]) {
+    problem("engine " + std::to_string(engine) + " shows " + std::to_string(in_stages) +
+            " vectors in the stages, fewer than it admitted and has not written");
+    admitted_[engine] = admissions;
+    return;
+  }
+  std::deque<Entry>& list = entries_[engine];
+  for (auto entry = list.begin(); entry != list.end() && admitted_[engine] < admissions; ++entry) {
+    if (entry->admitted) continue;
+    entry->admitted = true;
+    entry->admit = cycle - 1;
+    for (auto older = list.begin(); older != entry; ++older) {
+      if (older->written) continue;
+      ++entry->ahead;
+      entry->ahead_long += older->long_vector;
+      entry->ahead_passes.insert(entry->ahead_passes.end(), older->passes.begin(), older->passes.end());
+    }
+    ++admitted_[engine];
+  }
+  if (admitted_[engine] < admissions) {
+    problem("engine " + std::to_string(engine) + " shows " + std::to_string(in_stages) +
+            " vectors in the stages, more than it was given");
+    admitted_[engine] = admissions;
+  }
+}
+
+// Vectors of up to four layers keep their order in every stage they share,
+// so a chain of waits back from the record meets each vector ahead at most
+// once and goes back at most four stages further than it goes forward. It
+// covers at most N + 5 passes. A longer vector or an extra attempt of v
+// breaks the order, and then every pass is charged.
+void LatencyBound::check_stage_bound(int engine, const Entry& self, std::deque<Entry>::const_iterator later_begin,
+                                     long cycle, bool charge_all) {
+  if (self.plan < 0 || !self.admitted) return;
+  std::vector<long> passes = self.ahead_passes;
+  passes.insert(passes.end(), self.passes.begin(), self.passes.end());
+  int ahead = self.ahead;
+  bool ordered = !charge_all && self.ahead_long == 0;
+  for (auto later = later_begin; later != entries_[engine].end(); ++later) {
+    const bool ahead_of_self = later->written && later->write < cycle;
+    if (!(ahead_of_self || (charge_all && later->admitted))) continue;
+    ++ahead;
+    ordered = ordered && !later->long_vector;
+    passes.insert(passes.end(), later->passes.begin(), later->passes.end());
+  }
+  size_t charged = passes.size();
+  if (ordered) charged = std::min(charged, static_cast<size_t>(ahead) + kChainStages);
+  std::partial_sort(passes.begin(), passes.begin() + static_cast<long>(charged), passes.end(), std::greater<long>());
+  long bound = 0;
+  for (size_t index = 0; index < charged; ++index) bound += passes[index];
+
+  const long latency = cycle - self.admit;
+  stage_largest_latency_ = std::max(stage_largest_latency_, latency);
+  stage_most_ahead_ = std::max(stage_most_ahead_, ahead);
+  if (bound > 0) stage_largest_ratio_ = std::max(stage_largest_ratio_, static_cast<double>(latency) / bound);
+  if (latency > bound) {
+    problem("group " + std::to_string(self.plan) + " RE " + std::to_string(self.re) + " on engine " +
+            std::to_string(engine) + ": " + std::to_string(latency) + " cycles from admission to record with " +
+            std::to_string(ahead) + " vectors ahead, over its stage bound of " + std::to_string(bound));
+  }
 }
 
 int LatencyBound::unwritten(int engine) const {
@@ -125,7 +203,11 @@ LatencyBound::Kinds LatencyBound::kinds_among(int engine, int count) const {
 
 void LatencyBound::observe(const std::array<EnginePorts, kEngines>& ports, long cycle) {
   for (int engine = 0; engine < kEngines; ++engine) {
-    if (ports[engine].llr_valid) write(engine, ports[engine], cycle);
+    admit(engine, ports[engine].in_stages, cycle);
+    if (ports[engine].llr_valid) {
+      write(engine, ports[engine], cycle);
+      ++writes_[engine];
+    }
     if (ports[engine].vec_taken) allocate(engine, ports[engine], cycle);
   }
 }

@@ -32,6 +32,9 @@ class LatencyBound {
   Kinds kinds_among(int engine, int count) const;
 
   long checked() const { return checked_; }
+  long stage_largest_latency() const { return stage_largest_latency_; }
+  double stage_largest_ratio() const { return stage_largest_ratio_; }
+  int stage_most_ahead() const { return stage_most_ahead_; }
   long overtaken() const { return overtaken_; }
   long over_without_rule() const { return over_without_rule_; }
   long largest_latency() const { return largest_latency_; }
@@ -52,15 +55,29 @@ class LatencyBound {
     bool extra = false;
     bool written = false;
     long write = 0;
+    std::vector<long> passes;  // each stage pass and the LLR unit
+    bool admitted = false;
+    long admit = 0;
+    int ahead = 0;                   // older vectors in the stages at admission
+    int ahead_long = 0;              // those of more than four layers
+    std::vector<long> ahead_passes;  // their passes
   };
 
   void allocate(int engine, const EnginePorts& port, long cycle);
   void write(int engine, const EnginePorts& port, long cycle);
+  void admit(int engine, int in_stages, long cycle);
+  void check_stage_bound(int engine, const Entry& self, std::deque<Entry>::const_iterator later_begin, long cycle,
+                         bool charge_all);
   void problem(const std::string& text);
 
   const std::vector<GroupPlan>& plans_;
   std::map<int, int> plan_of_seq_;
   std::array<std::deque<Entry>, kEngines> entries_;
+  std::array<long, kEngines> writes_{};    // records written in earlier cycles
+  std::array<long, kEngines> admitted_{};  // vectors admitted so far
+  long stage_largest_latency_ = 0;
+  double stage_largest_ratio_ = 0.0;
+  int stage_most_ahead_ = 0;
   long checked_ = 0;
   long overtaken_ = 0;  // short vectors with a longer one reserved in their window
   long over_without_rule_ = 0;  // vectors only the longer-vector rule keeps within bound

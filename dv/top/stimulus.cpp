@@ -14,6 +14,7 @@ namespace {
 // Fixed cycles of one attempt and of the LLR unit
 constexpr long kAttemptFixed = 128;
 constexpr long kLlrFixed = 64;
+constexpr long kDealerSlots = 24;  // survivor slots of the eight PS blocks
 
 // Admission limits of an engine
 constexpr long kStageVectors = 11;
@@ -98,6 +99,29 @@ long vector_time(const GroupPlan& plan, int re, bool& extra) {
              (stage.fetched + attempts) * (rings + 2);
   }
   return total;
+}
+
+PassTimes pass_times(const GroupPlan& plan, int re) {
+  const pra::Job& job = plan.job;
+  const pra::DetectResult& result = plan.detected[re];
+  PassTimes times;
+  times.llr = job.k + kLlrFixed;
+  for (int depth = 0; depth < job.n_layers; ++depth) {
+    const pra::StageStats& stage = result.stages[depth];
+    const long rings = static_cast<long>(pra::qam_rings(job.qam[plan.group.ctx.perm[depth]]).size());
+    long pass = 0;
+    for (int attempt = 0; attempt < stage.attempts; ++attempt) {
+      long busiest = 0;
+      for (const pra::BlockLoad& block : stage.load[attempt]) {
+        busiest = std::max(busiest, 2L * block.examined + (block.survivors + 1L) * (rings + 2));
+      }
+      // Past 24 survivors the dealer can wait on a block whose slots are full
+      const long rounds = std::max(1L, (stage.attempt_fetched[attempt] + kDealerSlots - 1) / kDealerSlots);
+      pass += job.k + job.segments + kAttemptFixed + rounds * busiest;
+    }
+    times.passes.push_back(pass);
+  }
+  return times;
 }
 
 // While no record is written the stages only fill, so at most 11 vectors (7

@@ -119,6 +119,14 @@ int stage_of_depth(int depth, int layers);
 // extra is set when a depth took more than one attempt.
 long vector_time(const GroupPlan& plan, int re, bool& extra);
 
+// Time of one vector in each stage pass and in the LLR unit, with the walk
+// of each attempt taken from its busiest PS block
+struct PassTimes {
+  std::vector<long> passes;  // by depth
+  long llr = 0;
+};
+PassTimes pass_times(const GroupPlan& plan, int re);
+
 // Longest stretch without a record that an engine can show for these plans:
 // the largest T(v) times the vectors that can sit in the stages together
 long engine_quiet_cycles(const std::vector<GroupPlan>& plans);
