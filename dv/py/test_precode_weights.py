@@ -14,12 +14,19 @@ import pra_ref as ref
 UNIT_AMPLITUDE = 0.5
 
 # N0 is 40 dB below the signal, so regularization moves H^T W from the
-# identity by about 1e-4 at these condition numbers
+# identity by about 1e-4 in the first four runs. The condition 10 and 100
+# runs are regularized too far for that, and only the comparison of W with
+# NumPy's weights applies there.
 RUNS = [
-    ("four layers, 64 antennas", ["--tx", "64", "--layers", "4", "--cond", "2", "--vectors", "32"]),
-    ("eight layers, 32 antennas", ["--tx", "32", "--layers", "8", "--cond", "3", "--vectors", "32"]),
-    ("one layer, 16 antennas", ["--tx", "16", "--layers", "1", "--vectors", "16"]),
-    ("h = [1, j]", ["--tx", "2", "--layers", "1", "--example-channel", "--vectors", "16"]),
+    ("four layers, 64 antennas", ["--tx", "64", "--layers", "4", "--cond", "2", "--vectors", "32"], True),
+    ("eight layers, 32 antennas", ["--tx", "32", "--layers", "8", "--cond", "3", "--vectors", "32"], True),
+    ("one layer, 16 antennas", ["--tx", "16", "--layers", "1", "--vectors", "16"], True),
+    ("h = [1, j]", ["--tx", "2", "--layers", "1", "--example-channel", "--vectors", "16"], True),
+    ("eight layers, 64 antennas, condition 10", ["--tx", "64", "--layers", "8", "--cond", "10", "--vectors", "32"], False),
+    ("eight layers, 64 antennas, condition 100", ["--tx", "64", "--layers", "8", "--cond", "100", "--vectors", "32"], False),
+    ("eight layers, 64 antennas, condition 100 at 20 dB",
+     ["--tx", "64", "--layers", "8", "--cond", "100", "--esn0", "20", "--vectors", "32"], False),
+    ("four layers, 16 antennas, condition 100", ["--tx", "16", "--layers", "4", "--cond", "100", "--vectors", "32"], False),
 ]
 COMMON = ["--dl", "--unit-symbols", "--esn0", "40", "--group", "16"]
 
@@ -27,9 +34,10 @@ IDENTITY_TOLERANCE = 1e-2
 NORM_TOLERANCE = 1e-2
 PHASE_TOLERANCE = 1e-2
 GAIN_TOLERANCE = 1e-2
+WEIGHT_TOLERANCE = 2.0 ** -10
 
 
-def check_group(record, messages):
+def check_group(record, messages, zero_forcing):
     job = record["job"]
     name = record["name"]
     n = job["n_layers"]
@@ -62,12 +70,22 @@ def check_group(record, messages):
         fail("not every layer had a unit-symbol RE")
         return ok, None
 
+    # W against NumPy's regularized zero-forcing weights, scaled to
+    # ||W||_F^2 = n, from the same quantized H and N0
+    n0 = job["n0"] / 2.0 ** 32
+    g = h.conj().T @ h + n0 * np.eye(n)
+    reference = np.conj(h @ np.linalg.inv(g))
+    reference *= np.sqrt(n) / np.linalg.norm(reference)
+    weight_err = np.linalg.norm(w - reference) / np.linalg.norm(reference)
+    if not weight_err <= WEIGHT_TOLERANCE:
+        fail(f"W is {weight_err:.3g} from NumPy's weights (relative Frobenius), limit {WEIGHT_TOLERANCE:.3g}")
+    if not zero_forcing:
+        return ok, (0.0, 0.0, 0.0, weight_err)
+
     # H^T W against a positive real multiple of the identity, whose size
     # follows from ||W||_F^2 = n and H^T conj(H G^-1) = I - N0 conj(G^-1)
     t = h.T @ w
     c = np.trace(t) / n
-    n0 = job["n0"] / 2.0 ** 32
-    g = h.conj().T @ h + n0 * np.eye(n)
     gain = np.sqrt(n) / np.linalg.norm(h @ np.linalg.inv(g))
     gain_err = abs(abs(c) - gain) / gain
     if gain_err > GAIN_TOLERANCE:
@@ -82,7 +100,7 @@ def check_group(record, messages):
         fail(f"the scale of H^T W has a phase of {phase:.3g} rad, the weights are not conjugated")
     if not abs(norm - 1.0) <= NORM_TOLERANCE:
         fail(f"||W||_F^2 / n_layers is {norm:.5f}")
-    return ok, (off, phase, max(abs(norm - 1.0), gain_err))
+    return ok, (off, phase, max(abs(norm - 1.0), gain_err), weight_err)
 
 
 def main():
@@ -100,8 +118,8 @@ def main():
     messages = []
     checked = 0
     passed = 0
-    worst = [0.0, 0.0, 0.0]
-    for index, (title, options) in enumerate(RUNS):
+    worst = [0.0, 0.0, 0.0, 0.0]
+    for index, (title, options, zero_forcing) in enumerate(RUNS):
         dump = os.path.join(build, "top", f"precode_{args.seed}_{index}.jsonl")
         os.makedirs(os.path.dirname(dump), exist_ok=True)
         if os.path.exists(dump):
@@ -119,17 +137,21 @@ def main():
             records = [json.loads(line) for line in stream if line.strip()]
         if not records:
             messages.append(f"{title}: no downlink group in the dump")
+        run_worst = 0.0
         for record in records:
-            ok, errors = check_group(record, messages)
+            ok, errors = check_group(record, messages, zero_forcing)
             checked += 1
             passed += ok
             if errors:
                 worst = [max(a, b) for a, b in zip(worst, errors)]
+                run_worst = max(run_worst, errors[3])
+        print(f"{title}: {len(records)} groups, W against NumPy {run_worst:.3g}")
 
     for message in messages[:20]:
         print(message)
     print(f"groups checked {checked}, passed {passed}, worst distance from a scaled identity {worst[0]:.3g}, "
-          f"phase {worst[1]:.3g} rad, power or gain error {worst[2]:.3g}")
+          f"phase {worst[1]:.3g} rad, power or gain error {worst[2]:.3g}, "
+          f"W against NumPy {worst[3]:.3g} (limit {WEIGHT_TOLERANCE:.3g})")
     status = 0 if checked > 0 and not messages else 1
     print("test_precode_weights: PASS" if status == 0 else "test_precode_weights: FAIL")
     return status
