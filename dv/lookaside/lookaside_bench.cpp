@@ -51,6 +51,7 @@ Bench::Bench(const Options& options, top::Stimulus& stimulus, VerilatedContext* 
       memory_({options.stimulus.backpressure, options.mem_latency, 256, 0}, options.stimulus.seed, *this,
               [this](const std::string& text) { fail("AXI: " + text); }),
       scoreboard_(options.stimulus.show),
+      bound_(stimulus.plans()),
       rng_(options.stimulus.seed * 0xd1b54a32d192ed03ull + 5) {
   watchdog_ = options.stimulus.watchdog;
   if (!options.stimulus.watchdog_given) {
@@ -333,7 +334,9 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
       fail("descriptor read of ring slot " + std::to_string(slot) + ", which firmware has not handed over");
       return;
     }
-    descriptors_[slot_owner_[slot]].fetched = true;
+    Descriptor& fetched = descriptors_[slot_owner_[slot]];
+    fetched.fetched = true;
+    if (fetched.plan >= 0) bound_.start_group(fetched.seq, fetched.plan);
     int held = 0;
     for (int index : phase_descriptors_) held += descriptors_[index].fetched && !descriptors_[index].status_done;
     if (held > 8) fail(std::to_string(held) + " descriptors held between their read and their status write");
@@ -577,6 +580,7 @@ void Bench::step() {
   const AxiResponse response = memory_.drive(dut_.cycle());
   dut_.set_axi(response);
   dut_.settle();
+  bound_.observe(dut_.engine_ports(), dut_.cycle());
 
   // OUTPUTS
   const top::ApbResponse apb = dut_.apb();
@@ -695,6 +699,7 @@ void Bench::run_until(const std::function<bool()>& stop) {
 // reset. Its setup phase is driven in the last reset cycle.
 void Bench::reset() {
   apb_.clear();
+  bound_.clear();
   memory_.reset();
   data_reads_ = 0;
   descriptor_reads_ = 0;
@@ -1011,7 +1016,14 @@ int Bench::run() {
   }
 
   if (scoreboard_.mismatches() > 0) fail(std::to_string(scoreboard_.mismatches()) + " LLR mismatches");
+  for (const std::string& problem : bound_.problems()) fail("latency bound: " + problem);
+  if (scoreboard_.records() > 0 && bound_.checked() == 0) fail("latency bound: no ROB write was seen");
   report();
+  std::printf("latency bound: %ld vectors checked, largest latency %ld cycles, largest latency / bound %.3f\n",
+              bound_.checked(), bound_.largest_latency(), bound_.largest_ratio());
+  std::printf("stage bound: largest latency from admission %ld cycles, largest latency / bound %.3f, "
+              "most vectors ahead %d\n",
+              bound_.stage_largest_latency(), bound_.stage_largest_ratio(), bound_.stage_most_ahead());
   std::printf("\nwatchdog: %ld cycles without AXI progress (%s)\n", watchdog_,
               options_.stimulus.watchdog_given ? "given" : "derived from the jobs");
   std::printf("cycles simulated: %ld\n", dut_.cycle());

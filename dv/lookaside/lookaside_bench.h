@@ -9,6 +9,7 @@
 
 #include "apb.h"
 #include "axi_memory.h"
+#include "bound.h"
 #include "lookaside_dut.h"
 #include "lookaside_options.h"
 #include "scoreboard.h"
@@ -115,6 +116,7 @@ class Bench : public MemoryObserver {
   AxiMemory memory_;
   top::ApbMaster apb_;
   top::Scoreboard scoreboard_;
+  top::LatencyBound bound_;
   std::mt19937_64 rng_;
 
   std::vector<Descriptor> descriptors_;

@@ -4,6 +4,7 @@
 #include <map>
 #include <string>
 
+#include "Vpra_lookaside__Syms.h"
 #include "verilated_syms.h"
 
 namespace lookaside {
@@ -139,6 +140,24 @@ std::array<uint64_t, kEngines> Dut::engine_counts() const {
   if (engine_vectors_ == nullptr) return counts;
   for (int engine = 0; engine < kEngines; ++engine) counts[engine] = engine_vectors_[engine];
   return counts;
+}
+
+std::array<top::EnginePorts, kEngines> Dut::engine_ports() const {
+  Vpra_lookaside__Syms* syms = model_->rootp->vlSymsp;
+  std::array<top::EnginePorts, kEngines> ports;
+  auto read = [](const auto& engine, top::EnginePorts& port) {
+    port.vec_taken = engine.vec_valid_i && engine.vec_ready_o;
+    port.vec_ready = engine.vec_ready_o;
+    for (size_t word = 0; word < port.vec.size(); ++word) port.vec[word] = engine.vec_i[word];
+    port.llr_valid = engine.llr_valid_o;
+    port.llr_low = engine.llr_rec_o[0];
+    port.in_stages = engine.in_stages_o;
+  };
+  read(syms->TOP__pra_lookaside__DOT__u_core__DOT__g_engine__BRA__0__KET____DOT__u_engine, ports[0]);
+  read(syms->TOP__pra_lookaside__DOT__u_core__DOT__g_engine__BRA__1__KET____DOT__u_engine, ports[1]);
+  read(syms->TOP__pra_lookaside__DOT__u_core__DOT__g_engine__BRA__2__KET____DOT__u_engine, ports[2]);
+  read(syms->TOP__pra_lookaside__DOT__u_core__DOT__g_engine__BRA__3__KET____DOT__u_engine, ports[3]);
+  return ports;
 }
 
 }  // namespace lookaside

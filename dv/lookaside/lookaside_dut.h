@@ -7,6 +7,7 @@
 #include "Vpra_lookaside.h"
 #include "axi_memory.h"
 #include "bus.h"
+#include "engine_ports.h"
 #include "verilated.h"
 
 namespace lookaside {
@@ -34,6 +35,7 @@ class Dut {
   // Vectors completed per engine, when the top makes engine_vectors public
   bool has_engine_counts() const { return engine_vectors_ != nullptr; }
   std::array<uint64_t, kEngines> engine_counts() const;
+  std::array<top::EnginePorts, kEngines> engine_ports() const;
 
   long cycle() const { return cycle_; }
   VerilatedContext* context() { return context_; }

@@ -6,7 +6,8 @@
 #include <string>
 #include <vector>
 
-#include "dut.h"
+#include "bus.h"
+#include "engine_ports.h"
 #include "stimulus.h"
 
 namespace top {
