@@ -354,13 +354,13 @@ the context read.
 stage  survivors   examined    budget,       estimate,    measured,
        per vector  per vector  bank-cycles   bank-cycles  bank-cycles per vector
 =====  ==========  ==========  ============  ===========  ======================
-0      1.00        14.92       90            58           73.86
-1      4.59        45.37       90            66           72.51
-2      10.54       89.39       90            79           72.44
-3      18.48       144.64      90            64           56.43
+0      1.00        14.92       90            58           74.13
+1      4.59        45.37       90            66           72.83
+2      10.54       89.39       90            79           72.83
+3      18.48       144.64      90            64           56.40
 =====  ==========  ==========  ============  ===========  ======================
 
-Every stage stays within its budget. The worst keeps a bank for 73.86
+Every stage stays within its budget. The worst keeps a bank for 74.13
 cycles per vector, so the banks allow about 37 cycles per vector per engine.
 
 The same run gives 39.02 cycles per vector per engine against the target of
@@ -372,21 +372,21 @@ options of ``make throughput``). The whitening multipliers need 148 cycles
 per group, so the group pipeline sets the rate, and the engines add about 6
 cycles per group at 64-QAM.
 
-A vector needed at most 510 cycles from dispatch to its record in that run,
-and the engines reached their limit of 11 vectors in the stages 2,803 times.
-The whitening unit waited for a free context slot in 15,297 cycles of the
-run. We read ``stall_cycles_o`` from a copy of the design that printed it at
-the end of the same run. A slot is held until the last vector of its group
+A vector needed at most 518 cycles from dispatch to its record in that run,
+and the engines reached their limit of 11 vectors in the stages 2,255 times.
+The whitening unit waited for a free context slot in 15,297 cycles of an
+earlier run of the same command, which we read from ``stall_cycles_o`` in a
+copy of the design that printed it at the end of the run. A slot is held until the last vector of its group
 has its record, so at this rate the four slots are often the wait, although
 the rate stays within 8 cycles per group of the multiplier time.
 
 Latency bound
 -------------
 
-The bound runs from dispatch (the ROB allocation) to the ROB write. The LLR
-unit never waits on the ROB, so no output stall cycle falls inside it. There
-are three bounds. The harness checks B(v) and the stage bound E(v) for every
-vector of every top-level run. The ROB checks a coarse one as a hang
+A latency runs to the ROB write, from dispatch (the ROB allocation) or from
+admission into the stages. The LLR unit never waits on the ROB, so no output
+stall cycle falls inside it. There are three bounds. Both harnesses check B(v) and the stage bound E(v) for
+every vector of every top-level run. The ROB checks a coarse one as a hang
 detector.
 
 For a vector v with K survivors, l segments and n layers, let a_t be its
@@ -446,6 +446,29 @@ so does a write or a reservation that it cannot match to a vector of the
 stream. For four 64-QAM layers at K = 32 and l = 16, T is about 1,800
 cycles.
 
+The coarse bound of the ROB uses worst-case counts. For a vector with K
+survivors, l segments, n layers and a extra attempts
+
+* S(K, l) = 576 * ceil(K / 8) + K + l + 128 is one attempt at one depth,
+* L(K) = K + 64 is the LLR unit,
+* T(K, l, n, a) = (n + a) * S(K, l) + L(K) is the vector's own time,
+* W = (``Cfg.rob_depth`` + 16) * T(``Cfg.max_k``, ``Cfg.max_segments``,
+  ``Cfg.max_layers``, 2 * ``Cfg.max_layers``) covers waiting behind other
+  vectors,
+* the coarse bound is T(K, l, n, a) + W.
+
+S takes 576 cycles per survivor in a PS block, because a survivor examines at
+most every point of its constellation (256) at one point every two cycles in
+one PSK unit, plus its end markers. W charges every vector that can share
+the engine with this one with a full eight-depth vector at the largest K and
+l and two extra attempts per depth, which is the most a depth can take (one
+retry and one fallback). With the full build W is 3,702,784 cycles.
+
+The ROB measures each latency with a free-running 32-bit cycle counter taken
+at the allocation and at the write. For a write in cycle t the comparison
+with the coarse bound is made in cycle t + 2, and a violation pulses
+``late_o`` in cycle t + 3 and fires an assertion.
+
 Stage bound
 ~~~~~~~~~~~
 
@@ -502,8 +525,8 @@ stage a vector waits only for
   places before it there.
 
 Vectors of up to four layers that share two stages pass them in the same
-order, so the chain only moves forward through A(v) and meets each vector
-once. A link within a stage moves at least one place ahead, a link into the
+order, so the chain only moves forward through A(v) and never comes back
+to a vector it has left. A link within a stage moves at least one place ahead, a link into the
 next stage at least two places ahead, and a link to the previous pass of the
 same vector one stage back. The chain starts in the LLR unit and cannot go
 back past stage 0, so it has at most four more links back than links into a
@@ -522,29 +545,6 @@ from its admission to its record. Admission is in dispatch order, so the
 admissions up to a clock edge are ``in_stages_o`` after it plus the records
 written before it. A count that falls below the admissions already seen, or
 rises above the vectors taken, fails the run.
-
-The coarse bound of the ROB uses worst-case counts. For a vector with K
-survivors, l segments, n layers and a extra attempts
-
-* S(K, l) = 576 * ceil(K / 8) + K + l + 128 is one attempt at one depth,
-* L(K) = K + 64 is the LLR unit,
-* T(K, l, n, a) = (n + a) * S(K, l) + L(K) is the vector's own time,
-* W = (``Cfg.rob_depth`` + 16) * T(``Cfg.max_k``, ``Cfg.max_segments``,
-  ``Cfg.max_layers``, 2 * ``Cfg.max_layers``) covers waiting behind other
-  vectors,
-* the coarse bound is T(K, l, n, a) + W.
-
-S takes 576 cycles per survivor in a PS block, because a survivor examines at
-most every point of its constellation (256) at one point every two cycles in
-one PSK unit, plus its end markers. W charges every vector that can share
-the engine with this one with a full eight-depth vector at the largest K and
-l and two extra attempts per depth, which is the most a depth can take (one
-retry and one fallback). With the full build W is 3,702,784 cycles.
-
-The ROB measures each latency with a free-running 32-bit cycle counter taken
-at the allocation and at the write. For a write in cycle t the comparison
-with the coarse bound is made in cycle t + 2, and a violation pulses
-``late_o`` in cycle t + 3 and fires an assertion.
 
 Reorder buffer
 --------------
