@@ -40,11 +40,12 @@ outputs and takes the rising edge.
   and checks its beats as the downlink section below describes. In an
   uplink run it must stay idle.
 
-The harness also checks the latency bound B(v) of the engine note for every
-vector. It takes each vector's reservation from the vector handshake at its
-engine, finds the vector by its group number and RE, forms T(v) from the
-model's counts per depth, and checks the latency when the engine writes the
-record.
+The harness also checks the latency bounds B(v) and E(v) of the engine note
+for every vector. It takes each vector's reservation from the vector
+handshake at its engine and its admission from ``in_stages_o``, finds the
+vector by its group number and RE, forms T(v) and the passes of E(v) from
+the model's counts per depth and per PS block, and checks both latencies
+when the engine writes the record.
 
 The harness follows the admission limits of every engine through
 ``in_stages_o``. Vectors are admitted in dispatch order, so the vectors in the
@@ -61,7 +62,7 @@ engine still holds a vector of an older group, taken and not yet written.
 The model starts with every flop and memory at a random value
 (``+verilator+rand+reset+2``) and with assertions on. An assertion failure,
 an LLR mismatch, a protocol error, an APB error, a missing record, a vector
-over its latency bound, a reservation or write that cannot be matched to a
+over either latency bound, a reservation or write that cannot be matched to a
 vector of the stream, a watchdog time without progress or the overall cycle
 limit (200,000 cycles plus 400 per vector) each fail the run with exit code 1.
 
@@ -227,7 +228,9 @@ and examined points per vector from the model and from the RTL
 (``engine_survivors``, ``engine_examined``) and the bank-cycles per vector
 (``engine_occupancy``) against the 90-cycle budget of a bank pair. Stage s
 holds depth d of an n-layer vector with s = (d + 4 - n) mod 4 for n up to 4
-and s = (d + 8 - n) mod 4 above.
+and s = (d + 8 - n) mod 4 above. For the latency bounds it prints the largest
+latency over B(v), and for E(v) the largest latency from admission, the
+largest latency over the bound and the most vectors ahead of one vector.
 
 With ``--dump FILE`` the harness also records the context rows, group
 scalars and whitened vectors that each engine receives and writes them as
@@ -529,12 +532,22 @@ V-BLAST order, L against NumPy's Cholesky within a relative Frobenius error
 of 2^-10, and A through z = A y_s within the same bound. Groups with equal
 columns must carry the rank-deficient flag.
 
-``dv/py/test_precode_weights.py`` runs ``pra_sim`` four times with
-``--dl --unit-symbols --esn0 40 --dump-dl``: four layers on 64 antennas at
-condition number 2, eight layers on 32 antennas at condition number 3, one
-layer on 16 antennas with an i.i.d. channel, and the one-layer example
-h = [1, j] of the interface note (DR-19). From the received samples
-it rebuilds W and checks with NumPy alone that
+``dv/py/test_precode_weights.py`` runs ``pra_sim`` eight times with
+``--dl --unit-symbols --esn0 40 --dump-dl``:
+
+* four layers on 64 antennas at condition number 2,
+* eight layers on 32 antennas at condition number 3,
+* one layer on 16 antennas with an i.i.d. channel,
+* the one-layer example h = [1, j] of the interface note (DR-19),
+* eight layers on 64 antennas at condition numbers 10 and 100, and at 100
+  with 20 dB instead of 40,
+* four layers on 16 antennas at condition number 100.
+
+From the received samples it rebuilds W and checks with NumPy alone that W
+is within a relative Frobenius error of 2^-10 of conj(H (H^H H + N0 I)^-1),
+scaled to ||W||_F^2 = n_layers and formed from the same quantized H and N0.
+In the first four runs the loading moves H^T W from the identity by about
+10^-4, so these runs also check that
 
 * H^T W is a multiple c of the identity within a relative Frobenius error
   of 10^-2,
@@ -543,8 +556,11 @@ it rebuilds W and checks with NumPy alone that
   which follows from the power rule,
 * ||W||_F^2 is n_layers within 1 percent.
 
+At condition numbers 10 and 100 the loading moves H^T W too far from the
+identity for these checks, and only the comparison with NumPy's W applies.
 Unconjugated weights fail the gain check by more than an order of magnitude
-on every run, including the example channel, where they cancel the signal.
+in each of the first four runs, including the example channel, where they
+cancel the signal.
 
 The precoder SQNR of the requirements is ``make precode-sqnr``. It runs
 ``--dl --tx 64 --layers 8 --cond 100 --vectors 2048`` with ``--min-sqnr
@@ -574,21 +590,26 @@ in the first cycle after each reset.
 Results
 -------
 
-``make test VARIANT=inline SEED=3`` passed on this commit, 65 of 65 tests
-(unit, Python, accuracy sweep and top level), with zero LLR and sample
-mismatches and every vector within its latency bound. ``make lint``
-and ``make elab`` were not run on this design.
+``make test VARIANT=inline SEED=3`` passed on this commit, 73 of 73 tests
+(13 unit, 5 Python, the accuracy sweep and 54 top level), with zero LLR and
+sample mismatches and every vector within both latency bounds. It took 39
+minutes with ``JOBS=2`` on the shared machine at a load average of about
+25, most of it in the unit builds. ``make lint`` and ``make elab`` were not
+run on this design.
 
-=========================  ===============  =============  ==================
-test                       largest latency  latency over   limits of 11, 7
-                           (cycles)         bound, worst   and 3 reached
-=========================  ===============  =============  ==================
-``throughput_short``       506              0.177          307, 0, 0
-``eight_layers``           1,152            0.019          0, 40, 0
-``mixed_eight_four``       1,058            0.020          0, 744, 0
-``overtake_five_layers``   15,134           0.038          0, 0, 243
-``agree``                  256              0.332          0, 0, 0
-=========================  ===============  =============  ==================
+The table gives the two latencies of each test, from dispatch for B(v) and
+from admission for E(v), with the largest ratio of latency to bound.
+
+=========================  ==========  ======  ===========  ======  ===============
+test                       latency     over    latency      over    limits of 11, 7
+                           (dispatch)  B(v)    (admission)  E(v)    and 3 reached
+=========================  ==========  ======  ===========  ======  ===============
+``throughput_short``       504         0.177   457          0.299   291, 0, 0
+``eight_layers``           1,153       0.019   845          0.042   0, 40, 0
+``mixed_eight_four``       1,054       0.019   804          0.044   0, 744, 0
+``overtake_five_layers``   15,134      0.038   9,196        0.099   0, 0, 243
+``agree``                  256         0.332   255          0.331   0, 0, 0
+=========================  ==========  ======  ===========  ======  ===============
 
 In ``overtake_five_layers`` 112 vectors of four QPSK layers had a five-layer
 vector reserved behind them before their own record, which is the case of
@@ -635,9 +656,29 @@ test                     channel                       SQNR (dB)
 ``dl_example_channel``   h = [1, j]                    82.69
 =======================  ============================  ==========
 
-In ``test_precode_weights`` the worst distance of H^T W from a scaled
-identity was 1.95e-4, the worst phase 1.5e-5 rad and the worst power or gain
-error 1.4e-3, all against limits of 10^-2.
+In ``test_precode_weights`` (seed 3) the worst distance of H^T W from a
+scaled identity was 1.95e-4, the worst phase 1.5e-5 rad and the worst power
+or gain error 1.4e-3, all against limits of 10^-2. The worst relative
+Frobenius error of W against NumPy's weights in each run was as follows,
+against the limit of 2^-10 (9.77e-4).
+
+==============================================  ======  ==========
+run                                             groups  W error
+==============================================  ======  ==========
+four layers, 64 antennas, condition 2           2       3.98e-4
+eight layers, 32 antennas, condition 3          2       2.13e-4
+one layer, 16 antennas, i.i.d.                  1       6.91e-4
+h = [1, j]                                      1       4.87e-5
+eight layers, 64 antennas, condition 10         2       2.79e-4
+eight layers, 64 antennas, condition 100        2       2.71e-4
+the same at 20 dB                               2       2.78e-4
+four layers, 16 antennas, condition 100         2       1.43e-4
+==============================================  ======  ==========
+
+With seeds 1, 2 and 4, run directly with ``python3
+dv/py/test_precode_weights.py --seed N``, the worst W error over the eight
+runs was 3.06e-4, 3.84e-4 and 2.96e-4. The one-layer run of seed 3 is the
+closest to the limit, at 71 percent of it.
 
 The downlink rate depends on the layers and the group size, because the
 factorization sets it, as the group-pipeline note predicts. We measured it
@@ -661,18 +702,18 @@ The seven ``engine_`` tests and the two saturation tests passed in the same
 retry, fallback, dropped-path and rank-deficient counters equal to the
 model's.
 
-============================  ========  ========  ============  ===============  ============
-test                          cycles    largest   latency over  limits of 11,    groups over
-                                        latency   bound, worst  7 and 3 reached  every engine
-============================  ========  ========  ============  ===============  ============
-``engine_bank_wait``          20,247    2,462     0.293         345, 0, 0        31
-``engine_eight_four_long``    34,976    990       0.021         0, 1,963, 0      127
-``engine_limits_long``        55,595    1,848     0.027         501, 1,184, 0    127
-``engine_retry_overlap``      7,773     514       0.085         0, 0, 0          47
-``engine_group_overlap``      22,989    1,866     0.178         0, 0, 476        31
-``engine_reset_mid``          9,451     1,430     0.028         0, 272, 0        19
-``engine_wide_drops``         74,808    8,303     0.025         0, 0, 248        63
-============================  ========  ========  ============  ===============  ============
+============================  ========  ========  ======  ======  ===============  ============
+test                          cycles    largest   over    over    limits of 11,    groups over
+                                        latency   B(v)    E(v)    7 and 3 reached  every engine
+============================  ========  ========  ======  ======  ===============  ============
+``engine_bank_wait``          20,262    2,462     0.293   0.336   345, 0, 0        31
+``engine_eight_four_long``    34,935    976       0.021   0.047   0, 1,969, 0      127
+``engine_limits_long``        55,688    1,952     0.027   0.112   486, 1,184, 0    127
+``engine_retry_overlap``      7,818     571       0.096   0.183   0, 0, 0          47
+``engine_group_overlap``      23,320    1,868     0.178   0.299   0, 0, 476        31
+``engine_reset_mid``          9,628     1,368     0.027   0.052   0, 272, 0        19
+``engine_wide_drops``         74,801    8,303     0.025   0.062   0, 0, 248        63
+============================  ========  ========  ======  ======  ===============  ============
 
 ``engine_eight_four_long`` never reached the stage limit. Dispatch is
 round-robin over the ready engines, so an engine gets about eight four-layer
@@ -688,37 +729,70 @@ the first batch. ``dl_saturation`` put 221 of 3,072 samples at the rails and
 the model's own, so the rails set the error there and the 45 dB target does
 not apply.
 
-The seven ``engine_`` tests also passed with seeds 1, 2, 4 and 5, run directly
-through ``build/pra_sim`` with ``--watchdog 20000`` and the arguments of
-``make test``, with zero LLR mismatches. ``engine_limits_long`` reached the
-stage limit 502 to 503 times and the loop limit 1,184 times with each seed.
-The worst latency over its bound in these runs was 0.301
-(``engine_bank_wait``, seed 1).
+On an earlier design, before E(v), the seven ``engine_`` tests also passed
+with seeds 1, 2, 4 and 5, run directly through ``build/pra_sim`` with
+``--watchdog 20000`` and the arguments of ``make test``, with zero LLR
+mismatches. ``engine_limits_long`` reached the stage limit 502 to 503 times
+and the loop limit 1,184 times with each seed. The worst latency over B(v)
+in these runs was 0.301 (``engine_bank_wait``, seed 1).
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 The bugs in this table are deliberate test bugs. Each was applied to a copy
 under ``build/``, never to the product RTL or netlist, which has no such
-switch. For the first, ``pra_sim`` was built in a copy of the tree with
-``make sim``. The second was applied to a copy of the ``pra_rob`` netlist
-(see "Gate-level simulation"). Each was run once with the command given.
+switch. The second was applied to a copy of the ``pra_rob`` netlist (see
+"Gate-level simulation"). Each command was run once.
+
+For the first, ``pra_sim`` was built in a copy of the tree with ``make
+sim``, after the generated stage wrapper ``build/stage_lib/pra_stage.sv`` of
+the copy had been renamed and wrapped once more. The outer wrapper masks
+``tok_valid_o`` and ``tok_ready_i`` of the stage for 5,000 cycles from the
+first cycle in which the stage offers the token of group number 2, RE 5 with
+depth 2, which is the token leaving the stage of depth 1. Only the first
+such token after cycle N of the run is held, with N from the plusarg
+``+plant_arm=N`` (0 when not given), and it is held once in the whole model.
+An earlier form of this bug held ``tok_valid_o`` inside ``pra_stage_ctrl``
+and failed the light-load command at cycle 9,877.
 
 =====================================  ==========================================
 item                                   value
 =====================================  ==========================================
-bug                                    ``pra_stage_ctrl`` holds ``tok_valid_o``
-                                       low for 5,000 cycles while the token of
-                                       group 2, RE 5 waits to leave the stage
-                                       of depth 1
-command                                ``build/pra_sim --variant inline --seed 3
+bug                                    the token of group 2, RE 5 held for
+                                       5,000 cycles as it leaves the stage of
+                                       depth 1
+command, light load                    ``build/pra_sim --variant inline --seed 3
                                        --vectors 64 --gap 60``
-result with the bug                    FAIL at cycle 9,877. Group 2 RE 5 on
-                                       engine 1 was written 5,313 cycles after
-                                       its dispatch against its bound of 3,767.
-                                       No other failure, 0 LLR mismatches
+result with the bug                    FAIL at cycle 9,878. Group 2 RE 5 on
+                                       engine 1 was written 5,314 cycles after
+                                       its dispatch against its B(v) of 3,767,
+                                       and 5,313 cycles after its admission,
+                                       with 1 vector ahead, against its E(v)
+                                       of 1,498. 0 LLR mismatches
 result without the bug                 PASS, largest latency 364 cycles, largest
-                                       latency over its bound 0.196
+                                       latency over B(v) 0.196 and over E(v)
+                                       0.301
+command, full load                     the command of ``make throughput``
+                                       (4,096 vectors, seed 11)
+result with the bug                    FAIL at cycle 45,029. The token of
+                                       group 2 was held from cycle 749. Group 2
+                                       RE 5 on engine 1 took 5,293 cycles from
+                                       admission, with 8 vectors ahead, against
+                                       its E(v) of 3,578, and the vectors
+                                       behind it failed E(v) as well. B(v) was
+                                       met (largest latency over it 0.352). 0
+                                       LLR mismatches, 43.73 cycles per vector
+                                       per engine
+command, full load, mid-run            the same with ``+plant_arm=20000``
+result with the bug                    FAIL at cycle 44,997. The token of
+                                       group 130 was held from cycle 20,336 and
+                                       took 5,353 cycles from admission, with 8
+                                       vectors ahead, against its E(v) of
+                                       3,524. B(v) was met (0.342). 0 LLR
+                                       mismatches, 43.70 cycles per vector per
+                                       engine
+result without the bug                 PASS (``make throughput`` below), largest
+                                       latency over E(v) 0.301
 bug                                    the reset pin (``RESETN``) of the flop
                                        ``out_count_q[0]`` in the ``pra_rob``
                                        netlist tied to 1'b1, so the flop keeps
@@ -731,14 +805,15 @@ result with the bug                    FAIL, 143 errors. ``out_valid_o`` is X
 result without the bug                 PASS, 266 cycles
 =====================================  ==========================================
 
-The input gaps keep the engines lightly loaded, so few older vectors are in
-C(v). Under full load C(v) holds up to 14 vectors and the bound of a
-four-layer 64-QAM vector reaches about 20,000 cycles, so a starve of a few
-thousand cycles is caught only at light load.
+Under full load B(v) of a four-layer 64-QAM vector reaches about 20,000
+cycles, so it misses the held token, while E(v) stays between about 3,300
+and 4,400 cycles with 8 to 10 vectors ahead, so a hold shorter than about
+4,000 cycles can still pass at full load. The throughput target is met with
+the bug, so the bound is the only check that sees it.
 
 The throughput run (``make throughput``, 4,096 vectors, seed 11) gives these
 figures on the design of this commit, with four vector contexts per stage and
-three group banks in ``pra_whiten``.
+three group banks in ``pra_whiten``. The run took 2.2 minutes of wall time.
 
 ======================================  ===========================
 figure                                  value
@@ -748,12 +823,14 @@ hard-decision BER                       9.70e-3 (model 9.56e-3)
 cycles per vector per engine, average   39.02 against 45 (PASS)
 cycles per vector per engine, worst     39.02
 cycles per vector, all engines          9.75
-input beats refused (TREADY low)        28,847 cycles for 10,240 beats
+input beats refused (TREADY low)        28,844 cycles for 10,240 beats
 engine input queue full                 0 percent of the window
-stage limit reached                     2,803 times over the engines
-ROB high-water mark                     52
-largest dispatch-to-write latency       510 cycles
+stage limit reached                     2,255 times over the engines
+ROB high-water mark                     53
+largest dispatch-to-write latency       518 cycles
 largest latency over its bound B(v)     0.213
+largest latency from admission          476 cycles
+largest latency over its bound E(v)     0.301, with up to 10 vectors ahead
 ======================================  ===========================
 
 The engine input queues were never full, so the engines did not set the
@@ -771,10 +848,10 @@ for a pair of banks at 45 cycles per vector.
 stage       survivors (model,   examined (model,    estimate    bank-cycles per
             RTL)                RTL)                            vector (budget 90)
 ==========  ==================  ==================  ==========  ==================
-0           1.00, 1.00          14.92, 14.92        58          73.86
-1           4.59, 4.59          45.37, 45.37        66          72.51
-2           10.54, 10.54        89.39, 89.39        79          72.44
-3           18.48, 18.48        144.64, 144.64      64          56.43
+0           1.00, 1.00          14.92, 14.92        58          74.13
+1           4.59, 4.59          45.37, 45.37        66          72.83
+2           10.54, 10.54        89.39, 89.39        79          72.83
+3           18.48, 18.48        144.64, 144.64      64          56.40
 ==========  ==================  ==================  ==========  ==================
 
 At smaller groups the factorization sets the rate, as the group-pipeline
@@ -956,6 +1033,10 @@ On every cycle the harness checks the AXI4 master:
 * ``RING_HEAD`` never passes a descriptor whose status write lacks its B
   response, and never passes the tail.
 * No AXI request in the 300 cycles after the ring has drained.
+* Every vector within its latency bounds B(v) and E(v), taken from the
+  engine ports as in the inline harness. The group of a vector is found
+  by the sequence number of its descriptor, registered when the descriptor
+  is read.
 
 A run fails on an assertion in the RTL, any check above, an LLR mismatch, a
 watchdog time without an AXI handshake or the overall cycle limit. The
