@@ -6,8 +6,11 @@ in it and saw only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second reading of the
 plan against the requirements added the cases from DR-17 on. Each row gives
 the failing case, its severity, the fix now in the design or the reason for
-none, and the test or run that covers it. The status column says what has
-been run on the design as it stands.
+none, and the test or run that covers it. The status column says what ran
+on the design as it stands and whether it passed, or that nothing ran and
+why. A status that names a ``make test`` test refers to the run of
+``make test VARIANT=inline SEED=3`` or ``VARIANT=lookaside`` recorded in the
+verification note.
 
 .. list-table::
    :header-rows: 1
@@ -29,7 +32,10 @@ been run on the design as it stands.
        RE is done, with the slot count derived from the latency bound.
      - ``pra_whiten`` unit test with a group arriving while three older
        groups hold slots; top-level throughput run.
-     - passed: ``unit-pra_whiten`` (fifth group waits for a slot), ``unit-pra_group``; throughput run shows no slot stall
+     - passed: ``unit-pra_whiten`` (fifth group waits for a slot) and
+       ``unit-pra_group``. ``make throughput`` meets the rate target, but
+       the whitening unit still waits for a free slot (ER-07, a known
+       issue)
    * - DR-02
      - The metric ignored the constellation scale, so a noise-free 64-QAM
        corner point was decided as an inner point, and QPSK and 256-QAM
@@ -69,7 +75,8 @@ been run on the design as it stands.
      - Claim the bank at the first child write, and hold children in the PS
        blocks while it is still read.
      - Bank occupancy printed per stage by the harness; throughput run.
-     - passed: ``make throughput`` prints occupancy; worst stage 84.2 cycles against 90
+     - passed: ``make throughput``, worst stage 74.13 bank-cycles per
+       vector against 90
    * - DR-07
      - The budget had no examination rate, and with alpha = 1 a stage needs
        about 96 cycles per vector.
@@ -77,7 +84,8 @@ been run on the design as it stands.
      - Examinations in the budget, and alpha = 0.25 at 64 antennas from the
        1e-4 tail criterion.
      - Throughput run with survivors and examinations printed per stage.
-     - run: ``make throughput`` prints survivors and examinations; model and RTL agree
+     - passed: ``make throughput``, survivors and examinations of model
+       and RTL equal in every stage (printed, not a pass criterion)
    * - DR-08
      - At group size 1 the factorization sets the rate, about 13 times short
        of the per-RE target, and the target named no group size.
@@ -85,7 +93,8 @@ been run on the design as it stands.
      - Target stated at group size 16 with one i.i.d. H per group, and the
        rate tabled for every group size.
      - Harness runs at group sizes 1, 4 and 16.
-     - run: ``top-group_size_1``, ``top-group_size_4``; rates in the README
+     - passed: ``top-group_size_1``, ``top-group_size_4``. The rates at
+       group sizes 1, 4 and 16 are tabled in the README
    * - DR-09
      - A PSK step loop with squares in it needs about 4.5 ns, over two
        cycles.
@@ -93,7 +102,10 @@ been run on the design as it stands.
      - Expand the metric, form ``|P_c|^2`` and l_tt P_c once per survivor, and
        keep shifts and adds in the loop.
      - Synthesis timing of ``pra_extend`` at 450 MHz, slow corner.
-     - run: ``make synth UNIT=pra_extend``; the PSK loop has +78.9 ps before placement
+     - passed: ``make synth UNIT=pra_extend`` of commit aecb20a (synthesis
+       note), worst setup slack +160.8 ps at the slow corner before
+       placement. Not run again here because of its run time and memory
+       on the shared machine
    * - DR-10
      - The reduced layout build is about 350,000 cells, far over the
        40,000-cell line.
@@ -101,7 +113,10 @@ been run on the design as it stands.
      - The configuration also scales PS blocks, MAC lanes, K and layer
        maxima, and the large units are laid out one by one.
      - ``make pnr`` and ``make synth`` reports.
-     - not run: ``make pnr``
+     - passed: ``make pnr UNIT=pra_asort``, as the layout note records it,
+       not run again here because of its run time. The layouts of
+       ``pra_ingress`` and ``pra_rob`` stop in the clock tree step, and no
+       other unit has a layout (known issues)
    * - DR-11
      - One ROB RAM takes writes from four LLR units at once, so a write can
        wait.
@@ -129,8 +144,9 @@ been run on the design as it stands.
        ``top-bus_error_write`` with ``VARIANT=lookaside``, and
        ``unit-pra_dma`` (read errors at a random beat of either part and LLR
        write errors, each followed by jobs that must complete).
-     - passed: ``unit-pra_dma``, and the top-level tests on the
-       four-engine lookaside build with seeds 1 to 4.
+     - passed: ``unit-pra_dma`` and the three named tests in ``make test
+       VARIANT=lookaside SEED=3``. Seeds 1, 2 and 4 passed on an earlier
+       four-engine build and were not repeated
    * - DR-14
      - A ring wholly inside the radius makes the PSK walk cycle or store
        duplicate children.
@@ -147,7 +163,9 @@ been run on the design as it stands.
        invariant holds per attempt.
      - Retry case with the per-attempt fetch assertion; fallback case
        checking the survivor used.
-     - passed: per-attempt fetch assertion in every top-level run; fallback survivor checked bit-exactly by ``top-all_fail_*``
+     - passed: the per-attempt fetch assertion in every top-level run, and
+       the fallback survivor checked bit-exactly by ``top-all_fail_clamped``,
+       ``top-all_fail_worst`` and ``top-all_fail_k1``
    * - DR-16
      - Rank deficiency that rounds to a small positive pivot escapes the flag
        and saturates L^-1 and A.
@@ -180,8 +198,10 @@ been run on the design as it stands.
      - high
      - Downlink defined as r = H^T W x with W = conj(H D G^-1 D).
      - H^T W close to a scaled identity on RTL weights, including the
-       one-layer channel h = [1, j].
-     - passed: ``test_precode_weights``, ``top-dl_example_channel``
+       one-layer channel h = [1, j], and W against NumPy's weights up to
+       condition number 100.
+     - passed: ``test_precode_weights`` (seed 3, W within 6.91e-4 of
+       NumPy's against 2^-10), ``top-dl_example_channel``
    * - DR-20
      - A resent or stale group number pops every queued job, and the stream
        stays behind the queue for good.
@@ -247,10 +267,11 @@ a simpler form.
        B(v) for every vector of every top-level run.
      - ``top-overtake_five_layers`` (this dispatch sequence, bound check on)
        and the bound check in every top-level run.
-     - passed: every top-level test within B(v). The case was met by 102
-       vectors of ``top-overtake_five_layers``, and none of them exceeded
-       even the bound without the fix, so the runs do not show the fault
-       on the built design
+     - passed: every top-level test of both builds within B(v) and within
+       the stage bound E(v), which charges every pass of A(v) in this case.
+       The case was met by 112 vectors of ``top-overtake_five_layers``,
+       and none of them exceeded even the bound without the fix, so the
+       runs do not show the fault on the built design
    * - ER-02
      - A fallback is not a nearest-point attempt. Nearest-point mode was
        selected by the stage vector, which is sent once per vector, so a
@@ -264,10 +285,10 @@ a simpler form.
        exactly one child.
      - Fallback cases of ``top-all_fail_clamped`` and
        ``top-all_fail_worst`` with the assertion on.
-     - the attempt word is not built. The four-context stage still sends a
-       stage vector with every attempt, which carries the mode, and
-       ``top-all_fail_clamped`` and ``top-all_fail_worst`` pass with the
-       one-child assertion of ``pra_stage_ctrl`` on
+     - passed: ``top-all_fail_clamped`` and ``top-all_fail_worst`` with the
+       one-child assertion of ``pra_stage_ctrl`` on. The attempt word is not
+       built, and the four-context stage still sends a stage vector, which
+       carries the mode, with every attempt
    * - ER-03
      - The stage 3 line of the cycle budget charged the LLR walk as
        ceil(K / 2) = 10 rows. A row holds at most two paths of one segment,
@@ -277,9 +298,9 @@ a simpler form.
      - The line charges ceil(c / 2) rows per segment of c paths, and it is
        replaced by the measured stage 3 occupancy.
      - ``make throughput`` occupancy per stage.
-     - stage 3 measures 56.25 bank-cycles per vector with four contexts per
-       stage (``make throughput``), and the engine note's budget table now
-       gives the measured occupancy of every stage
+     - passed: ``make throughput``, stage 3 at 56.40 bank-cycles per
+       vector against 90. The engine note's budget table gives the measured
+       occupancy of every stage
 
 Merged engine review
 --------------------
@@ -328,8 +349,8 @@ without simulation. The rows below are its findings.
      - The argument now counts, in every stage, the vector where the cycle
        enters and the vector that holds it, and ties that count to K of at
        most 43.
-     - reasoning only
-     - engine note rewritten
+     - none, the fault is in the argument
+     - not run, no test applies. The engine note was rewritten
    * - ER-06
      - The cycle budget left out the intake wait behind another context
        read, the table set-up of every attempt, the S0 wait and the later
@@ -339,7 +360,8 @@ without simulation. The rows below are its findings.
      - The table gives those items and is labelled an estimate. The
        measured occupancy stands.
      - ``make throughput`` occupancy per stage
-     - 73.86, 72.51, 72.44 and 56.43 bank-cycles per vector against 90
+     - passed: ``make throughput``, 74.13, 72.83, 72.83 and 56.40
+       bank-cycles per vector against 90
    * - ER-07
      - The rate figures predate the three group banks of ``pra_whiten``, and
        the context slots were not checked at the faster group rate.
@@ -347,16 +369,17 @@ without simulation. The rows below are its findings.
      - ``make throughput`` was run again, and the slot stalls were read from
        a copy that printed ``stall_cycles_o``.
      - ``make throughput``
-     - 39.02 cycles per vector per engine against 45, 0 mismatches, 15,297
-       stall cycles, about 156 cycles per group
+     - passed: ``make throughput``, 39.02 cycles per vector per engine
+       against 45 with 0 mismatches. The 15,297 slot stall cycles come from
+       the copy that printed ``stall_cycles_o`` and were not measured again
    * - ER-08
      - Notes disagreed with the RTL: the capacity list of the start rule,
        the not-built section of the extend note, the dropped group of the
        whitening note and the intake wait of the deadlock section.
      - low
      - All four corrected.
-     - reading only
-     - notes corrected
+     - none, the faults are in the notes
+     - not run, no test applies. The notes were corrected
    * - ER-09
      - Decisions left to the implementer: the capacity as a rule with its
        parameters, the eoa dealing, the one-cycle margin of a retry
@@ -366,7 +389,8 @@ without simulation. The rows below are its findings.
      - Each is stated in the engine, extend or whitening note. The capacity
        comes from ``SurvSlots`` and ``PcStages`` of ``pra_extend_pkg``.
      - ``sort_cfg_ready_a`` and ``owners_agree_a`` in every run
-     - notes corrected
+     - passed: both assertions held in every test of ``make test``. The
+       notes were corrected
 
 Sorter area review
 ------------------
@@ -399,8 +423,8 @@ of the notes that the review showed.
      - low
      - The sort note's budget uses 7 from the last child, as the engine
        note does. The hand-over is one cycle shorter instead.
-     - reading only
-     - notes corrected
+     - none, the fault is in the notes
+     - not run, no test applies. The notes were corrected
    * - SR-02
      - A nearest-point child holds S1 of sorter 0 for 19 cycles, so a
        child of another context dealt to PS block 0 behind it waits (taken
@@ -414,7 +438,9 @@ of the notes that the review showed.
      - ``make throughput``, ``unit-pra_engine``, ``top-all_fail_k1``
        (latency bound of every vector with a nearest-point depth at K = 1
        and one segment)
-     - 39.02 cycles per vector per engine; ``unit-pra_engine`` passes
+     - passed: ``make throughput`` (39.02 cycles per vector per engine),
+       ``unit-pra_engine`` and ``top-all_fail_k1`` within both latency
+       bounds
    * - SR-03
      - The sort note did not say that the comparisons of the two-stage
        placement are strict. Read as "at least", a metric of 126 at step
@@ -425,12 +451,13 @@ of the notes that the review showed.
        it.
      - the assertion in ``pra_asort`` that compares the placement with the
        thresholds at every child, in every run
-     - notes corrected
+     - passed: the assertion held in every test of ``make test``. The
+       notes were corrected
    * - SR-04
      - Thirteen sentences of the engine note and one of the verification
        note still described the three-stage sorter with threshold copies.
      - low
      - All corrected, among them the configuration margin (now two
        cycles), the hand-over (one cycle) and the reset list.
-     - reading only
-     - notes corrected
+     - none, the fault is in the notes
+     - not run, no test applies. The notes were corrected
