@@ -39,6 +39,7 @@ void LatencyBound::allocate(int engine, const EnginePorts& port, long cycle) {
   const int re = static_cast<int>(field(port.vec.data(), kVecReLow, kReW));
   Entry entry;
   entry.tag = static_cast<int>(field(port.vec.data(), kVecTagLow, kTagW));
+  entry.seq = seq;
   entry.re = re;
   entry.alloc = cycle;
   const auto found = plan_of_seq_.find(seq);
@@ -105,7 +106,7 @@ void LatencyBound::write(int engine, const EnginePorts& port, long cycle) {
   if (self->plan >= 0 && bound > 0) largest_ratio_ = std::max(largest_ratio_, static_cast<double>(latency) / bound);
   const int seq = static_cast<int>(field(&port.llr_low, kRecSeqLow, kSeqW));
   const int re = static_cast<int>(field(&port.llr_low, kRecReLow, kReW));
-  if (self->plan >= 0 && (seq != plans_[self->plan].job.seq || re != self->re)) {
+  if (self->plan >= 0 && (seq != self->seq || re != self->re)) {
     problem("engine " + std::to_string(engine) + " slot " + std::to_string(tag) + " wrote seq " + std::to_string(seq) +
             " RE " + std::to_string(re) + " into the slot of another vector");
   }

@@ -46,6 +46,7 @@ class LatencyBound {
  private:
   struct Entry {
     int tag = 0;
+    int seq = 0;
     int plan = -1;
     int re = 0;
     long alloc = 0;
