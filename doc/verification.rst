@@ -594,8 +594,10 @@ Results
 (13 unit, 5 Python, the accuracy sweep and 54 top level), with zero LLR and
 sample mismatches and every vector within both latency bounds. It took 39
 minutes with ``JOBS=2`` on the shared machine at a load average of about
-25, most of it in the unit builds. ``make lint`` and ``make elab`` were not
-run on this design.
+25, most of it in the unit builds. After the last change to the harness
+every top-level test was run again through ``build/pra_sim`` with the
+arguments of ``make test``, and each passed with the same figures. ``make
+lint`` and ``make elab`` were not run on this design.
 
 The table gives the two latencies of each test, from dispatch for B(v) and
 from admission for E(v), with the largest ratio of latency to bound.
@@ -729,12 +731,14 @@ the first batch. ``dl_saturation`` put 221 of 3,072 samples at the rails and
 the model's own, so the rails set the error there and the 45 dB target does
 not apply.
 
-On an earlier design, before E(v), the seven ``engine_`` tests also passed
-with seeds 1, 2, 4 and 5, run directly through ``build/pra_sim`` with
-``--watchdog 20000`` and the arguments of ``make test``, with zero LLR
-mismatches. ``engine_limits_long`` reached the stage limit 502 to 503 times
-and the loop limit 1,184 times with each seed. The worst latency over B(v)
-in these runs was 0.301 (``engine_bank_wait``, seed 1).
+The seven ``engine_`` tests, ``overtake_five_layers`` and
+``throughput_short`` also passed with seeds 1, 2, 4 and 5, run directly
+through ``build/pra_sim`` with ``--watchdog 20000`` and the arguments of
+``make test``, with zero LLR mismatches and both bounds checked.
+``engine_limits_long`` reached the stage limit 496 to 503 times and the loop
+limit 1,184 times with each seed. The worst latency over B(v) in these 36
+runs was 0.301 and over E(v) 0.335, both in ``engine_bank_wait`` with seed
+1.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -742,10 +746,10 @@ Deliberate test bugs
 The bugs in this table are deliberate test bugs. Each was applied to a copy
 under ``build/``, never to the product RTL or netlist, which has no such
 switch. The second was applied to a copy of the ``pra_rob`` netlist (see
-"Gate-level simulation"). Each command was run once.
+"Gate-level simulation"). Each command below was run on the copy as given.
 
-For the first, ``pra_sim`` was built in a copy of the tree with ``make
-sim``, after the generated stage wrapper ``build/stage_lib/pra_stage.sv`` of
+For the first, ``pra_sim`` was built in a copy of the tree, with the
+harness that added E(v), by ``make sim``, after the generated stage wrapper ``build/stage_lib/pra_stage.sv`` of
 the copy had been renamed and wrapped once more. The outer wrapper masks
 ``tok_valid_o`` and ``tok_ready_i`` of the stage for 5,000 cycles from the
 first cycle in which the stage offers the token of group number 2, RE 5 with
@@ -772,9 +776,10 @@ result with the bug                    FAIL at cycle 9,878. Group 2 RE 5 on
 result without the bug                 PASS, largest latency 364 cycles, largest
                                        latency over B(v) 0.196 and over E(v)
                                        0.301
-command, full load                     the command of ``make throughput``
-                                       (4,096 vectors, seed 11)
-result with the bug                    FAIL at cycle 45,029. The token of
+command, full load                     ``make throughput`` in the copy (4,096
+                                       vectors, seed 11)
+result with the bug                    FAIL, make stops with an error. The
+                                       run ends at cycle 45,029. The token of
                                        group 2 was held from cycle 749. Group 2
                                        RE 5 on engine 1 took 5,293 cycles from
                                        admission, with 8 vectors ahead, against
@@ -783,7 +788,8 @@ result with the bug                    FAIL at cycle 45,029. The token of
                                        met (largest latency over it 0.352). 0
                                        LLR mismatches, 43.73 cycles per vector
                                        per engine
-command, full load, mid-run            the same with ``+plant_arm=20000``
+command, full load, mid-run            the command of ``make throughput``
+                                       with ``+plant_arm=20000``
 result with the bug                    FAIL at cycle 44,997. The token of
                                        group 130 was held from cycle 20,336 and
                                        took 5,353 cycles from admission, with 8
@@ -1219,7 +1225,10 @@ Results
 ~~~~~~~
 
 ``make test VARIANT=lookaside SEED=3`` passed on the design of this commit,
-41 of 41 tests including ``lookaside-memory-test``, with zero LLR mismatches.
+43 of 43 tests (13 unit, 5 Python, the accuracy sweep,
+``lookaside-memory-test`` and 23 top level), with zero LLR mismatches. Every
+vector of the top-level tests met both latency bounds, with a largest
+latency over B(v) of 0.274 and over E(v) of 0.303 (``ring_wrap``).
 On an earlier four-engine design every test of the plan except
 ``client_command`` also passed with seeds 1, 2 and 4, run through
 ``pra_sim_lookaside`` directly, and those seeds were not repeated. Read
