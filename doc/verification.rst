@@ -1245,10 +1245,11 @@ figure                                  value
 ======================================  ===========================
 LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
-cycles per vector per engine            39.27 against 45 (PASS)
+cycles per vector per engine            39.26 against 45 (PASS)
 vectors per engine                      1,024 each
-window, first AR to last status write   40,212 cycles
+window, first AR to last status write   40,202 cycles
 read bursts in flight, high-water mark  33 (``DMA_RD_HWM`` 33)
+largest latency over B(v) and E(v)      0.213 and 0.301
 ======================================  ===========================
 
 The rate is within 1 percent of the 39.02 of the inline build, so the DMA
