@@ -354,13 +354,13 @@ the context read.
 stage  survivors   examined    budget,       estimate,    measured,
        per vector  per vector  bank-cycles   bank-cycles  bank-cycles per vector
 =====  ==========  ==========  ============  ===========  ======================
-0      1.00        14.92       90            58           73.86
-1      4.59        45.37       90            66           72.51
-2      10.54       89.39       90            79           72.44
-3      18.48       144.64      90            64           56.43
+0      1.00        14.92       90            58           74.13
+1      4.59        45.37       90            66           72.83
+2      10.54       89.39       90            79           72.83
+3      18.48       144.64      90            64           56.40
 =====  ==========  ==========  ============  ===========  ======================
 
-Every stage stays within its budget. The worst keeps a bank for 73.86
+Every stage stays within its budget. The worst keeps a bank for 74.13
 cycles per vector, so the banks allow about 37 cycles per vector per engine.
 
 The same run gives 39.02 cycles per vector per engine against the target of
@@ -372,21 +372,22 @@ options of ``make throughput``). The whitening multipliers need 148 cycles
 per group, so the group pipeline sets the rate, and the engines add about 6
 cycles per group at 64-QAM.
 
-A vector needed at most 510 cycles from dispatch to its record in that run,
-and the engines reached their limit of 11 vectors in the stages 2,803 times.
-The whitening unit waited for a free context slot in 15,297 cycles of the
-run. We read ``stall_cycles_o`` from a copy of the design that printed it at
-the end of the same run. A slot is held until the last vector of its group
+A vector needed at most 518 cycles from dispatch to its record in that run,
+and the engines reached their limit of 11 vectors in the stages 2,255 times.
+The whitening unit waited for a free context slot in 15,297 cycles of an
+earlier run of the same command, which we read from ``stall_cycles_o`` in a
+copy of the design that printed it at the end of the run. A slot is held until the last vector of its group
 has its record, so at this rate the four slots are often the wait, although
 the rate stays within 8 cycles per group of the multiplier time.
 
 Latency bound
 -------------
 
-The bound runs from dispatch (the ROB allocation) to the ROB write. The LLR
-unit never waits on the ROB, so no output stall cycle falls inside it. There
-are two bounds. The harness checks the tight one, B(v), for every vector of
-every top-level run. The ROB checks a coarse one as a hang detector.
+A latency runs to the ROB write, from dispatch (the ROB allocation) or from
+admission into the stages. The LLR unit never waits on the ROB, so no output
+stall cycle falls inside it. There are three bounds. Both harnesses check B(v) and the stage bound E(v) for
+every vector of every top-level run. The ROB checks a coarse one as a hang
+detector.
 
 For a vector v with K survivors, l segments and n layers, let a_t be its
 attempts at depth t (one plus its retries and fallbacks there), f_t the
@@ -467,6 +468,83 @@ The ROB measures each latency with a free-running 32-bit cycle counter taken
 at the allocation and at the write. For a write in cycle t the comparison
 with the coarse bound is made in cycle t + 2, and a violation pulses
 ``late_o`` in cycle t + 3 and fires an assertion.
+
+Stage bound
+~~~~~~~~~~~
+
+B(v) charges each vector of C(v) with its whole time, although the stages
+work on several vectors at once. Under full load C(v) holds up to 14
+vectors, so B(v) of a four-layer 64-QAM vector reaches about 20,000 cycles
+while the latency stays near 500. The stage bound E(v) runs from v's
+admission into the stages to its record and charges each vector ahead of v
+with single passes instead.
+
+A pass is the time a vector takes for one depth in its stage once nothing
+else holds it up. For depth t with attempts i = 1 to a_t
+
+* p_t = the sum over the attempts of K + l + 128 + r_i * w_i,
+* w_i = the largest over the PS blocks b of 2 * e_ib + (f_ib + 1) *
+  (R_t + 2),
+* r_i = ceil(f_i / 24),
+
+where f_i is the number of survivors of attempt i, and f_ib and e_ib are
+the survivors dealt to PS block b and the points examined there. The LLR
+unit adds a last pass of K + 64. Survivor j of an attempt goes to block j
+mod 8, the root to every block and a nearest-point survivor to block 0, so
+the model gives f_ib and e_ib. w_i is the walk of the busiest block with
+the end markers of its survivors and its eoa beat. The survivor slots take
+24 survivors, and up to that many the dealer never waits. Past that it can
+wait on a full block while the others idle, and every further 24 survivors
+add at most one more busiest walk, hence r_i. The 128 cycles cover the
+fixed part of the cycle budget, up to 115 cycles, and K + l covers the
+fetch. A nearest-point step adds up to 19 cycles, which the 13 spare cycles,
+the walk of its one survivor (at least 8 cycles) and its fetch (at least 2)
+cover.
+
+A(v) holds the vectors that can be ahead of v in a stage:
+
+* the vectors in the stages when v is admitted (at most 10),
+* every vector admitted after v and written before v,
+* every vector admitted after v and before v's record, under the third
+  rule of C(v).
+
+When v and every vector of A(v) have at most four layers and v made no extra
+attempt, E(v) is the sum of the N + 5 largest passes of v and of A(v), where
+N is the number of vectors in A(v). Otherwise E(v) is the sum of all their
+passes.
+
+For the first case we follow the chain of waits back from v's record. In a
+stage a vector waits only for
+
+* the vector before it in the stage (start rule, fetch, PC block, token
+  order),
+* the vector two places before it, which owns the bank it writes until the
+  next stage releases it, so the wait is on that vector's pass in the next
+  stage,
+* a free context in the next stage, which is a wait on the vector four
+  places before it there.
+
+Vectors of up to four layers that share two stages pass them in the same
+order, so the chain only moves forward through A(v) and never comes back
+to a vector it has left. A link within a stage moves at least one place ahead, a link into the
+next stage at least two places ahead, and a link to the previous pass of the
+same vector one stage back. The chain starts in the LLR unit and cannot go
+back past stage 0, so it has at most four more links back than links into a
+next stage. The places ahead add up to at most N, so the chain covers at
+most N + 5 passes, none twice, and lasts at most the sum of the N + 5
+largest. A vector of more than four layers, or an extra attempt of v, breaks
+the order (the case of ER-01, and the one younger attempt between two
+attempts of v), and then every pass is charged once, as in B(v). Like B(v),
+this is an argument and not a proof, and the check in every run backs it.
+
+For four 64-QAM layers at K = 32 a pass takes about 200 to 300 cycles, so a
+vector with 10 vectors ahead has an E(v) of about 4,000 cycles.
+
+The harness takes the admission from ``in_stages_o``, which counts a vector
+from its admission to its record. Admission is in dispatch order, so the
+admissions up to a clock edge are ``in_stages_o`` after it plus the records
+written before it. A count that falls below the admissions already seen, or
+rises above the vectors taken, fails the run.
 
 Reorder buffer
 --------------
