@@ -5,9 +5,9 @@ module pra_asort #(
     parameter type child_t = pra_pkg::pra_child_t,
     parameter type sort_cfg_t = pra_pkg::pra_sort_cfg_t,
     localparam int unsigned Depth = Cfg.bank_depth,
-    localparam int unsigned Segments = pra_pkg::MaxSegments,
-    localparam int unsigned CountW = $clog2(pra_pkg::BankDepth + 1),
-    localparam int unsigned AddrW = $clog2(pra_pkg::BankDepth),
+    localparam int unsigned Segments = Cfg.max_segments,
+    localparam int unsigned CountW = $clog2(Depth + 1),
+    localparam int unsigned AddrW = $clog2(Depth),
     localparam int unsigned Contexts = 1 << pra_pkg::StageCtxW
 ) (
     input  logic                                                                   clk_i,
@@ -57,13 +57,13 @@ module pra_asort #(
     NearStep    = 2'd2
   } near_state_e;
 
-  // Entries per segment, floor(64 / l)
+  // Entries per segment, floor(Depth / l)
   function automatic logic [CountW-1:0] seg_size(logic [SegW-1:0] segments);
     logic [CountW-1:0] size;
     size = '0;
-    for (int l = 1; l <= int'(MaxSegments); l++) begin
+    for (int l = 1; l <= int'(Segments); l++) begin
       if (32'(segments) == l) begin
-        size = CountW'(int'(BankDepth) / l);
+        size = CountW'(int'(Depth) / l);
       end
     end
     return size;
@@ -76,9 +76,9 @@ module pra_asort #(
   endfunction
 
   // Segment i exists only for l > i, so it never holds more than
-  // floor(64 / (i + 1)) paths, and its count is kept at that width.
+  // floor(Depth / (i + 1)) paths, and its count is kept at that width.
   function automatic int unsigned count_width(int unsigned seg);
-    return $clog2(BankDepth / (seg + 1) + 1);
+    return $clog2(Depth / (seg + 1) + 1);
   endfunction
 
   // RESET RELEASE
@@ -634,7 +634,7 @@ module pra_asort #(
 
   cfg_segments_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      cfg_valid_i |-> (cfg_i.segments != '0) && (32'(cfg_i.segments) <= MaxSegments))
+      cfg_valid_i |-> (cfg_i.segments != '0) && (32'(cfg_i.segments) <= Segments))
   else $error("pra_asort: segment count %0d", cfg_i.segments);
 
   stored_below_radius_a :
@@ -658,7 +658,7 @@ module pra_asort #(
 
   count_in_width_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      s2_write |-> (32'(count[s2_bank][s2_seg]) < BankDepth / (32'(s2_seg) + 1)))
+      s2_write |-> (32'(count[s2_bank][s2_seg]) < Depth / (32'(s2_seg) + 1)))
   else $error("pra_asort: segment %0d count beyond its width", s2_seg);
 
   write_by_owner_a :
@@ -717,6 +717,27 @@ module pra_asort #(
   assert property (@(posedge clk_i) disable iff (sva_off)
       close_valid_i |-> !close_pending_q[close_vid_i])
   else $error("pra_asort: second close of vid %0d", close_vid_i);
+
+  // Every child leaving S2 is either stored or dropped, and a drop means no
+  // segment that reaches it has room.
+  store_or_drop_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) s2_child |-> s2_write != drop_o)
+  else $error("pra_asort: child neither stored nor dropped once");
+
+  drop_only_when_full_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      drop_o |-> (s2_reach_direct & s2_free) == '0)
+  else $error("pra_asort: child dropped while segment room was left");
+
+  for (genvar b = 0; b < 2; b++) begin : gen_count_assert
+    for (genvar i = 0; i < int'(Segments); i++) begin : gen_segment
+      count_in_size_a :
+      assert property (@(posedge clk_i) disable iff (sva_off)
+          bank_state_q[b] != BankFree |-> count[b][i] <= bank_size_q[b] &&
+          (i < int'(bank_segments_q[b]) || count[b][i] == '0))
+      else $error("pra_asort: bank %0d segment %0d holds %0d paths", b, i, count[b][i]);
+    end
+  end
 
   no_ready_in_reset_a :
   assert property (@(posedge clk_i) !live_q |-> !child_ready_o && !cfg_ready_o)

@@ -3,9 +3,9 @@ module pra_asort_walk #(
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
     parameter int unsigned Lanes = 1,
     localparam int unsigned Sorters = Cfg.ps_blocks,
-    localparam int unsigned Segments = pra_pkg::MaxSegments,
-    localparam int unsigned CountW = $clog2(pra_pkg::BankDepth + 1),
-    localparam int unsigned AddrW = $clog2(pra_pkg::BankDepth),
+    localparam int unsigned Segments = Cfg.max_segments,
+    localparam int unsigned CountW = $clog2(Cfg.bank_depth + 1),
+    localparam int unsigned AddrW = $clog2(Cfg.bank_depth),
     localparam int unsigned SorterIdxW = (Sorters > 1) ? $clog2(Sorters) : 1
 ) (
     input logic clk_i,
@@ -180,6 +180,16 @@ module pra_asort_walk #(
   logic sva_off;
   assign sva_off = !rst_ni;
 
+  function automatic logic [Sorters-1:0] row_stored(
+      logic [Sorters-1:0][Segments-1:0][CountW-1:0] counts, logic [SegIdxW-1:0] seg,
+      logic [AddrW-1:0] index);
+    logic [Sorters-1:0] stored;
+    for (int b = 0; b < Sorters; b++) begin
+      stored[b] = counts[b][seg] > CountW'(index);
+    end
+    return stored;
+  endfunction
+
   // An active walk always points at a row with an unread path.
   row_not_empty_a :
   assert property (@(posedge clk_i) disable iff (sva_off) active_q |-> (row != '0))
@@ -192,6 +202,105 @@ module pra_asort_walk #(
   within_k_a :
   assert property (@(posedge clk_i) disable iff (sva_off) active_q |-> (issued_q < k_q))
   else $error("pra_asort_walk: more than K reads");
+
+  // Fetch order. The walk keeps the row of its last read and the sorters
+  // read in it. A read in a new row needs every stored path of the old row
+  // read and nothing stored between the two rows, so each stored path is read
+  // once and segments are taken in order.
+  logic sva_started_q;
+  logic [SegIdxW-1:0] sva_seg_q;
+  logic [AddrW-1:0] sva_index_q;
+  logic [Sorters-1:0] sva_row_q;
+  logic [KW-1:0] sva_reads_q;
+  logic [KW-1:0] sva_reads;
+  logic [Sorters-1:0] sva_picks;
+  logic [Sorters-1:0] sva_old_row;
+  logic sva_same_row;
+  logic sva_gap_empty;
+  logic [KW:0] sva_stored;
+
+  always_comb begin
+    sva_picks = '0;
+    sva_reads = sva_reads_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane_valid_o[lane]) begin
+        sva_picks[lane_sorter_o[lane]] = 1'b1;
+        sva_reads = sva_reads + 1'b1;
+      end
+    end
+    sva_same_row  = sva_started_q && (seg_q == sva_seg_q) && (index_q == sva_index_q);
+
+    // Gap between the last row and this one. Counts fill rows from index
+    // 0, so a segment ends at the first row that no sorter reaches.
+    sva_gap_empty = 1'b1;
+    for (int b = 0; b < Sorters; b++) begin
+      sva_old_row[b] = sva_started_q && (count_i[b][sva_seg_q] > CountW'(sva_index_q));
+      if (sva_started_q && (seg_q != sva_seg_q) &&
+          (count_i[b][sva_seg_q] > CountW'(sva_index_q) + CountW'(1))) begin
+        sva_gap_empty = 1'b0;
+      end
+      for (int s = 0; s < Segments; s++) begin
+        if ((count_i[b][s] != '0) && (s < int'(seg_q)) &&
+            (!sva_started_q || (s > int'(sva_seg_q)))) begin
+          sva_gap_empty = 1'b0;
+        end
+      end
+    end
+    if (sva_started_q && (seg_q == sva_seg_q)) begin
+      sva_gap_empty = sva_gap_empty && (index_q == sva_index_q + 1'b1);
+    end else begin
+      sva_gap_empty = sva_gap_empty && (index_q == '0);
+    end
+
+    sva_stored = '0;
+    for (int b = 0; b < Sorters; b++) begin
+      for (int s = 0; s < Segments; s++) begin
+        sva_stored = sva_stored + (KW + 1)'(count_i[b][s]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_started_q <= 1'b0;
+      sva_seg_q <= '0;
+      sva_index_q <= '0;
+      sva_row_q <= '0;
+      sva_reads_q <= '0;
+    end else if (start_i) begin
+      sva_started_q <= 1'b0;
+      sva_row_q <= '0;
+      sva_reads_q <= '0;
+    end else if (lane_valid_o != '0) begin
+      sva_started_q <= 1'b1;
+      sva_seg_q <= seg_q;
+      sva_index_q <= index_q;
+      sva_row_q <= (sva_same_row ? sva_row_q : '0) | sva_picks;
+      sva_reads_q <= sva_reads;
+    end
+  end
+
+  read_stored_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      lane_valid_o != '0 |-> (sva_picks & ~row_stored(
+      count_i, seg_q, index_q
+  )) == '0)
+  else $error("pra_asort_walk: read of an empty entry");
+
+  read_once_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      lane_valid_o != '0 && sva_same_row |-> (sva_picks & sva_row_q) == '0)
+  else $error("pra_asort_walk: path read twice");
+
+  read_in_order_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      lane_valid_o != '0 && !sva_same_row |-> sva_row_q == sva_old_row && sva_gap_empty)
+  else $error("pra_asort_walk: row left before all its paths were read");
+
+  read_all_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      last_o |-> (KW + 1)'(sva_reads) == ((KW + 1)'(k_q) < sva_stored ? (KW + 1)'(k_q) : sva_stored))
+  else $error("pra_asort_walk: %0d reads at the end of the walk", sva_reads);
 `endif
 
 endmodule
