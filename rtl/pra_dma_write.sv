@@ -3,6 +3,7 @@ module pra_dma_write #(
     parameter type entry_t = pra_dma_pkg::pra_dma_entry_t,
     parameter type rec_t = pra_pkg::pra_llr_rec_t,
     parameter int unsigned RingPtrW = 16,
+    parameter int unsigned MaxWrites = 32,  // without a B response, a power of two
     localparam int unsigned PtrW = pra_dma_pkg::PtrW,
     localparam int unsigned Slots = pra_dma_pkg::JobSlots
 ) (
@@ -41,7 +42,6 @@ module pra_dma_write #(
   import pra_dma_pkg::*;
 
   localparam int unsigned StrbW = AxiDataW / 8;
-  localparam int unsigned MaxWrites = 32;
   localparam int unsigned WriteIdxW = $clog2(MaxWrites);
   localparam int unsigned PendingW = $clog2(MaxGroupSize + 1);
   localparam int unsigned StatusW = 32;
@@ -324,6 +324,23 @@ module pra_dma_write #(
   assert property (@(posedge clk_i) disable iff (sva_off)
       status_load |-> (pending_q[status_slot] == '0) && (status_ptr_q != llr_ptr_q))
   else $error("pra_dma_write: status word before the LLR responses of its job");
+
+  // The B queue itself shows which LLR writes of a slot still wait.
+  logic sva_llr_open;
+
+  always_comb begin
+    sva_llr_open = 1'b0;
+    for (int i = 0; i < MaxWrites; i++) begin
+      if ((((WriteIdxW + 1)'(WriteIdxW'(WriteIdxW'(i) - b_rd_q[WriteIdxW-1:0])) < writes_open) ||
+           (32'(writes_open) == MaxWrites)) && !b_status_q[i] && (b_slot_q[i] == status_slot)) begin
+        sva_llr_open = 1'b1;
+      end
+    end
+  end
+
+  status_after_llr_b_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) status_load |-> !sva_llr_open)
+  else $error("pra_dma_write: status word of slot %0d with LLR writes open", status_slot);
 
   b_expected_a :
   assert property (@(posedge clk_i) disable iff (sva_off) b_valid_i |-> (b_wr_q != b_rd_q))
