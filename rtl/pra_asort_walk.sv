@@ -217,7 +217,7 @@ module pra_asort_walk #(
   logic [Sorters-1:0] sva_old_row;
   logic sva_same_row;
   logic sva_gap_empty;
-  logic [KW:0] sva_stored;
+  int unsigned sva_stored;
 
   always_comb begin
     sva_picks = '0;
@@ -252,10 +252,10 @@ module pra_asort_walk #(
       sva_gap_empty = sva_gap_empty && (index_q == '0);
     end
 
-    sva_stored = '0;
+    sva_stored = 0;
     for (int b = 0; b < Sorters; b++) begin
       for (int s = 0; s < Segments; s++) begin
-        sva_stored = sva_stored + (KW + 1)'(count_i[b][s]);
+        sva_stored += 32'(count_i[b][s]);
       end
     end
   end
@@ -299,7 +299,7 @@ module pra_asort_walk #(
 
   read_all_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      last_o |-> (KW + 1)'(sva_reads) == ((KW + 1)'(k_q) < sva_stored ? (KW + 1)'(k_q) : sva_stored))
+      last_o |-> 32'(sva_reads) == ((32'(k_q) < sva_stored) ? 32'(k_q) : sva_stored))
   else $error("pra_asort_walk: %0d reads at the end of the walk", sva_reads);
 `endif
 
