@@ -47,13 +47,9 @@ module pra_dma_read #(
 
   localparam int unsigned MaxBursts = Cfg.axi_max_bursts;
   localparam int unsigned BurstCountW = $clog2(MaxBursts + 1);
-  localparam int unsigned TagDepth = 64;  // above MaxBursts + MaxDescReads
-  localparam int unsigned TagIdxW = $clog2(TagDepth);
+  localparam int unsigned TagIdxW = $clog2(MaxBursts + MaxDescReads);
+  localparam int unsigned TagDepth = 1 << TagIdxW;  // 64 in the full build
   localparam int unsigned RegionBeatW = $clog2(MaxGroupSize * CoreHalves * MaxRx / StreamLanes + 1);
-
-  if (TagDepth < MaxBursts + MaxDescReads) begin : gen_tag_check
-    $error("pra_dma_read: tag FIFO below the outstanding reads");
-  end
 
   logic alive_q;
 
@@ -348,6 +344,61 @@ module pra_dma_read #(
   r_never_stalled_a :
   assert property (@(posedge clk_i) disable iff (sva_off) alive_q |-> r_ready_o)
   else $error("pra_dma_read: RREADY low outside reset");
+
+  // Beats owed to the data bursts issued, including one waiting for ARREADY.
+  // Their space is reserved, so free space and owed beats never exceed the
+  // buffer.
+  logic [FreeW-1:0] sva_owed_q;
+  logic [BurstCountW:0] sva_data_tags;
+  logic sva_slot_in_flight;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_owed_q <= '0;
+    end else begin
+      sva_owed_q <= sva_owed_q + reserved - FreeW'(data_beat);
+    end
+  end
+
+  always_comb begin
+    sva_data_tags = '0;
+    sva_slot_in_flight = ar_valid_q && !ar_desc_q && (ar_slot_q == slot_of(start_ptr_q));
+    for (int i = 0; i < int'(TagDepth); i++) begin
+      if (((TagIdxW + 1)'(TagIdxW'(TagIdxW'(i) - tag_rd_q[TagIdxW-1:0])) <
+           (TagIdxW + 1)'(tag_wr_q - tag_rd_q)) ||
+          ((tag_wr_q - tag_rd_q) == (TagIdxW + 1)'(TagDepth))) begin
+        if (!tag_desc_q[i]) begin
+          sva_data_tags = sva_data_tags + 1'b1;
+          if (tag_slot_q[i] == slot_of(start_ptr_q)) begin
+            sva_slot_in_flight = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  space_reserved_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      32'(free_q) + 32'(sva_owed_q) <= BufferDepth)
+  else $error("pra_dma_read: %0d beats owed with %0d entries free", sva_owed_q, free_q);
+
+  beat_owed_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) data_beat |-> sva_owed_q != '0)
+  else $error("pra_dma_read: data beat beyond the bursts issued");
+
+  bursts_counted_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      32'(data_bursts_q) == 32'(sva_data_tags) + 32'(ar_valid_q && !ar_desc_q))
+  else $error("pra_dma_read: %0d data bursts counted, %0d in flight", data_bursts_q, sva_data_tags);
+
+  aborted_dropped_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      data_beat && aborted_q[head_slot] |-> !buffer_write_o)
+  else $error("pra_dma_read: beat of an aborted job written");
+
+  restart_after_bursts_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) start || skip |-> !sva_slot_in_flight)
+  else $error("pra_dma_read: slot %0d restarted with bursts in flight", slot_of(start_ptr_q));
 
   desc_single_beat_a :
   assert property (@(posedge clk_i) disable iff (sva_off) r_fire && head_desc |-> r_last_i)
