@@ -150,6 +150,11 @@ module pra_rob_formal (
     end
   end
 
+  function automatic logic [SerialW-1:0] mem_serial(int unsigned engine, int unsigned slot);
+    if (engine == 0) return u_rob.gen_bank[0].u_bank.gen_model.mem_q[slot].serial;
+    return u_rob.gen_bank[1].u_bank.gen_model.mem_q[slot].serial;
+  endfunction
+
   // ENGINE CONTRACT
   // Reset in the first step, because the flops start from any value
   logic first_q = 1'b1;
@@ -215,6 +220,85 @@ module pra_rob_formal (
       // Written head leaves within the bound
       head_progress_a : assert (32'(head_wait_q) < ReleaseBound);
       head_issue_a : assert (!head_stuck_q || u_rob.issue || !out_ready_i);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // Records in flight, oldest first: the output buffer, the bank read under
+  // way, then the dispatch list. Each holds the next serial.
+  localparam int unsigned ListDepth = Engines * Depth;
+  localparam int unsigned OutDepth = 3;
+
+  logic [SerialW-1:0] in_flight;
+  logic [SerialW-1:0] list_serial;
+  logic [ListDepth-1:0] list_ok;
+  logic [Engines-1:0][1:0] list_per_engine;
+
+  always_comb begin
+    logic [1:0] entry;
+    logic [0:0] engine;
+    logic [Engines-1:0][1:0] rank;
+    in_flight = SerialW'(u_rob.list_count_q) + SerialW'(u_rob.out_count_q) +
+        SerialW'(u_rob.read_pending_q);
+    list_serial = pop_serial_q + SerialW'(u_rob.out_count_q) + SerialW'(u_rob.read_pending_q);
+    rank = '0;
+    list_ok = '1;
+    for (int k = 0; k < ListDepth; k++) begin
+      entry  = 2'(u_rob.list_head_q + 2'(k));
+      engine = u_rob.list_q[entry];
+      if (32'(k) < 32'(u_rob.list_count_q)) begin
+        list_ok[k] = (slot_serial_q[engine][1'(u_rob.release_ptr_q[engine] + rank[engine])] ==
+            SerialW'(list_serial + SerialW'(k))) &&
+            (slot_state_q[engine][1'(u_rob.release_ptr_q[engine] + rank[engine])] != SlotFree) &&
+            (serial_state_q[SerialW'(list_serial + SerialW'(k))] ==
+            slot_state_q[engine][1'(u_rob.release_ptr_q[engine] + rank[engine])]);
+        rank[engine] = rank[engine] + 1'b1;
+      end
+    end
+    list_per_engine = rank;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (32'(u_rob.list_count_q) + 32'(u_rob.out_count_q) + 32'(u_rob.read_pending_q) <
+          Serials);
+      assert (SerialW'(alloc_serial_q - pop_serial_q) == in_flight);
+      for (int s = 0; s < Serials; s++) begin
+        assert ((serial_state_q[s] != SlotFree) ==
+            (SerialW'(SerialW'(s) - pop_serial_q) < in_flight));
+      end
+      assert (list_ok == '1);
+      assert (32'(u_rob.list_count_q) <= ListDepth);
+      for (int e = 0; e < Engines; e++) begin
+        assert (32'(list_per_engine[e]) == 32'(u_rob.count_q[e]));
+        for (int s = 0; s < Depth; s++) begin
+          if (slot_state_q[e][s] == SlotWritten) begin
+            assert (mem_serial(e, s) == slot_serial_q[e][s]);
+          end
+        end
+      end
+      for (int k = 0; k < OutDepth; k++) begin
+        if (32'(k) < 32'(u_rob.out_count_q)) begin
+          assert (u_rob.out_q[2'((32'(u_rob.out_rd_q) + k) % OutDepth)].serial ==
+              SerialW'(pop_serial_q + SerialW'(k)));
+          assert (serial_state_q[SerialW'(pop_serial_q+SerialW'(k))] == SlotWritten);
+        end
+      end
+      if (u_rob.read_pending_q) begin
+        assert (u_rob.bank_rdata[u_rob.read_engine_q].serial ==
+            SerialW'(pop_serial_q + SerialW'(u_rob.out_count_q)));
+        assert (serial_state_q[SerialW'(pop_serial_q+SerialW'(u_rob.out_count_q))] == SlotWritten);
+      end
+      assert (32'(u_rob.out_wr_q) == (32'(u_rob.out_rd_q) + 32'(u_rob.out_count_q)) % OutDepth);
+      assert (32'(u_rob.out_rd_q) < OutDepth);
+      assert (32'(u_rob.list_tail_q) == (32'(u_rob.list_head_q) + 32'(u_rob.list_count_q)) %
+          ListDepth);
+      assert (!out_held_q || ((u_rob.out_count_q != '0) &&
+          (out_rec_q == u_rob.out_q[u_rob.out_rd_q])));
+      assert (!head_stuck_q || (u_rob.head_ready &&
+          (32'(u_rob.out_count_q) + 32'(u_rob.read_pending_q) < OutDepth)));
+      assert ((head_wait_q == '0) || u_rob.read_pending_q || (u_rob.out_count_q != '0));
+      assert ((32'(head_wait_q) < 2) || (u_rob.out_count_q != '0));
     end
   end
 
