@@ -2,7 +2,8 @@
 # Every proof runs from dv/formal with its work folder under build/formal.
 # A proof passes only when sby reports PASS, so a failed, undecided or
 # broken run fails the target.
-FORMAL_PROOFS := pra_rob pra_rob_order pra_rob_cover pra_jobq pra_ctx_store pra_whiten_rr_arb
+FORMAL_PROOFS := pra_rob pra_rob_order pra_rob_cover pra_jobq pra_ctx_store pra_whiten_rr_arb \
+	pra_asort pra_asort_walk pra_asort_walk_lane pra_dma_read pra_dma_read_cover pra_dma_write
 FORMAL_DIR := $(abspath $(BUILD))/formal
 SBY ?= sby
 # Wall-clock limit of one proof. The slowest takes about a minute on an idle
