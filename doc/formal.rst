@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove the ordering, ownership and progress rules of four units with
+We prove the ordering, ownership and progress rules of eight units with
 SymbiYosys, each at the smallest size where requests collide. Every proof
 runs the unit as it is in ``rtl/`` inside a harness (``dv/formal/pra_*_formal.sv``)
 that drives free inputs, assumes the contract of the neighbouring units and
@@ -12,11 +12,19 @@ Yosys takes immediate assertions only, so each property is written twice in
 the harness: as an immediate assertion for the proof and as a concurrent
 assertion under ``ifndef SYNTHESIS`` for Verilator. Every run starts with
 reset asserted in the first step, and reset can be asserted again in any
-later step.
+later step. The harnesses of the ``pra_rob`` order proof, the sorter, the
+walker and the DMA write unit also hold the strengthening invariants that
+make the k-induction close. They are
+immediate assertions like the properties, so a wrong invariant fails the run.
+
+Each property of the sorter, the walker and the DMA that a unit can state
+from its own signals is also a concurrent assertion in the unit's assertion
+section, so it runs in every unit and top test that contains the unit. The
+table below pairs them.
 
 ``make formal`` runs every proof with ``sby`` and writes to ``build/formal/``.
-A proof passes only if sby reports PASS within 180 seconds, so a failed,
-undecided or broken run fails the target.
+A proof passes only if sby reports PASS within ``FORMAL_TIMEOUT`` (900
+seconds), so a failed, undecided or broken run fails the target.
 
 Sizes
 -----
@@ -28,11 +36,25 @@ Unit                   Size
 ``pra_jobq``           ``job_queue_depth`` 3, pop of 0 to 3 entries per cycle
 ``pra_ctx_store``      2 engines (10 read requesters), 2 slots, ``max_layers`` 2
 ``pra_whiten_rr_arb``  4 requesters
+``pra_asort``          ``bank_depth`` 8, ``max_segments`` 4, attempts of 1 to 4 segments
+``pra_asort_walk``     3 sorters, ``bank_depth`` 4, ``max_segments`` 3, 2 lanes or 1 lane
+``pra_dma_read``       ``axi_max_bursts`` 2 (an 8-beat read buffer), 8 job slots, with
+                       ``pra_dma_pair`` and ``pra_dma_count``
+``pra_dma_write``      ``MaxWrites`` 4, 8 job slots
 =====================  ===========================================================
 
 Note that ``pra_rob`` rejects a ``rob_depth`` below
 ``engine_queue_depth + engine_max_vectors + 1``, so the harness sets those to
 0 and 1.
+
+The sorter takes its bank depth and segment count from ``Cfg.bank_depth``
+and ``Cfg.max_segments``, the walker likewise, and ``pra_dma_write`` has the
+parameter ``MaxWrites``. The tag FIFO of ``pra_dma_read`` is sized from
+``axi_max_bursts``. Every build keeps the full sizes (64 entries, 16
+segments, 32 writes, 64 tags). The sorter path carries a 24-bit metric and
+two symbol bits, because the symbols play no part in placement. The walker
+needs three sorters for a row that takes more than one cycle with two
+lanes.
 
 Environment
 -----------
@@ -48,6 +70,24 @@ The harnesses assume the following:
   ``re_count`` and ``n_layers`` are not zero, and the load inputs are held
   while a load is in progress.
 * ``pra_whiten_rr_arb``: none.
+* ``pra_asort``: segment counts of 1 to 4, and no close of a context whose
+  close is pending. A child leaves S1 only after the configuration of its
+  context and only inside that radius, which is the contract of the extend
+  unit. Reads and releases go to closed banks, a read index lies below its
+  segment count, and the two read ports never share a bank.
+* ``pra_asort_walk``: a start only while idle, counts held while the walk is
+  active, and the counts of one sorter sum to at most the bank depth.
+* ``pra_dma_read``: the memory answers bursts in AR order with exactly
+  ARLEN + 1 beats, with any RRESP on any beat, and sends R only while a burst
+  is outstanding. ARREADY, RVALID and the framer ready are free. A model of
+  the descriptor fetch takes a slot with each request, fills it when the
+  descriptor beat returns (with a read error if that beat failed), keeps at
+  most two descriptor reads in flight and retires a job at any time after
+  delivery. Descriptors hold field values that pass the job check and
+  beat-aligned addresses.
+* ``pra_dma_write``: B comes in order, only once both AW and W of a write are
+  taken, with any BRESP. Jobs arrive with at most 16 records, a job that read
+  nothing has no records and no abort, and records come in order.
 
 Properties
 ----------
@@ -91,29 +131,140 @@ ports alone.
   request is up.
 * While a requester waits, at most 3 grants used by others pass it.
 
+``pra_asort``. The harness counts the paths taken, stored and dropped, and
+the paths stored in each bank since its release.
+
+* A stored path lies at or below the radius of its context.
+* A stored path lies in the current range of its segment, (t_k, t_j], where
+  k is the highest segment below j that is not full, so hand-over is
+  covered.
+* The reach of S2 equals the reach taken straight from the thresholds, and a
+  drop happens only when no segment that reaches the child has room.
+* A write goes to an open bank owned by the child's context.
+* Paths taken equal paths stored plus paths dropped plus paths in S1 and S2,
+  and the segment counts of a bank equal the paths stored in it. No count
+  exceeds the segment size of its bank.
+
+``pra_asort_walk``. The harness keeps a map of the paths read in the current
+walk.
+
+* A lane reads a stored path not read before in this walk, and two lanes
+  never read one path.
+* A read comes after every stored path of the lower segments and of the
+  lower rows of its segment, so segments are taken in order.
+* A walk reads at most K paths, and its last read brings the count to the
+  smaller of K and the paths stored.
+
+``pra_dma_read``. The harness keeps a FIFO of the bursts the memory owes,
+with their kind, slot and length.
+
+* R is ready in every cycle after reset, and a beat written to the read
+  buffer always finds room.
+* Free buffer space plus the beats in the buffer plus the beats owed to data
+  bursts (including one waiting for ARREADY) equals the buffer depth.
+* ``rd_out_o`` and the tag FIFO occupancy equal the ARs issued less the last
+  beats received. The data burst count equals the data bursts issued and not
+  complete.
+* Every beat is routed to the kind and slot of its burst.
+* After an error, later beats of the job are taken and dropped, no burst of
+  the job is issued, and its slot starts a new job only when no data burst
+  of the old one is left.
+* The pairing unit sees a beat of the next job at the buffer head only after
+  an abort or once its own job has every half.
+
+``pra_dma_write``. The harness keeps the writes in flight by kind and slot,
+the LLR writes of each slot still without a response, and the slots whose
+status write has been issued.
+
+* The status word of a job is issued only when every LLR write of the job
+  has its B response, and no LLR write of the job follows its status word.
+* The unit's count of open LLR writes per slot equals the harness count.
+* Each B response matches the kind and slot of its write, and BREADY is high
+  in every cycle after reset.
+
+Concurrent assertions
+---------------------
+
+=======================  ===================================  ===========================================
+Unit                     Property                             Assertion in the unit
+=======================  ===================================  ===========================================
+``pra_asort``            below radius, in range, reach        ``stored_below_radius_a``, ``stored_in_range_a``, ``reach_exact_a``
+``pra_asort``            drop count, drop only when full      ``store_or_drop_a``, ``drop_only_when_full_a``
+``pra_asort``            counts within the segment size       ``count_in_size_a``, ``count_in_width_a``
+``pra_asort_walk``       read once, in order, all read        ``read_stored_a``, ``read_once_a``, ``read_in_order_a``, ``read_all_a``
+``pra_dma_read``         space reserved before each AR        ``space_reserved_a``, ``beat_owed_a``
+``pra_dma_read``         R never held                         ``r_never_stalled_a``
+``pra_dma_read``         outstanding bursts                   ``bursts_counted_a``, ``tags_in_range_a``
+``pra_dma_read``         rest of an aborted job dropped       ``aborted_dropped_a``, ``restart_after_bursts_a``
+``pra_dma_pair``         no overflow, head order              ``buffer_no_overflow_a``, ``foreign_head_only_after_abort_a``
+``pra_dma_write``        status after the LLR responses       ``status_after_llr_responses_a``, ``status_after_llr_b_a``
+=======================  ===================================  ===========================================
+
+The walker assertion follows its row and the sorters read in it instead of a
+map of every path, so it costs a few flops in simulation. The unit test of
+``pra_asort``, ``pra_engine`` and ``pra_dma`` pass with these assertions.
+
 Results
 -------
 
-The table lists the run times of ``make formal -j8`` on one machine. The
-``pra_rob`` ordering and progress properties did not close under k-induction
-or PDR within a few minutes, so they are checked by BMC to the depth given.
-A cover run at the same depth shows that this depth reaches both banks full,
-a full output buffer, a pop after the 3-bit serial wraps and a record that
-waits the whole progress bound.
+The table lists the run times of ``make formal JOBS=2`` on the shared 8-core
+machine while other jobs ran, so an idle machine is faster. A k-induction
+result holds at every depth at the size given. The BMC result holds for the
+first 17 cycles after reset only.
 
-=====================  ===========================  ====================  =====  ======  ========
-Unit                   Properties                   Proof                 Depth  Result  Run time
-=====================  ===========================  ====================  =====  ======  ========
-``pra_rob``            slot ownership, write check  k-induction (yices)   8      PASS    3 s
-``pra_rob``            order, once, stable, bound   BMC (bitwuzla)        14     PASS    53 s
-``pra_rob``            reach of the bounded run     cover (bitwuzla)      14     PASS    8 s
-``pra_jobq``           all                          k-induction (yices)   8      PASS    3 s
-``pra_ctx_store``      all                          k-induction (yices)   8      PASS    3 s
-``pra_whiten_rr_arb``  all                          k-induction (yices)   8      PASS    3 s
-=====================  ===========================  ====================  =====  ======  ========
+The ``pra_rob`` ordering and progress properties close by k-induction with
+invariants that tie every record in flight to its serial. The output buffer,
+the bank read under way and the dispatch list hold consecutive serials from
+the next one to pop, each list entry names the bank slot that holds its
+record, and the bank word of every written slot carries the serial of its
+allocation. The cover run at depth 14 stays, to show that the environment
+reaches both banks full, a full output buffer, a pop after the 3-bit serial
+wraps and a record that waits the whole progress bound.
 
-Every harness was also run once against a one-line fault in its unit (or,
-for the arbiter, a bound one lower in the harness), and each was caught.
+The DMA read path is checked by BMC to depth 17. Its k-induction needs
+invariants that tie the pairing unit's half counts to the beats in the
+buffer and order the descriptor bursts against the data bursts of a slot,
+and we have not written them. The cover run shows that 17 cycles reach a
+full read buffer (the last of its points, at cycle 16), both data bursts in
+flight, a dropped beat of an aborted job with more beats owed, an abort
+finish in the pairing unit and a second job delivered.
+
+=====================  ============================  ====================  =====  ======  ========
+Unit                   Properties                    Proof                 Depth  Result  Run time
+=====================  ============================  ====================  =====  ======  ========
+``pra_rob``            slot ownership, write check   k-induction (yices)   8      PASS    3 s
+``pra_rob``            order, once, stable, bound    k-induction (yices)   2      PASS    144 s
+``pra_rob``            reach of the base case        cover (bitwuzla)      14     PASS    10 s
+``pra_jobq``           all                           k-induction (yices)   8      PASS    3 s
+``pra_ctx_store``      all                           k-induction (yices)   8      PASS    4 s
+``pra_whiten_rr_arb``  all                           k-induction (yices)   8      PASS    2 s
+``pra_asort``          all                           k-induction (yices)   8      PASS    49 s
+``pra_asort_walk``     all, 2 lanes                  k-induction (yices)   3      PASS    179 s
+``pra_asort_walk``     all, 1 lane                   k-induction (yices)   3      PASS    65 s
+``pra_dma_read``       all                           BMC (bitwuzla)        17     PASS    359 s
+``pra_dma_read``       reach of the bounded run      cover (yices)         17     PASS    34 s
+``pra_dma_write``      all                           k-induction (yices)   2      PASS    8 s
+=====================  ============================  ====================  =====  ======  ========
+
+The whole target took 9.5 minutes with two proofs at a time, of which the
+DMA read BMC takes six.
+
+Every earlier harness was run once against a one-line fault in its unit (or,
+for the arbiter, a bound one lower in the harness), and each was caught. The
+new harnesses were run against these faults:
+
+* ``pra_asort``: a full segment still counted as free. The induction step
+  fails, and the base case at depth 8 does not reach the fault.
+* ``pra_asort_walk``: the sorters taken in a row kept only from the last
+  cycle. The one-lane proof fails in the induction step. The two-lane proof
+  passes, because with three sorters and two lanes a row never takes a third
+  cycle.
+* ``pra_dma_read``: beats of an aborted job written to the buffer. BMC
+  fails at step 9.
+* ``pra_dma_write``: a status word without the wait for pending LLR
+  responses. BMC fails at step 3.
+
+The ``pra_rob`` invariants were not run against a fault.
 
 The concurrent forms in the harnesses are compiled by Verilator
 (``--lint-only``) only. No simulation drives the harnesses.
