@@ -201,8 +201,12 @@ Unit                     Property                             Assertion in the u
 =======================  ===================================  ===========================================
 
 The walker assertion follows its row and the sorters read in it instead of a
-map of every path, so it costs a few flops in simulation. The unit test of
-``pra_asort``, ``pra_engine`` and ``pra_dma`` pass with these assertions.
+map of every path, so it costs a few flops in simulation. The unit tests of
+``pra_asort``, ``pra_engine`` and ``pra_dma``, every lookaside top test and
+the inline top tests ``throughput_short``, ``back_to_back``, ``engine_bank_wait``,
+``engine_group_overlap``, ``engine_reset_mid``, ``all_fail_clamped``,
+``agree`` and ``eight_layers`` were run with these assertions (seed 3) and
+pass.
 
 Results
 -------
@@ -217,8 +221,8 @@ invariants that tie every record in flight to its serial. The output buffer,
 the bank read under way and the dispatch list hold consecutive serials from
 the next one to pop, each list entry names the bank slot that holds its
 record, and the bank word of every written slot carries the serial of its
-allocation. The cover run at depth 14 stays, to show that the environment
-reaches both banks full, a full output buffer, a pop after the 3-bit serial
+allocation. The cover run at depth 14 shows that the environment reaches
+both banks full, a full output buffer, a pop after the 3-bit serial
 wraps and a record that waits the whole progress bound.
 
 The DMA read path is checked by BMC to depth 17. Its k-induction needs
@@ -229,29 +233,30 @@ full read buffer (the last of its points, at cycle 16), both data bursts in
 flight, a dropped beat of an aborted job with more beats owed, an abort
 finish in the pairing unit and a second job delivered.
 
-=====================  ============================  ====================  =====  ======  ========
-Unit                   Properties                    Proof                 Depth  Result  Run time
-=====================  ============================  ====================  =====  ======  ========
-``pra_rob``            slot ownership, write check   k-induction (yices)   8      PASS    3 s
-``pra_rob``            order, once, stable, bound    k-induction (yices)   2      PASS    144 s
-``pra_rob``            reach of the base case        cover (bitwuzla)      14     PASS    10 s
-``pra_jobq``           all                           k-induction (yices)   8      PASS    3 s
-``pra_ctx_store``      all                           k-induction (yices)   8      PASS    4 s
-``pra_whiten_rr_arb``  all                           k-induction (yices)   8      PASS    2 s
-``pra_asort``          all                           k-induction (yices)   8      PASS    49 s
-``pra_asort_walk``     all, 2 lanes                  k-induction (yices)   3      PASS    179 s
-``pra_asort_walk``     all, 1 lane                   k-induction (yices)   3      PASS    65 s
-``pra_dma_read``       all                           BMC (bitwuzla)        17     PASS    359 s
-``pra_dma_read``       reach of the bounded run      cover (yices)         17     PASS    34 s
-``pra_dma_write``      all                           k-induction (yices)   2      PASS    8 s
-=====================  ============================  ====================  =====  ======  ========
+=====================  ===========================  ======================  =====  ======  ========
+Unit                   Properties                   Proof                   Depth  Result  Run time
+=====================  ===========================  ======================  =====  ======  ========
+``pra_rob``            slot ownership, write check  k-induction (yices)     8      PASS    4 s
+``pra_rob``            order, once, stable, bound   k-induction (bitwuzla)  2      PASS    11 s
+``pra_rob``            reach of the base case       cover (bitwuzla)        14     PASS    11 s
+``pra_jobq``           all                          k-induction (yices)     8      PASS    3 s
+``pra_ctx_store``      all                          k-induction (yices)     8      PASS    3 s
+``pra_whiten_rr_arb``  all                          k-induction (yices)     8      PASS    2 s
+``pra_asort``          all                          k-induction (yices)     8      PASS    46 s
+``pra_asort_walk``     all, 2 lanes                 k-induction (bitwuzla)  3      PASS    53 s
+``pra_asort_walk``     all, 1 lane                  k-induction (bitwuzla)  3      PASS    30 s
+``pra_dma_read``       all                          BMC (bitwuzla)          17     PASS    305 s
+``pra_dma_read``       reach of the bounded run     cover (yices)           17     PASS    39 s
+``pra_dma_write``      all                          k-induction (yices)     2      PASS    8 s
+=====================  ===========================  ======================  =====  ======  ========
 
-The whole target took 9.5 minutes with two proofs at a time, of which the
-DMA read BMC takes six.
+The whole target took 8.6 minutes with two proofs at a time, of which the
+DMA read BMC takes five.
 
-Every earlier harness was run once against a one-line fault in its unit (or,
-for the arbiter, a bound one lower in the harness), and each was caught. The
-new harnesses were run against these faults:
+The harnesses of the ROB, the job queue, the context store and the arbiter
+were each run once against a one-line fault in their unit (or, for the
+arbiter, a bound one lower in the harness), and each was caught. The sorter,
+walker and DMA harnesses were run against these faults:
 
 * ``pra_asort``: a full segment still counted as free. The induction step
   fails, and the base case at depth 8 does not reach the fault.

@@ -3,7 +3,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -DWALK_LANES=2 pra_pkg.sv pra_asort_walk.sv pra_asort_walk_formal.sv --top pra_asort_walk_formal

@@ -3,7 +3,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -DROB_ORDER pra_pkg.sv pra_engine_pkg.sv pra_ram_1r1w.sv pra_rob.sv pra_rob_formal.sv --top pra_rob_formal
