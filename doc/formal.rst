@@ -269,7 +269,10 @@ walker and DMA harnesses were run against these faults:
 * ``pra_dma_write``: a status word without the wait for pending LLR
   responses. BMC fails at step 3.
 
-The ``pra_rob`` invariants were not run against a fault.
+The ``pra_rob`` order harness with its invariants was run against a read
+issued when the output buffer and the read under way already fill its three
+entries. The induction step fails, and the base case at depth 2 does not
+reach the fault.
 
 The concurrent forms in the harnesses are compiled by Verilator
 (``--lint-only``) only. No simulation drives the harnesses.
