@@ -202,10 +202,8 @@ Unit                     Property                             Assertion in the u
 
 The walker assertion follows its row and the sorters read in it instead of a
 map of every path, so it costs a few flops in simulation. The unit tests of
-``pra_asort``, ``pra_engine`` and ``pra_dma``, every lookaside top test and
-the inline top tests ``throughput_short``, ``back_to_back``, ``engine_bank_wait``,
-``engine_group_overlap``, ``engine_reset_mid``, ``all_fail_clamped``,
-``agree`` and ``eight_layers`` were run with these assertions (seed 3) and
+``pra_asort``, ``pra_engine`` and ``pra_dma`` and every top test of both
+builds (54 inline, 23 lookaside, seed 3) were run with these assertions and
 pass.
 
 Results
