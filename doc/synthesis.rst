@@ -223,15 +223,18 @@ use of these two fields to find the blocks that change with them:
   have half the words, and its dispatch serves two engines.
 * ``pra_ctx_store`` serves two engines, with 10 requesters instead of 20.
 * ``pra_rob`` has two banks. It is part of the top's own run.
+* ``pra_precode``, ``pra_precode_form`` and ``pra_precode_apply`` are sized
+  by ``max_rx`` (precoder note). At 16 antennas the former has 16 lanes and
+  the applier 16. No synthesis run of the reduced precoder has been made,
+  and the reduced top's totals below were measured when the reduced top
+  still carried the full-size precoder.
 
 Every other black box is the same at both sizes. ``pra_chol`` uses only
 ``max_layers``, and nothing in ``pra_engine`` uses either field.
-``pra_whiten_mac`` and its lanes are sized by ``mac_lanes``. Note that
-``pra_precode`` is sized by the package constants ``MaxRx`` and
-``StreamLanes`` and not by ``max_rx``, so the reduced top contains the
-full-size precoder. The reduced runs are ``make synth UNIT=pra_gram
-CONFIG=reduced``, ``make synth UNIT=pra_whiten CONFIG=reduced`` and ``make
-synth UNIT=pra_ctx_store CONFIG=reduced``, each through its wrapper in
+``pra_whiten_mac`` and its lanes are sized by ``mac_lanes``. The reduced
+runs are ``make synth UNIT=pra_gram CONFIG=reduced``, ``make synth
+UNIT=pra_whiten CONFIG=reduced`` and ``make synth UNIT=pra_ctx_store
+CONFIG=reduced``, each through its wrapper in
 ``syn/wrappers/``. The first two keep the black boxes of their full-size
 runs, because the lanes, the context store and the multiplier array have
 the same names at both sizes.

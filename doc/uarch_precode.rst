@@ -7,13 +7,51 @@ applies it to every RE of the group. It is built from three parts:
 
 * an input store with three group slots, each holding the channel columns
   and the symbol beats of one group,
-* a former (``pra_precode_form``) that computes W from the factor with 32
-  wide complex MACs, finds its Frobenius norm and scales it,
-* an applier (``pra_precode_apply``) with 64 complex MACs that takes one
-  layer column across all antennas per cycle and drives ``m_axis_dl``.
+* a former (``pra_precode_form``) that computes W from the factor with one
+  wide complex MAC per lane of an antenna block, finds its Frobenius norm
+  and scales it,
+* an applier (``pra_precode_apply``) with one complex MAC per antenna that
+  takes one layer column across all antennas per cycle and drives
+  ``m_axis_dl``.
 
 W is double buffered, so the weights of the next group are formed while the
 REs of the current one are precoded.
+
+Build size
+----------
+
+The unit is sized by ``Cfg.max_rx``. An antenna block has
+L = min(``max_rx``, 32) lanes, and a channel column takes
+b = ceil(``max_rx`` / 32) blocks (``pra_pkg::ant_lanes`` and
+``pra_pkg::ant_blocks``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - full build (64 antennas)
+     - reduced build (16 antennas)
+   * - former MACs (L)
+     - 32
+     - 16
+   * - applier MACs (L b)
+     - 64
+     - 16
+   * - channel store, words per slot (8 b) and width (L lanes)
+     - 16 of 1024 bits
+     - 8 of 512 bits
+   * - B store and W buffers (b RAMs), words
+     - 16, and 2 of 16
+     - 8, and 1 of 16
+   * - beats per RE on ``m_axis_dl``
+     - ceil(``n_rx`` / 32)
+     - 1
+
+The stream keeps the 1024-bit format of the interface specification in
+both builds. In the reduced build lanes 16 to 31 of every beat are zero, as
+the lanes at or above ``n_rx`` are in the full build. A channel beat must
+have ``n_rx`` at most ``max_rx`` and a block index below b, which the job
+check and the framer guarantee and an assertion checks.
 
 Ports
 -----
@@ -93,7 +131,7 @@ range. We add ssat_w(v), which clamps to [-(2^(w-1) - 1), 2^(w-1) - 1] so
 that a negation cannot overflow. Complex values are rounded and saturated
 part by part. Every sum below is exact before its single rounding. We index
 layers by j, k, l from 0 to n - 1 (n = ``n_layers``) and antennas by a
-from 0 to 63.
+from 0 to ``max_rx`` - 1.
 
 Inputs:
 
@@ -194,8 +232,8 @@ about 0.5 leave at least 6 dB of headroom at eight layers.
 Storage and order
 -----------------
 
-The input store has three slots, each with 16 words of 1024 bits for the
-channel columns (address (col, block)) and 16 words of 256 bits for the
+The input store has three slots, each with 8 b words of L lanes for the
+channel columns (address col b + block) and 16 words of 256 bits for the
 symbol beats (lanes 0 to 7 of each RE). Channel lanes at or above ``n_rx``
 are written as zero. A slot is taken by the first beat of a group and held
 until its last RE has been issued to the MACs. ``beat_ready_o`` is high
@@ -224,8 +262,8 @@ and the weight pass (the same count again). The W buffer then passes to the
 applier, and the former is free for the next factor.
 
 The applier takes groups in order. For each RE it issues one layer a cycle,
-reading one column of W for all 64 antennas and the layer's symbol, and
-after the last layer it rounds the 64 sums into the output queue. An RE is
+reading one column of W for all antennas and the layer's symbol, and
+after the last layer it rounds the L b sums into the output queue. An RE is
 issued only when the queue has room for it, so backpressure on
 ``m_axis_dl`` stalls the applier and never loses a sum. When the last RE of
 a group has been issued, its slot and its W buffer are released.
@@ -245,11 +283,11 @@ every cycle. A bank is declared 32 words deep, the depth of the macro, and
 uses the first three words. The write enable of a bank is ``fact_valid_i``
 gated by its write permission.
 
-The symbol store and the two W buffer RAMs are read in every cycle that
+The symbol store and the W buffer RAMs (one per antenna block) are read in every cycle that
 follows a cycle in which the applier owns a full W buffer, and not only in
 the cycles in which the applier issues. The applier issues only in such
 cycles, so every issue finds its read enabled, and the data of the other
-reads is not used. Each of the three RAMs takes its read enable from a copy
+reads is not used. Each of these RAMs takes its read enable from a copy
 of its own. Each W buffer RAM takes the bank bit of its read address from a
 copy of ``apply_bank_q`` and the layer column from a copy of the applier's
 column counter, so that the issue strobe, ``apply_bank_q`` and the counter

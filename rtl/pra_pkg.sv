@@ -151,6 +151,16 @@ package pra_pkg;
 
   localparam pra_cfg_t ReducedCfg = derive_cfg(FullCfg, VariantInline, 16, 2);
 
+  // Antenna lanes per stream beat and beats per antenna column of a build.
+  // A build of fewer antennas than one beat carries uses its low lanes only.
+  function automatic int unsigned ant_lanes(pra_cfg_t cfg);
+    return (cfg.max_rx < StreamLanes) ? cfg.max_rx : StreamLanes;
+  endfunction
+
+  function automatic int unsigned ant_blocks(pra_cfg_t cfg);
+    return (cfg.max_rx + StreamLanes - 1) / StreamLanes;
+  endfunction
+
   localparam pra_cfg_t FullLookasideCfg = derive_cfg(FullCfg, VariantLookaside, 64, 4);
 
   // Full build with one engine, for checks whose run time grows with the

@@ -22,13 +22,16 @@ module pra_precode #(
 
   import pra_pkg::*;
 
-  localparam int unsigned Lanes = StreamLanes;
-  localparam int unsigned Blocks = 1 << AntBlockW;
+  localparam int unsigned Lanes = ant_lanes(Cfg);
+  localparam int unsigned Blocks = ant_blocks(Cfg);
   localparam int unsigned Slots = 3;
   localparam int unsigned SlotIdxW = $clog2(Slots);
-  localparam int unsigned SlotWords = MaxGroupSize;  // also MaxLayers * Blocks
+  localparam int unsigned SlotWords = MaxGroupSize;
   localparam int unsigned StoreDepth = Slots * SlotWords;
   localparam int unsigned StoreAddrW = $clog2(StoreDepth);
+  localparam int unsigned ChanWords = MaxLayers * Blocks;
+  localparam int unsigned ChanDepth = Slots * ChanWords;
+  localparam int unsigned ChanAddrW = $clog2(ChanDepth);
   localparam int unsigned WDepth = 2 * MaxLayers;
   localparam int unsigned WAddrW = $clog2(WDepth);
 
@@ -43,7 +46,7 @@ module pra_precode #(
   function automatic logic [AntBlockW-1:0] last_block(logic [RxW-1:0] n_rx);
     logic [RxW-1:0] rx_minus_one;
     rx_minus_one = n_rx - 1'b1;
-    return AntBlockW'(rx_minus_one >> $clog2(Lanes));
+    return AntBlockW'(rx_minus_one >> $clog2(StreamLanes));
   endfunction
 
   // Inputs stay closed in the first cycle after reset
@@ -228,7 +231,7 @@ module pra_precode #(
 
   // CHANNEL AND SYMBOL STORES
   logic h_write;
-  logic [StoreAddrW-1:0] h_write_addr;
+  logic [ChanAddrW-1:0] h_write_addr;
   h_word_t h_write_data;
   logic h_read;
   logic [LayerIdxW-1:0] h_col;
@@ -240,9 +243,10 @@ module pra_precode #(
   // the output.
   always_comb begin
     h_write = beat_take && (beat_i.kind == BeatChannel);
-    h_write_addr = StoreAddrW'(32'(fill_ptr_q) * SlotWords + 32'({beat_i.col, beat_i.block}));
+    h_write_addr = ChanAddrW'(32'(fill_ptr_q) * ChanWords + 32'(beat_i.col) * Blocks
+                              + 32'(beat_i.block));
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (32'(beat_i.block) * Lanes + lane < 32'(beat_i.job.n_rx)) begin
+      if (32'(beat_i.block) * StreamLanes + lane < 32'(beat_i.job.n_rx)) begin
         h_write_data[lane] = beat_i.data[lane];
       end else begin
         h_write_data[lane] = '0;
@@ -251,7 +255,7 @@ module pra_precode #(
   end
 
   pra_ram_1r1w #(
-      .Depth (StoreDepth),
+      .Depth (ChanDepth),
       .data_t(h_word_t)
   ) u_channel_store (
       .clk_i  (clk_i),
@@ -259,7 +263,7 @@ module pra_precode #(
       .waddr_i(h_write_addr),
       .wdata_i(h_write_data),
       .re_i   (h_read),
-      .raddr_i(StoreAddrW'(32'(form_slot_q) * SlotWords + 32'({h_col, h_block}))),
+      .raddr_i(ChanAddrW'(32'(form_slot_q) * ChanWords + 32'(h_col) * Blocks + 32'(h_block))),
       .rdata_o(h_data)
   );
 
@@ -492,6 +496,14 @@ module pra_precode #(
   assert property (@(posedge clk_i) disable iff (sva_off)
       beat_valid_i |-> beat_i.job.downlink && (beat_i.kind != BeatSample))
   else $error("pra_precode: uplink beat received");
+
+  beat_in_build_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      beat_valid_i |-> (32'(beat_i.job.n_rx) <= Cfg.max_rx) && (32'(beat_i.block) < Blocks))
+  else
+    $error(
+        "pra_precode: beat of %0d antennas for a %0d-antenna build", beat_i.job.n_rx, Cfg.max_rx
+    );
 
   downlink_factor_a :
   assert property (@(posedge clk_i) disable iff (sva_off) fact_valid_i |-> fact_i.grp.job.downlink)

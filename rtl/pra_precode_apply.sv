@@ -3,8 +3,8 @@ module pra_precode_apply #(
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
     parameter type axis_req_t = pra_pkg::pra_axis_dl_req_t,
     parameter type axis_rsp_t = pra_pkg::pra_axis_rsp_t,
-    localparam int unsigned Lanes = pra_pkg::StreamLanes,
-    localparam int unsigned Blocks = 1 << pra_pkg::AntBlockW,
+    localparam int unsigned Lanes = pra_pkg::ant_lanes(Cfg),
+    localparam int unsigned Blocks = pra_pkg::ant_blocks(Cfg),
     localparam int unsigned Layers = Cfg.max_layers
 ) (
     input logic clk_i,
@@ -269,7 +269,11 @@ module pra_precode_apply #(
   always_comb begin
     dl_req_o = '0;
     dl_req_o.tvalid = (count_q != '0);
-    dl_req_o.tdata = head.lanes[beat_q*Lanes+:Lanes];
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      if (beat_q == AntBlockW'(block)) begin
+        dl_req_o.tdata = DlDataW'(head.lanes[block*Lanes+:Lanes]);
+      end
+    end
     dl_req_o.tlast = head.last && (beat_q == head.last_block);
   end
 
@@ -304,7 +308,7 @@ module pra_precode_apply #(
   group_shape_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
       !active_q && group_valid_i |-> (n_layers_i != '0) && (32'(n_layers_i) <= Layers) &&
-      (re_count_i != '0))
+      (re_count_i != '0) && (32'(last_block_i) < Blocks))
   else $error("pra_precode_apply: group with %0d layers and %0d REs", n_layers_i, re_count_i);
 `endif
 

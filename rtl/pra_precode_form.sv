@@ -1,7 +1,8 @@
 // Forms the normalized precoding weights of one group from its factor and channel.
 module pra_precode_form #(
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
-    localparam int unsigned Lanes = pra_pkg::StreamLanes,
+    localparam int unsigned Lanes = pra_pkg::ant_lanes(Cfg),
+    localparam int unsigned Blocks = pra_pkg::ant_blocks(Cfg),
     localparam int unsigned Layers = Cfg.max_layers
 ) (
     input logic clk_i,
@@ -42,7 +43,9 @@ module pra_precode_form #(
   localparam int unsigned XW = 48;
   localparam int unsigned YW = 32;
   localparam int unsigned ScaleW = 66;
-  localparam int unsigned BAddrW = LayerIdxW + AntBlockW;
+  localparam int unsigned BDepth = MaxLayers * Blocks;
+  localparam int unsigned BAddrW = $clog2(BDepth);
+  localparam int unsigned Groups = Lanes / 8;  // of four lane pairs in the norm tree
   localparam int unsigned LaneSteps = 6;  // issue to rounded output
   localparam int unsigned TreeSteps = 5;  // squares to norm sum
   localparam int unsigned ScaleSteps = 5;  // issue to scaled entry
@@ -123,7 +126,7 @@ module pra_precode_form #(
   logic [TreeSteps-1:0] tree_valid_q;
   logic [Lanes-1:0][1:0][SquareW-1:0] square_q;  // [lane][im, re]
   logic [Lanes/2-1:0][SquareW+2:0] quad_q;
-  logic [Lanes/8-1:0][SquareW+4:0] group_q;
+  logic [Groups-1:0][SquareW+4:0] group_q;
   logic [SquareW+6:0] total_q;
   logic [Norm2W-1:0] norm2_q;
 
@@ -139,6 +142,15 @@ module pra_precode_form #(
   logic [ScaleSteps:1] scale_valid_q;
   logic [ScaleSteps:1][LayerIdxW-1:0] scale_col_q;
   logic [ScaleSteps:1][LayerIdxW-1:0] scale_term_q;
+
+  function automatic logic [SquareW+6:0] group_sum(logic [Groups-1:0][SquareW+4:0] groups);
+    logic [SquareW+6:0] sum;
+    sum = '0;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      sum = sum + (SquareW + 7)'(groups[g]);
+    end
+    return sum;
+  endfunction
 
   logic out_take;
   logic pipe_empty;
@@ -230,17 +242,19 @@ module pra_precode_form #(
   // Pass B reads H and M[j][k]. The norm and weight passes read conj(B) and
   // M[k][j] or its scaled copy.
   logic b_read;
+  logic [BAddrW-1:0] b_read_addr;
   logic [BAddrW-1:0] b_write_addr;
 
   assign h_read_o  = issue && pass_b;
   assign h_col_o   = term_q;
   assign h_block_o = block_q;
   assign b_read    = issue && !pass_b;
+  assign b_read_addr = BAddrW'(32'(term_q) * Blocks + 32'(block_q));
 
   typedef pra_cplx_w_t [Lanes-1:0] b_word_t;
 
   pra_ram_1r1w #(
-      .Depth (MaxLayers * (1 << AntBlockW)),
+      .Depth (BDepth),
       .data_t(b_word_t)
   ) u_b_store (
       .clk_i  (clk_i),
@@ -248,11 +262,12 @@ module pra_precode_form #(
       .waddr_i(b_write_addr),
       .wdata_i(out_q),
       .re_i   (b_read),
-      .raddr_i({term_q, block_q}),
+      .raddr_i(b_read_addr),
       .rdata_o(b_data)
   );
 
-  assign b_write_addr = {lane_ctl_q[LaneSteps].col, lane_ctl_q[LaneSteps].block};
+  assign b_write_addr = BAddrW'(32'(lane_ctl_q[LaneSteps].col) * Blocks
+                                + 32'(lane_ctl_q[LaneSteps].block));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,12 +352,11 @@ module pra_precode_form #(
       quad_q[q] <= (SquareW + 3)'(square_q[2*q][0]) + (SquareW + 3)'(square_q[2*q][1])
           + (SquareW + 3)'(square_q[2*q+1][0]) + (SquareW + 3)'(square_q[2*q+1][1]);
     end
-    for (int unsigned g = 0; g < Lanes / 8; g++) begin
+    for (int unsigned g = 0; g < Groups; g++) begin
       group_q[g] <= (SquareW + 5)'(quad_q[4*g]) + (SquareW + 5)'(quad_q[4*g+1])
           + (SquareW + 5)'(quad_q[4*g+2]) + (SquareW + 5)'(quad_q[4*g+3]);
     end
-    total_q <= (SquareW + 7)'(group_q[0]) + (SquareW + 7)'(group_q[1])
-        + (SquareW + 7)'(group_q[2]) + (SquareW + 7)'(group_q[3]);
+    total_q <= group_sum(group_q);
     if (state_q == StWaitB) begin
       norm2_q <= '0;
     end else if (tree_valid_q[TreeSteps-2]) begin
