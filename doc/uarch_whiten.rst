@@ -4,9 +4,10 @@ Whitening, context store and dispatch
 ``pra_whiten`` takes the framed channel and sample beats of each uplink group
 and the factorization of that group from ``pra_chol``. It forms the whitening
 matrix A, applies it to every complete RE, keeps the group's context for the
-engines and hands each whitened vector z to an engine. It contains two helper
+engines and hands each whitened vector z to an engine. It contains three helper
 blocks, ``pra_ctx_store`` (slots, reference counts and the arbitrated read
-port) and ``pra_dispatch`` (engine choice and ROB tags), and the datapath
+port), ``pra_dispatch`` (engine choice and ROB tags) and
+``pra_whiten_buffers`` (the channel, sample and A buffers), and the datapath
 ``pra_whiten_mac``.
 
 Raw values and the sX.Y notation follow the detection algorithm note. Every
@@ -151,8 +152,12 @@ the output buffer directly. The sums have at least three bits of headroom in
 Buffer slices
 -------------
 
-The channel, sample and A buffers are each built from several
-``pra_ram_1r1w`` instances that split the word by bit position:
+The channel, sample and A buffers sit in ``pra_whiten_buffers``, together
+with the copies described below. ``pra_whiten`` keeps the bank states and
+the counters and passes the buffers the next state of every pointer and
+counter, one flag per bank for each state they test, and the beat and A
+write fields. Each buffer is built from several ``pra_ram_1r1w`` instances
+that split the word by bit position:
 
 * the channel buffer and the sample buffer from two slices of 512 bits,
 * the A buffer from three slices of 384 bits.
@@ -163,7 +168,8 @@ pointers and counters, and its enables from the same copies. No flop or gate
 of the unit therefore drives the pins of more than eight macros. A copy
 takes the same next state as the register it copies, so every slice sees
 the addresses and enables of an undivided buffer, and assertions check this
-in every cycle. ``pra_whiten_mac`` keeps one copy of the A write enable and
+in every cycle (the assertions sit in ``pra_whiten``, which holds the
+registers being copied). ``pra_whiten_mac`` keeps one copy of the A write enable and
 address for each A slice.
 
 The copies carry the ``keep`` attribute, because Yosys merges flops that

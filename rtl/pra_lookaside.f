@@ -37,6 +37,7 @@ rtl/pra_whiten_lane.sv
 rtl/pra_whiten_mac.sv
 rtl/pra_ctx_store.sv
 rtl/pra_dispatch.sv
+rtl/pra_whiten_buffers.sv
 rtl/pra_whiten.sv
 rtl/pra_ring_table.sv
 rtl/pra_cordic.sv

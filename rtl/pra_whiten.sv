@@ -55,40 +55,12 @@ module pra_whiten #(
   localparam int unsigned BankW = $clog2(Banks);
   localparam int unsigned AW = 18;
   localparam int unsigned BlockW = 1;
-  localparam int unsigned ChanDepth = Banks * Layers * Blocks;
-  localparam int unsigned SampleDepth = Banks * MaxGroupSize * Blocks;
-  localparam int unsigned ChanAddrW = $clog2(ChanDepth);
-  localparam int unsigned SampleAddrW = $clog2(SampleDepth);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutIdxW = $clog2(OutDepth);
   localparam int unsigned RxBits = Lanes * 2 * SampleW;
   localparam int unsigned ABits = Lanes * 2 * AW;
   localparam int unsigned RxSlices = 2;  // channel and sample RAMs, 8 macros each
   localparam int unsigned ASlices = 3;  // A RAM, 6 macros each
-  localparam int unsigned RxSliceW = RxBits / RxSlices;
-  localparam int unsigned ASliceW = ABits / ASlices;
-
-  typedef logic [RxSliceW-1:0] rx_slice_t;
-  typedef logic [ASliceW-1:0] a_slice_t;
-
-  typedef struct packed {
-    logic [BankW-1:0]     bank;
-    logic [LayerIdxW-1:0] term;
-    logic [BlockW-1:0]    block;
-  } form_pos_t;
-
-  typedef struct packed {
-    logic [BankW-1:0]     bank;
-    logic [ReIdxW-1:0]    re;
-    logic [LayerIdxW-1:0] depth;
-    logic [BlockW-1:0]    block;
-  } whiten_pos_t;
-
-  typedef struct packed {
-    logic [BankW-1:0]     bank;
-    logic [LayerIdxW-1:0] depth;
-    logic [BlockW-1:0]    block;
-  } row_pos_t;
 
   typedef enum logic [2:0] {
     BankFree,
@@ -158,14 +130,6 @@ module pra_whiten #(
   assign beat_ready_o = enable_q && ((beat_i.kind == BeatChannel) ? chan_open : group_open);
   assign beat_take = beat_valid_i && beat_ready_o;
   assign beat_close = beat_take && (beat_i.kind == BeatClose);
-
-  logic chan_beat;
-  logic sample_beat;
-
-  assign chan_beat = beat_valid_i && enable_q && (beat_i.kind == BeatChannel)
-      && (32'(beat_i.col) < Layers) && (32'(beat_i.block) < Blocks);
-  assign sample_beat = beat_valid_i && enable_q && (beat_i.kind == BeatSample)
-      && (32'(beat_i.block) < Blocks);
 
   // FORMING A
   // The factorization stays at the input until the context is loaded, so M
@@ -409,148 +373,74 @@ module pra_whiten #(
     end
   end
 
-  // RAM SLICES
-  // Each RAM is cut into slices of at most eight macros, and every slice takes
-  // its addresses and enables from its own copies of the bank pointers and
-  // counters, because one flop would otherwise drive the pins of up to 34
-  // macros. The copies carry keep, because Yosys merges flops that share
-  // their next state.
-  logic        [ RxBits-1:0]                beat_data;
-  logic        [ RxBits-1:0]                chan_rdata;
-  logic        [ RxBits-1:0]                sample_rdata;
-  logic        [  ABits-1:0]                a_rdata;
-  logic        [  ABits-1:0]                a_wr_data;
-  logic        [ASlices-1:0]                a_wr_valid;
-  logic        [ASlices-1:0][    BankW-1:0] a_wr_bank;
-  logic        [ASlices-1:0][LayerIdxW-1:0] a_wr_depth;
-  logic        [ASlices-1:0][   BlockW-1:0] a_wr_block;
-  logic        [  BankW-1:0]                chan_wr_bank_q  [RxSlices];
-  logic        [  BankW-1:0]                sample_wr_bank_q[RxSlices];
-  form_pos_t                                chan_rd_q       [RxSlices];
-  whiten_pos_t                              sample_rd_q     [RxSlices];
-  row_pos_t                                 a_rd_q          [ ASlices];
+  // BUFFERS
+  logic [Banks-1:0] chan_writable;
+  logic [Banks-1:0] bank_open;
+  logic [Banks-1:0] bank_forming;
+  logic [Banks-1:0] bank_loaded;
+  logic [RxBits-1:0] chan_rdata;
+  logic [RxBits-1:0] sample_rdata;
+  logic [ABits-1:0] a_rdata;
+  logic [ABits-1:0] a_wr_data;
+  logic [ASlices-1:0] a_wr_valid;
+  logic [ASlices-1:0][BankW-1:0] a_wr_bank;
+  logic [ASlices-1:0][LayerIdxW-1:0] a_wr_depth;
+  logic [ASlices-1:0][BlockW-1:0] a_wr_block;
 
-  assign beat_data = beat_i.data;
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      chan_writable[bank] = (chan_q[bank] inside {ChanFree, ChanFill});
+      bank_open[bank] = (state_q[bank] inside {BankFree, BankFill});
+      bank_forming[bank] = (state_q[bank] == BankForming);
+      bank_loaded[bank] = (state_q[bank] == BankLoaded);
+    end
+  end
+
   assign a_complete = a_wr_valid[0] && (a_wr_bank[0] == form_bank_q)
       && (32'(a_wr_depth[0]) + 1 == 32'(form_layers))
       && (32'(a_wr_block[0]) + 1 == 32'(form_blocks));
 
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int slice = 0; slice < RxSlices; slice++) begin
-        chan_wr_bank_q[slice]   <= '0;
-        sample_wr_bank_q[slice] <= '0;
-        chan_rd_q[slice]        <= '0;
-        sample_rd_q[slice]      <= '0;
-      end
-      for (int slice = 0; slice < ASlices; slice++) begin
-        a_rd_q[slice] <= '0;
-      end
-    end else begin
-      for (int slice = 0; slice < RxSlices; slice++) begin
-        chan_wr_bank_q[slice] <= wr_bank_d;
-        sample_wr_bank_q[slice] <= wr_bank_d;
-        chan_rd_q[slice] <= '{bank: form_bank_d, term: form_term_d, block: form_block_d};
-        sample_rd_q[slice] <= '{
-            bank: whiten_bank_d,
-            re: whiten_re_d,
-            depth: whiten_depth_d,
-            block: whiten_block_d
-        };
-      end
-      for (int slice = 0; slice < ASlices; slice++) begin
-        a_rd_q[slice] <= '{bank: whiten_bank_d, depth: whiten_depth_d, block: whiten_block_d};
-      end
-    end
-  end
-
-  for (genvar slice = 0; slice < RxSlices; slice++) begin : g_rx_slice
-    form_pos_t                     chan_pos;
-    whiten_pos_t                   sample_pos;
-    logic                          chan_we;
-    logic        [  ChanAddrW-1:0] chan_waddr;
-    logic                          chan_re;
-    logic        [  ChanAddrW-1:0] chan_raddr;
-    logic                          sample_we;
-    logic        [SampleAddrW-1:0] sample_waddr;
-    logic                          sample_re;
-    logic        [SampleAddrW-1:0] sample_raddr;
-
-    assign chan_pos = chan_rd_q[slice];
-    assign sample_pos = sample_rd_q[slice];
-
-    assign chan_we = chan_beat && (chan_q[chan_wr_bank_q[slice]] inside {ChanFree, ChanFill});
-    assign chan_waddr = ChanAddrW'(((32'(chan_wr_bank_q[slice]) * Layers) + 32'(beat_i.col))
-                                   * Blocks + 32'(beat_i.block));
-    assign chan_re = (state_q[chan_pos.bank] == BankForming) && !form_done_q;
-    assign chan_raddr = ChanAddrW'(((32'(chan_pos.bank) * Layers)
-                                    + 32'(fact_i.grp.perm[chan_pos.term])) * Blocks
-                                   + 32'(chan_pos.block));
-
-    assign sample_we = sample_beat
-        && (state_q[sample_wr_bank_q[slice]] inside {BankFree, BankFill});
-    assign sample_waddr = SampleAddrW'(((32'(sample_wr_bank_q[slice]) * MaxGroupSize)
-                                        + 32'(beat_i.re)) * Blocks + 32'(beat_i.block));
-    assign sample_re = (state_q[sample_pos.bank] == BankLoaded) && !form_issue
-        && ((sample_pos.depth != '0) || (sample_pos.block != '0) || out_room);
-    assign sample_raddr = SampleAddrW'(((32'(sample_pos.bank) * MaxGroupSize)
-                                        + 32'(sample_pos.re)) * Blocks + 32'(sample_pos.block));
-
-    pra_ram_1r1w #(
-        .Depth (ChanDepth),
-        .data_t(rx_slice_t)
-    ) u_chan_ram (
-        .clk_i  (clk_i),
-        .we_i   (chan_we),
-        .waddr_i(chan_waddr),
-        .wdata_i(beat_data[slice*RxSliceW+:RxSliceW]),
-        .re_i   (chan_re),
-        .raddr_i(chan_raddr),
-        .rdata_o(chan_rdata[slice*RxSliceW+:RxSliceW])
-    );
-
-    pra_ram_1r1w #(
-        .Depth (SampleDepth),
-        .data_t(rx_slice_t)
-    ) u_sample_ram (
-        .clk_i  (clk_i),
-        .we_i   (sample_we),
-        .waddr_i(sample_waddr),
-        .wdata_i(beat_data[slice*RxSliceW+:RxSliceW]),
-        .re_i   (sample_re),
-        .raddr_i(sample_raddr),
-        .rdata_o(sample_rdata[slice*RxSliceW+:RxSliceW])
-    );
-  end
-
-  for (genvar slice = 0; slice < ASlices; slice++) begin : g_a_slice
-    row_pos_t                 pos;
-    logic                     re;
-    logic     [ChanAddrW-1:0] raddr;
-    logic     [ChanAddrW-1:0] waddr;
-
-    assign pos = a_rd_q[slice];
-    assign re = (state_q[pos.bank] == BankLoaded) && !form_issue
-        && ((pos.depth != '0) || (pos.block != '0) || out_room);
-    assign raddr = ChanAddrW'(((32'(pos.bank) * Layers) + 32'(pos.depth)) * Blocks
-                              + 32'(pos.block));
-    assign waddr = ChanAddrW'(((32'(a_wr_bank[slice]) * Layers) + 32'(a_wr_depth[slice])) * Blocks
-                              + 32'(a_wr_block[slice]));
-
-    pra_ram_1r1w #(
-        .Depth (ChanDepth),
-        .data_t(a_slice_t)
-    ) u_a_ram (
-        .clk_i  (clk_i),
-        .we_i   (a_wr_valid[slice]),
-        .waddr_i(waddr),
-        .wdata_i(a_wr_data[slice*ASliceW+:ASliceW]),
-        .re_i   (re),
-        .raddr_i(raddr),
-        .rdata_o(a_rdata[slice*ASliceW+:ASliceW])
-    );
-  end
+  pra_whiten_buffers #(
+      .Cfg     (Cfg),
+      .Banks   (Banks),
+      .BlockW  (BlockW),
+      .AW      (AW),
+      .RxSlices(RxSlices),
+      .ASlices (ASlices)
+  ) u_buffers (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .chan_writable_i(chan_writable),
+      .group_open_i   (bank_open),
+      .forming_i      (bank_forming),
+      .loaded_i       (bank_loaded),
+      .form_done_i    (form_done_q),
+      .form_issue_i   (form_issue),
+      .out_room_i     (out_room),
+      .write_bank_i   (wr_bank_d),
+      .form_bank_i    (form_bank_d),
+      .form_term_i    (form_term_d),
+      .form_block_i   (form_block_d),
+      .whiten_bank_i  (whiten_bank_d),
+      .whiten_re_i    (whiten_re_d),
+      .whiten_depth_i (whiten_depth_d),
+      .whiten_block_i (whiten_block_d),
+      .beat_valid_i   (beat_valid_i && enable_q),
+      .beat_kind_i    (beat_i.kind),
+      .beat_col_i     (beat_i.col),
+      .beat_re_i      (beat_i.re),
+      .beat_block_i   (beat_i.block),
+      .beat_data_i    (beat_i.data),
+      .perm_i         (fact_i.grp.perm),
+      .a_wr_valid_i   (a_wr_valid),
+      .a_wr_bank_i    (a_wr_bank),
+      .a_wr_depth_i   (a_wr_depth),
+      .a_wr_block_i   (a_wr_block),
+      .a_wr_data_i    (a_wr_data),
+      .chan_rdata_o   (chan_rdata),
+      .sample_rdata_o (sample_rdata),
+      .a_rdata_o      (a_rdata)
+  );
 
   // OPERATION REGISTER
   // Control follows the RAM read by one cycle to meet its data.
@@ -812,34 +702,31 @@ module pra_whiten #(
   for (genvar slice = 0; slice < RxSlices; slice++) begin : g_rx_slice_checks
     rx_slice_ports_a :
     assert property (@(posedge clk_i) disable iff (in_reset)
-        g_rx_slice[slice].chan_we == (chan_beat && beat_ready_o)
-        && g_rx_slice[slice].sample_we == (sample_beat && beat_ready_o)
-        && g_rx_slice[slice].chan_re == form_issue
-        && g_rx_slice[slice].sample_re == whiten_issue);
+        u_buffers.g_rx_slice[slice].chan_we == (u_buffers.chan_beat && beat_ready_o)
+        && u_buffers.g_rx_slice[slice].sample_we == (u_buffers.sample_beat && beat_ready_o)
+        && u_buffers.g_rx_slice[slice].chan_re == form_issue
+        && u_buffers.g_rx_slice[slice].sample_re == whiten_issue);
 
     rx_slice_copies_a :
     assert property (@(posedge clk_i) disable iff (in_reset)
-        chan_wr_bank_q[slice] == wr_bank_q && sample_wr_bank_q[slice] == wr_bank_q
-        && chan_rd_q[slice].bank == form_bank_q && chan_rd_q[slice].term == form_term_q
-        && chan_rd_q[slice].block == form_block_q && sample_rd_q[slice].bank == whiten_bank_q
-        && sample_rd_q[slice].re == whiten_re_q && sample_rd_q[slice].depth == whiten_depth_q
-        && sample_rd_q[slice].block == whiten_block_q);
+        u_buffers.chan_wr_bank_q[slice] == wr_bank_q
+        && u_buffers.sample_wr_bank_q[slice] == wr_bank_q
+        && u_buffers.chan_rd_q[slice].bank == form_bank_q
+        && u_buffers.chan_rd_q[slice].term == form_term_q
+        && u_buffers.chan_rd_q[slice].block == form_block_q
+        && u_buffers.sample_rd_q[slice].bank == whiten_bank_q
+        && u_buffers.sample_rd_q[slice].re == whiten_re_q
+        && u_buffers.sample_rd_q[slice].depth == whiten_depth_q
+        && u_buffers.sample_rd_q[slice].block == whiten_block_q);
   end
 
   for (genvar slice = 0; slice < ASlices; slice++) begin : g_a_slice_checks
     a_slice_read_a :
     assert property (@(posedge clk_i) disable iff (in_reset)
-        g_a_slice[slice].re == whiten_issue && g_a_slice[slice].pos.bank == whiten_bank_q
-        && g_a_slice[slice].pos.depth == whiten_depth_q
-        && g_a_slice[slice].pos.block == whiten_block_q);
-
-    a_slice_write_a :
-    assert property (@(posedge clk_i) disable iff (in_reset) a_wr_valid[slice] == a_wr_valid[0]);
-
-    a_slice_address_a :
-    assert property (@(posedge clk_i) disable iff (in_reset)
-        a_wr_valid[0] |-> a_wr_bank[slice] == a_wr_bank[0] && a_wr_depth[slice] == a_wr_depth[0]
-        && a_wr_block[slice] == a_wr_block[0]);
+        u_buffers.g_a_slice[slice].re == whiten_issue
+        && u_buffers.g_a_slice[slice].pos.bank == whiten_bank_q
+        && u_buffers.g_a_slice[slice].pos.depth == whiten_depth_q
+        && u_buffers.g_a_slice[slice].pos.block == whiten_block_q);
   end
 `endif
 

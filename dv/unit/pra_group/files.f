@@ -10,6 +10,7 @@ rtl/pra_ctx_store.sv
 rtl/pra_dispatch.sv
 rtl/pra_whiten_lane.sv
 rtl/pra_whiten_mac.sv
+rtl/pra_whiten_buffers.sv
 rtl/pra_whiten.sv
 dv/unit/pra_group/tb_pra_group.sv
 model/pra_group_model.cpp

@@ -5,6 +5,7 @@ rtl/pra_ctx_store.sv
 rtl/pra_dispatch.sv
 rtl/pra_whiten_lane.sv
 rtl/pra_whiten_mac.sv
+rtl/pra_whiten_buffers.sv
 rtl/pra_whiten.sv
 dv/unit/pra_whiten/tb_whiten_pkg.sv
 dv/unit/pra_whiten/tb_pra_whiten.sv
