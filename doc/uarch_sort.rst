@@ -28,6 +28,14 @@ symbols of 8 bits, 88 bits), each a ``pra_ram_1p``. A child carries the
 stage context (``vid``, 0 to 3) of its vector, and context c writes bank
 c mod 2. A bank is in one of three states.
 
+The sorter keeps its thresholds, mode and close request for each of
+``Cfg.stage_contexts`` (4) contexts, the count that the stage sequencer
+uses. The ``vid`` fields of the stage payloads are ``pra_pkg::StageCtxW``
+(2) bits wide. Elaboration stops with an error in ``pra_asort`` when
+``stage_contexts`` exceeds 2^``StageCtxW``, and in ``pra_stage_ctrl``
+unless the two are equal, because its context ring wraps at that power of
+two.
+
 =========  ==========================================================
 state      meaning
 =========  ==========================================================

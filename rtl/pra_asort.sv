@@ -8,7 +8,7 @@ module pra_asort #(
     localparam int unsigned Segments = pra_pkg::MaxSegments,
     localparam int unsigned CountW = $clog2(pra_pkg::BankDepth + 1),
     localparam int unsigned AddrW = $clog2(pra_pkg::BankDepth),
-    localparam int unsigned Contexts = 1 << pra_pkg::StageCtxW
+    localparam int unsigned Contexts = Cfg.stage_contexts
 ) (
     input  logic                                                                   clk_i,
     input  logic                                                                   rst_ni,
@@ -578,6 +578,11 @@ module pra_asort #(
 
   assign bank_segments_o = bank_segments_q;
   assign seg_count_o = count;
+
+  // CONFIGURATION CHECK
+  if (Contexts > (1 << StageCtxW)) begin : gen_contexts_check
+    $fatal(1, "pra_asort: %0d stage contexts need more than %0d vid bits", Contexts, StageCtxW);
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

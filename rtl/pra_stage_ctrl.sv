@@ -10,7 +10,7 @@ module pra_stage_ctrl #(
     parameter type path_t = pra_pkg::pra_path_t,
     localparam int unsigned Sorters = Cfg.ps_blocks,
     localparam int unsigned Contexts = Cfg.stage_contexts,
-    localparam int unsigned CtxW = pra_pkg::StageCtxW,
+    localparam int unsigned CtxW = $clog2(Cfg.stage_contexts),
     localparam int unsigned ReportW = pra_extend_pkg::CountW
 ) (
     input  logic                                          clk_i,
@@ -570,6 +570,13 @@ module pra_stage_ctrl #(
     for (int c = 0; c < int'(Contexts); c++) begin
       contexts_o = contexts_o + ($bits(contexts_o))'(busy[c]);
     end
+  end
+
+  // CONFIGURATION CHECK
+  // The context ring wraps at 2^CtxW, and the vid fields of the stage
+  // payloads are StageCtxW bits wide.
+  if (Contexts != (1 << StageCtxW)) begin : gen_contexts_check
+    $fatal(1, "pra_stage_ctrl: %0d stage contexts for %0d vid bits", Contexts, StageCtxW);
   end
 
   // ASSERTIONS
