@@ -12,13 +12,25 @@
 
 #include "../../../model/pra_group_model.h"
 #include "../../../model/pra_precode_model.h"
+#ifdef PRA_TB_REDUCED
+#include "Vtb_pra_precode_reduced.h"
+#else
 #include "Vtb_pra_precode.h"
+#endif
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
 #endif
 
 namespace {
+
+#ifdef PRA_TB_REDUCED
+using TbTop = Vtb_pra_precode_reduced;
+constexpr int kBuildRx = 16;
+#else
+using TbTop = Vtb_pra_precode;
+constexpr int kBuildRx = pra::kMaxRx;
+#endif
 
 constexpr int kLanes = 32;
 constexpr int kMW = 32;
@@ -163,10 +175,10 @@ Group make_conditioned(Random& rng, const std::string& name, int n, int n_rx, do
 
 class Bench {
  public:
-  Bench(VerilatedContext* context, uint64_t seed) : context_(context), top_(new Vtb_pra_precode(context)), rng_(seed) {}
+  Bench(VerilatedContext* context, uint64_t seed) : context_(context), top_(new TbTop(context)), rng_(seed) {}
 
   Random& rng() { return rng_; }
-  Vtb_pra_precode* top() { return top_.get(); }
+  TbTop* top() { return top_.get(); }
   long checks() const { return checks_; }
   double worst_sqnr() const { return worst_sqnr_; }
   double worst_cond_sqnr() const { return worst_cond_sqnr_; }
@@ -410,7 +422,7 @@ class Bench {
   }
 
   VerilatedContext* context_;
-  std::unique_ptr<Vtb_pra_precode> top_;
+  std::unique_ptr<TbTop> top_;
   Random rng_;
   std::deque<Group> groups_;
   std::deque<Beat> beats_;
@@ -435,7 +447,7 @@ class Bench {
 void add_random(Bench& bench, const std::string& name) {
   Random& rng = bench.rng();
   const int n = rng.range(1, 8);
-  const int n_rx = rng.chance(0.3) ? 64 : rng.range(n, 64);
+  const int n_rx = rng.chance(0.3) ? kBuildRx : rng.range(n, kBuildRx);
   const int size = rng.range(1, 16);
   const int complete = rng.chance(0.15) ? rng.range(1, size) : size;
   Group g = make_group(rng, name, n, n_rx, size, complete, rng.uniform(0.1, 1.0), rng.uniform(-10.0, 40.0));
@@ -469,39 +481,43 @@ int main(int argc, char** argv) {
     one.h[0][1] = {0, 16384};
     bench.add(std::move(one));
   }
-  bench.add(make_group(rng, "sqnr 8 layers 64 antennas", 8, 64, 16, 16, 1.0, 30.0));
+  const std::string all_rx = std::to_string(kBuildRx) + " antennas";
+  bench.add(make_group(rng, "sqnr 8 layers " + all_rx, 8, kBuildRx, 16, 16, 1.0, 30.0));
   for (int i = 0; i < 6; ++i) {
-    bench.add(make_conditioned(rng, "sqnr condition 100, 8 layers", 8, 64, 100.0, 60.0));
-    bench.add(make_conditioned(rng, "sqnr condition 100, 4 layers", 4, 64, 100.0, 60.0));
+    bench.add(make_conditioned(rng, "sqnr condition 100, 8 layers", 8, kBuildRx, 100.0, 60.0));
+    bench.add(make_conditioned(rng, "sqnr condition 100, 4 layers", 4, kBuildRx, 100.0, 60.0));
   }
-  bench.add(make_group(rng, "sqnr 4 layers 64 antennas", 4, 64, 16, 16, 1.0, 30.0));
+  bench.add(make_group(rng, "sqnr 4 layers " + all_rx, 4, kBuildRx, 16, 16, 1.0, 30.0));
   bench.add(make_group(rng, "sqnr 4 layers 16 antennas", 4, 16, 8, 8, 1.0, 30.0));
-  bench.add(make_group(rng, "32 antennas", 3, 32, 5, 5, 0.5, 20.0));
-  bench.add(make_group(rng, "33 antennas", 3, 33, 5, 5, 0.5, 20.0));
-  bench.add(make_group(rng, "one layer 64 antennas", 1, 64, 16, 16, 0.7, 10.0));
+  if (kBuildRx > 32) {
+    bench.add(make_group(rng, "32 antennas", 3, 32, 5, 5, 0.5, 20.0));
+    bench.add(make_group(rng, "33 antennas", 3, 33, 5, 5, 0.5, 20.0));
+  }
+  bench.add(make_group(rng, "one layer " + all_rx, 1, kBuildRx, 16, 16, 0.7, 10.0));
   {
-    Group zero = make_group(rng, "zero channel", 2, 64, 3, 3, 1.0, 20.0);
+    Group zero = make_group(rng, "zero channel", 2, kBuildRx, 3, 3, 1.0, 20.0);
     for (auto& column : zero.h) {
       for (auto& tap : column) tap = {0, 0};
     }
     bench.add(std::move(zero));
   }
   {
-    Group cut = make_group(rng, "cut in the channel", 4, 64, 8, 0, 1.0, 20.0);
+    Group cut = make_group(rng, "cut in the channel", 4, kBuildRx, 8, 0, 1.0, 20.0);
     cut.drop = true;
-    cut.channel_beats = 5;
+    cut.channel_beats = std::min(5, 4 * ((kBuildRx + kLanes - 1) / kLanes) - 1);
     bench.add(std::move(cut));
   }
-  bench.add(make_group(rng, "cut in the symbols", 4, 64, 8, 3, 1.0, 20.0));
+  bench.add(make_group(rng, "cut in the symbols", 4, kBuildRx, 8, 3, 1.0, 20.0));
   bench.run_until_drained();
 
   // Forming rate with the factors ready at once and one RE per group
   bench.set_fact_delay(false);
   for (int layers : {1, 4, 8}) {
     bench.clear_fact_cycles();
-    for (int i = 0; i < 8; ++i) bench.add(make_group(rng, "rate", layers, 64, 1, 1, 1.0, 20.0));
+    for (int i = 0; i < 8; ++i) bench.add(make_group(rng, "rate", layers, kBuildRx, 1, 1, 1.0, 20.0));
     bench.run_until_drained();
-    std::printf("tb_pra_precode: %d layers, 64 antennas: one factor every %.1f cycles\n", layers, bench.fact_interval(2));
+    std::printf("tb_pra_precode: %d layers, %d antennas: one factor every %.1f cycles\n", layers, kBuildRx,
+                bench.fact_interval(2));
   }
   bench.set_fact_delay(true);
 

@@ -1,7 +1,9 @@
 // Testbench wrapper that flattens the pra_precode payloads for the C++ harness.
 module tb_pra_precode
   import pra_pkg::*;
-(
+#(
+    parameter pra_cfg_t Cfg = FullCfg
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -68,7 +70,7 @@ module tb_pra_precode
   end
 
   pra_precode #(
-      .Cfg(FullCfg)
+      .Cfg(Cfg)
   ) dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

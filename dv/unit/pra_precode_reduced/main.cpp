@@ -1,0 +1,2 @@
+#define PRA_TB_REDUCED
+#include "../pra_precode/main.cpp"
