@@ -49,8 +49,6 @@ module pra_whiten #(
 
   localparam int unsigned Lanes = StreamLanes;
   localparam int unsigned LaneW = $clog2(StreamLanes);
-  localparam int unsigned Layers = Cfg.max_layers;
-  localparam int unsigned Blocks = (Cfg.max_rx + Lanes - 1) / Lanes;
   localparam int unsigned Banks = 3;
   localparam int unsigned BankW = $clog2(Banks);
   localparam int unsigned AW = 18;
