@@ -45,7 +45,7 @@ module pra_precode_form #(
   localparam int unsigned ScaleW = 66;
   localparam int unsigned BDepth = MaxLayers * Blocks;
   localparam int unsigned BAddrW = $clog2(BDepth);
-  localparam int unsigned Groups = Lanes / 8;  // of four lane pairs in the norm tree
+  localparam int unsigned Groups = Lanes / 8;  // norm tree groups of eight lanes
   localparam int unsigned LaneSteps = 6;  // issue to rounded output
   localparam int unsigned TreeSteps = 5;  // squares to norm sum
   localparam int unsigned ScaleSteps = 5;  // issue to scaled entry
