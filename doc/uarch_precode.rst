@@ -221,7 +221,11 @@ against the 45 dB target. This figure is an estimate and was not measured.
      - 74.4 dB
 
 Both rows come from ``make unit-pra_precode`` (seed 3), in which the RTL
-matches the bit-exact model on every sample. ``make precode-sqnr`` (eight
+matches the bit-exact model on every sample. ``make
+unit-pra_precode_reduced`` runs the same cases on the reduced build, with
+every group cut to 16 antennas and the 32 and 33 antenna groups left out.
+It matches the model on every sample, and its worst SQNR is 71.8 dB over
+all its SQNR groups and 80.6 dB at condition number 100 (seed 3). ``make precode-sqnr`` (eight
 layers on 64 antennas at condition number 100, 2,048 REs) measures 75.26 dB
 at the top level with no sample mismatch against the model.
 
@@ -330,14 +334,18 @@ every factor ready at once and one RE per group:
 .. list-table::
    :header-rows: 1
 
-   * - layers (64 antennas)
+   * - layers
      - 1
      - 4
      - 8
-   * - cycles per factor
+   * - cycles per factor, 64 antennas
      - 54
      - 117
      - 299
+   * - cycles per factor, 16 antennas (``make unit-pra_precode_reduced``)
+     - 52
+     - 88
+     - 192
 
 At four layers the factorization (147 cycles a group) sets the downlink
 rate. At eight layers the former needs 299 cycles against its 291, so the
