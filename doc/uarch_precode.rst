@@ -49,9 +49,9 @@ b = ceil(``max_rx`` / 32) blocks (``pra_pkg::ant_lanes`` and
 
 The stream keeps the 1024-bit format of the interface specification in
 both builds. In the reduced build lanes 16 to 31 of every beat are zero, as
-the lanes at or above ``n_rx`` are in the full build. A channel beat must
-have ``n_rx`` at most ``max_rx`` and a block index below b, which the job
-check and the framer guarantee and an assertion checks.
+the lanes at or above ``n_rx`` are in the full build. Every beat must
+have ``n_rx`` at most ``max_rx`` and a block index below b. The job check
+and the framer guarantee this, and an assertion checks it.
 
 Ports
 -----
