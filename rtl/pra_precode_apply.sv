@@ -269,7 +269,8 @@ module pra_precode_apply #(
   always_comb begin
     dl_req_o = '0;
     dl_req_o.tvalid = (count_q != '0);
-    for (int unsigned block = 0; block < Blocks; block++) begin
+    dl_req_o.tdata = DlDataW'(head.lanes[0+:Lanes]);
+    for (int unsigned block = 1; block < Blocks; block++) begin
       if (beat_q == AntBlockW'(block)) begin
         dl_req_o.tdata = DlDataW'(head.lanes[block*Lanes+:Lanes]);
       end
