@@ -225,9 +225,7 @@ use of these two fields to find the blocks that change with them:
 * ``pra_rob`` has two banks. It is part of the top's own run.
 * ``pra_precode``, ``pra_precode_form`` and ``pra_precode_apply`` are sized
   by ``max_rx`` (precoder note). At 16 antennas the former has 16 lanes and
-  the applier 16. No synthesis run of the reduced precoder has been made,
-  and the reduced top's totals below were measured when the reduced top
-  still carried the full-size precoder.
+  the applier 16, and each of the three has a reduced wrapper.
 
 Every other black box is the same at both sizes. ``pra_chol`` uses only
 ``max_layers``, and nothing in ``pra_engine`` uses either field.
@@ -238,6 +236,27 @@ CONFIG=reduced``, each through its wrapper in
 ``syn/wrappers/``. The first two keep the black boxes of their full-size
 runs, because the lanes, the context store and the multiplier array have
 the same names at both sizes.
+
+The precoder parts were run at both sizes on the RTL of commit 544d466,
+with ``make synth UNIT=<part> CONFIG=full|reduced SYNTH_CORES=2``. Their
+lanes are the same modules at both sizes and keep their runs.
+
+==========================  =======  ========  ========  ====================  ==========
+part                        config     cells      area   setup slack           hold slack
+==========================  =======  ========  ========  ====================  ==========
+``pra_precode``             full        2,067  16,508.4  +815.2 (+1,176.0)     -30.0
+``pra_precode``             reduced     1,431  10,563.7  +982.0 (+1,405.0)     -30.0
+``pra_precode_form``        full      112,958  16,647.1  +306.2 (+306.2)       +30.1
+``pra_precode_form``        reduced   107,604  14,797.9  +307.2 (+307.2)       +30.1
+``pra_precode_apply``       full       50,781   7,664.4  +771.7 (+1,705.8)     +12.1
+``pra_precode_apply``       reduced    14,364   2,064.8  +777.6 (+1,734.6)     +12.1
+==========================  =======  ========  ========  ====================  ==========
+
+Slacks are in ps, with the register-to-register setup slack in
+parentheses. The hold failures of ``pra_precode`` are at macro pins driven
+from ports, as in the other units with macros. The totals table below still
+holds the earlier precoder runs, and its reduced top counts the full-size
+precoder.
 
 Constraints
 -----------
