@@ -461,18 +461,17 @@ gaps, ``n_bits`` as the sum of the layers' bit counts, and ``tag``, ``seq``,
 Latencies and budgets
 ---------------------
 
-==========================================  ==================================
-path                                        cycles
-==========================================  ==================================
-child taken to RAM write                    2 (19 more in nearest-point mode)
-last child to readable (eoa, report,       7
-close, placement)
-fetch start to first survivor               5, then 1 per survivor
-best-only start to survivor                 2
-LLR pick to table update                    7
-LLR last table update to record             n_layers + 5 (clamped),
-                                            2 * n_layers + 7 (worst)
-==========================================  ==================================
+======================================================  =================================
+path                                                    cycles
+======================================================  =================================
+child taken to RAM write                                2 (19 more in nearest-point mode)
+last child to readable (eoa, report, close, placement)  7
+fetch start to first survivor                           5, then 1 per survivor
+best-only start to survivor                             2
+LLR pick to table update                                7
+LLR last table update to record                         n_layers + 5 (clamped),
+                                                        2 * n_layers + 7 (worst)
+======================================================  =================================
 
 For the LLR unit a vector occupies the walk for its row cycles (about K / 2
 when the sorters are evenly filled) plus the spacing S. At K = 32 with 8
