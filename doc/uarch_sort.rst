@@ -28,6 +28,14 @@ symbols of 8 bits, 88 bits), each a ``pra_ram_1p``. A child carries the
 stage context (``vid``, 0 to 3) of its vector, and context c writes bank
 c mod 2. A bank is in one of three states.
 
+The sorter keeps its thresholds, mode and close request for each of
+``Cfg.stage_contexts`` (4) contexts, the count that the stage sequencer
+uses. The ``vid`` fields of the stage payloads are ``pra_pkg::StageCtxW``
+(2) bits wide. Elaboration stops with an error in ``pra_asort`` when
+``stage_contexts`` exceeds 2^``StageCtxW``, and in ``pra_stage_ctrl``
+unless the two are equal, because its context ring wraps at that power of
+two.
+
 =========  ==========================================================
 state      meaning
 =========  ==========================================================
@@ -453,18 +461,17 @@ gaps, ``n_bits`` as the sum of the layers' bit counts, and ``tag``, ``seq``,
 Latencies and budgets
 ---------------------
 
-==========================================  ==================================
-path                                        cycles
-==========================================  ==================================
-child taken to RAM write                    2 (19 more in nearest-point mode)
-last child to readable (eoa, report,       7
-close, placement)
-fetch start to first survivor               5, then 1 per survivor
-best-only start to survivor                 2
-LLR pick to table update                    7
-LLR last table update to record             n_layers + 5 (clamped),
-                                            2 * n_layers + 7 (worst)
-==========================================  ==================================
+======================================================  =================================
+path                                                    cycles
+======================================================  =================================
+child taken to RAM write                                2 (19 more in nearest-point mode)
+last child to readable (eoa, report, close, placement)  7
+fetch start to first survivor                           5, then 1 per survivor
+best-only start to survivor                             2
+LLR pick to table update                                7
+LLR last table update to record                         n_layers + 5 (clamped),
+                                                        2 * n_layers + 7 (worst)
+======================================================  =================================
 
 For the LLR unit a vector occupies the walk for its row cycles (about K / 2
 when the sorters are evenly filled) plus the spacing S. At K = 32 with 8
