@@ -1,0 +1,195 @@
+// Gate-level reset and register test of the register block netlist.
+`timescale 1ns / 10ps
+module tb_pra_csr_inline;
+
+  localparam int unsigned NumEvents = 14;
+  localparam int unsigned EventW = 19;
+  localparam int unsigned Jobs = 8;
+  localparam int unsigned JobW = 115;
+
+  // Icarus does not read pra_pkg, so these layouts are restated here and
+  // checked against the port widths.
+  typedef struct packed {
+    logic [11:0] paddr;
+    logic [2:0]  pprot;
+    logic        psel;
+    logic        penable;
+    logic        pwrite;
+    logic [31:0] pwdata;
+    logic [3:0]  pstrb;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic        pready;
+    logic [31:0] prdata;
+    logic        pslverr;
+  } apb_rsp_t;
+
+  // REGISTERS
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegBuild = 12'h004;
+  localparam logic [11:0] RegJobPush = 12'h028;
+  localparam logic [11:0] RegPushCause = 12'h02C;
+  localparam logic [11:0] RegQueue = 12'h030;
+  localparam logic [11:0] RegStatus = 12'h040;
+  localparam logic [11:0] RegIrqEnable = 12'h044;
+  localparam logic [11:0] RegRobHwm = 12'h04C;
+  localparam logic [11:0] RegCntRefused = 12'h098;
+  localparam logic [11:0] RegUnmapped = 12'hFFC;
+  localparam logic [31:0] IdValue = 32'h5052_0100;
+  localparam logic [31:0] BuildValue = 32'h0040_8440;  // 64 antennas, 4 engines
+  localparam int unsigned PushRefused = 5;  // status bit
+  localparam int unsigned ApbError = 7;
+
+  `include "gls_bench.svh"
+
+  // DUT
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  logic [NumEvents*EventW-1:0] events;
+  logic rob_late;
+  logic [7:0] rob_hwm;
+  logic [Jobs-1:0] view_valid;
+  logic [Jobs*JobW-1:0] view_job;
+  logic [3:0] jobq_pop;
+  logic irq;
+
+  pra_csr_inline dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .events_i(events),
+      .rob_late_i(rob_late),
+      .rob_hwm_i(rob_hwm),
+      .jobq_view_o({view_valid, view_job}),
+      .jobq_pop_i(jobq_pop),
+      .irq_o(irq)
+  );
+
+  task automatic drive_idle();
+    apb_req = `GLS_PAYLOAD;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+    events = '0;
+    rob_late = 1'b0;
+    rob_hwm = '0;
+    jobq_pop = '0;
+  endtask
+
+  // CONTROL OUTPUTS
+  always @(negedge clk_i) begin
+    if (check_known) begin
+      `GLS_KNOWN(apb_rsp.pready)
+      `GLS_KNOWN(apb_rsp.pslverr)
+      `GLS_KNOWN(view_valid)
+      `GLS_KNOWN(irq)
+    end
+    if (check_quiet) begin
+      `GLS_LOW(apb_rsp.pready)
+      `GLS_LOW(view_valid)
+      `GLS_LOW(irq)
+    end
+  end
+
+  // APB ACCESS
+  logic [31:0] read_data;
+  logic slave_error;
+
+  task automatic apb_access(bit write, logic [11:0] address, logic [31:0] write_data);
+    apb_req.paddr = address;
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = write;
+    apb_req.pwdata = write_data;
+    apb_req.pstrb = 4'hf;
+    @(posedge clk_i);
+    #1 apb_req.penable = 1'b1;
+    do @(negedge clk_i); while (apb_rsp.pready !== 1'b1);
+    read_data   = apb_rsp.prdata;
+    slave_error = apb_rsp.pslverr;
+    @(posedge clk_i);
+    #1 apb_req = '0;
+  endtask
+
+  task automatic expect_read(logic [11:0] address, logic [31:0] value, bit error);
+    apb_access(1'b0, address, '0);
+    if (read_data !== value || slave_error !== error) begin
+      gls_fail($sformatf(
+               "read of 0x%03h gave 0x%08h with PSLVERR %b, expected 0x%08h and %b",
+               address,
+               read_data,
+               slave_error,
+               value,
+               error
+               ));
+    end
+  endtask
+
+  task automatic expect_irq(bit level);
+    @(negedge clk_i);
+    if (irq !== level) gls_fail($sformatf("irq_o is %b, expected %b", irq, level));
+  endtask
+
+  // STIMULUS
+  int unsigned ready_cycles = 0;
+
+  initial begin
+    if ($bits(apb_req_t) != 54 || $bits(apb_rsp_t) != 34) begin
+      $display("ERROR: bus layouts do not match the ports");
+      $finish;
+    end
+
+    // A read of ID whose access phase falls in the first cycle after reset
+    fork
+      gls_reset();
+      begin
+        wait (rst_ni === 1'b0);
+        repeat (ResetCycles - 1) @(posedge clk_i);
+        #1;
+        apb_req = '0;
+        apb_req.paddr = RegId;
+        apb_req.psel = 1'b1;
+        @(posedge clk_i);
+        #1 apb_req.penable = 1'b1;
+        do begin
+          @(negedge clk_i);
+          ready_cycles++;
+        end while (apb_rsp.pready !== 1'b1);
+        if (ready_cycles != 2 || apb_rsp.prdata !== IdValue) begin
+          gls_fail($sformatf(
+                   "first access took %0d cycles and read 0x%08h", ready_cycles, apb_rsp.prdata));
+        end
+        @(posedge clk_i);
+        #1 apb_req = '0;
+      end
+    join
+    gls_idle(IdleCycles);
+
+    expect_read(RegId, IdValue, 1'b0);
+    expect_read(RegBuild, BuildValue, 1'b0);
+    expect_read(RegStatus, '0, 1'b0);
+    expect_read(RegQueue, '0, 1'b0);
+    expect_read(RegRobHwm, '0, 1'b0);
+    expect_read(RegCntRefused, '0, 1'b0);
+
+    // A push of the zero staging registers is refused for N_RX (cause 1)
+    expect_read(RegJobPush, 32'h0000_0100, 1'b1);
+    expect_read(RegPushCause, 32'd1, 1'b0);
+    expect_read(RegCntRefused, 32'd1, 1'b0);
+    expect_read(RegStatus, 32'(1 << PushRefused), 1'b0);
+    expect_irq(1'b0);
+
+    // Interrupt on, cleared, and raised again by an unmapped access
+    apb_access(1'b1, RegIrqEnable, 32'h7ff);
+    expect_irq(1'b1);
+    apb_access(1'b1, RegStatus, 32'(1 << PushRefused));
+    expect_irq(1'b0);
+    expect_read(RegUnmapped, '0, 1'b1);
+    expect_irq(1'b1);
+    expect_read(RegStatus, 32'(1 << ApbError), 1'b0);
+    gls_idle(10);
+    gls_finish("pra_csr_inline");
+  end
+
+endmodule
