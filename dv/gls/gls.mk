@@ -55,3 +55,4 @@ gls-macros:
 	@$(IVERILOG) -g2012 -s tb_gls_macros -o $(BUILD)/gls/macros.vvp dv/gls/tb_gls_macros.sv \
 	  $(GLS_MACROS) && $(VVP) -n $(BUILD)/gls/macros.vvp | tee $(BUILD)/gls/macros.log | grep "^GLS"
 	@grep -q "^GLS macros: PASS" $(BUILD)/gls/macros.log
+include dv/gls/top/top.mk

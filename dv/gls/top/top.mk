@@ -1,0 +1,98 @@
+# NETLISTS IN THE TOP-LEVEL HARNESS
+# make gls-top UNIT=<unit> [NETLIST=<file>] [GLS_TOP_TEST=<test>] builds the
+# inline harness with every instance of the unit taken from its netlist and
+# runs one top-level test. Every module that the netlist defines replaces the
+# RTL file of the same name. A unit synthesized through a wrapper gets a shim
+# of its own name in dv/gls/top that places the wrapper netlist.
+GLS_TOP_TEST ?= dl_reset_mid
+GLS_TOP_SEED ?= 3
+GLS_TOP_SYNTH_pra_csr := pra_csr_inline
+GLS_TOP_MODULE = $(or $(GLS_TOP_SYNTH_$(UNIT)),$(UNIT))
+GLS_TOP_SHIM = $(wildcard dv/gls/top/$(UNIT).sv)
+GLS_TOP_NETLIST = $(or $(NETLIST),$(SYNTH_DIR)/results/asap7/$(GLS_TOP_MODULE)_full/base/1_2_yosys.v)
+
+# Blocks that a unit's run left as black boxes come from their own netlists
+# in the same run
+GLS_TOP_PARTS_pra_llr := pra_llr_table pra_llr_scale
+GLS_TOP_PARTS = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)),$(SYNTH_DIR)/results/asap7/$(part)_full/base/1_2_yosys.v)
+GLS_TOP_NETLISTS = $(strip $(GLS_TOP_NETLIST) $(GLS_TOP_PARTS))
+GLS_TOP_DIR = $(BUILD)/gls_top/$(UNIT)
+GLS_TOP_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) dv/gls/top/asap7_seq.v
+
+# Modules below pra_stage live in the stage library, which is then built
+# again from the same file list
+GLS_STAGE_MODULES := pra_stage_ctrl pra_fetch pra_extend pra_pc pra_ps pra_psk pra_cordic \
+	pra_ring_table pra_asort
+gls_top_in_stage = $(filter $(GLS_STAGE_MODULES),$(UNIT))
+
+# The netlist ports are plain vectors without parameters, so the parameter
+# overrides of the RTL instances are dropped. Width warnings on pins are kept
+# to catch a unit synthesized at other parameters than its instances.
+GLS_TOP_VFLAGS := $(HARNESS_VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC
+GLS_TOP_TIME = /usr/bin/time -f "%e s, peak %M kB"
+
+ifneq ($(UNIT),)
+GLS_TOP_STAGE := $(if $(gls_top_in_stage),$(GLS_TOP_DIR)/stage_lib,$(STAGE_OBJ))
+ifneq ($(gls_top_in_stage),)
+$(eval $(call stage_library,$(GLS_TOP_DIR)/stage_lib,$(GLS_TOP_VFLAGS),$(HARNESS_OPT)))
+$(GLS_TOP_DIR)/stage_lib/Vpra_stage_lib.mk: STAGE_FILELIST := $(GLS_TOP_DIR)/files.f
+$(GLS_TOP_DIR)/stage_lib/Vpra_stage_lib.mk: $(GLS_TOP_DIR)/files.f
+endif
+endif
+
+# FILE LIST
+$(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) rtl/pra_inline.f $(GLS_TOP_SHIM)
+	@mkdir -p $(@D)
+	@for file in $(GLS_TOP_NETLISTS); do \
+	  [ -f $$file ] || { echo "gls-top $(UNIT): FAIL, $$file is missing"; exit 1; }; \
+	done
+	@{ sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(GLS_TOP_NETLISTS); echo $(UNIT); } | sort -u > $(@D)/modules.txt
+	@grep -q "^module $(GLS_TOP_MODULE)\b" $(GLS_TOP_NETLIST) || \
+	  { echo "gls-top $(UNIT): FAIL, the netlist has no module $(GLS_TOP_MODULE)"; exit 1; }
+	@sed -e 's/[[:space:]]*#.*//' -e '/^$$/d' rtl/pra_inline.f | \
+	  grep -vxF -f <(sed 's|.*|rtl/&.sv|' $(@D)/modules.txt) > $(@D)/rtl.f
+	@{ cat $(@D)/rtl.f; printf "%s\n" $(abspath $(GLS_TOP_NETLISTS)) $(GLS_TOP_SHIM); \
+	  printf '%s\n' $(GLS_TOP_CELLS) $(GLS_MACROS); } > $@
+	@echo "gls-top $(UNIT): $(GLS_TOP_NETLISTS), RTL of $$(grep -cxF -f $(@D)/modules.txt \
+	  <(sed -e 's/[[:space:]]*#.*//' -e 's|^rtl/||' -e 's|\.sv$$||' rtl/pra_inline.f)) files replaced"
+
+$(GLS_TOP_DIR)/files.f: SHELL := /bin/bash
+
+# HARNESS
+$(GLS_TOP_DIR)/obj/Vpra_inline.mk: $(GLS_TOP_DIR)/files.f $(GLS_TOP_STAGE)/pra_stage.sv dv/top/pra_sim.vlt \
+	dv/gls/top/gls_top.vlt
+	@mkdir -p $(@D)
+	@$(GLS_TOP_TIME) -o $(GLS_TOP_DIR)/verilate.time \
+	  $(VERILATOR) --cc --exe $(GLS_TOP_VFLAGS) dv/top/pra_sim.vlt dv/gls/top/gls_top.vlt \
+	  $$(grep -vx 'rtl/pra_stage.sv' $(GLS_TOP_DIR)/files.f) $(GLS_TOP_STAGE)/pra_stage.sv \
+	  --top-module pra_inline --prefix Vpra_inline -Mdir $(@D) -o pra_sim \
+	  -CFLAGS "$(pra_inline_CFLAGS)" $(abspath $(TOP_MAIN) $(GLS_TOP_STAGE)/libpra_stage_lib.a) \
+	  > $(GLS_TOP_DIR)/verilate.log 2>&1 || { tail -30 $(GLS_TOP_DIR)/verilate.log; exit 1; }
+
+$(GLS_TOP_DIR)/pra_sim: $(GLS_TOP_DIR)/obj/Vpra_inline.mk $(GLS_TOP_STAGE)/libpra_stage_lib.a $(TOP_MAIN) \
+	$(TOP_SRCS) $(pra_inline_HDRS)
+	@$(GLS_TOP_TIME) -o $(GLS_TOP_DIR)/compile.time \
+	  $(MAKE) --no-print-directory $(NESTED_MAKE_JOBS) -C $(GLS_TOP_DIR)/obj -f Vpra_inline.mk \
+	  VM_USER_CLASSES="$(basename $(notdir $(TOP_MAIN) $(TOP_SRCS)))" VM_USER_DIR="$(pra_inline_DIRS)" \
+	  $(HARNESS_OPT) pra_sim > $(GLS_TOP_DIR)/compile.log 2>&1 \
+	  || { grep -m 20 -A6 'error' $(GLS_TOP_DIR)/compile.log; exit 1; }
+	@cp $(GLS_TOP_DIR)/obj/pra_sim $@
+
+# RUN
+.PHONY: gls-top
+gls-top:
+	@[ -n "$(UNIT)" ] || { echo "gls-top: FAIL, UNIT is not set"; exit 1; }
+	@$(MAKE) --no-print-directory $(GLS_TOP_DIR)/pra_sim
+	@! grep -h "Operator PIN" $(GLS_TOP_DIR)/verilate.log $(wildcard $(GLS_TOP_DIR)/stage_lib/verilate.log) || \
+	  { echo "gls-top $(UNIT): FAIL, port widths differ"; exit 1; }
+	@$(GLS_TOP_TIME) -o $(GLS_TOP_DIR)/run.time \
+	  $(GLS_TOP_DIR)/pra_sim --variant inline --seed $(GLS_TOP_SEED) --watchdog $(TOP_WATCHDOG) \
+	  $$(cat dv/top/tests/$(GLS_TOP_TEST).args) > $(GLS_TOP_DIR)/run.log 2>&1; \
+	  status=$$?; tail -12 $(GLS_TOP_DIR)/run.log; \
+	  for step in verilate compile run; do \
+	    [ -f $(GLS_TOP_DIR)/$$step.time ] && echo "$$step: $$(tail -1 $(GLS_TOP_DIR)/$$step.time)"; \
+	  done; \
+	  [ $$status = 0 ] || { echo "gls-top $(UNIT): FAIL, top-$(GLS_TOP_TEST)"; exit 1; }; \
+	  echo "gls-top $(UNIT): PASS, top-$(GLS_TOP_TEST)"
+
+gls-top: SHELL := /bin/bash
