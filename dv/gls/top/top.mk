@@ -31,10 +31,14 @@ gls_top_in_stage = $(filter $(GLS_STAGE_MODULES),$(UNIT))
 GLS_TOP_VFLAGS := $(HARNESS_VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC
 GLS_TOP_TIME = /usr/bin/time -f "%e s, peak %M kB"
 
+# The test runs a few thousand cycles, so the model is compiled without
+# optimization to save build time
+GLS_TOP_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
 ifneq ($(UNIT),)
 GLS_TOP_STAGE := $(if $(gls_top_in_stage),$(GLS_TOP_DIR)/stage_lib,$(STAGE_OBJ))
 ifneq ($(gls_top_in_stage),)
-$(eval $(call stage_library,$(GLS_TOP_DIR)/stage_lib,$(GLS_TOP_VFLAGS),$(HARNESS_OPT)))
+$(eval $(call stage_library,$(GLS_TOP_DIR)/stage_lib,$(GLS_TOP_VFLAGS),$(GLS_TOP_OPT)))
 $(GLS_TOP_DIR)/stage_lib/Vpra_stage_lib.mk: STAGE_FILELIST := $(GLS_TOP_DIR)/files.f
 $(GLS_TOP_DIR)/stage_lib/Vpra_stage_lib.mk: $(GLS_TOP_DIR)/files.f
 endif
@@ -74,7 +78,7 @@ $(GLS_TOP_DIR)/pra_sim: $(GLS_TOP_DIR)/obj/Vpra_inline.mk $(GLS_TOP_STAGE)/libpr
 	@$(GLS_TOP_TIME) -o $(GLS_TOP_DIR)/compile.time \
 	  $(MAKE) --no-print-directory $(NESTED_MAKE_JOBS) -C $(GLS_TOP_DIR)/obj -f Vpra_inline.mk \
 	  VM_USER_CLASSES="$(basename $(notdir $(TOP_MAIN) $(TOP_SRCS)))" VM_USER_DIR="$(pra_inline_DIRS)" \
-	  $(HARNESS_OPT) pra_sim > $(GLS_TOP_DIR)/compile.log 2>&1 \
+	  $(GLS_TOP_OPT) pra_sim > $(GLS_TOP_DIR)/compile.log 2>&1 \
 	  || { grep -m 20 -A6 'error' $(GLS_TOP_DIR)/compile.log; exit 1; }
 	@cp $(GLS_TOP_DIR)/obj/pra_sim $@
 
