@@ -2,8 +2,9 @@
 # make gls-top UNIT=<unit> [NETLIST=<file>] [GLS_TOP_TEST=<test>] builds the
 # inline harness with every instance of the unit taken from its netlist and
 # runs one top-level test. Every module that the netlist defines replaces the
-# RTL file of the same name. A unit synthesized through a wrapper gets a shim
-# of its own name in dv/gls/top that places the wrapper netlist.
+# RTL file of the same name. None of them is inlined, so that a lane with 64
+# instances is compiled once. A unit synthesized through a wrapper gets a
+# shim of its own name in dv/gls/top that places the wrapper netlist.
 GLS_TOP_TEST ?= dl_reset_mid
 GLS_TOP_SEED ?= 3
 GLS_TOP_SYNTH_pra_csr := pra_csr_inline
@@ -55,7 +56,8 @@ $(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) rtl/pra_inline.f $(GLS_TOP_SHIM)
 	  { echo "gls-top $(UNIT): FAIL, the netlist has no module $(GLS_TOP_MODULE)"; exit 1; }
 	@sed -e 's/[[:space:]]*#.*//' -e '/^$$/d' rtl/pra_inline.f | \
 	  grep -vxF -f <(sed 's|.*|rtl/&.sv|' $(@D)/modules.txt) > $(@D)/rtl.f
-	@{ cat $(@D)/rtl.f; printf "%s\n" $(abspath $(GLS_TOP_NETLISTS)) $(GLS_TOP_SHIM); \
+	@{ echo '`verilator_config'; sed 's/.*/no_inline -module "&"/' $(@D)/modules.txt; } > $(@D)/netlist.vlt
+	@{ cat $(@D)/rtl.f; printf "%s\n" $(abspath $(GLS_TOP_NETLISTS)) $(GLS_TOP_SHIM) $(@D)/netlist.vlt; \
 	  printf '%s\n' $(GLS_TOP_CELLS) $(GLS_MACROS); } > $@
 	@echo "gls-top $(UNIT): $(GLS_TOP_NETLISTS), RTL of $$(grep -cxF -f $(@D)/modules.txt \
 	  <(sed -e 's/[[:space:]]*#.*//' -e 's|^rtl/||' -e 's|\.sv$$||' rtl/pra_inline.f)) files replaced"
