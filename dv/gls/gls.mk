@@ -6,7 +6,10 @@
 IVERILOG ?= iverilog
 VVP ?= vvp
 GLS_TOP = $(call synth_top,$(UNIT),$(CONFIG))
-GLS_NETLIST = $(or $(NETLIST),$(SYNTH_DIR)/results/asap7/$(call synth_nick,$(UNIT),$(CONFIG))/base/1_2_yosys.v)
+GLS_NETLIST = $(or $(NETLIST),$(SYNTH_DIR)/results/asap7/$(call synth_nick,$(or $(GLS_FROM_$(UNIT)),$(UNIT)),$(CONFIG))/base/1_2_yosys.v)
+
+# A block of a unit synthesized with its hierarchy is taken from that netlist
+GLS_FROM_pra_psk := pra_extend
 GLS_DIR = $(BUILD)/gls/$(GLS_TOP)
 GLS_MACROS := $(sort $(wildcard dv/gls/macros/*.sv))
 
