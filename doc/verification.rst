@@ -1819,7 +1819,21 @@ unit                    known from the first cycle after reset          low in r
 ``pra_inline_reduced``  PREADY, PSLVERR, TREADY of ``s_axis_rx``,       PREADY, TREADY, both TVALID
                         TVALID and TLAST of ``m_axis_llr`` and
                         ``m_axis_dl``, ``irq_o``
+``pra_egress``          ``rec_ready_o``, TVALID, TLAST                  ``rec_ready_o``, TVALID
+``pra_csr_inline``      PREADY, PSLVERR, valid bits of                  PREADY, valid bits of
+                        ``jobq_view_o``, ``irq_o``                      ``jobq_view_o``, ``irq_o``
 ======================  ==============================================  ===============================
+
+``pra_csr_inline`` is ``pra_csr`` at the parameters of the full inline top
+(``syn/wrappers/pra_csr_inline.sv``), because the defaults of ``pra_csr``
+match neither top.
+
+The product lanes (``pra_gram_lane``, ``pra_precode_lane``,
+``pra_whiten_lane``, ``pra_precode_form_lane``, ``pra_chol_rows_lane``,
+``pra_chol_subst_lane``) have no reset and no control output. Their
+testbenches run the reset sequence with the inputs at zero and then check
+every output for known values once the pipeline has been loaded from known
+inputs, as described under "Transaction tests".
 
 Black boxes
 ~~~~~~~~~~~
@@ -1930,6 +1944,25 @@ egress and the routing between the units) is exercised:
   must drop it, and a read of the unmapped offset 0xFFC must return 0 with
   PSLVERR, set ``APB_ERROR`` and raise ``irq_o`` again.
 
+``pra_csr_inline`` runs the same register sequence on the register block
+alone, with idle event inputs, and expects ``BUILD`` to read 0x0040_8440
+(64 antennas, 4 engines).
+
+The lanes are checked for known outputs and, where the lane is small enough
+to restate, for exact values:
+
+* ``pra_gram_lane`` gets four full-scale operand pairs and 196 random ones,
+  one per cycle. Each of the four products must equal the 32-bit signed
+  product of its operands one cycle later.
+* ``pra_precode_lane`` forms 40 sums of 1 to 8 layers from random weights
+  and samples. The operands are X in every cycle in which the product
+  register does not need them, and each sum must equal the restated sum of
+  the complex products.
+* ``pra_whiten_lane``, ``pra_precode_form_lane``, ``pra_chol_rows_lane`` and
+  ``pra_chol_subst_lane`` get random operands for 408 cycles. In the first 8
+  every load, step, valid and first input is high, and afterwards they are
+  random. Every output must be known from the ninth cycle on.
+
 Results
 ~~~~~~~
 
@@ -1962,6 +1995,44 @@ unit                    cells    result                       compile           
 ``pra_llr``             40,983   PASS, black boxes tied off   3.8 s, 0.45 GB       3.4 s, 0.16 GB
 ``pra_engine``          163,860  PASS, black boxes tied off   14.2 s, 1.70 GB      14.3 s, 0.56 GB
 ======================  =======  ===========================  ===================  ===================
+
+The units below were added later. Their netlists come from ``make synth``
+on the RTL of commit d4017dc, in this tree unless the table names the tree
+of the parallel synthesis runs. That tree had the same RTL files for
+``pra_extend`` and its blocks, and for ``pra_chol_subst_lane`` it differed
+from d4017dc in ``pra_pkg.sv`` and in files the lane does not use. The runs
+were made on the shared machine at a load average of about 20 to 24 on 8
+cores, so their times are several times those above. The netlists of
+``pra_rob``, ``pra_ingress``, ``pra_asort``, ``pra_llr``, ``pra_llr_table``
+and ``pra_llr_scale`` from the same commit passed again.
+
+=========================  =======  ======================  ==============================  ===================  ===================
+unit                       cells    netlist                 result                          compile              run
+=========================  =======  ======================  ==============================  ===================  ===================
+``pra_egress``             2,678    this tree               PASS                            1.0 s, 0.05 GB       1.0 s, 0.02 GB
+``pra_csr_inline``         13,510   this tree               PASS, with register test        8.0 s, 0.18 GB       5.6 s, 0.06 GB
+``pra_gram_lane``          7,126    this tree               PASS, with product test         5.7 s, 0.10 GB       25.9 s, 0.04 GB
+``pra_precode_lane``       9,048    this tree               PASS, with sum test             4.3 s, 0.12 GB       48.9 s, 0.04 GB
+``pra_whiten_lane``        17,343   this tree               PASS                            8.5 s, 0.20 GB       35.0 s, 0.07 GB
+``pra_precode_form_lane``  24,870   this tree               PASS                            15.3 s, 0.28 GB      175.7 s, 0.10 GB
+``pra_chol_subst_lane``    36,763   synthesis runs          PASS                            24.2 s, 0.41 GB      366.7 s, 0.15 GB
+``pra_extend``             278,208  synthesis runs          FAIL, ``report_vid_o`` is X     137.1 s, 2.89 GB     161.4 s, 1.03 GB
+``pra_psk``                9,019    ``pra_extend`` netlist  PASS                            23.7 s, 0.59 GB      5.5 s, 0.04 GB
+=========================  =======  ======================  ==============================  ===================  ===================
+
+``pra_psk`` is unit A of PS block 0, the module
+``pra_psk$pra_extend.gen_ps[0].u_ps.u_psk_a`` of the hierarchical
+``pra_extend`` netlist. ``make gls UNIT=pra_psk`` takes that netlist
+(``GLS_FROM_pra_psk`` in ``dv/gls/gls.mk``).
+
+``pra_extend`` fails on ``report_vid_o`` alone. It is X in every cycle after
+reset while ``report_valid_o`` is low, because ``report_vid_o`` and the
+``group_vid_q`` flop before it have no reset, and the vid of the first PS
+block that feeds them is X until the first report. Every other output
+passes. The vid names the vector context of a report, so it is a sideband
+field of ``report_valid_o`` in the sense used above. The stage reads it
+only with the valid, so no wrong result follows, but the check stays as it
+is until the two flops get a reset.
 
 Icarus loads the reduced top, with its black boxes tied off, in 8.4 s and
 under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and
@@ -2002,6 +2073,75 @@ off is listed under "Deliberate test bugs". In the copy, the line
 ``DFFASRHQNx1`` that drives ``out_valid_o`` through one NAND) reads
 ``.RESETN(1'b1),``. The check fails from the first reset cycle.
 
+Netlists in the top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-top UNIT=<unit>`` builds the inline harness of ``make sim`` with
+every instance of the unit taken from its netlist, and runs one top-level
+test on it with the arguments that ``make test`` gives (seed 3, watchdog
+20,000 cycles). The test is ``top-dl_reset_mid`` unless ``GLS_TOP_TEST``
+names another. It alternates uplink and downlink groups, holds TREADY low on
+both output streams in 20 percent of cycles, resets the block halfway
+through the last group and starts an ``ID`` read whose access phase falls in
+the first cycle after the reset. Every LLR and every precoded sample is
+checked against the models exactly as in the RTL run, which passes in 3,487
+cycles.
+
+The build differs from ``make sim`` in these points:
+
+* The RTL file of the unit is left out, and so is the RTL file of every other
+  module that the netlist defines. The netlist is read with the platform's
+  AO, INVBUF, OA and SIMPLE libraries and with ``dv/gls/top/asap7_seq.v``,
+  which restates the flops, latches and clock gates of the SEQ library in
+  two-state form, because Verilator does not read UDP tables. The macro
+  models are those of ``make gls``.
+* The netlist starts from random state, because the harness starts every
+  flop and memory of the model at a random value.
+* The parameter overrides of the RTL instances are dropped, because a
+  netlist module has no parameters. Width warnings on port connections are
+  turned on, and the target fails on any, so a netlist synthesized at other
+  parameters than its instances cannot be connected.
+* A unit below ``pra_stage`` is built into a stage library of its own from
+  the same file list.
+* ``pra_csr`` is taken from the ``pra_csr_inline`` netlist through the shim
+  ``dv/gls/top/pra_csr.sv``, which stops the elaboration if the parameters
+  differ from those of the full inline top.
+* ``pra_llr`` runs with the netlists of its table and scaling unit, because
+  its own run leaves them as black boxes.
+* ``dv/gls/top/gls_top.vlt`` keeps ``pra_engine`` from being inlined. With a
+  netlist in the design Verilator inlined it, and the harness reads the
+  engine ports through their scopes.
+* The model is compiled at -O0, because the run is short.
+
+We ran ``make gls-top UNIT=<unit>`` once for each unit below, on the
+netlists of the Icarus runs. The stage, build and run figures are wall time
+and peak memory of the largest process, as the target prints them, on the
+shared machine at a load average of about 20 to 24 on 8 cores. The first
+three builds used the harness optimization levels, the later ones -O0.
+
+=================  ==================================  ==============  ===========================  ====================  =====================  ==================
+unit               netlists in place of the RTL        instances       result                       verilate              C++ build              run
+=================  ==================================  ==============  ===========================  ====================  =====================  ==================
+``pra_rob``        ``pra_rob``, 29,083 cells           1               PASS, 3,487 cycles           143 s, 0.63 GB        535 s, 0.45 GB (2 jobs) 9.5 s, 0.01 GB
+``pra_ingress``    ``pra_ingress``, 22,767 cells       1               PASS, 3,487 cycles           197 s, 0.51 GB        1,194 s, 0.48 GB       9.8 s, 0.01 GB
+``pra_asort``      ``pra_asort``, 6,389 cells          128             PASS, 3,487 cycles           77 s, 0.36 GB         950 s, 0.51 GB         33.1 s, 0.01 GB
+``pra_egress``     ``pra_egress``, 2,678 cells         1               PASS, 3,487 cycles           95 s, 0.35 GB         526 s, 0.56 GB         45.4 s, 0.01 GB
+``pra_csr``        ``pra_csr_inline``, 13,510 cells    1               PASS, 3,487 cycles           132 s, 0.42 GB        685 s, 0.52 GB         24.2 s, 0.01 GB
+GLS_TOP_LATER
+=================  ==================================  ==============  ===========================  ====================  =====================  ==================
+
+The ``pra_asort`` run also built its own stage library, which took about 14
+minutes (4 to verilate and 10 to compile, from the file times).
+
+Every run that passed printed the same output as the RTL run, line for
+line, with 0 LLR and 0 sample mismatches, the same statistics and the same
+register reads. A copy of the ``pra_egress``
+netlist with a planted fault is listed under "Deliberate test bugs".
+
+The units below did not run in the top-level test:
+
+GLS_TOP_NOT_RUN
+
 Not run
 ~~~~~~~
 
@@ -2010,7 +2150,8 @@ Not run
   synthesized around its engines and factorization and the reduced top
   around five units. The reduced top ran the reset and register test above
   with its black boxes tied off. Its ``m_axis_dl`` outputs come straight
-  from the tied-off precoder, so their check says nothing.
+  from the tied-off precoder, so their check says nothing. The units ran
+  one at a time in the top-level test instead (see above).
 * A top stitched from the unit netlists would not fit this machine. With
   each block counted once per instance, the unit netlists that the reduced
   top needs, all synthesized at the full configuration, come to about 8.2

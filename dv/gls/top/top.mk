@@ -5,6 +5,7 @@
 # RTL file of the same name. None of them is inlined, so that a lane with 64
 # instances is compiled once. A unit synthesized through a wrapper gets a
 # shim of its own name in dv/gls/top that places the wrapper netlist.
+# GLS_TOP_NAME names the build folder, for a run of a planted copy.
 GLS_TOP_TEST ?= dl_reset_mid
 GLS_TOP_SEED ?= 3
 GLS_TOP_SYNTH_pra_csr := pra_csr_inline
@@ -13,11 +14,15 @@ GLS_TOP_SHIM = $(wildcard dv/gls/top/$(UNIT).sv)
 GLS_TOP_NETLIST = $(or $(NETLIST),$(SYNTH_DIR)/results/asap7/$(GLS_TOP_MODULE)_full/base/1_2_yosys.v)
 
 # Blocks that a unit's run left as black boxes come from their own netlists
-# in the same run
+# in the same run. The unit's netlist names each black box after its
+# instance (pra_llr_table$pra_llr.u_table), so a copy of it in the build
+# folder names the module of the block instead.
 GLS_TOP_PARTS_pra_llr := pra_llr_table pra_llr_scale
 GLS_TOP_PARTS = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)),$(SYNTH_DIR)/results/asap7/$(part)_full/base/1_2_yosys.v)
 GLS_TOP_NETLISTS = $(strip $(GLS_TOP_NETLIST) $(GLS_TOP_PARTS))
-GLS_TOP_DIR = $(BUILD)/gls_top/$(UNIT)
+GLS_TOP_READ = $(if $(GLS_TOP_PARTS),$(abspath $(GLS_TOP_DIR))/netlist.v $(abspath $(GLS_TOP_PARTS)),$(abspath $(GLS_TOP_NETLIST)))
+gls_top_rename = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)),-e 's/^\( *\)\\$(part)\$$[^ ]* /\1$(part) /')
+GLS_TOP_DIR = $(BUILD)/gls_top/$(or $(GLS_TOP_NAME),$(UNIT))
 GLS_TOP_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) dv/gls/top/asap7_seq.v
 
 # Modules below pra_stage live in the stage library, which is then built
@@ -57,7 +62,8 @@ $(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) rtl/pra_inline.f $(GLS_TOP_SHIM)
 	@sed -e 's/[[:space:]]*#.*//' -e '/^$$/d' rtl/pra_inline.f | \
 	  grep -vxF -f <(sed 's|.*|rtl/&.sv|' $(@D)/modules.txt) > $(@D)/rtl.f
 	@{ echo '`verilator_config'; sed 's/.*/no_inline -module "&"/' $(@D)/modules.txt; } > $(@D)/netlist.vlt
-	@{ cat $(@D)/rtl.f; printf "%s\n" $(abspath $(GLS_TOP_NETLISTS)) $(GLS_TOP_SHIM) $(@D)/netlist.vlt; \
+	@$(if $(GLS_TOP_PARTS),sed $(gls_top_rename) $(GLS_TOP_NETLIST) > $(@D)/netlist.v)
+	@{ cat $(@D)/rtl.f; printf "%s\n" $(GLS_TOP_READ) $(GLS_TOP_SHIM) $(@D)/netlist.vlt; \
 	  printf '%s\n' $(GLS_TOP_CELLS) $(GLS_MACROS); } > $@
 	@echo "gls-top $(UNIT): $(GLS_TOP_NETLISTS), RTL of $$(grep -cxF -f $(@D)/modules.txt \
 	  <(sed -e 's/[[:space:]]*#.*//' -e 's|^rtl/||' -e 's|\.sv$$||' rtl/pra_inline.f)) files replaced"
