@@ -701,8 +701,9 @@ Deliberate test bugs
 The bugs in this table are deliberate test bugs. Each was applied to a copy
 under ``build/``, never to the product RTL or netlist, which has no such
 switch. For the first, ``pra_sim`` was built in a copy of the tree with
-``make sim``. The second was applied to a copy of the ``pra_rob`` netlist
-(see "Gate-level simulation"). Each was run once with the command given.
+``make sim``. The second and third were applied to copies of the
+``pra_rob`` and ``pra_egress`` netlists (see "Gate-level simulation"). Each
+was run once with the command given.
 
 =====================================  ==========================================
 item                                   value
@@ -729,6 +730,18 @@ result with the bug                    FAIL, 143 errors. ``out_valid_o`` is X
                                        from the first reset cycle, and the
                                        records read later carry X fields
 result without the bug                 PASS, 266 cycles
+bug                                    input A of the cell ``_3775_``
+                                       (``AND2x2``) that drives TLAST of the
+                                       ``pra_egress`` netlist tied to 1'b0, so
+                                       TLAST never rises
+command                                ``make gls-top UNIT=pra_egress
+                                       GLS_TOP_NAME=planted_egress
+                                       NETLIST=build/gls_top/planted/pra_egress.v``
+result with the bug                    FAIL, 8 LLR stream protocol errors, the
+                                       first at cycle 1,205 (group 8, RE 7,
+                                       TLAST expected 1, seen 0). 0 LLR
+                                       mismatches
+result without the bug                 PASS, 3,487 cycles
 =====================================  ==========================================
 
 The input gaps keep the engines lightly loaded, so few older vectors are in
@@ -2140,7 +2153,33 @@ netlist with a planted fault is listed under "Deliberate test bugs".
 
 The units below did not run in the top-level test:
 
-GLS_TOP_NOT_RUN
+* ``pra_gram_lane`` (7,126 cells, 32 instances), ``pra_precode_lane``
+  (9,048 cells, 64 instances) and ``pra_whiten_lane`` (17,343 cells, 32
+  instances). Verilator grew past the 4 GB that a run may take here while
+  it elaborated the harness, and we stopped it: ``pra_gram_lane`` at 2.9 GB
+  after 14 minutes, with the lane inlined, ``pra_precode_lane`` at 6.0 GB and
+  again at 5.3 GB with the lane kept whole, and ``pra_whiten_lane`` at 4.9 GB
+  with the lane kept whole. A lane library built once, as for
+  ``pra_stage``, would avoid the copies.
+* ``pra_engine`` (163,860 cells of its own) and the own logic of
+  ``pra_inline`` (89,641 cells). The harness reads the engine ports through
+  the scope of ``pra_engine`` and the statistics of ``pra_inline``, which a
+  netlist does not keep. Every unit of the top's own logic that has a
+  netlist of its own (``pra_csr``, ``pra_ingress``, ``pra_egress``,
+  ``pra_rob``) ran instead. What is left of the top's own logic ran as RTL
+  only: the factor routing register of ``pra_core``, the event vector and
+  the wiring.
+* ``pra_gram``, ``pra_chol`` and its blocks, ``pra_whiten`` with
+  ``pra_whiten_mac`` and ``pra_ctx_store``, ``pra_precode`` with its former
+  and apply blocks, and the lanes not named above. No netlist of their RTL
+  at this commit was ready in time. Their cell counts are those of
+  "Synthesis" in the README (for example 1,270,411 cells for ``pra_chol``
+  with its blocks and 1,540,446 for ``pra_precode``).
+* ``pra_dma``, because ``make gls-top`` builds the inline harness only.
+* The whole reduced top. Its parts add up to about 7.1 million cells. The
+  runs above took about 8 to 14 kB per netlist cell in Verilator and 10 to 12
+  kB in Icarus, so it would need roughly 60 to 100 GB against the 23 GB of
+  this machine.
 
 Not run
 ~~~~~~~

@@ -1,13 +1,22 @@
 # NETLISTS IN THE TOP-LEVEL HARNESS
 # make gls-top UNIT=<unit> [NETLIST=<file>] [GLS_TOP_TEST=<test>] builds the
-# inline harness with every instance of the unit taken from its netlist and
-# runs one top-level test. Every module that the netlist defines replaces the
+# harness of the unit's build with every instance of the unit taken from its
+# netlist and runs one top-level test. Every module that the netlist defines replaces the
 # RTL file of the same name. None of them is inlined, so that a lane with 64
 # instances is compiled once. A unit synthesized through a wrapper gets a
 # shim of its own name in dv/gls/top that places the wrapper netlist.
 # GLS_TOP_NAME names the build folder, for a run of a planted copy.
-GLS_TOP_TEST ?= dl_reset_mid
 GLS_TOP_SEED ?= 3
+
+# pra_dma runs in the lookaside harness, every other unit in the inline one
+GLS_TOP_HARNESS = $(if $(filter pra_dma,$(UNIT)),pra_lookaside,pra_inline)
+GLS_TOP_VARIANT = $(if $(filter pra_dma,$(UNIT)),lookaside,inline)
+GLS_TOP_FILELIST = rtl/$(GLS_TOP_HARNESS).f
+GLS_TOP_VLT = $(if $(filter pra_dma,$(UNIT)),dv/lookaside/pra_sim_lookaside.vlt,dv/top/pra_sim.vlt)
+GLS_TOP_MAIN = $(if $(filter pra_dma,$(UNIT)),$(LA_MAIN),$(TOP_MAIN))
+GLS_TOP_SRCS = $(if $(filter pra_dma,$(UNIT)),$(LA_SRCS),$(TOP_SRCS))
+GLS_TOP_TESTS = $(if $(filter pra_dma,$(UNIT)),dv/lookaside/tests,dv/top/tests)
+GLS_TOP_TEST ?= $(if $(filter pra_dma,$(UNIT)),bus_errors_reset_mid,dl_reset_mid)
 GLS_TOP_SYNTH_pra_csr := pra_csr_inline
 GLS_TOP_MODULE = $(or $(GLS_TOP_SYNTH_$(UNIT)),$(UNIT))
 GLS_TOP_SHIM = $(wildcard dv/gls/top/$(UNIT).sv)
@@ -51,7 +60,7 @@ endif
 endif
 
 # FILE LIST
-$(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) rtl/pra_inline.f $(GLS_TOP_SHIM)
+$(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM)
 	@mkdir -p $(@D)
 	@for file in $(GLS_TOP_NETLISTS); do \
 	  [ -f $$file ] || { echo "gls-top $(UNIT): FAIL, $$file is missing"; exit 1; }; \
@@ -59,34 +68,34 @@ $(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) rtl/pra_inline.f $(GLS_TOP_SHIM)
 	@{ sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(GLS_TOP_NETLISTS); echo $(UNIT); } | sort -u > $(@D)/modules.txt
 	@grep -q "^module $(GLS_TOP_MODULE)\b" $(GLS_TOP_NETLIST) || \
 	  { echo "gls-top $(UNIT): FAIL, the netlist has no module $(GLS_TOP_MODULE)"; exit 1; }
-	@sed -e 's/[[:space:]]*#.*//' -e '/^$$/d' rtl/pra_inline.f | \
+	@sed -e 's/[[:space:]]*#.*//' -e '/^$$/d' $(GLS_TOP_FILELIST) | \
 	  grep -vxF -f <(sed 's|.*|rtl/&.sv|' $(@D)/modules.txt) > $(@D)/rtl.f
 	@{ echo '`verilator_config'; sed 's/.*/no_inline -module "&"/' $(@D)/modules.txt; } > $(@D)/netlist.vlt
 	@$(if $(GLS_TOP_PARTS),sed $(gls_top_rename) $(GLS_TOP_NETLIST) > $(@D)/netlist.v)
 	@{ cat $(@D)/rtl.f; printf "%s\n" $(GLS_TOP_READ) $(GLS_TOP_SHIM) $(@D)/netlist.vlt; \
 	  printf '%s\n' $(GLS_TOP_CELLS) $(GLS_MACROS); } > $@
 	@echo "gls-top $(UNIT): $(GLS_TOP_NETLISTS), RTL of $$(grep -cxF -f $(@D)/modules.txt \
-	  <(sed -e 's/[[:space:]]*#.*//' -e 's|^rtl/||' -e 's|\.sv$$||' rtl/pra_inline.f)) files replaced"
+	  <(sed -e 's/[[:space:]]*#.*//' -e 's|^rtl/||' -e 's|\.sv$$||' $(GLS_TOP_FILELIST))) files replaced"
 
 $(GLS_TOP_DIR)/files.f: SHELL := /bin/bash
 
 # HARNESS
-$(GLS_TOP_DIR)/obj/Vpra_inline.mk: $(GLS_TOP_DIR)/files.f $(GLS_TOP_STAGE)/pra_stage.sv dv/top/pra_sim.vlt \
+$(GLS_TOP_DIR)/obj/V$(GLS_TOP_HARNESS).mk: $(GLS_TOP_DIR)/files.f $(GLS_TOP_STAGE)/pra_stage.sv $(GLS_TOP_VLT) \
 	dv/gls/top/gls_top.vlt
 	@mkdir -p $(@D)
 	@$(GLS_TOP_TIME) -o $(GLS_TOP_DIR)/verilate.time \
-	  $(VERILATOR) --cc --exe $(GLS_TOP_VFLAGS) dv/top/pra_sim.vlt dv/gls/top/gls_top.vlt \
+	  $(VERILATOR) --cc --exe $(GLS_TOP_VFLAGS) $(GLS_TOP_VLT) dv/gls/top/gls_top.vlt \
 	  $$(grep -vx 'rtl/pra_stage.sv' $(GLS_TOP_DIR)/files.f) $(GLS_TOP_STAGE)/pra_stage.sv \
-	  --top-module pra_inline --prefix Vpra_inline -Mdir $(@D) -o pra_sim \
-	  -CFLAGS "$(pra_inline_CFLAGS)" $(abspath $(TOP_MAIN) $(GLS_TOP_STAGE)/libpra_stage_lib.a) \
+	  --top-module $(GLS_TOP_HARNESS) --prefix V$(GLS_TOP_HARNESS) -Mdir $(@D) -o pra_sim \
+	  -CFLAGS "$($(GLS_TOP_HARNESS)_CFLAGS)" $(abspath $(GLS_TOP_MAIN) $(GLS_TOP_STAGE)/libpra_stage_lib.a) \
 	  > $(GLS_TOP_DIR)/verilate.log 2>&1 || { tail -30 $(GLS_TOP_DIR)/verilate.log; exit 1; }
 
-$(GLS_TOP_DIR)/pra_sim: $(GLS_TOP_DIR)/obj/Vpra_inline.mk $(GLS_TOP_STAGE)/libpra_stage_lib.a $(TOP_MAIN) \
-	$(TOP_SRCS) $(pra_inline_HDRS)
+$(GLS_TOP_DIR)/pra_sim: $(GLS_TOP_DIR)/obj/V$(GLS_TOP_HARNESS).mk $(GLS_TOP_STAGE)/libpra_stage_lib.a \
+	$(GLS_TOP_MAIN) $(GLS_TOP_SRCS) $($(GLS_TOP_HARNESS)_HDRS)
 	@$(GLS_TOP_TIME) -o $(GLS_TOP_DIR)/compile.time \
-	  $(MAKE) --no-print-directory $(NESTED_MAKE_JOBS) -C $(GLS_TOP_DIR)/obj -f Vpra_inline.mk \
-	  VM_USER_CLASSES="$(basename $(notdir $(TOP_MAIN) $(TOP_SRCS)))" VM_USER_DIR="$(pra_inline_DIRS)" \
-	  $(GLS_TOP_OPT) pra_sim > $(GLS_TOP_DIR)/compile.log 2>&1 \
+	  $(MAKE) --no-print-directory $(NESTED_MAKE_JOBS) -C $(GLS_TOP_DIR)/obj -f V$(GLS_TOP_HARNESS).mk \
+	  VM_USER_CLASSES="$(basename $(notdir $(GLS_TOP_MAIN) $(GLS_TOP_SRCS)))" \
+	  VM_USER_DIR="$($(GLS_TOP_HARNESS)_DIRS)" $(GLS_TOP_OPT) pra_sim > $(GLS_TOP_DIR)/compile.log 2>&1 \
 	  || { grep -m 20 -A6 'error' $(GLS_TOP_DIR)/compile.log; exit 1; }
 	@cp $(GLS_TOP_DIR)/obj/pra_sim $@
 
@@ -98,8 +107,8 @@ gls-top:
 	@! grep -h "Operator PIN" $(GLS_TOP_DIR)/verilate.log $(wildcard $(GLS_TOP_DIR)/stage_lib/verilate.log) || \
 	  { echo "gls-top $(UNIT): FAIL, port widths differ"; exit 1; }
 	@$(GLS_TOP_TIME) -o $(GLS_TOP_DIR)/run.time \
-	  $(GLS_TOP_DIR)/pra_sim --variant inline --seed $(GLS_TOP_SEED) --watchdog $(TOP_WATCHDOG) \
-	  $$(cat dv/top/tests/$(GLS_TOP_TEST).args) > $(GLS_TOP_DIR)/run.log 2>&1; \
+	  $(GLS_TOP_DIR)/pra_sim --variant $(GLS_TOP_VARIANT) --seed $(GLS_TOP_SEED) --watchdog $(TOP_WATCHDOG) \
+	  $$(cat $(GLS_TOP_TESTS)/$(GLS_TOP_TEST).args) > $(GLS_TOP_DIR)/run.log 2>&1; \
 	  status=$$?; tail -12 $(GLS_TOP_DIR)/run.log; \
 	  for step in verilate compile run; do \
 	    [ -f $(GLS_TOP_DIR)/$$step.time ] && echo "$$step: $$(tail -1 $(GLS_TOP_DIR)/$$step.time)"; \
