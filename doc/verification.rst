@@ -1756,6 +1756,9 @@ missing, when the netlist does not compile (this covers a macro or module
 with no model), when a port width differs from the testbench, when the run
 reports an error, and when it prints no PASS line.
 
+``make gls-top UNIT=<unit>`` runs a top-level test with the unit's netlists
+in place of its RTL, in Verilator (see "Netlists in the top-level test").
+
 Macro models
 ~~~~~~~~~~~~
 
@@ -1835,7 +1838,18 @@ unit                    known from the first cycle after reset          low in r
 ``pra_egress``          ``rec_ready_o``, TVALID, TLAST                  ``rec_ready_o``, TVALID
 ``pra_csr_inline``      PREADY, PSLVERR, valid bits of                  PREADY, valid bits of
                         ``jobq_view_o``, ``irq_o``                      ``jobq_view_o``, ``irq_o``
+``pra_extend``          ``vec_ready_o``, ``surv_ready_o``,              ``vec_ready_o``,
+                        ``child_valid_o``, ``report_valid_o``,          ``surv_ready_o``,
+                        ``report_vid_o``                                ``child_valid_o``,
+                                                                        ``report_valid_o``
+``pra_psk``             ``setup_done_o``, ``setup_slot_o``,             ``setup_done_o``,
+                        ``result_valid_o``                              ``result_valid_o``
+``pra_chol_scalars``    ``done_o``                                      ``done_o``
 ======================  ==============================================  ===============================
+
+The ports of ``pra_extend``, ``pra_psk`` and ``pra_chol_scalars`` are in no
+note either, so their lists follow the same rule. The report counts of
+``pra_extend`` are data of ``report_valid_o`` and are not checked.
 
 ``pra_csr_inline`` is ``pra_csr`` at the parameters of the full inline top
 (``syn/wrappers/pra_csr_inline.sv``), because the defaults of ``pra_csr``
@@ -2011,9 +2025,8 @@ unit                    cells    result                       compile           
 
 The units below were added later. Their netlists come from ``make synth``
 on the RTL of commit d4017dc, in this tree unless the table names the tree
-of the parallel synthesis runs. That tree had the same RTL files for
-``pra_extend`` and its blocks, and for ``pra_chol_subst_lane`` it differed
-from d4017dc in ``pra_pkg.sv`` and in files the lane does not use. The runs
+of the parallel synthesis runs, whose RTL files were those of d4017dc when
+it synthesized ``pra_extend``. The runs
 were made on the shared machine at a load average of about 20 to 24 on 8
 cores, so their times are several times those above. The netlists of
 ``pra_rob``, ``pra_ingress``, ``pra_asort``, ``pra_llr``, ``pra_llr_table``
@@ -2028,7 +2041,8 @@ unit                       cells    netlist                 result              
 ``pra_precode_lane``       9,048    this tree               PASS, with sum test             4.3 s, 0.12 GB       48.9 s, 0.04 GB
 ``pra_whiten_lane``        17,343   this tree               PASS                            8.5 s, 0.20 GB       35.0 s, 0.07 GB
 ``pra_precode_form_lane``  24,870   this tree               PASS                            15.3 s, 0.28 GB      175.7 s, 0.10 GB
-``pra_chol_subst_lane``    36,763   synthesis runs          PASS                            24.2 s, 0.41 GB      366.7 s, 0.15 GB
+``pra_chol_rows_lane``     50,052   this tree               PASS                            31.2 s, 0.55 GB      432.7 s, 0.20 GB
+``pra_chol_subst_lane``    36,763   this tree               PASS                            16.9 s, 0.41 GB      209.4 s, 0.15 GB
 ``pra_extend``             278,208  synthesis runs          FAIL, ``report_vid_o`` is X     137.1 s, 2.89 GB     161.4 s, 1.03 GB
 ``pra_psk``                9,019    ``pra_extend`` netlist  PASS                            23.7 s, 0.59 GB      5.5 s, 0.04 GB
 =========================  =======  ======================  ==============================  ===================  ===================
