@@ -2029,8 +2029,8 @@ of the parallel synthesis runs, whose RTL files were those of d4017dc when
 it synthesized ``pra_extend``. The runs
 were made on the shared machine at a load average of about 20 to 24 on 8
 cores, so their times are several times those above. The netlists of
-``pra_rob``, ``pra_ingress``, ``pra_asort``, ``pra_llr``, ``pra_llr_table``
-and ``pra_llr_scale`` from the same commit passed again.
+``pra_rob``, ``pra_ingress``, ``pra_asort``, ``pra_dma``, ``pra_llr``,
+``pra_llr_table`` and ``pra_llr_scale`` from the same commit passed again.
 
 =========================  =======  ======================  ==============================  ===================  ===================
 unit                       cells    netlist                 result                          compile              run
@@ -2043,6 +2043,7 @@ unit                       cells    netlist                 result              
 ``pra_precode_form_lane``  24,870   this tree               PASS                            15.3 s, 0.28 GB      175.7 s, 0.10 GB
 ``pra_chol_rows_lane``     50,052   this tree               PASS                            31.2 s, 0.55 GB      432.7 s, 0.20 GB
 ``pra_chol_subst_lane``    36,763   this tree               PASS                            16.9 s, 0.41 GB      209.4 s, 0.15 GB
+``pra_chol_scalars``       21,543   this tree               PASS                            11.4 s, 0.24 GB      9.0 s, 0.09 GB
 ``pra_extend``             278,208  synthesis runs          FAIL, ``report_vid_o`` is X     137.1 s, 2.89 GB     161.4 s, 1.03 GB
 ``pra_psk``                9,019    ``pra_extend`` netlist  PASS                            23.7 s, 0.59 GB      5.5 s, 0.04 GB
 =========================  =======  ======================  ==============================  ===================  ===================
