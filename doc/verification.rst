@@ -1787,7 +1787,8 @@ a write. The Liberty files do not settle this, and no run here checks it.
 macro                       netlists run (instances)
 ==========================  ==========================================
 ``fakeram_64x22``           ``pra_asort`` (8)
-``fakeregfile_32x46``       ``pra_rob`` (48), ``pra_inline_reduced`` (24)
+``fakeregfile_32x46``       ``pra_rob`` (48), ``pra_inline_reduced`` (24),
+                            ``pra_ctx_store`` (9)
 ``fakeregfile_128x64``      ``pra_dma`` (8)
 ``fakeregfile_64x64``       none (used by ``pra_whiten`` and ``pra_precode``)
 ==========================  ==========================================
@@ -1845,10 +1846,15 @@ unit                    known from the first cycle after reset          low in r
 ``pra_psk``             ``setup_done_o``, ``setup_slot_o``,             ``setup_done_o``,
                         ``result_valid_o``                              ``result_valid_o``
 ``pra_chol_scalars``    ``done_o``                                      ``done_o``
+``pra_ctx_store``       ``load_ready_o``, ``load_slot_o``,              ``load_ready_o``,
+                        ``stall_o``, ``req_ready_o``,                   ``req_ready_o``,
+                        ``rsp_valid_o``                                 ``rsp_valid_o``
 ======================  ==============================================  ===============================
 
-The ports of ``pra_extend``, ``pra_psk`` and ``pra_chol_scalars`` are in no
-note either, so their lists follow the same rule. The report counts of
+The ports of ``pra_extend``, ``pra_psk``, ``pra_chol_scalars`` and
+``pra_ctx_store`` are in no note either, so their lists follow the same
+rule. ``pra_ctx_store`` gets ``enable_i`` low in the first cycle after
+reset, as from its parent. The report counts of
 ``pra_extend`` are data of ``report_valid_o`` and are not checked.
 
 ``pra_csr_inline`` is ``pra_csr`` at the parameters of the full inline top
@@ -2044,6 +2050,7 @@ unit                       cells    netlist                 result              
 ``pra_chol_rows_lane``     50,052   this tree               PASS                            31.2 s, 0.55 GB      432.7 s, 0.20 GB
 ``pra_chol_subst_lane``    36,763   this tree               PASS                            16.9 s, 0.41 GB      209.4 s, 0.15 GB
 ``pra_chol_scalars``       21,543   this tree               PASS                            11.4 s, 0.24 GB      9.0 s, 0.09 GB
+``pra_ctx_store``          14,144   this tree               PASS                            6.0 s, 0.17 GB       5.7 s, 0.06 GB
 ``pra_extend``             278,208  synthesis runs          FAIL, ``report_vid_o`` is X     137.1 s, 2.89 GB     161.4 s, 1.03 GB
 ``pra_psk``                9,019    ``pra_extend`` netlist  PASS                            23.7 s, 0.59 GB      5.5 s, 0.04 GB
 =========================  =======  ======================  ==============================  ===================  ===================
