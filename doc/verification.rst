@@ -2122,6 +2122,11 @@ the first cycle after the reset. Every LLR and every precoded sample is
 checked against the models exactly as in the RTL run, which passes in 3,487
 cycles.
 
+``pra_dma`` runs in the lookaside harness instead, with
+``lookaside-bus_errors_reset_mid``: a ring of 16 with 10 descriptors, three
+bus errors on drawn descriptors, 20 percent stalls on every AXI4 channel and
+a reset in mid-job, with the ``ID`` read in the first cycle after it.
+
 The build differs from ``make sim`` in these points:
 
 * The RTL file of the unit is left out, and so is the RTL file of every other
@@ -2149,28 +2154,33 @@ The build differs from ``make sim`` in these points:
 * The model is compiled at -O0, because the run is short.
 
 We ran ``make gls-top UNIT=<unit>`` once for each unit below, on the
-netlists of the Icarus runs. The stage, build and run figures are wall time
-and peak memory of the largest process, as the target prints them, on the
-shared machine at a load average of about 20 to 24 on 8 cores. The first
-three builds used the harness optimization levels, the later ones -O0.
+netlists of the Icarus runs. The figures are wall time and peak memory of
+the largest process, as the target prints them, on the shared machine at a
+load average of about 20 to 24 on 8 cores. The C++ build ran 2 compile jobs
+for ``pra_rob`` and ``pra_dma`` and 1 for the others. The builds of
+``pra_rob``, ``pra_ingress`` and ``pra_asort`` used the optimization levels
+of ``make sim``, the later ones -O0.
 
-=================  ==================================  ==============  ===========================  ====================  =====================  ==================
-unit               netlists in place of the RTL        instances       result                       verilate              C++ build              run
-=================  ==================================  ==============  ===========================  ====================  =====================  ==================
-``pra_rob``        ``pra_rob``, 29,083 cells           1               PASS, 3,487 cycles           143 s, 0.63 GB        535 s, 0.45 GB (2 jobs) 9.5 s, 0.01 GB
-``pra_ingress``    ``pra_ingress``, 22,767 cells       1               PASS, 3,487 cycles           197 s, 0.51 GB        1,194 s, 0.48 GB       9.8 s, 0.01 GB
-``pra_asort``      ``pra_asort``, 6,389 cells          128             PASS, 3,487 cycles           77 s, 0.36 GB         950 s, 0.51 GB         33.1 s, 0.01 GB
-``pra_egress``     ``pra_egress``, 2,678 cells         1               PASS, 3,487 cycles           95 s, 0.35 GB         526 s, 0.56 GB         45.4 s, 0.01 GB
-``pra_csr``        ``pra_csr_inline``, 13,510 cells    1               PASS, 3,487 cycles           132 s, 0.42 GB        685 s, 0.52 GB         24.2 s, 0.01 GB
-GLS_TOP_LATER
-=================  ==================================  ==============  ===========================  ====================  =====================  ==================
+====================  ==================================  =========  ==================  ==============  ================  ===============
+unit                  netlists in place of the RTL        instances  result              verilate        C++ build         run
+====================  ==================================  =========  ==================  ==============  ================  ===============
+``pra_rob``           ``pra_rob``, 29,083 cells           1          PASS, 3,487 cycles  143 s, 0.63 GB  535 s, 0.45 GB    9.5 s, 0.01 GB
+``pra_ingress``       ``pra_ingress``, 22,767 cells       1          PASS, 3,487 cycles  197 s, 0.51 GB  1,194 s, 0.48 GB  9.8 s, 0.01 GB
+``pra_asort``         ``pra_asort``, 6,389 cells          128        PASS, 3,487 cycles  77 s, 0.36 GB   950 s, 0.51 GB    33.1 s, 0.01 GB
+``pra_egress``        ``pra_egress``, 2,678 cells         1          PASS, 3,487 cycles  95 s, 0.35 GB   526 s, 0.56 GB    45.4 s, 0.01 GB
+``pra_csr``           ``pra_csr_inline``, 13,510 cells    1          PASS, 3,487 cycles  132 s, 0.42 GB  685 s, 0.52 GB    24.2 s, 0.01 GB
+``pra_dma``           ``pra_dma``, 33,315 cells           1          PASS, 2,765 cycles  264 s, 0.67 GB  182 s, 0.48 GB    11.3 s, 0.01 GB
+``pra_chol_scalars``  ``pra_chol_scalars``, 21,543 cells  1          PASS, 3,487 cycles  65 s, 0.54 GB   192 s, 0.56 GB    7.7 s, 0.02 GB
+====================  ==================================  =========  ==================  ==============  ================  ===============
 
 The ``pra_asort`` run also built its own stage library, which took about 14
 minutes (4 to verilate and 10 to compile, from the file times).
 
-Every run that passed printed the same output as the RTL run, line for
-line, with 0 LLR and 0 sample mismatches, the same statistics and the same
-register reads. A copy of the ``pra_egress``
+Every run of the inline harness that passed printed the same output as the
+RTL run, line for line, with 0 LLR and 0 sample mismatches, the same
+statistics and the same register reads. The ``pra_dma`` run passed with 0
+LLR mismatches in 73 records and the three injected errors, and was not
+compared with an RTL run of the lookaside harness line by line. A copy of the ``pra_egress``
 netlist with a planted fault is listed under "Deliberate test bugs".
 
 The units below did not run in the top-level test:
@@ -2183,6 +2193,18 @@ The units below did not run in the top-level test:
   again at 5.3 GB with the lane kept whole, and ``pra_whiten_lane`` at 4.9 GB
   with the lane kept whole. A lane library built once, as for
   ``pra_stage``, would avoid the copies.
+* ``pra_llr`` with ``pra_llr_table`` and ``pra_llr_scale`` (40,983, 66,508
+  and 47,358 cells, 4 instances each). Verilator reached 6.6 GB after 29
+  minutes (11 minutes of CPU time) while it elaborated the harness, and we
+  stopped it.
+* ``pra_extend`` (278,208 cells, 16 instances, 1 in each stage). Verilator
+  was still elaborating the stage library with the netlist after 70 minutes
+  (about 25 minutes of CPU time) at a steady 2.6 GB, and we stopped it at
+  the end of the session.
+* ``pra_ctx_store`` (14,144 cells). Its port ``req_i`` is an unpacked array
+  in the RTL and a vector in the netlist, and Verilator does not connect one
+  to the other. A shim that packs the array would need the element order
+  of the netlist vector, which we did not establish.
 * ``pra_engine`` (163,860 cells of its own) and the own logic of
   ``pra_inline`` (89,641 cells). The harness reads the engine ports through
   the scope of ``pra_engine`` and the statistics of ``pra_inline``, which a
@@ -2191,17 +2213,18 @@ The units below did not run in the top-level test:
   ``pra_rob``) ran instead. What is left of the top's own logic ran as RTL
   only: the factor routing register of ``pra_core``, the event vector and
   the wiring.
-* ``pra_gram``, ``pra_chol`` and its blocks, ``pra_whiten`` with
-  ``pra_whiten_mac`` and ``pra_ctx_store``, ``pra_precode`` with its former
-  and apply blocks, and the lanes not named above. No netlist of their RTL
-  at this commit was ready in time. Their cell counts are those of
-  "Synthesis" in the README (for example 1,270,411 cells for ``pra_chol``
-  with its blocks and 1,540,446 for ``pra_precode``).
-* ``pra_dma``, because ``make gls-top`` builds the inline harness only.
-* The whole reduced top. Its parts add up to about 7.1 million cells. The
-  runs above took about 8 to 14 kB per netlist cell in Verilator and 10 to 12
-  kB in Icarus, so it would need roughly 60 to 100 GB against the 23 GB of
-  this machine.
+* ``pra_chol_subst_lane`` (7 instances, 257,341 cells in all),
+  ``pra_chol_rows_lane`` (8 instances, 400,416 cells) and
+  ``pra_precode_form_lane`` (32 instances, 795,840 cells). We did not try
+  them, for lack of time and because runs of this size did not fit above.
+* ``pra_gram``, ``pra_chol`` and its pivot, column, matrix, substitution
+  and update blocks, ``pra_whiten`` with ``pra_whiten_mac``, and
+  ``pra_precode`` with its former and apply blocks. No netlist of their
+  RTL at this commit was ready in time. Their cell counts with all their
+  blocks are those of the synthesis note (for example 1,270,411 cells for
+  ``pra_chol`` and 1,540,446 for ``pra_precode``).
+* The whole reduced top, which adds up to about 7.1 million cells in the
+  top totals of the synthesis note (see "Not run" below).
 
 Not run
 ~~~~~~~
@@ -2220,14 +2243,19 @@ Not run
   1.27 million, precoder 1.54 million, whitening 0.63 million, Gram 0.33
   million). Icarus took 10 to 12 kB of compile memory per cell in the runs
   above, so that top would need roughly 80 to 100 GB against the 23 GB of
-  the machine.
+  the machine. Verilator took from about 8 kB per netlist cell (the
+  ``pra_extend`` stage library) to more than 40 kB (``pra_llr`` with its
+  table and scaling) in the top-level runs, so it would not fit either.
 * The engine ran its own logic only, with its sorters, extend units and
-  LLR unit tied off, and the LLR unit without its table and scaling. The
-  other units synthesized around black boxes (``pra_gram``, ``pra_chol``,
-  ``pra_whiten``, ``pra_precode`` and their parts) and ``pra_extend`` have
-  no testbench here.
+  LLR unit tied off, and the LLR unit without its table and scaling.
+  ``pra_gram``, ``pra_chol`` and its pivot, column, matrix, substitution
+  and update blocks, ``pra_whiten`` and ``pra_whiten_mac``, and
+  ``pra_precode`` with ``pra_precode_form`` and ``pra_precode_apply`` have
+  no testbench here, because no netlist of their RTL at this commit was
+  ready in time.
 * The runs are zero-delay with no SDF, so no setup, hold, recovery or
   removal check is made. The cell models are UDPs, which can be more or less
   pessimistic about X than the silicon.
 * The transaction tests are a few transfers each and do not replace the unit
-  testbenches. None of the ``make gls`` runs is in CI.
+  testbenches. None of the ``make gls`` and ``make gls-top`` runs is in
+  CI.
