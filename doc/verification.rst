@@ -2134,7 +2134,8 @@ The build differs from ``make sim`` in these points:
   AO, INVBUF, OA and SIMPLE libraries and with ``dv/gls/top/asap7_seq.v``,
   which restates the flops, latches and clock gates of the SEQ library in
   two-state form, because Verilator does not read UDP tables. The macro
-  models are those of ``make gls``.
+  models are those of ``make gls``, and their X values become random values
+  in Verilator.
 * The netlist starts from random state, because the harness starts every
   flop and memory of the model at a random value.
 * The parameter overrides of the RTL instances are dropped, because a
@@ -2156,7 +2157,7 @@ The build differs from ``make sim`` in these points:
 We ran ``make gls-top UNIT=<unit>`` once for each unit below, on the
 netlists of the Icarus runs. The figures are wall time and peak memory of
 the largest process, as the target prints them, on the shared machine at a
-load average of about 20 to 24 on 8 cores. The C++ build ran 2 compile jobs
+load average of about 13 to 24 on 8 cores. The C++ build ran 2 compile jobs
 for ``pra_rob`` and ``pra_dma`` and 1 for the others. The builds of
 ``pra_rob``, ``pra_ingress`` and ``pra_asort`` used the optimization levels
 of ``make sim``, the later ones -O0.
@@ -2180,8 +2181,9 @@ Every run of the inline harness that passed printed the same output as the
 RTL run, line for line, with 0 LLR and 0 sample mismatches, the same
 statistics and the same register reads. The ``pra_dma`` run passed with 0
 LLR mismatches in 73 records and the three injected errors, and was not
-compared with an RTL run of the lookaside harness line by line. A copy of the ``pra_egress``
-netlist with a planted fault is listed under "Deliberate test bugs".
+compared with an RTL run of the lookaside harness line by line. A copy of
+the ``pra_egress`` netlist with a planted fault is listed under "Deliberate
+test bugs".
 
 The units below did not run in the top-level test:
 
@@ -2206,9 +2208,10 @@ The units below did not run in the top-level test:
   to the other. A shim that packs the array would need the element order
   of the netlist vector, which we did not establish.
 * ``pra_engine`` (163,860 cells of its own) and the own logic of
-  ``pra_inline`` (89,641 cells). The harness reads the engine ports through
-  the scope of ``pra_engine`` and the statistics of ``pra_inline``, which a
-  netlist does not keep. Every unit of the top's own logic that has a
+  ``pra_inline`` (89,641 cells). The inline harness reads the engine ports
+  through the scope of ``pra_engine`` and the statistics of ``pra_inline``,
+  which a netlist does not keep. The own logic of ``pra_lookaside`` (73,612
+  cells) was not tried for lack of time. Every unit of the top's own logic that has a
   netlist of its own (``pra_csr``, ``pra_ingress``, ``pra_egress``,
   ``pra_rob``) ran instead. What is left of the top's own logic ran as RTL
   only: the factor routing register of ``pra_core``, the event vector and
