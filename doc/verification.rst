@@ -2147,6 +2147,11 @@ The build differs from ``make sim`` in these points:
 * ``pra_csr`` is taken from the ``pra_csr_inline`` netlist through the shim
   ``dv/gls/top/pra_csr.sv``, which stops the elaboration if the parameters
   differ from those of the full inline top.
+* ``pra_ctx_store`` has an unpacked array port (``req_i``), which is a
+  vector in the netlist, and Verilator does not connect one to the other.
+  The shim ``dv/gls/top/pra_ctx_store.sv`` packs the array with element 0
+  at the top, the order of a bit-stream cast, and places the netlist, which
+  the build renames to ``pra_ctx_store_netlist`` in its copy.
 * ``pra_llr`` runs with the netlists of its table and scaling unit, because
   its own run leaves them as black boxes.
 * ``dv/gls/top/gls_top.vlt`` keeps ``pra_engine`` from being inlined. With a
@@ -2158,7 +2163,7 @@ We ran ``make gls-top UNIT=<unit>`` once for each unit below, on the
 netlists of the Icarus runs. The figures are wall time and peak memory of
 the largest process, as the target prints them, on the shared machine at a
 load average of about 13 to 24 on 8 cores. The C++ build ran 2 compile jobs
-for ``pra_rob`` and ``pra_dma`` and 1 for the others. The builds of
+for ``pra_rob``, ``pra_dma`` and ``pra_ctx_store`` and 1 for the others. The builds of
 ``pra_rob``, ``pra_ingress`` and ``pra_asort`` used the optimization levels
 of ``make sim``, the later ones -O0.
 
@@ -2172,6 +2177,7 @@ unit                  netlists in place of the RTL        instances  result     
 ``pra_csr``           ``pra_csr_inline``, 13,510 cells    1          PASS, 3,487 cycles  132 s, 0.42 GB  685 s, 0.52 GB    24.2 s, 0.01 GB
 ``pra_dma``           ``pra_dma``, 33,315 cells           1          PASS, 2,765 cycles  264 s, 0.67 GB  182 s, 0.48 GB    11.3 s, 0.01 GB
 ``pra_chol_scalars``  ``pra_chol_scalars``, 21,543 cells  1          PASS, 3,487 cycles  65 s, 0.54 GB   192 s, 0.56 GB    7.7 s, 0.02 GB
+``pra_ctx_store``     ``pra_ctx_store``, 14,144 cells     1          PASS, 3,487 cycles  40 s, 0.41 GB   132 s, 0.54 GB    10.5 s, 0.01 GB
 ====================  ==================================  =========  ==================  ==============  ================  ===============
 
 The ``pra_asort`` run also built its own stage library, which took about 14
@@ -2203,10 +2209,6 @@ The units below did not run in the top-level test:
   was still elaborating the stage library with the netlist after 70 minutes
   (about 25 minutes of CPU time) at a steady 2.6 GB, and we stopped it at
   the end of the session.
-* ``pra_ctx_store`` (14,144 cells). Its port ``req_i`` is an unpacked array
-  in the RTL and a vector in the netlist, and Verilator does not connect one
-  to the other. A shim that packs the array would need the element order
-  of the netlist vector, which we did not establish.
 * ``pra_engine`` (163,860 cells of its own) and the own logic of
   ``pra_inline`` (89,641 cells). The inline harness reads the engine ports
   through the scope of ``pra_engine`` and the statistics of ``pra_inline``,

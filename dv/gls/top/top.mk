@@ -29,7 +29,12 @@ GLS_TOP_NETLIST = $(or $(NETLIST),$(SYNTH_DIR)/results/asap7/$(GLS_TOP_MODULE)_f
 GLS_TOP_PARTS_pra_llr := pra_llr_table pra_llr_scale
 GLS_TOP_PARTS = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)),$(SYNTH_DIR)/results/asap7/$(part)_full/base/1_2_yosys.v)
 GLS_TOP_NETLISTS = $(strip $(GLS_TOP_NETLIST) $(GLS_TOP_PARTS))
-GLS_TOP_READ = $(if $(GLS_TOP_PARTS),$(abspath $(GLS_TOP_DIR))/netlist.v $(abspath $(GLS_TOP_PARTS)),$(abspath $(GLS_TOP_NETLIST)))
+GLS_TOP_READ = $(if $(GLS_TOP_EDIT),$(abspath $(GLS_TOP_DIR))/netlist.v $(abspath $(GLS_TOP_PARTS)),$(abspath $(GLS_TOP_NETLIST)))
+
+# A shim of the unit's own name places the netlist module under the name
+# <unit>_netlist, given to it in the copy
+GLS_TOP_RENAME = $(if $(and $(GLS_TOP_SHIM),$(if $(GLS_TOP_SYNTH_$(UNIT)),,1)),-e 's/^module $(UNIT)\b/module $(UNIT)_netlist/')
+GLS_TOP_EDIT = $(strip $(GLS_TOP_PARTS) $(GLS_TOP_RENAME))
 gls_top_rename = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)),-e 's/^\( *\)\\$(part)\$$[^ ]* /\1$(part) /')
 GLS_TOP_DIR = $(BUILD)/gls_top/$(or $(GLS_TOP_NAME),$(UNIT))
 GLS_TOP_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) dv/gls/top/asap7_seq.v
@@ -71,7 +76,7 @@ $(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM)
 	@sed -e 's/[[:space:]]*#.*//' -e '/^$$/d' $(GLS_TOP_FILELIST) | \
 	  grep -vxF -f <(sed 's|.*|rtl/&.sv|' $(@D)/modules.txt) > $(@D)/rtl.f
 	@{ echo '`verilator_config'; sed 's/.*/no_inline -module "&"/' $(@D)/modules.txt; } > $(@D)/netlist.vlt
-	@$(if $(GLS_TOP_PARTS),sed $(gls_top_rename) $(GLS_TOP_NETLIST) > $(@D)/netlist.v)
+	@$(if $(GLS_TOP_EDIT),sed -e '' $(gls_top_rename) $(GLS_TOP_RENAME) $(GLS_TOP_NETLIST) > $(@D)/netlist.v)
 	@{ cat $(@D)/rtl.f; printf "%s\n" $(GLS_TOP_READ) $(GLS_TOP_SHIM) $(@D)/netlist.vlt; \
 	  printf '%s\n' $(GLS_TOP_CELLS) $(GLS_MACROS); } > $@
 	@echo "gls-top $(UNIT): $(GLS_TOP_NETLISTS), RTL of $$(grep -cxF -f $(@D)/modules.txt \
