@@ -2218,10 +2218,11 @@ The units below did not run in the top-level test:
   ``pra_rob``) ran instead. What is left of the top's own logic ran as RTL
   only: the factor routing register of ``pra_core``, the event vector and
   the wiring.
-* ``pra_chol_subst_lane`` (7 instances, 257,341 cells in all),
-  ``pra_chol_rows_lane`` (8 instances, 400,416 cells) and
-  ``pra_precode_form_lane`` (32 instances, 795,840 cells). We did not try
-  them, for lack of time and because runs of this size did not fit above.
+* ``pra_chol_subst_lane`` (36,763 cells, 7 instances). Verilator passed
+  3.5 GB after 2.5 minutes and was still growing, and we stopped it.
+* ``pra_chol_rows_lane`` (50,052 cells, 8 instances) and
+  ``pra_precode_form_lane`` (24,870 cells, 32 instances). We did not try
+  them, for lack of time and because the lanes above did not fit.
 * ``pra_gram``, ``pra_chol`` and its pivot, column, matrix, substitution
   and update blocks, ``pra_whiten`` with ``pra_whiten_mac``, and
   ``pra_precode`` with its former and apply blocks. No netlist of their
