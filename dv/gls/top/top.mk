@@ -1,11 +1,11 @@
 # NETLISTS IN THE TOP-LEVEL HARNESS
 # make gls-top UNIT=<unit> [NETLIST=<file>] [GLS_TOP_TEST=<test>] builds the
 # harness of the unit's build with every instance of the unit taken from its
-# netlist and runs one top-level test. Every module that the netlist defines replaces the
-# RTL file of the same name. None of them is inlined, so that a lane with 64
-# instances is compiled once. A unit synthesized through a wrapper gets a
-# shim of its own name in dv/gls/top that places the wrapper netlist.
-# GLS_TOP_NAME names the build folder, for a run of a planted copy.
+# netlist and runs one top-level test. Every module that the netlist defines
+# replaces the RTL file of the same name and is kept from being inlined. A
+# unit synthesized through a wrapper gets a shim of its own name in
+# dv/gls/top that places the wrapper netlist. GLS_TOP_NAME names the build
+# folder, for a run of a planted copy.
 GLS_TOP_SEED ?= 3
 
 # pra_dma runs in the lookaside harness, every other unit in the inline one
