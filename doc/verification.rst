@@ -2206,9 +2206,9 @@ The units below did not run in the top-level test:
   minutes (11 minutes of CPU time) while it elaborated the harness, and we
   stopped it.
 * ``pra_extend`` (278,208 cells, 16 instances, 1 in each stage). Verilator
-  was still elaborating the stage library with the netlist after 70 minutes
-  (about 25 minutes of CPU time) at a steady 2.6 GB, and we stopped it at
-  the end of the session.
+  was still elaborating the stage library with the netlist after 56 minutes
+  (27 minutes of CPU time) at a steady 2.6 GB. We stopped it, because the
+  library and harness builds after it would not have finished in time.
 * ``pra_engine`` (163,860 cells of its own) and the own logic of
   ``pra_inline`` (89,641 cells). The inline harness reads the engine ports
   through the scope of ``pra_engine`` and the statistics of ``pra_inline``,
@@ -2249,9 +2249,10 @@ Not run
   1.27 million, precoder 1.54 million, whitening 0.63 million, Gram 0.33
   million). Icarus took 10 to 12 kB of compile memory per cell in the runs
   above, so that top would need roughly 80 to 100 GB against the 23 GB of
-  the machine. Verilator took from about 8 kB per netlist cell (the
-  ``pra_extend`` stage library) to more than 40 kB (``pra_llr`` with its
-  table and scaling) in the top-level runs, so it would not fit either.
+  the machine. In the top-level runs Verilator took from about 8 kB per
+  netlist cell (the ``pra_extend`` stage library, not finished) to more than
+  40 kB (``pra_llr`` with its table and scaling), so it would not fit
+  either.
 * The engine ran its own logic only, with its sorters, extend units and
   LLR unit tied off, and the LLR unit without its table and scaling.
   ``pra_gram``, ``pra_chol`` and its pivot, column, matrix, substitution
