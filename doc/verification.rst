@@ -1788,7 +1788,7 @@ macro                       netlists run (instances)
 ==========================  ==========================================
 ``fakeram_64x22``           ``pra_asort`` (8)
 ``fakeregfile_32x46``       ``pra_rob`` (48), ``pra_inline_reduced`` (24),
-                            ``pra_ctx_store`` (9)
+                            ``pra_ctx_store`` (9), ``pra_gram`` (48)
 ``fakeregfile_128x64``      ``pra_dma`` (8)
 ``fakeregfile_64x64``       none (used by ``pra_whiten`` and ``pra_precode``)
 ==========================  ==========================================
@@ -2051,9 +2051,16 @@ unit                       cells    netlist                 result              
 ``pra_chol_subst_lane``    36,763   this tree               PASS                            16.9 s, 0.41 GB      209.4 s, 0.15 GB
 ``pra_chol_scalars``       21,543   this tree               PASS                            11.4 s, 0.24 GB      9.0 s, 0.09 GB
 ``pra_ctx_store``          14,144   this tree               PASS                            6.0 s, 0.17 GB       5.7 s, 0.06 GB
+``pra_gram``                104,907  synthesis runs          PASS, lanes tied off            25.9 s, 1.14 GB      17.3 s, 0.40 GB
 ``pra_extend``             278,208  synthesis runs          FAIL, ``report_vid_o`` is X     137.1 s, 2.89 GB     161.4 s, 1.03 GB
 ``pra_psk``                9,019    ``pra_extend`` netlist  PASS                            23.7 s, 0.59 GB      5.5 s, 0.04 GB
 =========================  =======  ======================  ==============================  ===================  ===================
+
+The ``pra_gram`` netlist is not of commit d4017dc. It comes from the
+synthesis tree after that tree had changed the unit, and its
+``pra_gram.sv`` is that of commit c22536e on the branch of the timing work
+(registered column RAM writes). Its 32 lanes are tied off as black boxes,
+and its 48 ``fakeregfile_32x46`` macros run on our model.
 
 ``pra_psk`` is unit A of PS block 0, the module
 ``pra_psk$pra_extend.gen_ps[0].u_ps.u_psk_a`` of the hierarchical
@@ -2226,7 +2233,8 @@ The units below did not run in the top-level test:
 * ``pra_gram``, ``pra_chol`` and its pivot, column, matrix, substitution
   and update blocks, ``pra_whiten`` with ``pra_whiten_mac``, and
   ``pra_precode`` with its former and apply blocks. No netlist of their
-  RTL at this commit was ready in time. Their cell counts with all their
+  RTL at this commit was ready in time, and the ``pra_gram`` netlist is of
+  other RTL. Their cell counts with all their
   blocks are those of the synthesis note (for example 1,270,411 cells for
   ``pra_chol`` and 1,540,446 for ``pra_precode``).
 * The whole reduced top, which adds up to about 7.1 million cells in the
@@ -2255,11 +2263,10 @@ Not run
   either.
 * The engine ran its own logic only, with its sorters, extend units and
   LLR unit tied off, and the LLR unit without its table and scaling.
-  ``pra_gram``, ``pra_chol`` and its pivot, column, matrix, substitution
-  and update blocks, ``pra_whiten`` and ``pra_whiten_mac``, and
-  ``pra_precode`` with ``pra_precode_form`` and ``pra_precode_apply`` have
-  no testbench here, because no netlist of their RTL at this commit was
-  ready in time.
+  ``pra_chol`` and its pivot, column, matrix, substitution and update
+  blocks, ``pra_whiten`` and ``pra_whiten_mac``, and ``pra_precode`` with
+  ``pra_precode_form`` and ``pra_precode_apply`` have no testbench here,
+  because no netlist of their RTL at this commit was ready in time.
 * The runs are zero-delay with no SDF, so no setup, hold, recovery or
   removal check is made. The cell models are UDPs, which can be more or less
   pessimistic about X than the silicon.
