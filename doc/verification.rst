@@ -2038,23 +2038,23 @@ cores, so their times are several times those above. The netlists of
 ``pra_rob``, ``pra_ingress``, ``pra_asort``, ``pra_dma``, ``pra_llr``,
 ``pra_llr_table`` and ``pra_llr_scale`` from the same commit passed again.
 
-=========================  =======  ======================  ==============================  ===================  ===================
-unit                       cells    netlist                 result                          compile              run
-=========================  =======  ======================  ==============================  ===================  ===================
-``pra_egress``             2,678    this tree               PASS                            1.0 s, 0.05 GB       1.0 s, 0.02 GB
-``pra_csr_inline``         13,510   this tree               PASS, with register test        8.0 s, 0.18 GB       5.6 s, 0.06 GB
-``pra_gram_lane``          7,126    this tree               PASS, with product test         5.7 s, 0.10 GB       25.9 s, 0.04 GB
-``pra_precode_lane``       9,048    this tree               PASS, with sum test             4.3 s, 0.12 GB       48.9 s, 0.04 GB
-``pra_whiten_lane``        17,343   this tree               PASS                            8.5 s, 0.20 GB       35.0 s, 0.07 GB
-``pra_precode_form_lane``  24,870   this tree               PASS                            15.3 s, 0.28 GB      175.7 s, 0.10 GB
-``pra_chol_rows_lane``     50,052   this tree               PASS                            31.2 s, 0.55 GB      432.7 s, 0.20 GB
-``pra_chol_subst_lane``    36,763   this tree               PASS                            16.9 s, 0.41 GB      209.4 s, 0.15 GB
-``pra_chol_scalars``       21,543   this tree               PASS                            11.4 s, 0.24 GB      9.0 s, 0.09 GB
-``pra_ctx_store``          14,144   this tree               PASS                            6.0 s, 0.17 GB       5.7 s, 0.06 GB
-``pra_gram``                104,907  synthesis runs          PASS, lanes tied off            25.9 s, 1.14 GB      17.3 s, 0.40 GB
-``pra_extend``             278,208  synthesis runs          FAIL, ``report_vid_o`` is X     137.1 s, 2.89 GB     161.4 s, 1.03 GB
-``pra_psk``                9,019    ``pra_extend`` netlist  PASS                            23.7 s, 0.59 GB      5.5 s, 0.04 GB
-=========================  =======  ======================  ==============================  ===================  ===================
+=========================  =======  ======================  ===========================  ================  ================
+unit                       cells    netlist                 result                       compile           run
+=========================  =======  ======================  ===========================  ================  ================
+``pra_egress``             2,678    this tree               PASS                         1.0 s, 0.05 GB    1.0 s, 0.02 GB
+``pra_csr_inline``         13,510   this tree               PASS, with register test     8.0 s, 0.18 GB    5.6 s, 0.06 GB
+``pra_gram_lane``          7,126    this tree               PASS, with product test      5.7 s, 0.10 GB    25.9 s, 0.04 GB
+``pra_precode_lane``       9,048    this tree               PASS, with sum test          4.3 s, 0.12 GB    48.9 s, 0.04 GB
+``pra_whiten_lane``        17,343   this tree               PASS                         8.5 s, 0.20 GB    35.0 s, 0.07 GB
+``pra_precode_form_lane``  24,870   this tree               PASS                         15.3 s, 0.28 GB   175.7 s, 0.10 GB
+``pra_chol_rows_lane``     50,052   this tree               PASS                         31.2 s, 0.55 GB   432.7 s, 0.20 GB
+``pra_chol_subst_lane``    36,763   this tree               PASS                         16.9 s, 0.41 GB   209.4 s, 0.15 GB
+``pra_chol_scalars``       21,543   this tree               PASS                         11.4 s, 0.24 GB   9.0 s, 0.09 GB
+``pra_ctx_store``          14,144   this tree               PASS                         6.0 s, 0.17 GB    5.7 s, 0.06 GB
+``pra_gram``               104,907  synthesis runs          PASS, lanes tied off         25.9 s, 1.14 GB   17.3 s, 0.40 GB
+``pra_extend``             278,208  synthesis runs          FAIL, ``report_vid_o`` is X  137.1 s, 2.89 GB  161.4 s, 1.03 GB
+``pra_psk``                9,019    ``pra_extend`` netlist  PASS                         23.7 s, 0.59 GB   5.5 s, 0.04 GB
+=========================  =======  ======================  ===========================  ================  ================
 
 The ``pra_gram`` netlist is not of commit d4017dc. It comes from the
 synthesis tree after that tree had changed the unit, and its
