@@ -745,8 +745,9 @@ Deliberate test bugs
 
 The bugs in this table are deliberate test bugs. Each was applied to a copy
 under ``build/``, never to the product RTL or netlist, which has no such
-switch. The second was applied to a copy of the ``pra_rob`` netlist (see
-"Gate-level simulation"). Each command below was run on the copy as given.
+switch. The second and third were applied to copies of the ``pra_rob`` and
+``pra_egress`` netlists (see "Gate-level simulation"). Each command below was
+run on the copy as given.
 
 For the first, ``pra_sim`` was built in a copy of the tree, with the
 harness that added E(v), by ``make sim``, after the generated stage wrapper ``build/stage_lib/pra_stage.sv`` of
@@ -809,6 +810,18 @@ result with the bug                    FAIL, 143 errors. ``out_valid_o`` is X
                                        from the first reset cycle, and the
                                        records read later carry X fields
 result without the bug                 PASS, 266 cycles
+bug                                    input A of the cell ``_3775_``
+                                       (``AND2x2``) that drives TLAST of the
+                                       ``pra_egress`` netlist tied to 1'b0, so
+                                       TLAST never rises
+command                                ``make gls-top UNIT=pra_egress
+                                       GLS_TOP_NAME=planted_egress
+                                       NETLIST=build/gls_top/planted/pra_egress.v``
+result with the bug                    FAIL, 8 LLR stream protocol errors, the
+                                       first at cycle 1,205 (group 8, RE 7,
+                                       TLAST expected 1, seen 0). 0 LLR
+                                       mismatches
+result without the bug                 PASS, 3,487 cycles
 =====================================  ==========================================
 
 Under full load B(v) of a four-layer 64-QAM vector reaches about 20,000
@@ -1955,6 +1968,9 @@ missing, when the netlist does not compile (this covers a macro or module
 with no model), when a port width differs from the testbench, when the run
 reports an error, and when it prints no PASS line.
 
+``make gls-top UNIT=<unit>`` runs a top-level test with the unit's netlists
+in place of its RTL, in Verilator (see "Netlists in the top-level test").
+
 Macro models
 ~~~~~~~~~~~~
 
@@ -1983,7 +1999,8 @@ a write. The Liberty files do not settle this, and no run here checks it.
 macro                       netlists run (instances)
 ==========================  ==========================================
 ``fakeram_64x22``           ``pra_asort`` (8)
-``fakeregfile_32x46``       ``pra_rob`` (48), ``pra_inline_reduced`` (24)
+``fakeregfile_32x46``       ``pra_rob`` (48), ``pra_inline_reduced`` (24),
+                            ``pra_ctx_store`` (9), ``pra_gram`` (48)
 ``fakeregfile_128x64``      ``pra_dma`` (8)
 ``fakeregfile_64x64``       none (used by ``pra_whiten`` and ``pra_precode``)
 ==========================  ==========================================
@@ -2031,7 +2048,37 @@ unit                    known from the first cycle after reset          low in r
 ``pra_inline_reduced``  PREADY, PSLVERR, TREADY of ``s_axis_rx``,       PREADY, TREADY, both TVALID
                         TVALID and TLAST of ``m_axis_llr`` and
                         ``m_axis_dl``, ``irq_o``
+``pra_egress``          ``rec_ready_o``, TVALID, TLAST                  ``rec_ready_o``, TVALID
+``pra_csr_inline``      PREADY, PSLVERR, valid bits of                  PREADY, valid bits of
+                        ``jobq_view_o``, ``irq_o``                      ``jobq_view_o``, ``irq_o``
+``pra_extend``          ``vec_ready_o``, ``surv_ready_o``,              ``vec_ready_o``,
+                        ``child_valid_o``, ``report_valid_o``,          ``surv_ready_o``,
+                        ``report_vid_o``                                ``child_valid_o``,
+                                                                        ``report_valid_o``
+``pra_psk``             ``setup_done_o``, ``setup_slot_o``,             ``setup_done_o``,
+                        ``result_valid_o``                              ``result_valid_o``
+``pra_chol_scalars``    ``done_o``                                      ``done_o``
+``pra_ctx_store``       ``load_ready_o``, ``load_slot_o``,              ``load_ready_o``,
+                        ``stall_o``, ``req_ready_o``,                   ``req_ready_o``,
+                        ``rsp_valid_o``                                 ``rsp_valid_o``
 ======================  ==============================================  ===============================
+
+The ports of ``pra_extend``, ``pra_psk``, ``pra_chol_scalars`` and
+``pra_ctx_store`` are in no note either, so their lists follow the same
+rule. ``pra_ctx_store`` gets ``enable_i`` low in the first cycle after
+reset, as from its parent. The report counts of
+``pra_extend`` are data of ``report_valid_o`` and are not checked.
+
+``pra_csr_inline`` is ``pra_csr`` at the parameters of the full inline top
+(``syn/wrappers/pra_csr_inline.sv``), because the defaults of ``pra_csr``
+match neither top.
+
+The product lanes (``pra_gram_lane``, ``pra_precode_lane``,
+``pra_whiten_lane``, ``pra_precode_form_lane``, ``pra_chol_rows_lane``,
+``pra_chol_subst_lane``) have no reset and no control output. Their
+testbenches run the reset sequence with the inputs at zero and then check
+every output for known values once the pipeline has been loaded from known
+inputs, as described under "Transaction tests".
 
 Black boxes
 ~~~~~~~~~~~
@@ -2142,6 +2189,25 @@ egress and the routing between the units) is exercised:
   must drop it, and a read of the unmapped offset 0xFFC must return 0 with
   PSLVERR, set ``APB_ERROR`` and raise ``irq_o`` again.
 
+``pra_csr_inline`` runs the same register sequence on the register block
+alone, with idle event inputs, and expects ``BUILD`` to read 0x0040_8440
+(64 antennas, 4 engines).
+
+The lanes are checked for known outputs and, where the lane is small enough
+to restate, for exact values:
+
+* ``pra_gram_lane`` gets four full-scale operand pairs and 196 random ones,
+  one per cycle. Each of the four products must equal the 32-bit signed
+  product of its operands one cycle later.
+* ``pra_precode_lane`` forms 40 sums of 1 to 8 layers from random weights
+  and samples. The operands are X in every cycle in which the product
+  register does not need them, and each sum must equal the restated sum of
+  the complex products.
+* ``pra_whiten_lane``, ``pra_precode_form_lane``, ``pra_chol_rows_lane`` and
+  ``pra_chol_subst_lane`` get random operands for 408 cycles. In the first 8
+  every load, step, valid and first input is high, and afterwards they are
+  random. Every output must be known from the ninth cycle on.
+
 Results
 ~~~~~~~
 
@@ -2174,6 +2240,53 @@ unit                    cells    result                       compile           
 ``pra_llr``             40,983   PASS, black boxes tied off   3.8 s, 0.45 GB       3.4 s, 0.16 GB
 ``pra_engine``          163,860  PASS, black boxes tied off   14.2 s, 1.70 GB      14.3 s, 0.56 GB
 ======================  =======  ===========================  ===================  ===================
+
+The units below were added later. Their netlists come from ``make synth``
+on the RTL of commit d4017dc, in this tree unless the table names the tree
+of the parallel synthesis runs, whose RTL files were those of d4017dc when
+it synthesized ``pra_extend``. The runs
+were made on the shared machine at a load average of about 20 to 24 on 8
+cores, so their times are several times those above. The netlists of
+``pra_rob``, ``pra_ingress``, ``pra_asort``, ``pra_dma``, ``pra_llr``,
+``pra_llr_table`` and ``pra_llr_scale`` from the same commit passed again.
+
+=========================  =======  ======================  ===========================  ================  ================
+unit                       cells    netlist                 result                       compile           run
+=========================  =======  ======================  ===========================  ================  ================
+``pra_egress``             2,678    this tree               PASS                         1.0 s, 0.05 GB    1.0 s, 0.02 GB
+``pra_csr_inline``         13,510   this tree               PASS, with register test     8.0 s, 0.18 GB    5.6 s, 0.06 GB
+``pra_gram_lane``          7,126    this tree               PASS, with product test      5.7 s, 0.10 GB    25.9 s, 0.04 GB
+``pra_precode_lane``       9,048    this tree               PASS, with sum test          4.3 s, 0.12 GB    48.9 s, 0.04 GB
+``pra_whiten_lane``        17,343   this tree               PASS                         8.5 s, 0.20 GB    35.0 s, 0.07 GB
+``pra_precode_form_lane``  24,870   this tree               PASS                         15.3 s, 0.28 GB   175.7 s, 0.10 GB
+``pra_chol_rows_lane``     50,052   this tree               PASS                         31.2 s, 0.55 GB   432.7 s, 0.20 GB
+``pra_chol_subst_lane``    36,763   this tree               PASS                         16.9 s, 0.41 GB   209.4 s, 0.15 GB
+``pra_chol_scalars``       21,543   this tree               PASS                         11.4 s, 0.24 GB   9.0 s, 0.09 GB
+``pra_ctx_store``          14,144   this tree               PASS                         6.0 s, 0.17 GB    5.7 s, 0.06 GB
+``pra_gram``               104,907  synthesis runs          PASS, lanes tied off         25.9 s, 1.14 GB   17.3 s, 0.40 GB
+``pra_extend``             278,208  synthesis runs          FAIL, ``report_vid_o`` is X  137.1 s, 2.89 GB  161.4 s, 1.03 GB
+``pra_psk``                9,019    ``pra_extend`` netlist  PASS                         23.7 s, 0.59 GB   5.5 s, 0.04 GB
+=========================  =======  ======================  ===========================  ================  ================
+
+The ``pra_gram`` netlist is not of commit d4017dc. It comes from the
+synthesis tree after that tree had changed the unit, and its
+``pra_gram.sv`` is that of commit c22536e on the branch of the timing work
+(registered column RAM writes). Its 32 lanes are tied off as black boxes,
+and its 48 ``fakeregfile_32x46`` macros run on our model.
+
+``pra_psk`` is unit A of PS block 0, the module
+``pra_psk$pra_extend.gen_ps[0].u_ps.u_psk_a`` of the hierarchical
+``pra_extend`` netlist. ``make gls UNIT=pra_psk`` takes that netlist
+(``GLS_FROM_pra_psk`` in ``dv/gls/gls.mk``).
+
+``pra_extend`` fails on ``report_vid_o`` alone. It is X in every cycle after
+reset while ``report_valid_o`` is low, because ``report_vid_o`` and the
+``group_vid_q`` flop before it have no reset, and the vid of the first PS
+block that feeds them is X until the first report. Every other output
+passes. The vid names the vector context of a report, so it is a sideband
+field of ``report_valid_o`` in the sense used above. The stage reads it
+only with the valid, so no wrong result follows, but the check stays as it
+is until the two flops get a reset.
 
 Icarus loads the reduced top, with its black boxes tied off, in 8.4 s and
 under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and
@@ -2214,6 +2327,131 @@ off is listed under "Deliberate test bugs". In the copy, the line
 ``DFFASRHQNx1`` that drives ``out_valid_o`` through one NAND) reads
 ``.RESETN(1'b1),``. The check fails from the first reset cycle.
 
+Netlists in the top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-top UNIT=<unit>`` builds the inline harness of ``make sim`` with
+every instance of the unit taken from its netlist, and runs one top-level
+test on it with the arguments that ``make test`` gives (seed 3, watchdog
+20,000 cycles). The test is ``top-dl_reset_mid`` unless ``GLS_TOP_TEST``
+names another. It alternates uplink and downlink groups, holds TREADY low on
+both output streams in 20 percent of cycles, resets the block halfway
+through the last group and starts an ``ID`` read whose access phase falls in
+the first cycle after the reset. Every LLR and every precoded sample is
+checked against the models exactly as in the RTL run, which passes in 3,487
+cycles.
+
+``pra_dma`` runs in the lookaside harness instead, with
+``lookaside-bus_errors_reset_mid``: a ring of 16 with 10 descriptors, three
+bus errors on drawn descriptors, 20 percent stalls on every AXI4 channel and
+a reset in mid-job, with the ``ID`` read in the first cycle after it.
+
+The build differs from ``make sim`` in these points:
+
+* The RTL file of the unit is left out, and so is the RTL file of every other
+  module that the netlist defines. The netlist is read with the platform's
+  AO, INVBUF, OA and SIMPLE libraries and with ``dv/gls/top/asap7_seq.v``,
+  which restates the flops, latches and clock gates of the SEQ library in
+  two-state form, because Verilator does not read UDP tables. The macro
+  models are those of ``make gls``, and their X values become random values
+  in Verilator.
+* The netlist starts from random state, because the harness starts every
+  flop and memory of the model at a random value.
+* The parameter overrides of the RTL instances are dropped, because a
+  netlist module has no parameters. Width warnings on port connections are
+  turned on, and the target fails on any, so a netlist synthesized at other
+  parameters than its instances cannot be connected.
+* A unit below ``pra_stage`` is built into a stage library of its own from
+  the same file list.
+* ``pra_csr`` is taken from the ``pra_csr_inline`` netlist through the shim
+  ``dv/gls/top/pra_csr.sv``, which stops the elaboration if the parameters
+  differ from those of the full inline top.
+* ``pra_ctx_store`` has an unpacked array port (``req_i``), which is a
+  vector in the netlist, and Verilator does not connect one to the other.
+  The shim ``dv/gls/top/pra_ctx_store.sv`` packs the array with element 0
+  at the top, the order of a bit-stream cast, and places the netlist, which
+  the build renames to ``pra_ctx_store_netlist`` in its copy.
+* ``pra_llr`` runs with the netlists of its table and scaling unit, because
+  its own run leaves them as black boxes.
+* ``dv/gls/top/gls_top.vlt`` keeps ``pra_engine`` from being inlined. With a
+  netlist in the design Verilator inlined it, and the harness reads the
+  engine ports through their scopes.
+* The model is compiled at -O0, because the run is short.
+
+We ran ``make gls-top UNIT=<unit>`` once for each unit below, on the
+netlists of the Icarus runs. The figures are wall time and peak memory of
+the largest process, as the target prints them, on the shared machine at a
+load average of about 13 to 24 on 8 cores. The C++ build ran 2 compile jobs
+for ``pra_rob``, ``pra_dma`` and ``pra_ctx_store`` and 1 for the others. The builds of
+``pra_rob``, ``pra_ingress`` and ``pra_asort`` used the optimization levels
+of ``make sim``, the later ones -O0.
+
+====================  ==================================  =========  ==================  ==============  ================  ===============
+unit                  netlists in place of the RTL        instances  result              verilate        C++ build         run
+====================  ==================================  =========  ==================  ==============  ================  ===============
+``pra_rob``           ``pra_rob``, 29,083 cells           1          PASS, 3,487 cycles  143 s, 0.63 GB  535 s, 0.45 GB    9.5 s, 0.01 GB
+``pra_ingress``       ``pra_ingress``, 22,767 cells       1          PASS, 3,487 cycles  197 s, 0.51 GB  1,194 s, 0.48 GB  9.8 s, 0.01 GB
+``pra_asort``         ``pra_asort``, 6,389 cells          128        PASS, 3,487 cycles  77 s, 0.36 GB   950 s, 0.51 GB    33.1 s, 0.01 GB
+``pra_egress``        ``pra_egress``, 2,678 cells         1          PASS, 3,487 cycles  95 s, 0.35 GB   526 s, 0.56 GB    45.4 s, 0.01 GB
+``pra_csr``           ``pra_csr_inline``, 13,510 cells    1          PASS, 3,487 cycles  132 s, 0.42 GB  685 s, 0.52 GB    24.2 s, 0.01 GB
+``pra_dma``           ``pra_dma``, 33,315 cells           1          PASS, 2,765 cycles  264 s, 0.67 GB  182 s, 0.48 GB    11.3 s, 0.01 GB
+``pra_chol_scalars``  ``pra_chol_scalars``, 21,543 cells  1          PASS, 3,487 cycles  65 s, 0.54 GB   192 s, 0.56 GB    7.7 s, 0.02 GB
+``pra_ctx_store``     ``pra_ctx_store``, 14,144 cells     1          PASS, 3,487 cycles  40 s, 0.41 GB   132 s, 0.54 GB    10.5 s, 0.01 GB
+====================  ==================================  =========  ==================  ==============  ================  ===============
+
+The ``pra_asort`` run also built its own stage library, which took about 14
+minutes (4 to verilate and 10 to compile, from the file times).
+
+Every run of the inline harness that passed printed the same output as the
+RTL run, line for line, with 0 LLR and 0 sample mismatches, the same
+statistics and the same register reads. The ``pra_dma`` run passed with 0
+LLR mismatches in 73 records and the three injected errors, and was not
+compared with an RTL run of the lookaside harness line by line. A copy of
+the ``pra_egress`` netlist with a planted fault is listed under "Deliberate
+test bugs".
+
+The units below did not run in the top-level test:
+
+* ``pra_gram_lane`` (7,126 cells, 32 instances), ``pra_precode_lane``
+  (9,048 cells, 64 instances) and ``pra_whiten_lane`` (17,343 cells, 32
+  instances). Verilator grew past the 4 GB that a run may take here while
+  it elaborated the harness, and we stopped it: ``pra_gram_lane`` at 2.9 GB
+  after 14 minutes, with the lane inlined, ``pra_precode_lane`` at 6.0 GB and
+  again at 5.3 GB with the lane kept whole, and ``pra_whiten_lane`` at 4.9 GB
+  with the lane kept whole. A lane library built once, as for
+  ``pra_stage``, would avoid the copies.
+* ``pra_llr`` with ``pra_llr_table`` and ``pra_llr_scale`` (40,983, 66,508
+  and 47,358 cells, 4 instances each). Verilator reached 6.6 GB after 29
+  minutes (11 minutes of CPU time) while it elaborated the harness, and we
+  stopped it.
+* ``pra_extend`` (278,208 cells, 16 instances, 1 in each stage). Verilator
+  was still elaborating the stage library with the netlist after 56 minutes
+  (27 minutes of CPU time) at a steady 2.6 GB. We stopped it, because the
+  library and harness builds after it would not have finished in time.
+* ``pra_engine`` (163,860 cells of its own) and the own logic of
+  ``pra_inline`` (89,641 cells). The inline harness reads the engine ports
+  through the scope of ``pra_engine`` and the statistics of ``pra_inline``,
+  which a netlist does not keep. The own logic of ``pra_lookaside`` (73,612
+  cells) was not tried for lack of time. Every unit of the top's own logic that has a
+  netlist of its own (``pra_csr``, ``pra_ingress``, ``pra_egress``,
+  ``pra_rob``) ran instead. What is left of the top's own logic ran as RTL
+  only: the factor routing register of ``pra_core``, the event vector and
+  the wiring.
+* ``pra_chol_subst_lane`` (36,763 cells, 7 instances). Verilator passed
+  3.5 GB after 2.5 minutes and was still growing, and we stopped it.
+* ``pra_chol_rows_lane`` (50,052 cells, 8 instances) and
+  ``pra_precode_form_lane`` (24,870 cells, 32 instances). We did not try
+  them, for lack of time and because the lanes above did not fit.
+* ``pra_gram``, ``pra_chol`` and its pivot, column, matrix, substitution
+  and update blocks, ``pra_whiten`` with ``pra_whiten_mac``, and
+  ``pra_precode`` with its former and apply blocks. No netlist of their
+  RTL at this commit was ready in time, and the ``pra_gram`` netlist is of
+  other RTL. Their cell counts with all their
+  blocks are those of the synthesis note (for example 1,270,411 cells for
+  ``pra_chol`` and 1,540,446 for ``pra_precode``).
+* The whole reduced top, which adds up to about 7.1 million cells in the
+  top totals of the synthesis note (see "Not run" below).
+
 Not run
 ~~~~~~~
 
@@ -2222,7 +2460,8 @@ Not run
   synthesized around its engines and factorization and the reduced top
   around five units. The reduced top ran the reset and register test above
   with its black boxes tied off. Its ``m_axis_dl`` outputs come straight
-  from the tied-off precoder, so their check says nothing.
+  from the tied-off precoder, so their check says nothing. The units ran
+  one at a time in the top-level test instead (see above).
 * A top stitched from the unit netlists would not fit this machine. With
   each block counted once per instance, the unit netlists that the reduced
   top needs, all synthesized at the full configuration, come to about 8.2
@@ -2230,14 +2469,19 @@ Not run
   1.27 million, precoder 1.54 million, whitening 0.63 million, Gram 0.33
   million). Icarus took 10 to 12 kB of compile memory per cell in the runs
   above, so that top would need roughly 80 to 100 GB against the 23 GB of
-  the machine.
+  the machine. In the top-level runs Verilator took from about 8 kB per
+  netlist cell (the ``pra_extend`` stage library, not finished) to more than
+  40 kB (``pra_llr`` with its table and scaling), so it would not fit
+  either.
 * The engine ran its own logic only, with its sorters, extend units and
-  LLR unit tied off, and the LLR unit without its table and scaling. The
-  other units synthesized around black boxes (``pra_gram``, ``pra_chol``,
-  ``pra_whiten``, ``pra_precode`` and their parts) and ``pra_extend`` have
-  no testbench here.
+  LLR unit tied off, and the LLR unit without its table and scaling.
+  ``pra_chol`` and its pivot, column, matrix, substitution and update
+  blocks, ``pra_whiten`` and ``pra_whiten_mac``, and ``pra_precode`` with
+  ``pra_precode_form`` and ``pra_precode_apply`` have no testbench here,
+  because no netlist of their RTL at this commit was ready in time.
 * The runs are zero-delay with no SDF, so no setup, hold, recovery or
   removal check is made. The cell models are UDPs, which can be more or less
   pessimistic about X than the silicon.
 * The transaction tests are a few transfers each and do not replace the unit
-  testbenches. None of the ``make gls`` runs is in CI.
+  testbenches. None of the ``make gls`` and ``make gls-top`` runs is in
+  CI.

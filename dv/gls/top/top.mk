@@ -1,0 +1,124 @@
+# NETLISTS IN THE TOP-LEVEL HARNESS
+# make gls-top UNIT=<unit> [NETLIST=<file>] [GLS_TOP_TEST=<test>] builds the
+# harness of the unit's build with every instance of the unit taken from its
+# netlist and runs one top-level test. Every module that the netlist defines
+# replaces the RTL file of the same name and is kept from being inlined. A
+# unit synthesized through a wrapper gets a shim of its own name in
+# dv/gls/top that places the wrapper netlist. GLS_TOP_NAME names the build
+# folder, for a run of a planted copy.
+GLS_TOP_SEED ?= 3
+
+# pra_dma runs in the lookaside harness, every other unit in the inline one
+GLS_TOP_HARNESS = $(if $(filter pra_dma,$(UNIT)),pra_lookaside,pra_inline)
+GLS_TOP_VARIANT = $(if $(filter pra_dma,$(UNIT)),lookaside,inline)
+GLS_TOP_FILELIST = rtl/$(GLS_TOP_HARNESS).f
+GLS_TOP_VLT = $(if $(filter pra_dma,$(UNIT)),dv/lookaside/pra_sim_lookaside.vlt,dv/top/pra_sim.vlt)
+GLS_TOP_MAIN = $(if $(filter pra_dma,$(UNIT)),$(LA_MAIN),$(TOP_MAIN))
+GLS_TOP_SRCS = $(if $(filter pra_dma,$(UNIT)),$(LA_SRCS),$(TOP_SRCS))
+GLS_TOP_TESTS = $(if $(filter pra_dma,$(UNIT)),dv/lookaside/tests,dv/top/tests)
+GLS_TOP_TEST ?= $(if $(filter pra_dma,$(UNIT)),bus_errors_reset_mid,dl_reset_mid)
+GLS_TOP_SYNTH_pra_csr := pra_csr_inline
+GLS_TOP_MODULE = $(or $(GLS_TOP_SYNTH_$(UNIT)),$(UNIT))
+GLS_TOP_SHIM = $(wildcard dv/gls/top/$(UNIT).sv)
+GLS_TOP_NETLIST = $(or $(NETLIST),$(SYNTH_DIR)/results/asap7/$(GLS_TOP_MODULE)_full/base/1_2_yosys.v)
+
+# Blocks that a unit's run left as black boxes come from their own netlists
+# in the same run. The unit's netlist names each black box after its
+# instance (pra_llr_table$pra_llr.u_table), so a copy of it in the build
+# folder names the module of the block instead.
+GLS_TOP_PARTS_pra_llr := pra_llr_table pra_llr_scale
+GLS_TOP_PARTS = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)),$(SYNTH_DIR)/results/asap7/$(part)_full/base/1_2_yosys.v)
+GLS_TOP_NETLISTS = $(strip $(GLS_TOP_NETLIST) $(GLS_TOP_PARTS))
+GLS_TOP_READ = $(if $(GLS_TOP_EDIT),$(abspath $(GLS_TOP_DIR))/netlist.v $(abspath $(GLS_TOP_PARTS)),$(abspath $(GLS_TOP_NETLIST)))
+
+# A shim of the unit's own name places the netlist module under the name
+# <unit>_netlist, given to it in the copy
+GLS_TOP_RENAME = $(if $(and $(GLS_TOP_SHIM),$(if $(GLS_TOP_SYNTH_$(UNIT)),,1)),-e 's/^module $(UNIT)\b/module $(UNIT)_netlist/')
+GLS_TOP_EDIT = $(strip $(GLS_TOP_PARTS) $(GLS_TOP_RENAME))
+gls_top_rename = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)),-e 's/^\( *\)\\$(part)\$$[^ ]* /\1$(part) /')
+GLS_TOP_DIR = $(BUILD)/gls_top/$(or $(GLS_TOP_NAME),$(UNIT))
+GLS_TOP_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) dv/gls/top/asap7_seq.v
+
+# Modules below pra_stage live in the stage library, which is then built
+# again from the same file list
+GLS_STAGE_MODULES := pra_stage_ctrl pra_fetch pra_extend pra_pc pra_ps pra_psk pra_cordic \
+	pra_ring_table pra_asort
+gls_top_in_stage = $(filter $(GLS_STAGE_MODULES),$(UNIT))
+
+# The netlist ports are plain vectors without parameters, so the parameter
+# overrides of the RTL instances are dropped. Width warnings on pins are kept
+# to catch a unit synthesized at other parameters than its instances.
+GLS_TOP_VFLAGS := $(HARNESS_VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC
+GLS_TOP_TIME = /usr/bin/time -f "%e s, peak %M kB"
+
+# The test runs a few thousand cycles, so the model is compiled without
+# optimization to save build time
+GLS_TOP_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+ifneq ($(UNIT),)
+GLS_TOP_STAGE := $(if $(gls_top_in_stage),$(GLS_TOP_DIR)/stage_lib,$(STAGE_OBJ))
+ifneq ($(gls_top_in_stage),)
+$(eval $(call stage_library,$(GLS_TOP_DIR)/stage_lib,$(GLS_TOP_VFLAGS),$(GLS_TOP_OPT)))
+$(GLS_TOP_DIR)/stage_lib/Vpra_stage_lib.mk: STAGE_FILELIST := $(GLS_TOP_DIR)/files.f
+$(GLS_TOP_DIR)/stage_lib/Vpra_stage_lib.mk: $(GLS_TOP_DIR)/files.f
+endif
+endif
+
+# FILE LIST
+$(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM)
+	@mkdir -p $(@D)
+	@for file in $(GLS_TOP_NETLISTS); do \
+	  [ -f $$file ] || { echo "gls-top $(UNIT): FAIL, $$file is missing"; exit 1; }; \
+	done
+	@{ sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(GLS_TOP_NETLISTS); echo $(UNIT); } | sort -u > $(@D)/modules.txt
+	@grep -q "^module $(GLS_TOP_MODULE)\b" $(GLS_TOP_NETLIST) || \
+	  { echo "gls-top $(UNIT): FAIL, the netlist has no module $(GLS_TOP_MODULE)"; exit 1; }
+	@sed -e 's/[[:space:]]*#.*//' -e '/^$$/d' $(GLS_TOP_FILELIST) | \
+	  grep -vxF -f <(sed 's|.*|rtl/&.sv|' $(@D)/modules.txt) > $(@D)/rtl.f
+	@{ echo '`verilator_config'; sed 's/.*/no_inline -module "&"/' $(@D)/modules.txt; } > $(@D)/netlist.vlt
+	@$(if $(GLS_TOP_EDIT),sed -e '' $(gls_top_rename) $(GLS_TOP_RENAME) $(GLS_TOP_NETLIST) > $(@D)/netlist.v)
+	@{ cat $(@D)/rtl.f; printf "%s\n" $(GLS_TOP_READ) $(GLS_TOP_SHIM) $(@D)/netlist.vlt; \
+	  printf '%s\n' $(GLS_TOP_CELLS) $(GLS_MACROS); } > $@
+	@echo "gls-top $(UNIT): $(GLS_TOP_NETLISTS), RTL of $$(grep -cxF -f $(@D)/modules.txt \
+	  <(sed -e 's/[[:space:]]*#.*//' -e 's|^rtl/||' -e 's|\.sv$$||' $(GLS_TOP_FILELIST))) files replaced"
+
+$(GLS_TOP_DIR)/files.f: SHELL := /bin/bash
+
+# HARNESS
+$(GLS_TOP_DIR)/obj/V$(GLS_TOP_HARNESS).mk: $(GLS_TOP_DIR)/files.f $(GLS_TOP_STAGE)/pra_stage.sv $(GLS_TOP_VLT) \
+	dv/gls/top/gls_top.vlt
+	@mkdir -p $(@D)
+	@$(GLS_TOP_TIME) -o $(GLS_TOP_DIR)/verilate.time \
+	  $(VERILATOR) --cc --exe $(GLS_TOP_VFLAGS) $(GLS_TOP_VLT) dv/gls/top/gls_top.vlt \
+	  $$(grep -vx 'rtl/pra_stage.sv' $(GLS_TOP_DIR)/files.f) $(GLS_TOP_STAGE)/pra_stage.sv \
+	  --top-module $(GLS_TOP_HARNESS) --prefix V$(GLS_TOP_HARNESS) -Mdir $(@D) -o pra_sim \
+	  -CFLAGS "$($(GLS_TOP_HARNESS)_CFLAGS)" $(abspath $(GLS_TOP_MAIN) $(GLS_TOP_STAGE)/libpra_stage_lib.a) \
+	  > $(GLS_TOP_DIR)/verilate.log 2>&1 || { tail -30 $(GLS_TOP_DIR)/verilate.log; exit 1; }
+
+$(GLS_TOP_DIR)/pra_sim: $(GLS_TOP_DIR)/obj/V$(GLS_TOP_HARNESS).mk $(GLS_TOP_STAGE)/libpra_stage_lib.a \
+	$(GLS_TOP_MAIN) $(GLS_TOP_SRCS) $($(GLS_TOP_HARNESS)_HDRS)
+	@$(GLS_TOP_TIME) -o $(GLS_TOP_DIR)/compile.time \
+	  $(MAKE) --no-print-directory $(NESTED_MAKE_JOBS) -C $(GLS_TOP_DIR)/obj -f V$(GLS_TOP_HARNESS).mk \
+	  VM_USER_CLASSES="$(basename $(notdir $(GLS_TOP_MAIN) $(GLS_TOP_SRCS)))" \
+	  VM_USER_DIR="$($(GLS_TOP_HARNESS)_DIRS)" $(GLS_TOP_OPT) pra_sim > $(GLS_TOP_DIR)/compile.log 2>&1 \
+	  || { grep -m 20 -A6 'error' $(GLS_TOP_DIR)/compile.log; exit 1; }
+	@cp $(GLS_TOP_DIR)/obj/pra_sim $@
+
+# RUN
+.PHONY: gls-top
+gls-top:
+	@[ -n "$(UNIT)" ] || { echo "gls-top: FAIL, UNIT is not set"; exit 1; }
+	@$(MAKE) --no-print-directory $(GLS_TOP_DIR)/pra_sim
+	@! grep -h "Operator PIN" $(GLS_TOP_DIR)/verilate.log $(wildcard $(GLS_TOP_DIR)/stage_lib/verilate.log) || \
+	  { echo "gls-top $(UNIT): FAIL, port widths differ"; exit 1; }
+	@$(GLS_TOP_TIME) -o $(GLS_TOP_DIR)/run.time \
+	  $(GLS_TOP_DIR)/pra_sim --variant $(GLS_TOP_VARIANT) --seed $(GLS_TOP_SEED) --watchdog $(TOP_WATCHDOG) \
+	  $$(cat $(GLS_TOP_TESTS)/$(GLS_TOP_TEST).args) > $(GLS_TOP_DIR)/run.log 2>&1; \
+	  status=$$?; tail -12 $(GLS_TOP_DIR)/run.log; \
+	  for step in verilate compile run; do \
+	    [ -f $(GLS_TOP_DIR)/$$step.time ] && echo "$$step: $$(tail -1 $(GLS_TOP_DIR)/$$step.time)"; \
+	  done; \
+	  [ $$status = 0 ] || { echo "gls-top $(UNIT): FAIL, top-$(GLS_TOP_TEST)"; exit 1; }; \
+	  echo "gls-top $(UNIT): PASS, top-$(GLS_TOP_TEST)"
+
+gls-top: SHELL := /bin/bash
