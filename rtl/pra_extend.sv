@@ -118,18 +118,20 @@ module pra_extend
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_valid_q  <= 1'b0;
+      group_vid_q    <= '0;
       report_valid_o <= 1'b0;
+      report_vid_o   <= '0;
     end else begin
       group_valid_q  <= block_report_pop;
+      group_vid_q    <= block_report_vid[0];
       report_valid_o <= group_valid_q;
+      report_vid_o   <= group_vid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    group_vid_q <= block_report_vid[0];
-    group_children_q <= group_children;
-    group_examined_q <= group_examined;
-    report_vid_o <= group_vid_q;
+    group_children_q  <= group_children;
+    group_examined_q  <= group_examined;
     report_children_o <= sum_children;
     report_examined_o <= sum_examined;
   end
