@@ -5,21 +5,40 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 # PORT BUDGETS
 # A unit port gets 30 percent of the cycle outside the unit for setup. For
-# hold, the flop driving an input is assumed to add at least 20 ps, and the
-# logic behind an output to need no margin.
+# hold, the flop driving an input adds at least 20 ps after its clock edge,
+# and the flop capturing an output needs no margin after its own.
 set port_max_delay [expr {0.3 * $clk_period}]
 set port_min_delay 20
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
-set_input_delay -clock clk_i -max $port_max_delay $data_inputs
-set_input_delay -clock clk_i -min $port_min_delay $data_inputs
-set_output_delay -clock clk_i -max $port_max_delay [all_outputs]
-set_output_delay -clock clk_i -min 0 [all_outputs]
+# The port delays count from the clock pin of one flop of the unit, not from
+# the ideal clock edge. In the parent the flops that drive and capture these
+# ports sit on the same clock tree as the unit's own, so once the tree is
+# built each port sees the insertion delay of that corner. Taken from the
+# ideal edge, every input that goes straight into a flop failed hold by about
+# the insertion delay (170 ps at the fast corner in pra_ingress). Before the
+# tree is built the pin is at the ideal edge, so synthesis sees the same
+# budgets. A unit without flops keeps the ideal edge.
+set port_clock_pins {}
+foreach pin [get_pins -quiet -of_objects [get_cells -quiet -hierarchical -filter "ref_name =~ DFF*"] \
+  -filter "direction == input && is_clock"] {
+  lappend port_clock_pins [get_full_name $pin]
+}
+set port_clock_pins [lsort $port_clock_pins]
+set port_reference {}
+if {[llength $port_clock_pins] > 0} {
+  set port_reference [list -reference_pin [get_pins [lindex $port_clock_pins 0]]]
+}
+
+set_input_delay -clock clk_i {*}$port_reference -max $port_max_delay $data_inputs
+set_input_delay -clock clk_i {*}$port_reference -min $port_min_delay $data_inputs
+set_output_delay -clock clk_i {*}$port_reference -max $port_max_delay [all_outputs]
+set_output_delay -clock clk_i {*}$port_reference -min 0 [all_outputs]
 
 # RESET
 # rst_ni is driven by a reset synchronizer flop on clk_i, so its earliest
 # change is that flop's clock-to-output delay. 32 ps is the fast-corner
 # delay of DFFHQNx1 at its lightest load, which covers the removal time of
 # the asynchronous-reset flops (about 26 ps before placement).
-set_input_delay -clock clk_i -min 32 [get_ports rst_ni]
+set_input_delay -clock clk_i {*}$port_reference -min 32 [get_ports rst_ni]
