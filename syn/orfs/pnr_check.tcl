@@ -60,6 +60,24 @@ puts [format "PNR cells %d and %d macros after routing" $cells $macros]
 puts [format "PNR core area %.1f um2" $core_area]
 puts [format "PNR utilisation %.1f %%" [expr {100.0 * $cell_area / $core_area}]]
 
+# Largest peak of the layout steps, from the flow's own step logs
+set peak_kb 0
+foreach log [glob -nocomplain $::env(PNR_LOGS)/\[2-6\]_*.log] {
+  set file [open $log]
+  foreach {-> kb} [regexp -all -inline {Peak memory: ([0-9]+)KB} [read $file]] {
+    if {$kb > $peak_kb} {
+      set peak_kb $kb
+    }
+  }
+  close $file
+}
+if {$peak_kb == 0} {
+  puts "PNR peak memory not found"
+  fail "step logs"
+} else {
+  puts [format "PNR peak memory %.1f GB" [expr {$peak_kb / 1048576.0}]]
+}
+
 # ROUTING
 # A net with fewer than two pins has nothing to route.
 set nets 0
@@ -118,8 +136,10 @@ proc check_slack {name group delay corner args} {
 }
 
 check_slack "setup WC" clk_i max WC
+check_slack "setup BC" clk_i max BC
 check_slack "setup reg-to-reg WC" clk_i max WC -from [all_registers] -to [all_registers]
 check_slack "hold BC" clk_i min BC
+check_slack "hold WC" clk_i min WC
 if {[llength [get_ports -quiet rst_ni]] > 0} {
   check_slack "recovery WC" asynchronous max WC
   check_slack "removal BC" asynchronous min BC
@@ -132,6 +152,8 @@ report_checks -path_delay max -corner WC -path_group clk_i -from [all_registers]
   -to [all_registers] -fields {fanout cap} -digits 1
 puts "TIMING hold clk_i BC"
 report_checks -path_delay min -corner BC -path_group clk_i -digits 1
+puts "TIMING hold clk_i WC"
+report_checks -path_delay min -corner WC -path_group clk_i -digits 1
 puts "TIMING recovery WC"
 report_checks -path_delay max -corner WC -path_group asynchronous -digits 1
 puts "TIMING removal BC"
@@ -139,6 +161,8 @@ report_checks -path_delay min -corner BC -path_group asynchronous -digits 1
 report_tns -digits 1
 report_clock_skew -setup -corner WC -digits 1
 report_clock_skew -hold -corner BC -digits 1
+report_clock_latency -scenes WC -digits 1
+report_clock_latency -scenes BC -digits 1
 
 if {[llength $failures] == 0} {
   puts "PNR PASS"
