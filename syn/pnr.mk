@@ -2,9 +2,18 @@
 # make pnr UNIT=pra_asort [CONFIG=full|reduced] takes one unit from the RTL
 # to a routed layout, and make pnr runs PNR_UNITS one after another. The flow
 # configuration and constraints are those of make synth.
-PNR_UNITS ?= pra_asort pra_ingress pra_rob pra_dma
+PNR_UNITS ?= pra_gram_lane pra_psk pra_precode_lane pra_csr pra_egress pra_asort pra_ctx_store \
+	pra_whiten_lane pra_chol_scalars pra_ingress pra_precode_form_lane pra_rob pra_dma \
+	pra_chol_subst_lane pra_llr_scale pra_chol_rows_lane pra_chol_pivot pra_llr_table \
+	pra_whiten_mac pra_precode_apply
 PNR_CORES ?= 4
 PNR_DIR := $(abspath $(BUILD))/pnr
+
+# A block whose module defaults differ from its instance in the full build is
+# laid out through a wrapper in syn/wrappers with the instance's parameters
+PNR_TOP_pra_csr := pra_csr_inline
+
+pnr_top = $(if $(filter reduced,$(2)),$(1)_reduced,$(or $(PNR_TOP_$(1)),$(1)))
 
 pnr_blackboxes = $(strip $(or $(SYNTH_BLACKBOXES_$(call synth_top,$(1),$(2))),$(SYNTH_BLACKBOXES_$(1))))
 
@@ -13,7 +22,7 @@ pnr_blackboxes = $(strip $(or $(SYNTH_BLACKBOXES_$(call synth_top,$(1),$(2))),$(
 pnr_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(PNR_DIR) FLOW_HOME=$(FLOW_HOME) \
 	  NUM_CORES=$(PNR_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(PNR_DIR)/src/$(3) \
-	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_NICKNAME=$(3) \
+	  SYN_TOP=$(call pnr_top,$(1),$(2)) SYN_NICKNAME=$(3) \
 	  SYN_FILELIST=$(or $(SYNTH_FILELIST_$(1)),pra_inline.f) SYN_BLACKBOXES= SYN_HIERARCHICAL=0
 
 pnr_results = $(PNR_DIR)/results/asap7/$(1)/base
