@@ -13,6 +13,9 @@ PNR_DIR := $(abspath $(BUILD))/pnr
 # laid out through a wrapper in syn/wrappers with the instance's parameters
 PNR_TOP_pra_csr := pra_csr_inline
 
+# Flow settings of one unit (PNR_SETTINGS_<unit>) or of one run (PNR_SETTINGS)
+# go to the flow's command line and take precedence over config.mk.
+
 pnr_top = $(if $(filter reduced,$(2)),$(1)_reduced,$(or $(PNR_TOP_$(1)),$(1)))
 
 pnr_blackboxes = $(strip $(or $(SYNTH_BLACKBOXES_$(call synth_top,$(1),$(2))),$(SYNTH_BLACKBOXES_$(1))))
@@ -23,7 +26,8 @@ pnr_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(PNR_DIR) FLOW_HOME=$(FLOW_HOME) \
 	  NUM_CORES=$(PNR_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(PNR_DIR)/src/$(3) \
 	  SYN_TOP=$(call pnr_top,$(1),$(2)) SYN_NICKNAME=$(3) \
-	  SYN_FILELIST=$(or $(SYNTH_FILELIST_$(1)),pra_inline.f) SYN_BLACKBOXES= SYN_HIERARCHICAL=0
+	  SYN_FILELIST=$(or $(SYNTH_FILELIST_$(1)),pra_inline.f) SYN_BLACKBOXES= SYN_HIERARCHICAL=0 \
+	  $(PNR_SETTINGS_$(1)) $(PNR_SETTINGS)
 
 pnr_results = $(PNR_DIR)/results/asap7/$(1)/base
 pnr_reports = $(PNR_DIR)/reports/asap7/$(1)/base
