@@ -11,10 +11,25 @@ the routed parasitics.
 Running
 -------
 
-``make pnr UNIT=pra_asort`` runs one unit, and ``make pnr`` runs the list
-in ``PNR_UNITS`` one unit after another. ``CONFIG=reduced`` selects the
-wrapper ``<unit>_reduced`` as in synthesis. A run uses ``PNR_CORES`` (4)
-threads.
+``make pnr UNIT=pra_asort`` runs one unit or block, and ``make pnr`` runs
+the list in ``PNR_UNITS`` one after another, smallest first, and names the
+units that failed. ``CONFIG=reduced`` selects the wrapper
+``<unit>_reduced`` as in synthesis. A run uses ``PNR_CORES`` (4) threads.
+On this machine we ran two layouts at a time with ``PNR_CORES=2``.
+
+A block is laid out at the size that it has in the full build. Where the
+module defaults differ from the parameters of its instance, ``make pnr``
+synthesizes a wrapper in ``syn/wrappers`` instead (``PNR_TOP_<unit>``).
+This is the case for ``pra_csr`` only, whose wrapper ``pra_csr_inline``
+sets the parameters of ``pra_inline`` and leaves the ring and DMA ports
+open as the inline top does. Every other block in the list has the
+parameters of its instance as defaults.
+
+Settings of the flow can be changed for one unit or for one run without
+editing ``config.mk``, with ``PNR_SETTINGS_<unit>`` or ``PNR_SETTINGS``
+(for example ``PNR_SETTINGS="CORE_UTILIZATION=30"``). They go to the flow's
+command line and take precedence. A second attempt at a failing unit is
+made this way, and its row below gives the setting.
 
 Each run copies ``rtl/``, ``syn/wrappers/`` and ``syn/asap7/`` into
 ``build/pnr/src/<unit>_<config>/`` and works in ``build/pnr/`` with the
@@ -25,6 +40,8 @@ are written to ``build/pnr/reports/asap7/<unit>_<config>/base/pnr_check.rpt``.
 ``make pnr-layout UNIT=...`` repeats the layout on the netlist of the last
 synthesis, after a change of the place and route settings, and cleans the
 flow's layout steps first because the flow does not track its settings.
+Note that the flow does track the SDC. A change of
+``constraints.sdc`` makes the next run synthesize the unit again.
 ``make pnr-check UNIT=...`` repeats the checks of a finished run.
 
 Only flat units can be placed. A unit with a black box list
@@ -90,14 +107,44 @@ have no default. Every other place and route setting is the platform's.
        parasitics the first ``pra_asort`` layout failed hold by 1.0 ps at a
        data pin of a bank macro.
 
+Port constraints
+----------------
+
+Every port has a maximum delay of 666 ps (30 percent of the cycle), and a
+minimum delay of 20 ps on inputs, 32 ps on ``rst_ni`` and 0 ps on outputs.
+These delays count from the clock pin of one flop of the unit, which the
+SDC gives to ``set_input_delay`` and ``set_output_delay`` as
+``-reference_pin``. It takes the first clock pin of a ``DFF*`` cell in name
+order when it is read, and the flow writes that pin by name into the SDC of
+every later step.
+
+In the parent, the flops that drive and capture a unit's ports sit on the
+same clock tree as the unit's own flops. Before the tree is built the
+reference pin is at the ideal edge, so synthesis, floorplan and placement
+see the same budgets as with delays from the clock edge. Once the tree is
+built, the ports follow the insertion delay of the reference flop at each
+corner, and a path from a port into a flop is timed against the skew of
+the tree and not against its whole insertion delay. A unit without a
+``DFF*`` cell keeps the ideal edge.
+
+Two other ways were considered and not used:
+
+* A source latency on ``clk_i`` is added to the port delays and to the
+  clock pins alike, so it changes nothing after the tree is built.
+* A virtual clock for the ports with the expected insertion delay as its
+  source latency. It holds only at one corner, because the latency is one
+  number for both, and the paths into outputs then end in a path group of
+  their own. We saw both effects of the virtual clock in OpenSTA on a
+  two-flop netlist.
+
 Checks
 ------
 
 ``syn/orfs/pnr_check.tcl`` reads ``6_final.odb`` with the libraries of
-both corners, the SDC of the fill step and the extracted SPEF, and sets the clocks
-propagated. It prints one line per check, starting with ``PNR``, and
+both corners, the SDC of the fill step and the extracted SPEF, and sets the
+clocks propagated. It prints one line per check, starting with ``PNR``, and
 ``PNR PASS`` only when every check is met. A check that cannot be read
-(a missing metric, a path group with no path) fails the run.
+(a missing metric or step log, a path group with no path) fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -112,20 +159,23 @@ propagated. It prints one line per check, starting with ``PNR``, and
      - ``detailedroute__route__drc_errors`` in the router's metrics
        (``5_2_route.json``)
      - 0
-   * - setup WC
-     - worst slack of the ``clk_i`` group at the slow corner, and apart
-       from it the worst register-to-register slack
+   * - setup WC, setup BC
+     - worst slack of the ``clk_i`` group at each corner, and apart from it
+       the worst register-to-register slack at the slow corner
      - at least 0
-   * - hold BC
-     - worst hold slack of the ``clk_i`` group at the fast corner
+   * - hold BC, hold WC
+     - worst hold slack of the ``clk_i`` group at each corner
      - at least 0
    * - recovery WC, removal BC
      - worst slack of the ``asynchronous`` group (the reset pins)
      - at least 0
 
-The constraints are those of synthesis, with maximum and minimum delays on
-every port. After placement ``rst_ni`` is buffered like any other net, and
-its recovery and removal checks are timed with the clock tree in place.
+The report also gives the cell count, core area, utilisation and the
+largest peak memory of the layout steps (from the flow's step logs), and it
+ends with the worst paths of each check, the clock skew and the clock
+latency at both corners. After placement ``rst_ni`` is buffered like any
+other net, and its recovery and removal checks are timed with the clock
+tree in place.
 
 OpenROAD warns (STA-1111) that the fast-corner library has timing groups of
 the XOR, XNOR and half adder cells that the slow-corner library lacks. We
@@ -136,35 +186,116 @@ take the warning to concern only the unmatched groups.
 Units
 -----
 
-The units in ``PNR_UNITS`` are flat and below 40,000 cells, so each is
-placed whole at the full configuration. The cell counts below are those of
-their synthesis runs in the synthesis note.
+``PNR_UNITS`` holds every flat unit and block of the full build that this
+machine can route, smallest first, and then the two blocks whose lanes are
+black boxes. The cell counts are those of the synthesis runs in the
+synthesis note (``make synth UNIT=<block>``).
 
-* ``pra_asort`` (13,445 cells, eight ``fakeram_64x22``)
-* ``pra_ingress`` (22,800 cells)
-* ``pra_rob`` (29,083 cells, 48 ``fakeregfile_32x46``)
-* ``pra_dma`` (33,309 cells, eight ``fakeregfile_128x64``)
+.. list-table::
+   :header-rows: 1
 
-Every other unit is not placed by ``make pnr`` yet:
+   * - block
+     - parent
+     - cells in synthesis
+     - macros
+   * - ``pra_gram_lane``
+     - ``pra_gram``
+     - 7,126
+     -
+   * - ``pra_psk``
+     - ``pra_ps``
+     - 8,988
+     -
+   * - ``pra_precode_lane``
+     - ``pra_precode_apply``
+     - 9,048
+     -
+   * - ``pra_csr``
+     - top
+     - not synthesized alone
+     -
+   * - ``pra_egress``
+     - ``pra_inline``
+     - not synthesized alone
+     -
+   * - ``pra_asort``
+     - ``pra_engine``
+     - 6,389 (13,594 flat)
+     - 8 ``fakeram_64x22``
+   * - ``pra_ctx_store``
+     - ``pra_whiten``
+     - 14,144
+     - 9 ``fakeregfile_32x46``
+   * - ``pra_whiten_lane``
+     - ``pra_whiten_mac``
+     - 17,343
+     -
+   * - ``pra_chol_scalars``
+     - ``pra_chol``
+     - 21,543
+     -
+   * - ``pra_ingress``
+     - ``pra_inline``
+     - 22,767
+     -
+   * - ``pra_precode_form_lane``
+     - ``pra_precode_form``
+     - 24,870
+     -
+   * - ``pra_rob``
+     - ``pra_core``
+     - 29,083
+     - 48 ``fakeregfile_32x46``
+   * - ``pra_dma``
+     - ``pra_lookaside``
+     - 33,315
+     - 8 ``fakeregfile_128x64``
+   * - ``pra_chol_subst_lane``
+     - ``pra_chol_subst``
+     - 36,763
+     -
+   * - ``pra_llr_scale``
+     - ``pra_llr``
+     - 47,358
+     -
+   * - ``pra_chol_rows_lane``
+     - ``pra_chol_rows``
+     - 50,052
+     -
+   * - ``pra_chol_pivot``
+     - ``pra_chol``
+     - 65,173
+     -
+   * - ``pra_llr_table``
+     - ``pra_llr``
+     - 66,508
+     -
+   * - ``pra_whiten_mac``
+     - ``pra_whiten``
+     - 592,462 with its 32 lanes
+     -
+   * - ``pra_precode_apply``
+     - ``pra_precode``
+     - 629,532 with its 64 lanes
+     -
 
-* ``pra_engine``, ``pra_chol``, ``pra_llr``, ``pra_gram``, ``pra_whiten``,
-  ``pra_whiten_mac``, ``pra_precode``, ``pra_precode_apply``,
-  ``pra_precode_form``, ``pra_chol_rows``, ``pra_chol_subst`` and the
-  reduced top have black box lists, so ``make pnr`` refuses them.
-* ``pra_extend`` (361,813 cells), the blocks of ``pra_chol`` and the
-  lanes are flat but well above 40,000 cells or only parts of a unit. On
-  this machine the layout of ``pra_asort`` alone took 44 to 56 minutes.
+A layout of a block times its own logic against the port budgets. It does
+not time the paths between the block and its parent. ``pra_whiten_mac`` and
+``pra_precode_apply`` have their lanes as black boxes, so ``make pnr``
+refuses them and ``make pnr`` as a whole fails on them. Flat, each is ten
+times the size that routes here. The lanes of both are laid out as blocks.
 
 Results
 -------
 
-Setup slack is at the slow corner and hold slack at the fast corner, in ps
-for the ``clk_i`` path group, from the routed design with its extracted
-parasitics. Cells after placement are standard cells after detailed
-placement, tap cells included and macros not. Core area is in square
-micrometres, and utilisation is the area of the cells and macros after
-routing, without fillers and tap cells, over the core area. Run time is the
-layout from floorplan to final report, without synthesis.
+Slacks are in ps for the ``clk_i`` path group, from the routed design with
+its extracted parasitics. Cells after placement are standard cells after
+detailed placement, tap cells included and macros not. Core area is in
+square micrometres, and utilisation is the area of the cells and macros
+after routing, without fillers and tap cells, over the core area. Run time
+is the layout from floorplan to final report, without synthesis, and peak
+memory is the largest of the layout steps. The load average of the machine
+was 20 to 28 on 8 cores during these runs, because other builds shared it.
 
 .. list-table::
    :header-rows: 1
@@ -173,126 +304,96 @@ layout from floorplan to final report, without synthesis.
      - cells after placement
      - core area
      - utilisation
-     - routed nets
-     - DRC count
      - setup WC
      - hold BC
+     - hold WC
+     - DRC count
      - run time
+     - peak memory
      - make target
-   * - ``pra_asort``, first run
-     - 14,574
-     - 5,489.0
-     - 43.5 %
-     - 15,990 of 15,990
-     - 0
-     - 361.6
-     - -1.0
-     - 56 min
-     - ``make pnr UNIT=pra_asort``
-   * - ``pra_asort``
-     - 14,583
-     - 5,489.0
-     - 43.6 %
-     - 16,037 of 16,037
-     - 0
-     - 355.0
-     - 13.4
-     - 44 min
-     - ``make pnr-layout UNIT=pra_asort``
+     - commit
+@@ROWS@@
 
-The second run passes every check (``PNR PASS``). The flat synthesis of
-the layout runs gave 13,594 cells, against 13,445 in the synthesis run,
-which keeps the hierarchy. The recovery and removal
-checks at the reset pins passed in both runs, with 1,299.5 ps and 32.4 ps
-in the first and 1,208.2 ps and 49.5 ps in the second. The die is 78.3 x
-78.3 um, and the eight ``fakeram_64x22`` take 527.7 square micrometres of
-it. Detailed routing took 47 and 31 minutes of the two runs, with 4,123 and
-3,774 violations after its first iteration, and peaked at 5.8 GB and
-5.5 GB.
-
-Both ``pra_asort`` runs are of the RTL of commit f681b1d, which is
-unchanged since. The first run placed its pins at the default spacing of
-two tracks and repaired hold with no margin. It failed hold at four
-endpoints (-2.2 ps in total), and the flow's own final report gives the
-same worst slack. Its checks were read with ``make pnr-check`` after the
-SDC name in ``pnr_check.tcl`` was corrected. The second run is the layout
-of the same netlist with the settings of the table above (``make
-pnr-layout UNIT=pra_asort`` after the first run's synthesis).
+@@RESULTNOTES@@
 
 Paths
 -----
 
-``pra_asort``:
+@@PATHS@@
 
-* The worst setup path (355.0 ps) is register to register, from ``s1_vid``
-  through the threshold compare of S1 into ``s2_le_q``. In the first run
-  it ran from ``s1_vid`` into ``near_product_q`` (361.6 ps), the worst
-  register-to-register path of the synthesis run as well.
-* The worst hold path (13.4 ps) runs from ``s3_path_q`` through one hold
-  buffer into a write data pin of a bank macro. The clock reaches the
-  macros about 15 ps after the flops that drive them, which adds to the
-  macro's 50 ps hold time. In the first run the same kind of path failed
-  by 1.0 ps.
-* The clock tree synthesis step inserted 701 hold buffers (1,716 in the
-  first run), and the repair after global routing inserted none (28 in the
-  first run).
+Earlier runs
+------------
 
-Ingress and ROB layouts
------------------------
+Before the port delays counted from a flop of the unit, they counted from
+the ideal clock edge. With those constraints ``pra_asort`` passed every
+check on the RTL of commit f681b1d (``make pnr-layout UNIT=pra_asort``,
+14,583 cells after placement, 5,489.0 square micrometres at 43.6 percent,
+355.0 ps setup and 13.4 ps hold, 44 minutes). Its RTL has changed since in
+three commits, so that layout no longer stands for the tree.
 
-``pra_ingress`` was synthesized (22,767 cells, ``make pnr-synth
-UNIT=pra_ingress``) and first taken through floorplan and pin placement
-alone, to check the pin spacing (the flow's ``3_2_place_iop`` target with
-the variables of ``make pnr``). Its core is 94.3 x 94.2 um (8,889 square
-micrometres), and the pin placer found 8,080 slots at one track for the
-5,589 pins. At two tracks there are about 4,040 slots, so the default
-spacing cannot place it.
-
-Its layout (``make pnr-layout UNIT=pra_ingress``) placed 27,904 cells and
-then stopped in the clock tree step. After the clock tree, 3,190 endpoints
-failed hold at the fast corner (-386.2 ns in total). The worst was the
-removal check of ``u_route.valid_o`` at -231.3 ps, and most of the others
-were the data pins of the skid buffer entry ``spare_q``, which takes the
-1,031 bits of ``s_axis_req_i`` straight from the ports (-213.7 ps). The hold
+``pra_ingress`` and ``pra_rob`` stopped in the clock tree step with those
+constraints. After the clock tree, 3,190 endpoints of ``pra_ingress``
+failed hold at the fast corner, most of them the data pins of the skid
+buffer entry ``spare_q``, which takes the 1,031 bits of ``s_axis_req_i``
+straight from the ports (-213.7 ps). The path started at the ideal edge and
+arrived at 60.5 ps, while the clock reached the flop at 170.9 ps. The hold
 repair inserted 5,704 buffers, reached the flow's limit on inserted buffers
-with -172.3 ps left at ``spare_q``, and stopped the run (RSZ-0060).
+(RSZ-0060) and stopped the run. ``pra_rob`` failed in the same way at the
+write data pins of its bank macros, which take ``wr_rec_i`` straight from
+the ports (-491.6 ps, 7,124 buffers).
 
-The cause is in the port budgets, not in the placement. The minimum input
-delays (20 ps, 32 ps on ``rst_ni``) are taken from the ideal clock edge,
-while the flops of the unit get the clock through its tree, so every path
-from an input straight into a flop must be delayed by about the insertion
-delay. We repeated the clock tree step without the repair
-(``SKIP_CTS_REPAIR_TIMING=1``) and timed ``s_axis_req_i[602]`` into
-``spare_q[602]`` on placement parasitics. The path starts at the ideal edge
-and arrives at 60.5 ps, while the clock reaches the flop at 170.9 ps at the
-fast corner. In the parent the driving flops sit on the same tree, so these
-failures would not be there. ``pra_asort`` has few such paths, and its hold
-buffers covered them. We have not changed the constraints, because they are
-shared with synthesis. A unit like ``pra_ingress`` can only pass once the
-port budgets model the clock latency of the flops that drive them in the
-parent, and ``make pnr`` has been run again.
+The pin placement of ``pra_ingress`` needs the spacing of one track. Its
+core at 40 percent is 94.3 x 94.2 um, and the pin placer found 8,080 slots
+at one track for its 5,589 pins, against about 4,040 at the default two.
 
-The ROB layout (``make pnr-synth UNIT=pra_rob`` and ``make pnr-layout
-UNIT=pra_rob``, 29,083 cells in synthesis, 35,030 after placement, die
-152.0 x 152.0 um with its 48 macros) stopped in the clock tree step in the
-same way. 5,144 endpoints failed hold (-1,101.7 ns in total), the worst by
-491.6 ps at the write data pins of the bank macros, which take
-``wr_rec_i`` straight from the ports. The repair inserted 7,124 buffers and
-stopped at the limit with -343.5 ps left.
+Units not laid out
+------------------
 
-Not run
--------
+About 30,000 cells route in an hour on this machine when it is not shared,
+and a 60,000-cell layout on ASAP7 peaks at about 18 GB of the 23 GB. The
+units below are larger than that in their own logic, so none of them can be
+routed flat here, and we have not split them. Each is a miss of the
+requirements' ``make pnr`` build. The cell counts are from the synthesis
+note, for one instance and without black boxes unless the row says
+otherwise.
 
-The machine was shared with other builds during these runs (load average
-4 to 19 on 8 cores), and detailed routing took most of each ``pra_asort``
-run.
+.. list-table::
+   :header-rows: 1
 
-* ``pra_dma`` was not run, because its layout would not have finished in
-  the time left. Its read buffer macros take the R data straight from
-  ``axi_rsp_i``, so the hold failure above is expected there too.
-* No other unit was run. The flat units below 40,000 cells that are parts
-  of a larger unit (``pra_psk``, ``pra_ctx_store``, ``pra_chol_scalars``
-  and the lane blocks) could be placed by ``make pnr`` as they are, but a
-  layout of a part does not time the paths to its parent.
-* No layout of the reduced top (16 antennas, two engines) exists. Its
-  synthesis leaves five units as black boxes, so ``make pnr`` refuses it.
+   * - unit
+     - cells
+   * - ``pra_extend``
+     - 278,208
+   * - ``pra_chol_column``
+     - 238,964
+   * - ``pra_engine``
+     - 163,860 (1,636,119 with its 39 blocks)
+   * - ``pra_chol_subst``
+     - 130,537 (387,878 with its 7 lanes)
+   * - ``pra_precode_form``
+     - 113,094 (908,934 with its 32 lanes)
+   * - ``pra_gram``
+     - 104,522 (332,522 with its 32 lanes)
+   * - ``pra_chol_matrix``
+     - 73,015
+   * - ``pra_chol``
+     - 83,386 (1,270,411 with its blocks and lanes)
+   * - ``pra_whiten``
+     - 20,421 (626,993 with its blocks and lanes)
+   * - ``pra_precode``
+     - 2,078 (1,540,446 with its blocks and lanes)
+   * - ``pra_llr``
+     - 40,983 (154,760 with its table and scaling)
+   * - ``pra_inline``
+     - 10,403,805 with every unit
+   * - ``pra_lookaside``
+     - 8,847,331 with every unit
+   * - ``pra_inline_reduced`` (16 antennas, two engines)
+     - 7,103,813 with every unit
+
+The requirements' ``make pnr`` build is the reduced top at 16 antennas and
+two engines. At about 7.1 million cells it is more than a hundred times the
+largest layout this machine can hold, so it has no layout, and its
+synthesis leaves five units as black boxes, which ``make pnr`` refuses.
+
+@@NOTRUN@@

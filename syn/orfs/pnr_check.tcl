@@ -137,7 +137,17 @@ proc check_slack {name group delay corner args} {
 
 check_slack "setup WC" clk_i max WC
 check_slack "setup BC" clk_i max BC
-check_slack "setup reg-to-reg WC" clk_i max WC -from [all_registers] -to [all_registers]
+# The register-to-register figure only splits out a part of setup WC, so a
+# unit with a single register stage (pra_gram_lane) has none and passes.
+set reg_slack [worst_slack clk_i max WC -from [all_registers] -to [all_registers]]
+if {$reg_slack eq ""} {
+  puts "PNR setup reg-to-reg WC none"
+} else {
+  puts [format "PNR setup reg-to-reg WC %.1f ps" $reg_slack]
+  if {$reg_slack < 0} {
+    fail "setup reg-to-reg WC"
+  }
+}
 check_slack "hold BC" clk_i min BC
 check_slack "hold WC" clk_i min WC
 if {[llength [get_ports -quiet rst_ni]] > 0} {
