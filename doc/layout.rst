@@ -28,8 +28,8 @@ parameters of its instance as defaults.
 Settings of the flow can be changed for one unit or for one run without
 editing ``config.mk``, with ``PNR_SETTINGS_<unit>`` or ``PNR_SETTINGS``
 (for example ``PNR_SETTINGS="CORE_UTILIZATION=30"``). They go to the flow's
-command line and take precedence. A second attempt at a failing unit is
-made this way, and its row below gives the setting.
+command line and take precedence, so a second attempt at a failing unit
+does not change the settings of the others.
 
 Each run copies ``rtl/``, ``syn/wrappers/`` and ``syn/asap7/`` into
 ``build/pnr/src/<unit>_<config>/`` and works in ``build/pnr/`` with the
@@ -40,8 +40,8 @@ are written to ``build/pnr/reports/asap7/<unit>_<config>/base/pnr_check.rpt``.
 ``make pnr-layout UNIT=...`` repeats the layout on the netlist of the last
 synthesis, after a change of the place and route settings, and cleans the
 flow's layout steps first because the flow does not track its settings.
-Note that the flow does track the SDC. A change of
-``constraints.sdc`` makes the next run synthesize the unit again.
+Note that the flow does track the SDC, so a change of ``constraints.sdc``
+makes the next run synthesize the unit again.
 ``make pnr-check UNIT=...`` repeats the checks of a finished run.
 
 Only flat units can be placed. A unit with a black box list
@@ -72,9 +72,9 @@ needs it.
    rules and writes ``6_final.odb``, ``6_final.sdc`` and ``6_final.spef``.
 
 Both corners are read in every step (``CORNERS = WC BC``), so the repair
-after clock tree synthesis and after global routing fixes setup at the slow
-corner and hold at the fast corner. The hold repair is what clears the
-50 ps hold requirement of the macro pins described in the synthesis note.
+after clock tree synthesis and after global routing fixes setup and hold at
+both corners. The hold repair is what clears the 50 ps hold requirement of
+the macro pins described in the synthesis note.
 
 The settings below differ from the flow's or the platform's defaults, or
 have no default. Every other place and route setting is the platform's.
@@ -220,7 +220,7 @@ synthesis note (``make synth UNIT=<block>``).
      -
    * - ``pra_asort``
      - ``pra_engine``
-     - 6,389 (13,594 flat)
+     - 6,389
      - 8 ``fakeram_64x22``
    * - ``pra_ctx_store``
      - ``pra_whiten``
@@ -312,14 +312,153 @@ was 20 to 28 on 8 cores during these runs, because other builds shared it.
      - peak memory
      - make target
      - commit
-@@ROWS@@
+   * - ``pra_gram_lane``
+     - 7,573
+     - 2,141.6
+     - 40.9 %
+     - 52.6
+     - 36.7
+     - 66.2
+     - 0
+     - 83 min
+     - 2.6 GB
+     - ``make pnr UNIT=pra_gram_lane``
+     - cebadf3
 
-@@RESULTNOTES@@
+``pra_gram_lane`` passes every check (``PNR PASS``). Its checks were read
+again with ``make pnr-check UNIT=pra_gram_lane`` after the check of the
+register-to-register slack was changed to accept a unit without such a
+path. Detailed routing took 62 of its 83 minutes.
+
+``pra_ingress`` and ``pra_rob`` were started on commit cebadf3 as well and
+had not finished by the time this note was written. Their progress is
+given under "Runs not finished".
 
 Paths
 -----
 
-@@PATHS@@
+``pra_gram_lane`` has one register stage, the four products, so it has no
+register-to-register path.
+
+* The worst setup path (52.6 ps) runs from the input ``col_i[1]``, after its
+  666 ps budget, through the multiplier into ``rr_o[30]``.
+* The worst hold path (36.7 ps) runs from ``row_i[0]`` into ``ri_o[0]``.
+  The reference pin got the clock at 52.1 ps and the capturing flop at
+  63.8 ps at the fast corner.
+* The clock tree reaches the flops between 51.9 and 64.2 ps at the fast
+  corner and between 92.3 and 109.5 ps at the slow corner. Neither the
+  repair after the clock tree nor the one after global routing found a
+  hold violation, and no hold buffer was inserted.
+
+Runs not finished
+-----------------
+
+Both runs below are ``make pnr UNIT=<unit> PNR_CORES=2`` on commit cebadf3.
+
+``pra_ingress`` (started 04:47 UTC) passed the clock tree step that
+stopped it before. Its figures so far:
+
+* 27,904 cells after detailed placement, in a core of 8,889.5 square
+  micrometres at 43.8 percent.
+* After the clock tree the repair found no hold violation and inserted no
+  hold buffer, where 3,190 endpoints had failed with the delays from the
+  ideal edge. The worst slacks on placement parasitics were 9.5 ps setup
+  and 10.7 ps hold.
+* After global routing the repair again found no hold violation (16.5 ps).
+  Seven endpoints of ``events_o`` failed setup by up to 23.9 ps, and the
+  repair resized two cells and inserted one buffer to reach 10.3 ps.
+* Detailed routing started at 06:23 UTC and was still in pin access at
+  06:45 UTC.
+
+The setup margin of ``pra_ingress`` is thin on one path. ``events_o`` is
+combinational from ``jobq_view_i`` through the job match, so the path
+carries both port budgets and has 888 ps for its logic. It had 159.1 ps in
+synthesis, and it is the path most likely to fail after detailed routing.
+
+``pra_rob`` (started 06:14 UTC) has a core of 21,844.2 square micrometres
+with its 48 ``fakeregfile_32x46`` macros and 35,014 cells after global
+placement. At 06:45 UTC it was in the buffering and resizing step of
+placement, before the clock tree.
+
+Not run
+-------
+
+No other block of ``PNR_UNITS`` was run, because the layouts above took
+the time. In particular ``pra_asort`` has no layout of its current RTL and
+constraints. ``pra_chol_pivot`` (65,173 cells) and ``pra_llr_table``
+(66,508 cells) would need about 20 GB and can only be run alone on an idle
+machine. By the same figure ``pra_llr_scale`` (47,358 cells) and
+``pra_chol_rows_lane`` (50,052 cells) would need 14 to 15 GB, so they
+cannot run beside another layout either.
+
+Units not laid out
+------------------
+
+A layout of 60,000 ASAP7 cells peaks at about 18 GB, and this machine has
+23 GB. Flat, every unit below is larger than that, so none of them can be
+routed here, and we have not split them. Each is a miss of the
+requirements' ``make pnr`` build. The cell counts are from the synthesis
+note, for one instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells of its own logic
+     - cells flat, with its blocks and lanes
+   * - ``pra_extend``
+     - 278,208
+     - 278,208
+   * - ``pra_chol_column``
+     - 238,964
+     - 238,964
+   * - ``pra_chol_matrix``
+     - 73,015
+     - 73,015
+   * - ``pra_chol_subst``
+     - 130,537
+     - 387,878
+   * - ``pra_precode_form``
+     - 113,094
+     - 908,934
+   * - ``pra_gram``
+     - 104,522
+     - 332,522
+   * - ``pra_llr``
+     - 40,983
+     - 154,760
+   * - ``pra_whiten_mac``
+     - 37,486
+     - 592,462
+   * - ``pra_precode_apply``
+     - 50,460
+     - 629,532
+   * - ``pra_whiten``
+     - 20,421
+     - 626,993
+   * - ``pra_chol``
+     - 83,386
+     - 1,270,411
+   * - ``pra_precode``
+     - 2,078
+     - 1,540,446
+   * - ``pra_engine``
+     - 163,860
+     - 1,636,119
+   * - ``pra_inline_reduced`` (16 antennas, two engines)
+     - 78,293
+     - 7,103,813
+   * - ``pra_lookaside``
+     - 73,612
+     - 8,847,331
+   * - ``pra_inline``
+     - 89,641
+     - 10,403,805
+
+The requirements' ``make pnr`` build is the reduced top at 16 antennas and
+two engines. At about 7.1 million cells it is more than a hundred times the
+largest layout this machine can hold, so it has no layout. Its synthesis
+also leaves five units as black boxes, which ``make pnr`` refuses.
 
 Earlier runs
 ------------
@@ -345,55 +484,3 @@ the ports (-491.6 ps, 7,124 buffers).
 The pin placement of ``pra_ingress`` needs the spacing of one track. Its
 core at 40 percent is 94.3 x 94.2 um, and the pin placer found 8,080 slots
 at one track for its 5,589 pins, against about 4,040 at the default two.
-
-Units not laid out
-------------------
-
-About 30,000 cells route in an hour on this machine when it is not shared,
-and a 60,000-cell layout on ASAP7 peaks at about 18 GB of the 23 GB. The
-units below are larger than that in their own logic, so none of them can be
-routed flat here, and we have not split them. Each is a miss of the
-requirements' ``make pnr`` build. The cell counts are from the synthesis
-note, for one instance and without black boxes unless the row says
-otherwise.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-   * - ``pra_extend``
-     - 278,208
-   * - ``pra_chol_column``
-     - 238,964
-   * - ``pra_engine``
-     - 163,860 (1,636,119 with its 39 blocks)
-   * - ``pra_chol_subst``
-     - 130,537 (387,878 with its 7 lanes)
-   * - ``pra_precode_form``
-     - 113,094 (908,934 with its 32 lanes)
-   * - ``pra_gram``
-     - 104,522 (332,522 with its 32 lanes)
-   * - ``pra_chol_matrix``
-     - 73,015
-   * - ``pra_chol``
-     - 83,386 (1,270,411 with its blocks and lanes)
-   * - ``pra_whiten``
-     - 20,421 (626,993 with its blocks and lanes)
-   * - ``pra_precode``
-     - 2,078 (1,540,446 with its blocks and lanes)
-   * - ``pra_llr``
-     - 40,983 (154,760 with its table and scaling)
-   * - ``pra_inline``
-     - 10,403,805 with every unit
-   * - ``pra_lookaside``
-     - 8,847,331 with every unit
-   * - ``pra_inline_reduced`` (16 antennas, two engines)
-     - 7,103,813 with every unit
-
-The requirements' ``make pnr`` build is the reduced top at 16 antennas and
-two engines. At about 7.1 million cells it is more than a hundred times the
-largest layout this machine can hold, so it has no layout, and its
-synthesis leaves five units as black boxes, which ``make pnr`` refuses.
-
-@@NOTRUN@@
