@@ -367,18 +367,36 @@ stopped it before. Its figures so far:
 * After global routing the repair again found no hold violation (16.5 ps).
   Seven endpoints of ``events_o`` failed setup by up to 23.9 ps, and the
   repair resized two cells and inserted one buffer to reach 10.3 ps.
-* Detailed routing started at 06:23 UTC and was still in pin access at
-  06:45 UTC.
+* Detailed routing started at 06:23 UTC. At 07:05 UTC its first pass was
+  a fifth done, with no violation so far and 5.4 GB in use.
 
 The setup margin of ``pra_ingress`` is thin on one path. ``events_o`` is
 combinational from ``jobq_view_i`` through the job match, so the path
 carries both port budgets and has 888 ps for its logic. It had 159.1 ps in
 synthesis, and it is the path most likely to fail after detailed routing.
 
-``pra_rob`` (started 06:14 UTC) has a core of 21,844.2 square micrometres
-with its 48 ``fakeregfile_32x46`` macros and 35,014 cells after global
-placement. At 06:45 UTC it was in the buffering and resizing step of
-placement, before the clock tree.
+``pra_rob`` (started 06:14 UTC) stopped in the clock tree step again. Its
+core is 21,844.2 square micrometres with its 48 ``fakeregfile_32x46``
+macros, and it had 35,014 cells after global placement. After the clock
+tree, 2,180 endpoints failed hold, all of them write data pins of the bank
+macros (the worst -114.1 ps at
+``gen_bank[2].u_bank.gen_macro.u_macro.gen_row[0].gen_column[10].gen_32x46.u_ram/wdata_in[38]``).
+The repair inserted 7,124 hold buffers, reached the flow's limit
+(RSZ-0060) with -42.0 ps and -23.9 ns in total left, and stopped the run.
+With the delays from the ideal edge the same step had left -343.5 ps.
+
+The failing pins are driven from the ports with no gate in between.
+``pra_rob`` writes ``wr_rec_i`` (532 bits per engine) straight into the
+``wdata_i`` of its four bank RAMs, each 12 macros wide, so 2,128 macro data
+pins take a port bit directly. Each of them has the flat 50 ps hold time of
+the fakeregfile Liberty file on top of any clock skew between the macros
+and the reference flop. In the parent the driver is the output register of
+an engine, which gives the same path, so these buffers are needed there
+too. The run ends because the flow's limit on inserted buffers is reached
+before the 2,128 pins are fixed. A second attempt was not made, because
+the flow has no setting for that limit and the run would not have finished
+in the time left. We have not worked out the skew between the macros and
+the flops of this tree.
 
 Not run
 -------
