@@ -353,7 +353,8 @@ register-to-register path.
 Runs not finished
 -----------------
 
-Both runs below are ``make pnr UNIT=<unit> PNR_CORES=2`` on commit cebadf3.
+The runs below are ``make pnr UNIT=<unit> PNR_CORES=2``, the first two on
+commit cebadf3 and the third on commit 5c7deaa, with the same RTL.
 
 ``pra_ingress`` (started 04:47 UTC) passed the clock tree step that
 stopped it before. Its figures so far:
@@ -397,6 +398,12 @@ before the 2,128 pins are fixed. A second attempt was not made, because
 the flow has no setting for that limit and the run would not have finished
 in the time left. We have not worked out the skew between the macros and
 the flops of this tree.
+
+``pra_csr`` (started 06:57 UTC, through ``pra_csr_inline``) had 15,235
+cells after detailed placement in a core of 4,290.5 square micrometres at
+42.2 percent. After the clock tree the repair found no hold violation and
+inserted no hold buffer (169.6 ps setup and 13.9 ps hold on placement
+parasitics). At 07:12 UTC it was in global routing.
 
 Not run
 -------
