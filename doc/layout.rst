@@ -368,8 +368,9 @@ stopped it before. Its figures so far:
 * After global routing the repair again found no hold violation (16.5 ps).
   Seven endpoints of ``events_o`` failed setup by up to 23.9 ps, and the
   repair resized two cells and inserted one buffer to reach 10.3 ps.
-* Detailed routing started at 06:23 UTC. At 07:05 UTC its first pass was
-  a fifth done, with no violation so far and 5.4 GB in use.
+* Detailed routing started at 06:23 UTC. At 07:18 UTC its first pass was
+  70 percent done, with 2,527 violations left to the later passes and
+  7.2 GB in use.
 
 The setup margin of ``pra_ingress`` is thin on one path. ``events_o`` is
 combinational from ``jobq_view_i`` through the job match, so the path
@@ -403,7 +404,7 @@ the flops of this tree.
 cells after detailed placement in a core of 4,290.5 square micrometres at
 42.2 percent. After the clock tree the repair found no hold violation and
 inserted no hold buffer (169.6 ps setup and 13.9 ps hold on placement
-parasitics). At 07:12 UTC it was in global routing.
+parasitics). At 07:18 UTC it was in detailed routing.
 
 Not run
 -------
