@@ -52,17 +52,20 @@ module pra_gram #(
   } load_t;
 
   // INPUT BUFFERS
-  logic alive_q;  // low in reset and in the first cycle after it
+  logic ready_q;  // low in reset and in the first cycle after it
   logic [1:0] full_q;
+  logic [1:0] full_d;
   pra_job_t job_q[2];
   logic fill_q;
+  logic fill_d;
   logic read_q;
+  logic read_d;
   logic beat_fire;
   logic channel_fire;
   logic close_fire;
   logic release_buffer;
 
-  assign beat_ready_o = alive_q && !full_q[fill_q];
+  assign beat_ready_o = ready_q;
   assign beat_fire = beat_valid_i && beat_ready_o;
   assign channel_fire = beat_fire && (beat_i.kind == BeatChannel);
   assign close_fire = beat_fire && (beat_i.kind == BeatClose) && !beat_i.drop;
@@ -70,22 +73,33 @@ module pra_gram #(
   logic unused_beat;
   assign unused_beat = ^{beat_i.re, beat_i.re_count};
 
+  always_comb begin
+    full_d = full_q;
+    fill_d = fill_q;
+    read_d = read_q;
+    if (close_fire) begin
+      full_d[fill_q] = 1'b1;
+      fill_d = !fill_q;
+    end
+    if (release_buffer) begin
+      full_d[read_q] = 1'b0;
+      read_d = !read_q;
+    end
+  end
+
+  // The ready is registered from the next buffer state, because in the
+  // ingress it enables every flop of a routed beat.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alive_q <= 1'b0;
+      ready_q <= 1'b0;
       full_q  <= '0;
       fill_q  <= 1'b0;
       read_q  <= 1'b0;
     end else begin
-      alive_q <= 1'b1;
-      if (close_fire) begin
-        full_q[fill_q] <= 1'b1;
-        fill_q <= !fill_q;
-      end
-      if (release_buffer) begin
-        full_q[read_q] <= 1'b0;
-        read_q <= !read_q;
-      end
+      ready_q <= !full_d[fill_d];
+      full_q  <= full_d;
+      fill_q  <= fill_d;
+      read_q  <= read_d;
     end
   end
 
@@ -118,9 +132,13 @@ module pra_gram #(
   } mac_state_e;
 
   mac_state_e mac_state_q;
+  mac_state_e mac_state_d;
   logic [ColW-1:0] row_q;
+  logic [ColW-1:0] row_d;
   logic [ColW-1:0] col_q;
+  logic [ColW-1:0] col_d;
   logic [BlockW-1:0] block_q;
+  logic [BlockW-1:0] block_d;
   logic [LayerW-1:0] layers_q;
   logic [BlockW-1:0] last_block_q;
   pra_job_t mac_job_q;
@@ -135,88 +153,141 @@ module pra_gram #(
       && (LayerW'(col_q) == layers_q - 1);
   assign release_buffer = issue_last;
 
+  always_comb begin
+    mac_state_d = mac_state_q;
+    row_d = row_q;
+    col_d = col_q;
+    block_d = block_q;
+    unique case (mac_state_q)
+      MacIdle: begin
+        row_d   = '0;
+        col_d   = '0;
+        block_d = '0;
+        if (full_q[read_q]) begin
+          mac_state_d = MacIssue;
+        end
+      end
+      MacIssue: begin
+        if (!pair_last) begin
+          block_d = block_q + 1'b1;
+        end else begin
+          block_d = '0;
+          if (LayerW'(col_q) == layers_q - 1) begin
+            row_d = row_q + 1'b1;
+            col_d = row_q + 1'b1;
+          end else begin
+            col_d = col_q + 1'b1;
+          end
+        end
+        if (issue_last) begin
+          mac_state_d = MacDrain;
+        end
+      end
+      MacDrain: begin
+        if (out_load) begin
+          mac_state_d = MacIdle;
+        end
+      end
+      default: mac_state_d = MacIdle;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mac_state_q <= MacIdle;
     end else begin
-      unique case (mac_state_q)
-        MacIdle: begin
-          if (full_q[read_q]) begin
-            mac_state_q <= MacIssue;
-          end
-        end
-        MacIssue: begin
-          if (issue_last) begin
-            mac_state_q <= MacDrain;
-          end
-        end
-        MacDrain: begin
-          if (out_load) begin
-            mac_state_q <= MacIdle;
-          end
-        end
-        default: mac_state_q <= MacIdle;
-      endcase
+      mac_state_q <= mac_state_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    row_q   <= row_d;
+    col_q   <= col_d;
+    block_q <= block_d;
     if (mac_state_q == MacIdle) begin
-      row_q <= '0;
-      col_q <= '0;
-      block_q <= '0;
       mac_job_q <= job_q[read_q];
       layers_q <= job_q[read_q].n_layers;
       last_block_q <= (int'(job_q[read_q].n_rx) > Lanes) ? BlockW'(Blocks - 1) : '0;
-    end else if (issue) begin
-      if (!pair_last) begin
-        block_q <= block_q + 1'b1;
-      end else begin
-        block_q <= '0;
-        if (LayerW'(col_q) == layers_q - 1) begin
-          row_q <= row_q + 1'b1;
-          col_q <= row_q + 1'b1;
-        end else begin
-          col_q <= col_q + 1'b1;
-        end
-      end
     end
   end
 
   // CHANNEL RAMS
+  // Both RAMs are cut into slices of 12 macros, and every slice takes its
+  // enables and addresses from its own register copies, because one cell
+  // would otherwise drive the pins of all 46 macros. A channel write reaches
+  // the RAMs one cycle after its beat, before the close beat can start the
+  // MAC. The copies are unpacked and carry keep, so that Yosys does not merge
+  // them.
+  localparam int unsigned Slices = 2;
+  localparam int unsigned Copies = 2 * Slices;  // row RAM slices, then column
+  localparam int unsigned SliceLanes = Lanes / Slices;
+
+  typedef pra_cplx16_t [SliceLanes-1:0] slice_t;
+
   word_t row_word;
   word_t col_word;
-  logic [AddrW-1:0] row_addr;
-  logic [AddrW-1:0] col_addr;
+  word_t write_word_q;
+  logic [AddrW-1:0] row_addr_d;
+  logic [AddrW-1:0] col_addr_d;
+  logic write_valid_q[Copies];
+  logic [AddrW-1:0] write_addr_q[Copies];
+  logic read_valid_q[Copies];
+  logic [AddrW-1:0] read_addr_q[Copies];
 
-  assign row_addr = AddrW'((int'(read_q) * Layers + int'(row_q)) * Blocks + int'(block_q));
-  assign col_addr = AddrW'((int'(read_q) * Layers + int'(col_q)) * Blocks + int'(block_q));
+  assign row_addr_d = AddrW'((int'(read_d) * Layers + int'(row_d)) * Blocks + int'(block_d));
+  assign col_addr_d = AddrW'((int'(read_d) * Layers + int'(col_d)) * Blocks + int'(block_d));
 
-  pra_ram_1r1w #(
-      .Depth (Depth),
-      .data_t(word_t)
-  ) u_row_ram (
-      .clk_i  (clk_i),
-      .we_i   (channel_fire),
-      .waddr_i(write_addr),
-      .wdata_i(write_word),
-      .re_i   (issue),
-      .raddr_i(row_addr),
-      .rdata_o(row_word)
-  );
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int copy = 0; copy < Copies; copy++) begin
+        write_valid_q[copy] <= 1'b0;
+        read_valid_q[copy]  <= 1'b0;
+      end
+    end else begin
+      for (int copy = 0; copy < Copies; copy++) begin
+        write_valid_q[copy] <= channel_fire;
+        read_valid_q[copy]  <= (mac_state_d == MacIssue);
+      end
+    end
+  end
 
-  pra_ram_1r1w #(
-      .Depth (Depth),
-      .data_t(word_t)
-  ) u_col_ram (
-      .clk_i  (clk_i),
-      .we_i   (channel_fire),
-      .waddr_i(write_addr),
-      .wdata_i(write_word),
-      .re_i   (issue),
-      .raddr_i(col_addr),
-      .rdata_o(col_word)
-  );
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    write_word_q <= write_word;
+    for (int copy = 0; copy < Copies; copy++) begin
+      write_addr_q[copy] <= write_addr;
+      read_addr_q[copy]  <= (copy < Slices) ? row_addr_d : col_addr_d;
+    end
+  end
+
+  for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice
+    pra_ram_1r1w #(
+        .Depth (Depth),
+        .data_t(slice_t)
+    ) u_row_ram (
+        .clk_i  (clk_i),
+        .we_i   (write_valid_q[slice]),
+        .waddr_i(write_addr_q[slice]),
+        .wdata_i(write_word_q[slice*SliceLanes+:SliceLanes]),
+        .re_i   (read_valid_q[slice]),
+        .raddr_i(read_addr_q[slice]),
+        .rdata_o(row_word[slice*SliceLanes+:SliceLanes])
+    );
+
+    pra_ram_1r1w #(
+        .Depth (Depth),
+        .data_t(slice_t)
+    ) u_col_ram (
+        .clk_i  (clk_i),
+        .we_i   (write_valid_q[Slices+slice]),
+        .waddr_i(write_addr_q[Slices+slice]),
+        .wdata_i(write_word_q[slice*SliceLanes+:SliceLanes]),
+        .re_i   (read_valid_q[Slices+slice]),
+        .raddr_i(read_addr_q[Slices+slice]),
+        .rdata_o(col_word[slice*SliceLanes+:SliceLanes])
+    );
+  end
 
   // PIPELINE TAGS
   localparam int unsigned MacStages = 5;  // read, product, three tree levels
@@ -437,6 +508,23 @@ module pra_gram #(
   drain_while_pending_a :
   assert property (@(posedge clk_i) disable iff (in_reset) exp_done_q |-> (mac_state_q == MacDrain))
   else $error("pra_gram: MAC left its drain state with a result pending");
+
+  logic [AddrW-1:0] row_addr;
+  logic [AddrW-1:0] col_addr;
+  assign row_addr = AddrW'((int'(read_q) * Layers + int'(row_q)) * Blocks + int'(block_q));
+  assign col_addr = AddrW'((int'(read_q) * Layers + int'(col_q)) * Blocks + int'(block_q));
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : gen_copy_sva
+    read_copy_a :
+    assert property (@(posedge clk_i) disable iff (in_reset) read_valid_q[copy] == issue
+        && (!issue || read_addr_q[copy] == ((copy < Slices) ? row_addr : col_addr)))
+    else $error("pra_gram: read copy %0d differs from the sequencer", copy);
+
+    write_copy_a :
+    assert property (@(posedge clk_i) disable iff (in_reset) write_valid_q[copy] == write_valid_q[0]
+        && write_addr_q[copy] == write_addr_q[0])
+    else $error("pra_gram: write copy %0d differs from copy 0", copy);
+  end
 
   one_group_a :
   assert property (@(posedge clk_i) disable iff (in_reset) (mac_state_q == MacIdle) |-> !(|mac_valid_q))
