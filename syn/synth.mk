@@ -1,13 +1,16 @@
 # SYNTHESIS AND TIMING
 # make synth UNIT=pra_extend [CONFIG=full|reduced] runs one unit, make synth
 # runs SYNTH_UNITS one after another. CONFIG=reduced selects the wrapper
-# syn/wrappers/<unit>_reduced.sv.
+# syn/wrappers/<unit>_reduced.sv. A unit is timed against the models of its
+# black boxes, so the list runs every block before its parents.
 FLOW_HOME ?= /opt/orfs/flow
-SYNTH_UNITS ?= pra_ingress pra_gram pra_gram_lane pra_chol pra_chol_pivot pra_chol_column pra_chol_matrix \
-	pra_chol_subst pra_chol_subst_lane pra_chol_rows pra_chol_rows_lane pra_chol_scalars \
-	pra_whiten pra_whiten_mac pra_whiten_lane pra_ctx_store pra_rob \
-	pra_asort pra_extend pra_llr pra_llr_table pra_llr_scale pra_engine pra_precode \
-	pra_precode_form pra_precode_form_lane pra_precode_apply pra_precode_lane pra_dma pra_inline
+SYNTH_UNITS ?= pra_gram_lane pra_gram pra_chol_pivot pra_chol_column pra_chol_matrix \
+	pra_chol_subst_lane pra_chol_subst pra_chol_rows_lane pra_chol_rows pra_chol_scalars pra_chol \
+	pra_whiten_lane pra_whiten_mac pra_ctx_store pra_whiten pra_extend pra_asort \
+	pra_llr_table pra_llr_scale pra_llr pra_engine pra_precode_lane pra_precode_apply \
+	pra_precode_form_lane pra_precode_form pra_precode pra_ingress pra_rob pra_dma \
+	pra_inline pra_lookaside
+SYNTH_TOPS := pra_inline pra_lookaside
 SYNTH_CORES ?= 4
 SYNTH_DIR := $(abspath $(BUILD))/synth
 
@@ -63,13 +66,21 @@ SYNTH_FILELIST_pra_lookaside := pra_lookaside.f
 
 synth_top = $(if $(filter reduced,$(2)),$(1)_reduced,$(1))
 synth_nick = $(1)_$(2)
+synth_boxes = $(or $(SYNTH_BLACKBOXES_$(call synth_top,$(1),$(2))),$(SYNTH_BLACKBOXES_$(1)))
+synth_base = $(SYNTH_DIR)/results/asap7/$(1)/base
+
+# Under a reduced parent, a black box takes its reduced run where it has a
+# wrapper and its full-size run otherwise.
+synth_box_config = $(if $(and $(filter reduced,$(2)),$(wildcard syn/wrappers/$(1)_reduced.sv)),reduced,full)
+synth_models = $(foreach box,$(call synth_boxes,$(1),$(2)),\
+	$(box) $(call synth_base,$(call synth_nick,$(box),$(call synth_box_config,$(box),$(2)))))
 
 synth_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(SYNTH_DIR) FLOW_HOME=$(FLOW_HOME) \
 	  NUM_CORES=$(SYNTH_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(SYNTH_DIR)/src/$(3) \
 	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_NICKNAME=$(3) \
 	  SYN_FILELIST=$(or $(SYNTH_FILELIST_$(1)),pra_inline.f) \
-	  SYN_BLACKBOXES="$(or $(SYNTH_BLACKBOXES_$(call synth_top,$(1),$(2))),$(SYNTH_BLACKBOXES_$(1)))" SYN_HIERARCHICAL=$(or $(SYNTH_HIERARCHICAL_$(1)),0)
+	  SYN_BLACKBOXES="$(call synth_boxes,$(1),$(2))" SYN_HIERARCHICAL=$(or $(SYNTH_HIERARCHICAL_$(1)),0)
 
 # Each run works on a snapshot of rtl/ and the wrappers taken when it starts,
 # because the sources can change while the flow runs.
@@ -82,20 +93,26 @@ define synth_run
 	@cd $(SYNTH_DIR)/src/$(3) && ls -l --time-style=+%Y-%m-%dT%H:%M:%S rtl syn/wrappers syn/asap7 > ../$(3).stamp
 	@$(call synth_flow,$(1),$(2),$(3)) $(SYNTH_DIR)/results/asap7/$(3)/base/1_2_yosys.v \
 	  > $(SYNTH_DIR)/$(3).log 2>&1 || { tail -30 $(SYNTH_DIR)/$(3).log; exit 1; }
-	@$(call synth_sta,$(1),$(2),$(3))
 	@grep -h -A3 "Chip area" $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_stat.txt | head -4
-	@grep -h -A1 "^TIMING" $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_timing.rpt | head -4
+	@$(call synth_sta,$(1),$(2),$(3))
 endef
 
-# OpenSTA times the netlist at both corners. It is used instead of OpenROAD
-# because it keeps the black boxes of a hierarchical run unconnected.
+# OpenSTA times the netlist at both corners with the models of its black
+# boxes in place, and writes the unit's own models unless it is a top. It is
+# used instead of OpenROAD, which refuses a netlist with a module that has no
+# LEF.
 synth_libs = $$($(call synth_flow,$(1),$(2),$(3)) print-$(4) | sed -n 's/^$(4): //p')
-synth_sta = SYN_WC_LIBS="$(call synth_libs,$(1),$(2),$(3),WC_LIB_FILES)" \
+synth_report = $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_timing.rpt
+synth_sta = rm -f $(call synth_base,$(3))/model_*.lib; \
+	SYN_WC_LIBS="$(call synth_libs,$(1),$(2),$(3),WC_LIB_FILES)" \
 	  SYN_BC_LIBS="$(call synth_libs,$(1),$(2),$(3),BC_LIB_FILES)" \
-	  SYN_NETLIST=$(SYNTH_DIR)/results/asap7/$(3)/base/1_2_yosys.v \
+	  SYN_NETLIST=$(call synth_base,$(3))/1_2_yosys.v SYN_MODELS="$(call synth_models,$(1),$(2))" \
+	  SYN_MODEL_DIR=$(call synth_base,$(3)) SYN_MODEL_CELL=$(if $(filter $(1),$(SYNTH_TOPS)),,$(1)) \
 	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_SDC=$(abspath syn/orfs/constraints.sdc) \
-	  sta -no_splash -exit $(abspath syn/orfs/timing.tcl) \
-	  > $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_timing.rpt 2>&1
+	  sta -no_splash -exit $(abspath syn/orfs/timing.tcl) > $(synth_report) 2>&1; \
+	sed -n '/^TIMING summary/,/^asynchronous/p' $(synth_report); \
+	grep -q "^TIMING done" $(synth_report) || { grep -m5 -i "error" $(synth_report); \
+	  echo "synth: timing of $(3) did not finish"; exit 1; }
 
 # make synth-timing UNIT=... repeats the timing of a finished run
 synth-timing:
@@ -113,40 +130,3 @@ synth-all:
 	  $(MAKE) --no-print-directory synth-one UNIT=$$unit CONFIG=$(CONFIG) || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
-
-# WHOLE-UNIT TIMING
-# make synth-stitch UNIT=<unit> [CONFIG=full|reduced] links the netlist of a
-# finished run with the netlists of its black boxes, found in the work folders
-# of STITCH_FROM (first hit wins), and times the whole unit in OpenSTA. Blocks
-# named in STITCH_OMIT keep only their ports, and the report calls the stitch
-# partial.
-STITCH_FROM ?= $(SYNTH_DIR)
-STITCH_MEMORY_GB ?= 12
-STITCH_THREADS ?= 1
-STITCH_OMIT ?=
-stitch_nick = $(call synth_nick,$(UNIT),$(CONFIG))
-stitch_work = $(SYNTH_DIR)/stitch/$(stitch_nick)
-stitch_libs = $$($(call synth_flow,$(UNIT),$(CONFIG),$(stitch_nick)) print-$(1) 2>/dev/null | sed -n 's/^$(1): //p')
-stitch_filelists = $(foreach v,$(filter SYNTH_FILELIST_%,$(.VARIABLES)),$(v:SYNTH_FILELIST_%=%)=$($(v)))
-
-.PHONY: synth-stitch
-synth-stitch:
-	@test -n "$(UNIT)" || { echo "synth-stitch needs UNIT=<unit>"; exit 1; }
-	@rm -rf $(stitch_work) && mkdir -p $(stitch_work)
-	@wc_libs="$(call stitch_libs,WC_LIB_FILES)"; bc_libs="$(call stitch_libs,BC_LIB_FILES)"; \
-	test -n "$$wc_libs" && test -n "$$bc_libs" || { echo "synth-stitch: no Liberty files from the flow"; exit 1; }; \
-	$(PYTHON) syn/orfs/stitch.py --unit $(UNIT) --config $(CONFIG) --from $(STITCH_FROM) \
-	  --work $(stitch_work) --libs $$wc_libs --filelists $(stitch_filelists) --slang $(SLANG) \
-	  $(if $(STITCH_OMIT),--omit $(STITCH_OMIT)) || exit 1; \
-	( ulimit -v $$(($(STITCH_MEMORY_GB) * 1048576)); \
-	  SYN_WC_LIBS="$$wc_libs" SYN_BC_LIBS="$$bc_libs" SYN_SDC=$(abspath syn/orfs/constraints.sdc) \
-	  STITCH_HIERARCHY=$(stitch_work)/hierarchy.tcl STITCH_THREADS=$(STITCH_THREADS) \
-	  /usr/bin/time -f "STITCH peak memory %M KB, time %e s" -o $(stitch_work)/usage.txt \
-	  sta -no_splash -exit $(abspath syn/orfs/stitch.tcl) > $(stitch_work)/timing.rpt 2>&1 ) \
-	|| { tail -20 $(stitch_work)/timing.rpt; cat $(stitch_work)/usage.txt; exit 1; }
-	@grep -q "^STITCH done" $(stitch_work)/timing.rpt || { echo "synth-stitch: timing report is incomplete"; exit 1; }
-	@! grep -iE "black box|not a port|port .* not found|pin count" $(stitch_work)/timing.rpt || \
-	  { echo "synth-stitch: OpenSTA did not link every block"; exit 1; }
-	@cat $(stitch_work)/usage.txt
-	@awk '/^TIMING/ { section = $$0; shown = 0 } /slack \(/ && !shown { print section ": " $$1; shown = 1 }' \
-	  $(stitch_work)/timing.rpt
