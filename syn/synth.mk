@@ -100,14 +100,16 @@ endef
 # OpenSTA times the netlist at both corners with the models of its black
 # boxes in place, and writes the unit's own models unless it is a top. It is
 # used instead of OpenROAD, which refuses a netlist with a module that has no
-# LEF.
+# LEF. SYNTH_PARTIAL=1 leaves a black box without a model open instead of
+# stopping, and the summary then names it.
+SYNTH_PARTIAL ?=
 synth_libs = $$($(call synth_flow,$(1),$(2),$(3)) print-$(4) | sed -n 's/^$(4): //p')
 synth_report = $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_timing.rpt
 synth_sta = rm -f $(call synth_base,$(3))/model_*.lib; \
 	SYN_WC_LIBS="$(call synth_libs,$(1),$(2),$(3),WC_LIB_FILES)" \
 	  SYN_BC_LIBS="$(call synth_libs,$(1),$(2),$(3),BC_LIB_FILES)" \
 	  SYN_NETLIST=$(call synth_base,$(3))/1_2_yosys.v SYN_MODELS="$(call synth_models,$(1),$(2))" \
-	  SYN_MODEL_DIR=$(call synth_base,$(3)) SYN_MODEL_CELL=$(if $(filter $(1),$(SYNTH_TOPS)),,$(1)) \
+	  SYN_MODEL_DIR=$(call synth_base,$(3)) SYN_PARTIAL=$(SYNTH_PARTIAL) SYN_MODEL_CELL=$(if $(filter $(1),$(SYNTH_TOPS)),,$(1)) \
 	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_SDC=$(abspath syn/orfs/constraints.sdc) \
 	  sta -no_splash -exit $(abspath syn/orfs/timing.tcl) > $(synth_report) 2>&1; \
 	sed -n '/^TIMING summary/,/^asynchronous/p' $(synth_report); \

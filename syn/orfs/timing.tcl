@@ -13,12 +13,17 @@ foreach lib $::env(SYN_BC_LIBS) {
 # in a copy of the netlist.
 set netlist $::env(SYN_NETLIST)
 set model_cells {}
+set open_boxes {}
 suppress_msg 1551
 if {[llength $::env(SYN_MODELS)]} {
   set handle [open $netlist]
   set text [read $handle]
   close $handle
   foreach {module folder} $::env(SYN_MODELS) {
+    if {![file exists [file join $folder model_WC.lib]] && $::env(SYN_PARTIAL) ne ""} {
+      lappend open_boxes $module
+      continue
+    }
     foreach corner {WC BC} {
       set lib [file join $folder model_$corner.lib]
       if {![file exists $lib]} {
@@ -29,8 +34,10 @@ if {[llength $::env(SYN_MODELS)]} {
     regsub -all -line "^(\\s+)\\\\?$module\\\$\\S*" $text "\\1$module" text
     lappend model_cells $module
   }
-  if {[regexp -line {^\s+\\?(pra_\w+)\$\S*} $text -> module]} {
-    error "the black box $module has no timing model"
+  foreach {line module} [regexp -all -inline -line {^\s+\\?(pra_\w+)\$\S*} $text] {
+    if {$module ni $open_boxes} {
+      error "the black box $module has no timing model"
+    }
   }
   set netlist [file join $::env(SYN_MODEL_DIR) linked.v]
   set handle [open $netlist w]
@@ -123,6 +130,9 @@ set unconstrained_count 0
 regexp {(\d+) unconstrained endpoint} $unconstrained unconstrained_match unconstrained_count
 
 puts "TIMING summary"
+if {[llength $open_boxes]} {
+  puts "partial, no model for [join [lsort -unique $open_boxes] {, }]"
+}
 puts "unconstrained endpoints $unconstrained_count"
 puts [format "%-12s %10s %10s" group "setup WC" "hold BC"]
 foreach group [concat $groups asynchronous] {
@@ -131,8 +141,8 @@ foreach group [concat $groups asynchronous] {
 
 # MODELS
 # A unit that is a black box elsewhere leaves one model per corner for its
-# parents. Port delays are not part of a model.
-if {$::env(SYN_MODEL_CELL) ne ""} {
+# parents. Port delays are not part of a model, and a partial run leaves none.
+if {$::env(SYN_MODEL_CELL) ne "" && ![llength $open_boxes]} {
   foreach corner {WC BC} {
     write_timing_model -scene $corner -library_name $::env(SYN_MODEL_CELL)_$corner \
       -cell_name $::env(SYN_MODEL_CELL) [file join $::env(SYN_MODEL_DIR) model_$corner.lib]
