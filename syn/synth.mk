@@ -21,8 +21,8 @@ SYNTH_BLACKBOXES_pra_engine := pra_extend pra_asort pra_llr
 
 # The reduced top did not get through the Yosys coarse passes with the Gram,
 # whitening and precoder units flat, so both tops leave every large unit to
-# its own run and time their own logic and the ROB only. The reduced top
-# takes the same list, because a reduced run falls back to the unit's list.
+# its own run and are timed against the units' models. The reduced top takes
+# the same list, because a reduced run falls back to the unit's list.
 SYNTH_BLACKBOXES_pra_inline := pra_engine pra_chol pra_gram pra_whiten pra_precode
 SYNTH_BLACKBOXES_pra_lookaside := pra_engine pra_chol pra_gram pra_whiten
 
