@@ -21,11 +21,14 @@ Each run copies ``rtl/``, ``syn/wrappers/`` and ``syn/asap7/`` into
 ``build/synth/src/<unit>_<config>/`` first, because the sources can change
 while the flow runs, and lists the timestamps of the copies beside it. The
 flow runs its Yosys steps up to the netlist (``1_2_yosys.v``), with the
-slang frontend and ABC with the flow's speed script. OpenSTA times the netlist at both corners with
-``syn/orfs/timing.tcl`` and writes
-``build/synth/reports/asap7/<unit>_<config>/base/synth_timing.rpt``.
-``make synth-timing UNIT=...`` repeats the timing of a finished run. Cells
-and area come from ``synth_stat.txt`` in the same folder.
+slang frontend and ABC with the flow's speed script. OpenSTA then times the
+netlist at both corners with ``syn/orfs/timing.tcl``, with the timing models
+of its black boxes in place (see "Timing models"), and writes
+``build/synth/reports/asap7/<unit>_<config>/base/synth_timing.rpt``. The
+report ends in a summary of the worst slack of each path group, which
+``make synth`` prints. ``make synth-timing UNIT=...`` repeats the timing of
+a finished run. Cells and area come from ``synth_stat.txt`` in the same
+folder.
 
 We use OpenSTA rather than the flow's OpenROAD report because OpenROAD
 refuses a netlist with a module that has no LEF, which every run with black
@@ -65,11 +68,11 @@ fakeram macros drive X on an idle cycle.
      - 16 x 532
      - ``fakeregfile_32x46``
      - 12
-   * - column buffers (two)
+   * - column buffer slices (four)
      - ``pra_gram``
-     - 32 x 1024
+     - 32 x 512
      - ``fakeregfile_32x46``
-     - 23
+     - 12
    * - channel buffer slices (two)
      - ``pra_whiten``
      - 48 x 512
@@ -147,8 +150,9 @@ have the same parameters, so the flow's hierarchical mode does not map
 identical instances once. We get that effect with black boxes instead. A unit
 listed below is synthesized with the named submodules left as black boxes,
 and each of those is synthesized by its own run. The unit's totals add each
-run once per instance. Paths into and out of a black box are not timed in the
-parent, and the submodule's own run times them against the port budgets.
+run once per instance. The parent is timed against the timing models of the
+submodules' runs, so those runs must come first, and ``SYNTH_UNITS`` lists
+every block ahead of its parents.
 
 yosys-slang refuses a black box with type parameters, which every unit has,
 so ``syn/orfs/blackbox.tcl`` empties the listed modules after elaboration
@@ -253,17 +257,18 @@ Constraints
   delay of ``DFFHQNx1`` at its lightest load. With 20 ps the removal check of
   ``DFFASRHQNx1`` failed by 5.8 ps.
 * No false paths or multicycle paths.
-* The minimum input delays are taken from the ideal clock edge. This holds
-  before placement, but after the clock tree the capturing flops see the
-  tree's delay, so the layouts of ``pra_ingress`` and ``pra_rob`` fail hold
-  at their ports (``doc/layout.rst``). The budgets have to allow for the
-  clock latency of the driving flops in the parent, which they do not yet.
+* Every port delay counts from the clock pin of one flop of the unit
+  (``-reference_pin``), so that after the clock tree the ports see the
+  unit's own insertion delay. Before placement that pin is at the ideal
+  edge, so synthesis sees the budgets above unchanged. A unit without flops
+  keeps the ideal edge.
 * Corners ``WC`` (slow, used by synthesis) and ``BC`` (fast).
 
 The netlist has ideal clocks and no wires, so the slack below is an upper
 bound. ``rst_ni`` is unbuffered at this stage and drives every flop of a unit,
-so setup and hold are given for the ``clk_i`` path group (data pins), and the
-reset pins (recovery and removal) are listed apart.
+so setup and hold are given for the data pins, and the reset pins (recovery
+and removal) are listed apart. The path groups are described under "Timing
+models".
 
 Results
 -------
@@ -284,12 +289,12 @@ the macros.
      - commit
      - make target
    * - ``pra_asort``
-     - 6,389
+     - 6,397
      - 1,279
      - 534.5
-     - 819.4
+     - 972.0
      - 1.1
-     - 8e777a8
+     - 53cac4c
      - ``make synth UNIT=pra_asort``
    * - ``pra_extend``
      - 278,208
@@ -297,7 +302,7 @@ the macros.
      - 160.8
      - 160.8
      - 30.8
-     - aecb20a
+     - d4017dc
      - ``make synth UNIT=pra_extend``
    * - ``pra_psk``
      - 8,988
@@ -308,12 +313,12 @@ the macros.
      - aecb20a
      - ``make synth UNIT=pra_psk``
    * - ``pra_gram``, without its lanes
-     - 104,522
-     - 17,789
-     - -10.3
-     - 55.6
-     - -30.0
-     - f681b1d
+     - 104,907
+     - 18,287
+     - 527.2
+     - 527.2
+     - 1.1
+     - 53cac4c
      - ``make synth UNIT=pra_gram``
    * - ``pra_gram_lane``, one lane
      - 7,126
@@ -321,7 +326,7 @@ the macros.
      - 194.6
      - no path
      - 43.2
-     - f681b1d
+     - 53cac4c
      - ``make synth UNIT=pra_gram_lane``
    * - ``pra_chol_pivot``
      - 65,173
@@ -369,7 +374,7 @@ the macros.
      - 143.7
      - 727.8
      - 32.8
-     - f681b1d
+     - 30425f5
      - ``make synth UNIT=pra_chol_subst_lane``
    * - ``pra_chol_rows_lane``, one lane
      - 50,052
@@ -425,7 +430,7 @@ the macros.
      - 429.9
      - 429.9
      - 35.7
-     - 9ad46a1
+     - d4017dc
      - ``make synth UNIT=pra_whiten_lane``
    * - ``pra_precode_lane``, one lane
      - 9,048
@@ -483,7 +488,7 @@ the macros.
      - 172.1
      - 332.1
      - 21.0
-     - f681b1d
+     - 53cac4c
      - ``make synth UNIT=pra_llr``
    * - ``pra_llr_table``
      - 66,508
@@ -491,7 +496,7 @@ the macros.
      - 604.5
      - 804.6
      - 10.0
-     - 8e777a8
+     - d4017dc
      - ``make synth UNIT=pra_llr_table``
    * - ``pra_llr_scale``
      - 47,358
@@ -499,7 +504,7 @@ the macros.
      - -145.1
      - 679.7
      - 10.0
-     - 8e777a8
+     - d4017dc
      - ``make synth UNIT=pra_llr_scale``
    * - ``pra_ingress``
      - 22,767
@@ -533,14 +538,13 @@ the macros.
      - -30.0
      - f681b1d
      - ``make synth UNIT=pra_dma``
-   * - ``pra_inline``, without engines, factorization, Gram, whitening
-       and precoder
-     - 89,641
-     - 17,381
-     - 410.5
-     - 596.0
+   * - ``pra_inline``, own logic, with the Gram model only
+     - 90,452
+     - 17,446
+     - 393.4
+     - 514.6
      - 22.9
-     - b75684c
+     - 53cac4c
      - ``make synth UNIT=pra_inline``
    * - ``pra_lookaside``, without engines, factorization, Gram and
        whitening
@@ -586,12 +590,20 @@ the macros.
      - ``make synth UNIT=pra_ctx_store CONFIG=reduced``
 
 The commit column names the commit of each run. Every run had the ABC
-delay target, and every block has the same RTL in this tree as in its run,
-except the ``pra_inline`` and ``pra_lookaside`` runs, which predate the
-reset of the egress last flag. The factorization blocks of commit f681b1d
-gave the same figures as their earlier runs without the delay target, and
-so did the whitening lane, the context store and the precoder's former and
-lanes.
+delay target. The runs of commits d4017dc, 30425f5 and 53cac4c were made
+for the timing models, and their timing reports were made with the models
+of their blocks in place. The runs of ``pra_llr_table``, ``pra_llr_scale``
+and ``pra_whiten_lane`` were made in another work folder on commit d4017dc
+and copied, and their RTL is the same in this tree. The other rows are of
+earlier runs. Of these, ``pra_whiten`` and ``pra_whiten_reduced`` predate
+the move of the buffers into ``pra_whiten_buffers``, the precoder rows
+predate its sizing by ``Cfg.max_rx``, ``pra_engine`` predates the sizing of
+the stage contexts from the configuration, ``pra_gram_reduced`` predates
+the write registers of ``pra_gram``, and the three tops' own runs predate
+the reset of the egress last flag. The factorization blocks of commit
+f681b1d gave the same figures as their earlier runs without the delay
+target, and so did the whitening lane, the context store and the
+precoder's former and lanes.
 
 Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
@@ -689,24 +701,19 @@ Paths
 ``pra_inline`` (64 antennas, four engines):
 
 * The netlist holds the register file, the ingress, the egress, the ROB with
-  its 48 ``fakeregfile_32x46`` (3,956 of the area) and the glue of
-  ``pra_core``. The run is of commit b75684c. It took 2 minutes 38 seconds
-  to elaborate (1.6 GB peak) and 2 minutes 33 seconds for the Yosys
-  synthesis with ABC (1.0 GB peak).
-* The worst setup path (410.5 ps) runs from the APB address in
+  its 48 ``fakeregfile_32x46`` and the glue of ``pra_core``. The run is of
+  commit 53cac4c. Yosys took 8 minutes (1.0 GB peak) on the shared machine.
+* The row above is the partial timing of this netlist with the model of
+  ``pra_gram`` in place (``make synth-timing UNIT=pra_inline
+  SYNTH_PARTIAL=1``), see "Whole-top timing".
+* The worst setup path (393.4 ps) runs from the APB address in
   ``apb_req_i`` through the register read select to ``apb_rsp_o``, which is
-  combinational. The worst register-to-register path (596.0 ps) runs from
-  ``u_rob.release_ptr_q`` to ``u_rob.count_q``. Two ``INVx1`` cells with 14
-  and 15 loads take 408 ps each on it, which a buffer tree would shorten.
+  combinational. The worst register-to-register path (514.6 ps) runs from
+  ``u_rob.release_ptr_q[0]`` to ``u_rob.release_ptr_q[1]``.
 * The worst hold path (22.9 ps) runs from the APB write data to
-  ``u_csr.gain_q``.
-* Paths into and out of the black boxes are not timed. OpenSTA finds 3,430
-  unconstrained endpoints: 2,368 data pins of the ROB bank macros (written
-  from the engines), the 1,026 bits of ``dl_req_o`` (driven by the
-  precoder), 32 register file flops and 4 ROB flops. We counted them with
-  ``check_setup -verbose -unconstrained_endpoints`` on the run's netlist,
-  with the libraries and constraints of ``syn/orfs/timing.tcl``. The hold
-  failure at the ROB macro pins of the ROB run therefore does not show here.
+  ``u_csr.ring_size_q``. The ROB macros pass hold with 84.7 ps. Their
+  write data comes from the engines, which are open in this timing, so
+  those pins are not timed.
 
 ``pra_lookaside``:
 
@@ -762,20 +769,17 @@ Paths
 
 ``pra_gram``, without its lanes:
 
-* With its 32 lanes the unit comes to 332,554 cells and 45,400 square
-  micrometres. The 46 ``fakeregfile_32x46`` of the two column buffers take
-  3,790 of the area. The run took 5 minutes 5 seconds, 3 minutes
-  51 seconds of them in ABC.
-* Setup fails on input paths only (-475.6 ps in total). The worst
-  (-10.3 ps) runs from the beat kind in ``beat_i`` through the write enable
-  ``channel_fire`` into the ``wen_in`` pins of the column buffer macros. A
-  single ``AND3x1`` drives all 46 pins and takes 1,503.4 ps, so the failure
-  is the missing buffer tree of the unplaced netlist, as in ``pra_whiten``.
-* The worst register-to-register path (55.6 ps) runs from ``mac_state_q``
-  into ``read_q``. Its first net is driven by one ``INVx1`` with 50 loads
-  and takes 1,502.1 ps, for the same reason.
-* Hold fails by 30.0 ps where the antenna block of ``beat_i`` drives the
-  write address of the column buffer macros (see below).
+* The run is of commit 53cac4c. With its 32 lanes the unit comes to 332,939
+  cells. The 48 ``fakeregfile_32x46`` of the four column buffer slices take
+  3,956 of the area.
+* The worst setup path (527.2 ps) runs from ``exp_q`` through the output
+  scaling into ``gram_o``. Every input path and every path into the macros
+  has more slack. The write enables and addresses reach the macros from
+  their copies with 1,694.7 ps to spare, and the lane inputs are met with
+  642.6 ps (the ``unit_inputs`` group, through the models of the lanes).
+* The worst hold path (12.1 ps) runs from ``beat_i`` into the write
+  address copies, and the macro pins pass hold with 1.1 ps, because no macro
+  pin is driven straight from a port any more.
 
 ``pra_gram_lane``:
 
@@ -792,6 +796,9 @@ Paths
 
 ``pra_gram_reduced``, without its lanes:
 
+* This run is of commit b75684c, before the write registers and register
+  copies of ``pra_gram`` (see "RTL changes for timing"), and has not been
+  repeated since.
 * The column buffers are still 46 ``fakeregfile_32x46``, because 16 words
   need a full macro as much as 32 do, so only the logic shrinks. The run
   took 6 minutes 52 seconds in Yosys and ABC (588 MB peak).
@@ -917,7 +924,8 @@ Paths
   (-381.8 ps) runs from the step token ``subst_i`` through the operand
   select of the scale lanes into their partial products
   (``u_scale.part_q``). Inside ``pra_chol`` the tokens come from the
-  ``tok_q`` flops, and the stitch of ``pra_chol`` gives the path 180.6 ps.
+  ``tok_q`` flops, and ``pra_chol`` timed with the netlists of its blocks
+  linked gave the path 180.6 ps.
 * The worst register-to-register path (269.6 ps) runs from
   ``u_scale.negate_q`` into ``u_scale.sum_q``. The run took 16 minutes
   30 seconds.
@@ -942,9 +950,9 @@ Paths
   gives -226.7 ps, and the term operands ``mlay_i`` into ``m_sum_q`` give
   -179.8 ps. Inside ``pra_chol`` these inputs come from flops (``job_q``,
   ``perm_q``, the step tokens and the registered ``mlay_o`` of
-  ``pra_chol_column``), some of them through the step token logic. The
-  stitch of ``pra_chol`` gives these ports 319.5 ps, 171.8 ps and
-  553.9 ps.
+  ``pra_chol_column``), some of them through the step token logic.
+  ``pra_chol`` timed with the netlists of its blocks linked gave these ports
+  319.5 ps, 171.8 ps and 553.9 ps.
 * The worst register-to-register path (370.0 ps) runs from ``term_q``
   through the read of the L' rows into ``l_sum_q``.
 
@@ -972,7 +980,8 @@ Paths
   subtraction, the shift and the saturation to the combinational output
   ``x_o``, against the 666 ps output budget. Inside ``pra_chol`` the output
   goes through the write multiplexers of ``pra_chol_matrix`` into ``x_q``,
-  and the stitch of ``pra_chol`` gives that path 384.6 ps.
+  and ``pra_chol`` timed with the netlists of its blocks linked gave that
+  path 384.6 ps.
 * The worst register-to-register path (673.2 ps) runs from ``rr_q`` through
   the five-term sum into ``product_q``.
 * Combining the three products into one subtrahend per part in the product
@@ -1181,8 +1190,9 @@ Paths
   input ``diff_set_i``, through the choice of ``scale_i`` and the low
   partial product of the noise scaling into ``m1_low_q``. Inside
   ``pra_llr`` both inputs come from flops (``set_scale_q`` and the
-  registered outputs of ``pra_llr_table``), and the stitched ``pra_llr``
-  times the path whole with 316.4 ps (see "Whole-unit timing").
+  registered outputs of ``pra_llr_table``). The run of ``pra_llr`` times
+  the path through the models of both blocks, from ``u_table`` into
+  ``diff_set_i`` of ``u_scale``, with 415.2 ps.
 * The worst register-to-register path (679.7 ps) runs from ``m2_set_q``
   into the rounded value ``m3_rounded_q``.
 
@@ -1409,6 +1419,25 @@ RTL changes for timing
   repeated, because neither contains the whitening unit. The three mutants
   on ``pra_whiten`` (M06, M32 and M38) are still killed at their new lines
   (``dv/mutants/run.sh --one <id>``).
+* ``pra_gram`` registers the channel write on its way to the column
+  buffers, and each buffer is cut by lane into two slices of 12 macros.
+  Every slice takes its write enable and address, and its read enable and
+  address, from register copies of its own. The read copies are loaded from
+  the next state of the MAC sequencer, so the reads keep their cycle.
+  ``beat_ready_o`` comes from a flop loaded from the next state of the
+  buffer flags. Before, one ``AND3x1`` drove the write enables of all 46
+  macros from ``beat_i`` (-10.3 ps) and one ``INVx1`` their read enables from
+  ``mac_state_q`` (55.6 ps). A channel write now reaches its buffer one cycle
+  after its beat, which is still before the close beat can start the MAC,
+  and the latency from the close beat to the result is unchanged. The slices
+  take 48 macros instead of 46. Assertions check in every cycle that each
+  copy carries the enables and addresses of the undivided buffer.
+  ``make unit-pra_gram`` passes (400 groups, 360 checks), and so do the
+  top-level tests ``back_to_back``, ``eight_layers``, ``dl_four_layers``,
+  ``reset_mid``, ``random_backpressure``, ``mix_backpressure`` and
+  ``throughput_short`` (``make run-top-<test> VARIANT=inline SEED=3``),
+  ``make lint-verilator-inline`` and ``make lint-slang-inline``, all on
+  commit c22536e.
 * ``pra_chol`` registers the row start, row and layer of the substitution
   one cycle ahead in flops that drive only ``pra_chol_subst``
   (``row_start_q``, ``row_q`` and ``row_layer_q``). Before, the start came
@@ -1707,413 +1736,139 @@ logic), so its aim is met. We see these further candidates for
   150 bits). Copying the fields at survivor start costs more flops than the
   selects.
 
-Whole-unit timing
------------------
+Timing models
+-------------
 
-A unit that leaves blocks as black boxes is timed whole by linking the
-netlist of its run with the netlists of the runs of its blocks in OpenSTA.
-Nothing is synthesized again, so every cell is the one of the block's own
-run, and a path that crosses a block boundary is timed from its real start
-point to its real end point instead of against the 666 ps port budget.
+Every unit that is a black box of another run writes an OpenSTA timing model
+of itself for each corner (``write_timing_model``), ``model_WC.lib`` and
+``model_BC.lib`` beside its netlist. A model is one Liberty cell with the
+ports of the unit. It holds a setup and a hold check from each input to
+``clk_i``, a clock-to-output delay for each registered output and a delay
+for each path from an input straight to an output. The port delays of the
+constraints are not part of a model, so a parent sees only the unit's own
+share of each path.
 
-``make synth-stitch UNIT=<unit> [CONFIG=full|reduced]
-[STITCH_FROM="<folders>"]`` does the following:
+A run with black boxes reads the models of their runs at both corners and
+renames every black box reference in a copy of its netlist (``linked.v``) to
+the model cell, because slang gives each instance a module of its own
+(``<module>$<instance path>``). It is then timed with the same libraries and
+constraints as any other run. The model that such a unit writes in turn
+includes the models of its own blocks, so a top is timed against its units
+with every path between them in place, down to the lanes. Paths that stay
+inside a unit are timed by the unit's own run only. A black box without a
+model stops the timing. Under a reduced parent a black box takes the model
+of its reduced run where it has a wrapper, and of its full-size run
+otherwise.
 
-* It finds the unit's netlist (``results/asap7/<unit>_<config>/base/1_2_yosys.v``)
-  and then, down the hierarchy, the netlist of every module that a run left
-  as a black box. The black boxes are the emptied modules in the run's own
-  ``1_1_yosys_canonicalize.rtlil``, so a run is stitched with the list it
-  was made with, whichever tree made it. Each netlist is searched in the
-  synthesis work folders of ``STITCH_FROM`` (default ``build/synth``), and
-  the first folder that has it wins. Under a reduced parent, a block whose
-  wrapper ``<module>_reduced`` is in the parent's source snapshot takes its
-  reduced run, and any other block its full run. A missing netlist, RTLIL
-  or ``synth_stat.txt`` stops the target.
-* It writes copies of the netlists to
-  ``build/synth/stitch/<unit>_<config>/netlists/``. In the copies, the
-  parent's references to a black box (``<module>$<instance path>``) are
-  renamed to the top module of the block's run (the module, or its reduced
-  wrapper), so every instance of a block shares one definition. The other
-  modules of a block's netlist, which ``pra_extend`` and ``pra_asort``
-  keep, take the run's name as a prefix.
-* The ports of every emptied module in the parent's RTLIL must match the
-  ports of the block's top module in name, direction and width, or the
-  target stops.
-* slang elaborates the source snapshot of the parent's run and of the
-  block's run, and the value of every parameter in the block's module header
-  is compared between the instance in the parent and the block's run (its top,
-  or the instance in its wrapper). A difference does not stop the target,
-  but the report then ends in ``STITCH approximate`` and names the
-  instances. Type parameters are compared only through the port widths they
-  set.
-* OpenSTA reads the libraries of both corners, links the hierarchy and reads
-  ``syn/orfs/constraints.sdc``, so the unit's own ports keep their budgets.
-  The reports are those of ``syn/orfs/timing.tcl`` (both scripts source
-  ``syn/orfs/timing_checks.tcl``). They are followed by the worst setup
-  slack through the inputs and through the outputs of every block instance,
-  the worst slack through each port of each block over all its instances,
-  and the worst crossing path in full.
-* The slack through a boundary pin is the smallest pin slack of the leaf
-  loads of its net on the far side (inside the block for an input, outside
-  for an output, where an output port of the unit counts as a load). A path
-  through such a load passes the net's only driver and the boundary, so this
-  is the slack that ``report_checks -through`` gives for the pin. We use the
-  pin slack because each ``-through`` search repeats the timing update,
-  which took 1.6 s for one query on ``pra_llr``. The pin slack is the worst
-  over both corners. On ``pra_llr`` it gave the same 316.4 ps at
-  ``scale_i`` as ``report_checks -through`` at the slow corner. Note that a
-  path that stays inside a block is not a crossing path, even where a net on
-  it drives a block output that is loaded outside. Such a path shows only
-  in the unit's setup figures (see ``pra_precode`` below).
-* Cells and area add each run's figures from ``synth_stat.txt`` once per
-  instance in the hierarchy, less the black box cells of each parent. The
-  leaf instance count of the linked design must equal this total, or the
-  target stops.
-* A block named in ``STITCH_OMIT`` is replaced by a module that has its
-  ports and nothing else. Paths through it are not timed, its cells are
-  not counted, and the report says that the stitch is partial. We use this
-  only where a block's run does not match its instance.
-* OpenSTA runs under ``ulimit -v`` of ``STITCH_MEMORY_GB`` (12 GB). Peak
-  resident memory and wall time come from ``/usr/bin/time``.
-
-The target writes ``hierarchy.rpt`` (runs, commits, totals, parameters),
-``timing.rpt`` and ``usage.txt`` to the stitch folder and prints a summary.
-
-Exact and approximate
-~~~~~~~~~~~~~~~~~~~~~
-
-These parts are exact for the netlists used:
-
-* the cells of every block and of the unit's own logic,
-* every path inside the unit, including those that cross one or more block
-  boundaries, with the same libraries, corners and constraints as the runs,
-* the cell and area totals of the runs used, where the linked leaf count
-  confirms the cell total.
-
-These parts are approximate:
-
-* Each block was mapped by ABC against its own port budgets and not against
-  the logic that drives it inside the unit, so a block synthesized in place
-  could differ.
-* A block run with other parameter values than its instance is a stand-in
-  for that instance. The report names every such instance.
-* Type parameters are checked only by port width.
-* The netlists of one stitch can come from different commits and from runs
-  with and without the ABC clock period. The tables below name each run.
-* As for every row above, the clocks are ideal and the netlist has no wires
-  and no buffer trees.
-
-Stitched units
-~~~~~~~~~~~~~~
-
-Setup slack is at the slow corner and hold slack at the fast corner, in ps
-for the ``clk_i`` path group. The worst crossing path is the worst setup
-path through any block boundary. Blocks counts the block instances linked
-into the unit at every level, cells and area are the totals described
-above (square micrometres, macros included), and peak memory and time are
-those of OpenSTA. The sets of runs in ``STITCH_FROM`` are listed under
-"Netlists used".
+The report gives each of these path groups apart:
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
-     - blocks
-     - cells
-     - area
-     - setup
-     - register to register
-     - worst crossing
-     - hold
-     - peak memory
-     - time
+   * - group
+     - endpoints
+   * - ``clk_i``
+     - the flops and output ports of the run's own netlist
+   * - ``unit_inputs``
+     - the data inputs of the black boxes
+   * - ``macro_pins``
+     - the data inputs of the RAM macros
+   * - ``unit_resets``
+     - the ``rst_ni`` pins of the black boxes
+   * - ``asynchronous``
+     - the reset pins of the flops (recovery and removal)
+
+The figures of a run are taken from these groups as follows:
+
+* Setup is the worst slack at the slow corner over ``clk_i``,
+  ``unit_inputs`` and ``macro_pins``.
+* Hold is the worst slack at the fast corner over ``clk_i`` and
+  ``unit_inputs``. Hold at ``macro_pins`` is given apart, because the macros
+  have a flat hold time of 50 ps which the layout repairs (see "Hold at the
+  macro pins").
+* The reset pins of the black boxes and of the flops are given apart,
+  because ``rst_ni`` is not buffered before placement.
+
+Note the following limits:
+
+* A model keeps one delay per arc, that of the longest path at its corner.
+  Hold at the fast corner from a unit output therefore uses the longest
+  clock-to-output path of that output, and a shorter one is not seen. The
+  receiving unit's own run checks the hold of its inputs against an arrival
+  of 20 ps, and every flop here has a larger clock-to-output delay at the
+  fast corner (32 ps for ``DFFHQNx1`` at its lightest load), so only an
+  input that fails hold in its own run can fail in place.
+* The setup and hold checks of a model are single values, whatever the slew
+  at the input, and its input capacitance is the load of the input net.
+* Each unit was mapped by ABC against its own port budgets, so a unit
+  synthesized in place could differ.
+* As for every run, the clocks are ideal and the netlist has no wires and no
+  buffer trees.
+
+Whole-top timing
+----------------
+
+``make synth UNIT=pra_inline`` (and likewise ``pra_lookaside`` and
+``pra_inline CONFIG=reduced``) times the top's own netlist against the
+models of its five units, and its summary is the whole-top figure. The
+models of the units contain those of their blocks, so every run below the
+top must have finished first. Setup is taken at the slow corner and hold at
+the fast corner, before placement, on the data pins only, as described
+under "Timing models".
+
+Only partial whole-top figures exist. The machine was shared by eight
+builds (load average 16 to 26 on 8 cores), and the unit runs that the
+models need did not all finish in the time we had. ``SYNTH_PARTIAL=1``
+times a top with the units that have a model and leaves the others open, so
+paths through an open unit are not timed and its pins are unconstrained.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - units with a model
+     - setup WC
+     - hold BC
+     - hold BC at macro pins
+     - unconstrained endpoints
      - make target
-   * - ``pra_llr``
-     - 2
-     - 154,760
-     - 18,925
-     - 172.1
-     - 316.4
-     - 316.4
-     - 21.0
-     - 0.8 GB
-     - 50 s
-     - ``make synth-stitch UNIT=pra_llr STITCH_FROM=<A>``
-   * - ``pra_gram``
-     - 32
-     - 332,522
-     - 45,400
-     - -10.3
-     - 55.6
-     - 574.1
-     - -30.0
-     - 1.5 GB
-     - 63 s
-     - ``make synth-stitch UNIT=pra_gram STITCH_FROM=<A>``
-   * - ``pra_chol``
-     - 21
-     - 1,270,411
-     - 156,806
-     - 140.8
-     - 140.8
-     - 140.8
-     - 24.9
-     - 5.0 GB
-     - 247 s
-     - ``make synth-stitch UNIT=pra_chol STITCH_FROM="<G> <A>"``
-   * - ``pra_engine``
-     - 39
-     - 1,636,119
-     - 227,081
-     - 160.8
-     - 160.8
-     - 316.4
-     - 1.1
-     - 6.6 GB
-     - 278 s
-     - ``make synth-stitch UNIT=pra_engine STITCH_FROM="<C> <B> <A>"``
-   * - ``pra_precode``
-     - 98
-     - 1,540,446
-     - 206,937
-     - 152.8
-     - 152.8
-     - 152.8
-     - -30.0
-     - 5.7 GB
-     - 376 s
-     - ``make synth-stitch UNIT=pra_precode STITCH_FROM=<D>``
-   * - ``pra_whiten``
-     - 34
-     - 626,993
-     - 88,372
-     - 359.8
-     - 419.1
-     - 359.8
-     - -30.0
-     - 2.5 GB
-     - 217 s
-     - ``make synth-stitch UNIT=pra_whiten STITCH_FROM=<E>``
-   * - ``pra_inline_reduced``, without ``pra_chol_rows`` and
-       ``pra_whiten_mac``
-     - 229
-     - 6,781,587
-     - 922,460
-     - out of memory
-     - out of memory
-     - out of memory
-     - out of memory
-     - 12.6 GB
-     - 63 s
-     - ``make synth-stitch UNIT=pra_inline CONFIG=reduced
-       STITCH_FROM="<F> <A> <B> <C> <D>" STITCH_OMIT="pra_chol_rows
-       pra_whiten_mac"``
-   * - ``pra_inline``, without ``pra_chol_rows`` and ``pra_whiten_mac``
-     - 309
-     - 10,751,070
-     - 1,470,717
-     - out of memory
-     - out of memory
-     - out of memory
-     - out of memory
-     - 12.6 GB
-     - 84 s
-     - ``make synth-stitch UNIT=pra_inline STITCH_FROM="<F> <A> <B> <C>
-       <D> <E>" STITCH_OMIT="pra_chol_rows pra_whiten_mac"``
+   * - ``pra_inline``
+     - ``pra_gram``
+     - 393.4
+     - 22.9
+     - 84.7
+     - 3,431
+     - ``make synth-timing UNIT=pra_inline SYNTH_PARTIAL=1``
+   * - ``pra_lookaside``
+     - none run
+     - not run
+     - not run
+     - not run
+     - not run
+     - ``make synth UNIT=pra_lookaside``
+   * - ``pra_inline_reduced``
+     - none run
+     - not run
+     - not run
+     - not run
+     - not run
+     - ``make synth UNIT=pra_inline CONFIG=reduced``
 
-Every stitch of a unit is exact in its parameters, and every netlist in it
-is of the RTL of this tree for that block (see "Netlists used"). The
-``pra_engine`` stitch takes ``pra_llr`` from set A, before the reset of its
-record sideband flops.
+The ``pra_inline`` figures are of the top's run of commit 53cac4c with the
+Gram model of the same commit. Every path between the top and ``pra_gram``
+passes:
 
-Notes on the rows:
+* From the ``pra_beat_route`` flops into ``beat_i`` of ``pra_gram``, setup
+  has 1,732.5 ps (``beat_o[1030]``) and hold 38.2 ps (``beat_o[1035]``).
+* From ``beat_ready_o`` of ``pra_gram``, which comes from a flop, the worst
+  path has 1,450.0 ps and runs through the ingress into
+  ``u_csr.increment``. The beat flops of ``pra_beat_route`` have 1,248.6 ps.
+* The worst hold path out of ``pra_gram`` has 116.4 ps, into
+  ``u_route.valid_o[0]``.
 
-* ``pra_llr``. The worst setup path (172.1 ps) runs from the input
-  ``bank_readable_i`` to ``u_walk.seg_count_q``, as in the unit's own run.
-  The worst crossing path runs from ``set_scale_q`` into
-  ``u_scale.m1_low_q`` (316.4 ps).
-* ``pra_gram``. The worst setup path and the hold failure are the unit's own
-  port paths of its run (``beat_i`` into the column buffer macros), which
-  only a stitch of the top would time in place. The first level of the
-  adder tree, from the lane outputs into ``tree1_re_q``, has 574.1 ps.
-* ``pra_chol``. Every block is linked, and ``pra_chol_rows`` now matches
-  its instance, because the 14-bit ``row_tag_t`` of ``pra_chol`` is the
-  width of its default ``tag_t``. The worst path (140.8 ps) runs from a
-  token flop (``tok_q``) through the step token logic of
-  ``pra_chol_column`` into the partial products of its scale lanes
-  (``u_scale.part_q``). The substitution ports that failed before now pass,
-  ``row_layer_i`` with 431.8 ps and ``row_start_i`` with 389.7 ps. The row
-  lanes have 323.0 ps at their inputs and 384.6 ps from ``x_o`` into the
-  working matrix.
-* ``pra_chol`` before the change, stitched from set A with
-  ``STITCH_OMIT=pra_chol_rows`` (13 blocks, 869,508 cells). The row lanes
-  were left out with ``pra_chol_rows``, because its run had a 1-bit tag.
-  The worst path (-774.4 ps) ran from ``pivot_q`` through a chain of 23
-  buffers that each drove about ten loads, into ``u_subst.m_sum_q`` through
-  the port ``row_layer_i``, and ``row_start_i`` failed by 317.0 ps from the
-  step token logic. Neither path is timed by a block run. ``pra_chol`` now
-  drives these ports from flops that have no other load (see "RTL changes
-  for timing").
-* ``pra_engine``. The worst setup path (160.8 ps) is inside ``pra_extend``,
-  from the context outputs of the PC block into ``setup_product_q``, as in
-  its own run. Every crossing path
-  passes: 316.4 ps into the LLR scaling, 367.7 ps at ``cfg_i`` of the
-  sorters, 477.7 ps at ``surv_i`` of ``pra_extend`` and 657.4 ps at
-  ``bank_readable_i`` of ``pra_llr``. The worst hold path (1.1 ps) is inside
-  a sorter, into a bank macro.
-* ``pra_precode``. The worst path (152.8 ps) crosses into a lane, from
-  ``x_q`` of the apply into the product flops of lane 0. An earlier stitch
-  of commit 0a6f77c failed by 178.3 ps inside ``pra_precode_apply``, from
-  ``col_o[0]`` to ``col_o[2]``, because one ``INVx1`` drove the column
-  counter into 55 loads in place, most of them macro address pins in
-  ``pra_precode``. The apply's own run had no load on the port. The apply
-  now keeps one copy of the counter per weight RAM (commit 86b33bb). Hold
-  fails by 30.0 ps at the factor store macros, as in the unit's own run.
-* ``pra_whiten``. A first stitch had to leave ``pra_whiten_mac`` out,
-  because that run used the module defaults (``BankW`` 1, ``WriteCopies``
-  1) while ``pra_whiten`` sets 2 and 3. The module defaults are now those
-  of the instance, and the row above links the unit whole with the run of
-  commit 0cb223e. The worst setup path (359.8 ps)
-  starts at an input of the unit, and the worst register-to-register path
-  (419.1 ps) is inside a lane, from ``prod_ir_o`` into ``acc_im_q``. Hold
-  fails by 30.0 ps at the buffer macros, as in the unit's own run.
-* The tops. Both were read and linked, the reduced top in 43 s and the full
-  top in 76 s, and both ran out of the 12 GB limit at the start of the
-  timing update. On ``pra_engine`` OpenSTA needed about 4 KB per cell, so
-  the reduced top would need about 27 GB and the full top about 43 GB, which
-  is more than this machine has. The reduced top was stitched with the
-  full-size runs of ``pra_engine``, ``pra_chol`` and ``pra_precode``,
-  because these have no reduced wrapper, so it would have been an
-  approximation as well (``Cfg`` differs).
-
-Port paths timed whole
-~~~~~~~~~~~~~~~~~~~~~~
-
-The blocks of the Results table that fail only on port paths have these
-slacks when timed whole. The first column is from the block's own run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - block
-     - path
-     - own run
-     - timed whole
-     - stitch
-   * - ``pra_llr_scale``
-     - ``scale_i``, chosen by ``diff_set_i``, into ``m1_low_q``
-     - -145.1 (-253.3 in the run of f681b1d)
-     - 316.4
-     - ``pra_llr``, ``pra_engine``
-   * - ``pra_chol_pivot``
-     - ``diag_i`` into ``key_q``
-     - -34.2
-     - 530.0
-     - ``pra_chol``
-   * - ``pra_chol_column``
-     - ``subst_i`` into ``u_scale.part_q``
-     - -381.8
-     - 180.6
-     - ``pra_chol``
-   * - ``pra_chol_subst``
-     - ``qam_i`` into ``conv_part_q``
-     - -228.1
-     - 319.5
-     - ``pra_chol``
-   * - ``pra_chol_subst``
-     - ``conv_row_i``
-     - -226.7
-     - 171.8
-     - ``pra_chol``
-   * - ``pra_chol_subst``
-     - ``mlay_i`` into ``m_sum_q``
-     - -179.8
-     - 553.9
-     - ``pra_chol``
-   * - ``pra_chol_rows_lane``
-     - ``x_o``
-     - -4.4
-     - 384.6
-     - ``pra_chol``
-   * - ``pra_whiten_mac``
-     - ``z_o``
-     - 499.4 (-215.8 before the z rounding moved)
-     - 1,057.3
-     - ``pra_whiten``
-   * - ``pra_gram``
-     - ``beat_i`` into the column buffer macros
-     - -10.3
-     - not timed
-     - needs the top
-
-The ``pra_chol_matrix`` input ``swept_i`` (62.4 ps in its run) has 634.5 ps
-in ``pra_chol``. A slack given for a port is the worst over every path
-through that port, which need not be the path named in its own run.
-
-Netlists used
-~~~~~~~~~~~~~
-
-The commit of a run is the newest commit, at or before the start of the
-run, whose ``rtl/``, ``syn/wrappers/`` and ``syn/asap7/`` equal the run's
-source snapshot. "Later" marks a snapshot whose sources were committed only
-after the run started.
-
-.. list-table::
-   :header-rows: 1
-
-   * - set
-     - runs
-     - commit
-     - ABC clock period
-   * - A
-     - ``pra_engine``, ``pra_llr``, ``pra_llr_table``, ``pra_llr_scale``,
-       ``pra_gram``, ``pra_gram_lane``, ``pra_chol`` and its six blocks and
-       lanes
-     - f681b1d
-     - 2220 ps
-   * - B
-     - ``pra_asort``, with the sorter area changes
-     - 381808b
-     - 2220 ps
-   * - C
-     - ``pra_extend``, with the second round of area cuts
-     - aecb20a
-     - 2220 ps
-   * - D
-     - ``pra_precode`` and its former, apply and lanes, with the factor
-       store split into banks, register copies for the RAM reads and a
-       column counter per weight RAM
-     - 86b33bb (later) for ``pra_precode`` and ``pra_precode_apply``,
-       a899a8e (later for ``pra_precode_form_lane``) for the others
-     - 2220 ps
-   * - E
-     - ``pra_whiten``, ``pra_ctx_store``, ``pra_whiten_mac`` and
-       ``pra_whiten_lane``, with the buffers cut into slices
-     - 9ad46a1 (later for ``pra_whiten``), 0cb223e for
-       ``pra_whiten_mac``
-     - 2220 ps
-   * - F
-     - ``pra_inline``, ``pra_inline_reduced``, ``pra_gram_reduced``,
-       ``pra_whiten_reduced``, ``pra_ctx_store_reduced``
-     - b75684c, ab5d921 (reduced top), 8e39d15 (reduced whitening)
-     - 2220 ps
-   * - G
-     - ``pra_chol`` and ``pra_chol_rows``, with the substitution row flops
-       and the 14-bit row tag
-     - 02f5db0 for ``pra_chol``, 0c12403 for ``pra_chol_rows``
-     - 2220 ps
-
-The runs of sets B to E and G are of the RTL of this tree for their
-blocks. Of set A, ``pra_chol`` and ``pra_chol_rows`` have changed since
-(set G), and ``pra_llr_table`` and ``pra_llr_scale`` now reset their record
-sideband flops. The rows above ran with the target as of commit 8aaa7fd,
-except the ``pra_chol``, ``pra_whiten``, ``pra_engine`` and ``pra_precode``
-stitches, which ran with the target as of commit 26ede39. A run of
-``pra_engine`` and ``pra_precode`` with the target of commit afd17c9, before
-``STITCH_OMIT`` was added, gave the same figures for ``pra_engine``. For
-``pra_precode`` it gave -683.1 ps on the earlier runs of set D, through the
-apply output ``read_o`` with 60 loads. In commit 0a6f77c register copies
-drive those RAM reads instead.
+The worst setup and hold paths of the top are those of its own logic (see
+``pra_inline`` under "Paths"). The paths between the top and the engines,
+the factorization, the whitening and the precoder are not timed yet.
 
 Top totals
 ----------
@@ -2194,10 +1949,8 @@ precoder       206,941.5 (14.5)  206,941.5 (21.6)              none
 
 Note the following about these totals:
 
-* No timing is added up here. ``make synth-stitch`` times each unit whole
-  (see "Whole-unit timing"), but no run times the paths between a top and
-  its units, because the stitched tops need more memory than this machine
-  has.
+* No timing is added up here. The paths between a top and its units are
+  timed through the models (see "Whole-top timing").
 * The reduced top has half the engines, but its factorization, engine and
   precoder units are the full-size ones, so it has 67 percent of the
   full-size area. The precoder is sized by package constants and not by
