@@ -1881,41 +1881,39 @@ the parts whose name ends in ``_reduced``. The table gives the figures of
 one instance, the instance count in each top and the commit of the run.
 ``full`` is ``pra_inline`` at 64 antennas and four engines, ``reduced`` is
 ``pra_inline`` with ``ReducedCfg`` and ``lookaside`` is ``pra_lookaside``.
-Every run had the ABC delay target, and every part has the same RTL in this
-tree as in its run, except ``pra_inline`` and ``pra_lookaside``. Their runs
-of commit b75684c predate the reset of the egress last flag, one flop of
-the tops' own logic. The reduced top was run again on commit 8e777a8.
+Every run had the ABC delay target. The parts whose RTL has changed since
+their run are named under "Results".
 
 =========================  =======  ========  ====  =======  =========  =======
 part                         cells      area  full  reduced  lookaside  run
 =========================  =======  ========  ====  =======  =========  =======
-``pra_inline``              89,641  17,380.6     1                      b75684c
+``pra_inline``              90,452  17,446.1     1                      53cac4c
 ``pra_inline_reduced``      78,293  14,009.4              1             8e777a8
 ``pra_lookaside``           73,612  16,615.9                         1  b75684c
 ``pra_engine``             163,860  20,256.2     4        2          4  f681b1d
-``pra_extend``             278,208  36,739.9    16        8         16  aecb20a
-``pra_asort``                6,389   1,279.4   128       64        128  8e777a8
-``pra_llr``                 40,983   4,976.8     4        2          4  f681b1d
-``pra_llr_table``           66,508   8,415.0     4        2          4  8e777a8
-``pra_llr_scale``           47,358   5,713.6     4        2          4  8e777a8
+``pra_extend``             278,208  36,739.9    16        8         16  d4017dc
+``pra_asort``                6,397   1,279.4   128       64        128  53cac4c
+``pra_llr``                 40,983   4,976.8     4        2          4  53cac4c
+``pra_llr_table``           66,508   8,415.0     4        2          4  d4017dc
+``pra_llr_scale``           47,358   5,713.6     4        2          4  d4017dc
 ``pra_chol``                83,386  11,211.0     1        1          1  02f5db0
 ``pra_chol_pivot``          65,173   7,707.0     1        1          1  f681b1d
 ``pra_chol_column``        238,964  29,669.1     1        1          1  f681b1d
 ``pra_chol_matrix``         73,015   8,792.3     1        1          1  f681b1d
 ``pra_chol_subst``         130,537  16,056.3     1        1          1  f681b1d
-``pra_chol_subst_lane``     36,763   4,513.3     7        7          7  f681b1d
+``pra_chol_subst_lane``     36,763   4,513.3     7        7          7  30425f5
 ``pra_chol_rows``               57      13.0     1        1          1  0c12403
 ``pra_chol_rows_lane``      50,052   6,140.4     8        8          8  f681b1d
 ``pra_chol_scalars``        21,543   2,641.0     1        1          1  f681b1d
-``pra_gram``               104,522  17,788.7     1                   1  f681b1d
+``pra_gram``               104,907  18,286.5     1                   1  53cac4c
 ``pra_gram_reduced``        88,788  15,577.6              1             b75684c
-``pra_gram_lane``            7,126     862.8    32       32         32  f681b1d
+``pra_gram_lane``            7,126     862.8    32       32         32  53cac4c
 ``pra_whiten``              20,421  14,473.5     1                   1  9ad46a1
 ``pra_whiten_reduced``      19,677  10,096.8              1             8e777a8
 ``pra_ctx_store``           14,144   2,681.7     1                   1  9ad46a1
 ``pra_ctx_store_reduced``   13,876   2,640.8              1             b75684c
 ``pra_whiten_mac``          37,486   4,880.2     1        1          1  0cb223e
-``pra_whiten_lane``         17,343   2,073.0    32       32         32  9ad46a1
+``pra_whiten_lane``         17,343   2,073.0    32       32         32  d4017dc
 ``pra_precode``              2,078  16,524.9     1        1             86b33bb
 ``pra_precode_form``       113,094  16,659.9     1        1             a899a8e
 ``pra_precode_form_lane``   24,870   2,985.2    32       32             a899a8e
@@ -1929,9 +1927,9 @@ cell of no area.
 ======================  ==========  ===========
 top                          cells         area
 ======================  ==========  ===========
-``pra_inline``          10,403,805  1,423,945.8
-``pra_inline_reduced``   7,103,813    959,421.9
-``pra_lookaside``        8,847,331  1,216,239.6
+``pra_inline``          10,406,374  1,424,509.1
+``pra_inline_reduced``   7,104,594    959,421.9
+``pra_lookaside``        8,848,990  1,216,737.4
 ======================  ==========  ===========
 
 Area by unit, in square micrometres and in percent of the top:
@@ -1939,10 +1937,10 @@ Area by unit, in square micrometres and in percent of the top:
 =============  ================  ================  ================
 unit                       full           reduced         lookaside
 =============  ================  ================  ================
-top logic        17,380.6 (1.2)    14,009.4 (1.5)    16,615.9 (1.4)
+top logic        17,446.1 (1.2)    14,009.4 (1.5)    16,615.9 (1.4)
 engines        909,048.0 (63.8)  454,524.0 (47.4)  909,048.0 (74.7)
 factorization  156,806.0 (11.0)  156,806.0 (16.3)  156,806.0 (12.9)
-Gram             45,398.3 (3.2)    43,187.2 (4.5)    45,398.3 (3.7)
+Gram             45,896.1 (3.2)    43,187.2 (4.5)    45,896.1 (3.8)
 whitening        88,371.4 (6.2)    83,953.8 (8.8)    88,371.4 (7.3)
 precoder       206,941.5 (14.5)  206,941.5 (21.6)              none
 =============  ================  ================  ================
@@ -1953,10 +1951,11 @@ Note the following about these totals:
   timed through the models (see "Whole-top timing").
 * The reduced top has half the engines, but its factorization, engine and
   precoder units are the full-size ones, so it has 67 percent of the
-  full-size area. The precoder is sized by package constants and not by
-  ``Cfg.max_rx``. The Gram and whitening units shrink little, because the
-  Gram column buffers need 46 macros at both sizes and the multiplier lanes
-  of the whitening unit do not scale with the antennas.
+  full-size area. The precoder is now sized by ``Cfg.max_rx``, but no run
+  of the reduced precoder is in these totals. The Gram and whitening units
+  shrink little, because the Gram column buffers need a full macro depth at
+  both sizes and the multiplier lanes of the whitening unit do not scale
+  with the antennas.
 * Of the 15 units that were run again with the delay target on commit
   f681b1d, 12 came out with the same cells and area as in their earlier
   runs. ``pra_chol`` gained 2 cells, ``pra_engine`` gained 267 and
