@@ -86,9 +86,13 @@ foreach group $groups {
   puts "TIMING setup $group WC"
   report_checks -path_delay max -corner WC -path_group $group -fields {fanout} -digits 1
 }
-puts "TIMING setup reg-to-reg WC"
-report_checks -path_delay max -corner WC -path_group clk_i -from [all_registers] \
-  -to [all_registers] -fields {fanout} -digits 1
+foreach group {clk_i macro_pins} {
+  if {$group in $groups} {
+    puts "TIMING setup reg-to-reg $group WC"
+    report_checks -path_delay max -corner WC -path_group $group -from [all_registers] \
+      -to [all_registers] -fields {fanout} -digits 1
+  }
+}
 puts "TIMING setup endpoints WC"
 report_checks -path_delay max -corner WC -group_path_count 20 -endpoint_path_count 1 \
   -format end -digits 1
@@ -115,8 +119,8 @@ if {"unit_resets" in $groups} {
 }
 
 # SUMMARY
-proc worst {delay corner group} {
-  set paths [find_timing_paths -path_delay $delay -corner $corner -path_group $group]
+proc worst {delay corner group args} {
+  set paths [find_timing_paths -path_delay $delay -corner $corner -path_group $group {*}$args]
   if {![llength $paths]} {
     return "none"
   }
@@ -134,9 +138,10 @@ if {[llength $open_boxes]} {
   puts "partial, no model for [join [lsort -unique $open_boxes] {, }]"
 }
 puts "unconstrained endpoints $unconstrained_count"
-puts [format "%-12s %10s %10s" group "setup WC" "hold BC"]
+puts [format "%-12s %10s %10s %10s" group "setup WC" "reg-to-reg" "hold BC"]
 foreach group [concat $groups asynchronous] {
-  puts [format "%-12s %10s %10s" $group [worst max WC $group] [worst min BC $group]]
+  set internal [worst max WC $group -from [all_registers] -to [all_registers]]
+  puts [format "%-12s %10s %10s %10s" $group [worst max WC $group] $internal [worst min BC $group]]
 }
 
 # MODELS
