@@ -292,7 +292,7 @@ the macros.
      - 6,397
      - 1,279
      - 534.5
-     - 972.0
+     - 819.4
      - 1.1
      - 53cac4c
      - ``make synth UNIT=pra_asort``
@@ -406,7 +406,7 @@ the macros.
      - 185.6
      - 1,009.2
      - -11.8
-     - 9ad46a1
+     - 53cac4c
      - ``make synth UNIT=pra_ctx_store``
    * - ``pra_whiten``, without its context store and multipliers
      - 20,421
@@ -1804,6 +1804,12 @@ Note the following limits:
   synthesized in place could differ.
 * As for every run, the clocks are ideal and the netlist has no wires and no
   buffer trees.
+* Writing a model takes one timing search per input bit and edge, so its
+  time grows with the inputs and their fan-out cones. ``make synth-timing``
+  took 55 s for ``pra_whiten_lane``, 127 s for ``pra_llr_table``, 410 s for
+  ``pra_extend`` and 1,075 s for ``pra_llr_scale`` (592 input bits) on the
+  shared machine, and it was stopped after 1,231 s for ``pra_llr`` (3,748
+  input bits) without a model.
 
 Whole-top timing
 ----------------
@@ -1910,7 +1916,7 @@ part                         cells      area  full  reduced  lookaside  run
 ``pra_gram_lane``            7,126     862.8    32       32         32  53cac4c
 ``pra_whiten``              20,421  14,473.5     1                   1  9ad46a1
 ``pra_whiten_reduced``      19,677  10,096.8              1             8e777a8
-``pra_ctx_store``           14,144   2,681.7     1                   1  9ad46a1
+``pra_ctx_store``           14,144   2,681.7     1                   1  53cac4c
 ``pra_ctx_store_reduced``   13,876   2,640.8              1             b75684c
 ``pra_whiten_mac``          37,486   4,880.2     1        1          1  0cb223e
 ``pra_whiten_lane``         17,343   2,073.0    32       32         32  d4017dc
@@ -1969,6 +1975,15 @@ Place and route is in ``doc/layout.rst``. The machine was shared with other
 builds during these runs (load average 22 to 26 on 8 cores), so the flat runs below
 took far longer than on an idle machine.
 
+* No top has a complete whole-top figure, because the models of
+  ``pra_engine``, ``pra_chol``, ``pra_whiten`` and ``pra_precode`` were not
+  made in time. ``pra_engine`` was synthesized on commit 53cac4c (1,247 s),
+  but its timing needs the model of ``pra_llr``, which was stopped (see
+  "Timing models"). Of the factorization only ``pra_chol_subst_lane`` was
+  run again, and the flat run of ``pra_chol_column`` was stopped after
+  75 minutes in ABC to leave its slot to ``pra_gram``. The precoder and its
+  blocks were not run again, and neither were the reduced Gram, whitening,
+  context store and top.
 * ``pra_chol`` as one flat run did not finish. It was stopped after 76
   minutes (58 CPU-minutes) in the Yosys coarse passes, with mocking on. It is
   now split: ``SYNTH_BLACKBOXES_pra_chol`` leaves its pivot, column, matrix,
