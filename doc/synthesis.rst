@@ -546,14 +546,13 @@ the macros.
      - 22.9
      - 53cac4c
      - ``make synth UNIT=pra_inline``
-   * - ``pra_lookaside``, without engines, factorization, Gram and
-       whitening
-     - 73,612
-     - 16,616
-     - 391.5
-     - 561.4
+   * - ``pra_lookaside``, own logic, with the Gram model only
+     - 73,616
+     - 16,618
+     - 423.1
+     - 470.5
      - -30.0
-     - b75684c
+     - 53cac4c
      - ``make synth UNIT=pra_lookaside``
    * - ``pra_inline_reduced``, without engines, factorization, Gram,
        whitening and precoder
@@ -720,18 +719,18 @@ Paths
 * The netlist holds the register file, the DMA with its read buffer
   (8 ``fakeregfile_128x64``), the framer, the beat routing, the ROB with its
   48 ``fakeregfile_32x46`` and the glue of ``pra_core``. The run is of
-  commit b75684c. It took 2 minutes 39 seconds to elaborate (1.6 GB peak)
-  and 2 minutes 19 seconds for the Yosys synthesis with ABC (1.1 GB peak).
-* The worst setup path (391.5 ps) runs from the APB address in
+  commit 53cac4c, and Yosys took 4 minutes 51 seconds for the synthesis
+  after elaboration (1.0 GB peak) on the shared machine. The row above is
+  its partial timing with the Gram model (``make synth-timing
+  UNIT=pra_lookaside SYNTH_PARTIAL=1``).
+* The worst setup path (423.1 ps) runs from the APB address in
   ``apb_req_i`` through the register decode to a counter of the register
-  file (``u_csr.count_q``). The worst register-to-register path (561.4 ps)
-  is the ROB pair of ``pra_inline``.
+  file (``u_csr.count_q``). The worst register-to-register path (470.5 ps)
+  runs from ``u_rob.release_ptr_q`` to ``u_rob.count_q``.
 * Hold fails by 30.0 ps at the write data pins of the read buffer macros,
   which take the R data straight from ``axi_rsp_i``, as in the
-  ``pra_dma`` run.
-* OpenSTA finds 2,395 unconstrained endpoints, counted as for
-  ``pra_inline``: 2,368 data pins of the ROB bank macros, 23 register file
-  flops and 4 ROB flops.
+  ``pra_dma`` run. The worst hold path elsewhere (22.9 ps) runs from the APB
+  write data to ``u_csr.alpha_q``.
 
 ``pra_inline_reduced`` (16 antennas, two engines):
 
@@ -1846,12 +1845,12 @@ paths through an open unit are not timed and its pins are unconstrained.
      - 3,431
      - ``make synth-timing UNIT=pra_inline SYNTH_PARTIAL=1``
    * - ``pra_lookaside``
-     - none run
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=pra_lookaside``
+     - ``pra_gram``
+     - 423.1
+     - 22.9
+     - -30.0
+     - 2,396
+     - ``make synth-timing UNIT=pra_lookaside SYNTH_PARTIAL=1``
    * - ``pra_inline_reduced``
      - none run
      - not run
@@ -1860,9 +1859,9 @@ paths through an open unit are not timed and its pins are unconstrained.
      - not run
      - ``make synth UNIT=pra_inline CONFIG=reduced``
 
-The ``pra_inline`` figures are of the top's run of commit 53cac4c with the
-Gram model of the same commit. Every path between the top and ``pra_gram``
-passes:
+Both tops were run on commit 53cac4c and timed with the Gram model of the
+same commit. Every path between the top and ``pra_gram`` passes, with the
+same figures in both tops where the paths are the same. In ``pra_inline``:
 
 * From the ``pra_beat_route`` flops into ``beat_i`` of ``pra_gram``, setup
   has 1,732.5 ps (``beat_o[1030]``) and hold 38.2 ps (``beat_o[1035]``).
@@ -1872,9 +1871,12 @@ passes:
 * The worst hold path out of ``pra_gram`` has 116.4 ps, into
   ``u_route.valid_o[0]``.
 
-The worst setup and hold paths of the top are those of its own logic (see
-``pra_inline`` under "Paths"). The paths between the top and the engines,
-the factorization, the whitening and the precoder are not timed yet.
+The worst setup and hold paths of both tops are those of their own logic
+(see "Paths"). The hold failure of ``pra_lookaside`` at the macro pins is
+that of the DMA read buffer, whose write data comes straight from
+``axi_rsp_i``, as in the ``pra_dma`` run. The paths between a top and the
+engines, the factorization, the whitening and the precoder are not timed
+yet.
 
 Top totals
 ----------
@@ -1895,7 +1897,7 @@ part                         cells      area  full  reduced  lookaside  run
 =========================  =======  ========  ====  =======  =========  =======
 ``pra_inline``              90,452  17,446.1     1                      53cac4c
 ``pra_inline_reduced``      78,293  14,009.4              1             8e777a8
-``pra_lookaside``           73,612  16,615.9                         1  b75684c
+``pra_lookaside``           73,616  16,617.5                         1  53cac4c
 ``pra_engine``             163,860  20,256.2     4        2          4  f681b1d
 ``pra_extend``             278,208  36,739.9    16        8         16  d4017dc
 ``pra_asort``                6,397   1,279.4   128       64        128  53cac4c
