@@ -598,8 +598,8 @@ earlier runs. Of these, ``pra_whiten`` and ``pra_whiten_reduced`` predate
 the move of the buffers into ``pra_whiten_buffers``, the precoder rows
 predate its sizing by ``Cfg.max_rx``, ``pra_engine`` predates the sizing of
 the stage contexts from the configuration, ``pra_gram_reduced`` predates
-the write registers of ``pra_gram``, and the three tops' own runs predate
-the reset of the egress last flag. The factorization blocks of commit
+the write registers of ``pra_gram``, and the reduced top's own run
+predates the reset of the egress last flag. The factorization blocks of commit
 f681b1d gave the same figures as their earlier runs without the delay
 target, and so did the whitening lane, the context store and the
 precoder's former and lanes.
@@ -1937,7 +1937,7 @@ top                          cells         area
 ======================  ==========  ===========
 ``pra_inline``          10,406,374  1,424,509.1
 ``pra_inline_reduced``   7,104,594    959,421.9
-``pra_lookaside``        8,848,990  1,216,737.4
+``pra_lookaside``        8,848,994  1,216,739.0
 ======================  ==========  ===========
 
 Area by unit, in square micrometres and in percent of the top:
@@ -1945,7 +1945,7 @@ Area by unit, in square micrometres and in percent of the top:
 =============  ================  ================  ================
 unit                       full           reduced         lookaside
 =============  ================  ================  ================
-top logic        17,446.1 (1.2)    14,009.4 (1.5)    16,615.9 (1.4)
+top logic        17,446.1 (1.2)    14,009.4 (1.5)    16,617.5 (1.4)
 engines        909,048.0 (63.8)  454,524.0 (47.4)  909,048.0 (74.7)
 factorization  156,806.0 (11.0)  156,806.0 (16.3)  156,806.0 (12.9)
 Gram             45,896.1 (3.2)    43,187.2 (4.5)    45,896.1 (3.8)
