@@ -409,12 +409,12 @@ the macros.
      - 53cac4c
      - ``make synth UNIT=pra_ctx_store``
    * - ``pra_whiten``, without its context store and multipliers
-     - 20,421
-     - 14,473
-     - 604.2
-     - 1,468.1
+     - 20,413
+     - 14,477
+     - 359.8
+     - 1,021.4
      - -30.0
-     - 9ad46a1
+     - 53cac4c
      - ``make synth UNIT=pra_whiten``
    * - ``pra_whiten_mac``, without its lanes
      - 37,486
@@ -422,7 +422,7 @@ the macros.
      - 499.4
      - 873.8
      - 10.0
-     - 0cb223e
+     - 53cac4c
      - ``make synth UNIT=pra_whiten_mac``
    * - ``pra_whiten_lane``, one lane
      - 17,343
@@ -594,8 +594,8 @@ for the timing models, and their timing reports were made with the models
 of their blocks in place. The runs of ``pra_llr_table``, ``pra_llr_scale``
 and ``pra_whiten_lane`` were made in another work folder on commit d4017dc
 and copied, and their RTL is the same in this tree. The other rows are of
-earlier runs. Of these, ``pra_whiten`` and ``pra_whiten_reduced`` predate
-the move of the buffers into ``pra_whiten_buffers``, the precoder rows
+earlier runs. Of these, ``pra_whiten_reduced`` predates the move of the
+buffers into ``pra_whiten_buffers``, the precoder rows
 predate its sizing by ``Cfg.max_rx``, ``pra_engine`` predates the sizing of
 the stage contexts from the configuration, ``pra_gram_reduced`` predates
 the write registers of ``pra_gram``, and the reduced top's own run
@@ -989,11 +989,17 @@ Paths
 
 ``pra_whiten``, without its context store and multipliers:
 
-* Every setup path passes. The worst (604.2 ps) runs from the input
-  ``vec_ready_i`` through the dispatch choice to ``vec_valid_o``, which is
-  combinational. The worst register-to-register path (1,468.1 ps) runs from
-  ``form_bank_q`` through ``form_issue`` into the read enable of a sample
-  buffer slice.
+* The run is of commit 53cac4c, with the buffers in
+  ``pra_whiten_buffers``, and is timed with the models of the context store
+  and the multiplier array. Every setup path passes. The worst (359.8 ps)
+  runs from the input ``ctx_req_valid_i`` to ``ctx_req_ready_o``, which is
+  combinational. The paths into the two blocks have 486.8 ps, and the worst
+  register-to-register path (1,021.4 ps) ends at a block input. Hold at the
+  block inputs is -11.8 ps, the hold failure of the context store's own
+  macros seen through its model.
+* The earlier run of commit 9ad46a1 had 604.2 ps, from the input
+  ``vec_ready_i`` through the dispatch choice to ``vec_valid_o``, with the
+  paths into and out of the blocks untimed.
 * Before the buffers were sliced, the run of commit f681b1d (with the delay
   target) failed by 3.7 ps at the write enables of the 16 sample buffer
   macros, -58.9 ps in total and no other failing endpoint. The path ran from
@@ -1916,11 +1922,11 @@ part                         cells      area  full  reduced  lookaside  run
 ``pra_gram``               104,907  18,286.5     1                   1  53cac4c
 ``pra_gram_reduced``        88,788  15,577.6              1             b75684c
 ``pra_gram_lane``            7,126     862.8    32       32         32  53cac4c
-``pra_whiten``              20,421  14,473.5     1                   1  9ad46a1
+``pra_whiten``              20,413  14,476.8     1                   1  53cac4c
 ``pra_whiten_reduced``      19,677  10,096.8              1             8e777a8
 ``pra_ctx_store``           14,144   2,681.7     1                   1  53cac4c
 ``pra_ctx_store_reduced``   13,876   2,640.8              1             b75684c
-``pra_whiten_mac``          37,486   4,880.2     1        1          1  0cb223e
+``pra_whiten_mac``          37,486   4,880.2     1        1          1  53cac4c
 ``pra_whiten_lane``         17,343   2,073.0    32       32         32  d4017dc
 ``pra_precode``              2,078  16,524.9     1        1             86b33bb
 ``pra_precode_form``       113,094  16,659.9     1        1             a899a8e
