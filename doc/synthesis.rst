@@ -704,7 +704,8 @@ Paths
   commit 53cac4c. Yosys took 8 minutes (1.0 GB peak) on the shared machine.
 * The row above is the partial timing of this netlist with the model of
   ``pra_gram`` in place (``make synth-timing UNIT=pra_inline
-  SYNTH_PARTIAL=1``), see "Whole-top timing".
+  SYNTH_PARTIAL=1``). With the whitening model as well, the hold figure
+  becomes 1.4 ps (see "Whole-top timing").
 * The worst setup path (393.4 ps) runs from the APB address in
   ``apb_req_i`` through the register read select to ``apb_rsp_o``, which is
   combinational. The worst register-to-register path (514.6 ps) runs from
@@ -722,7 +723,9 @@ Paths
   commit 53cac4c, and Yosys took 4 minutes 51 seconds for the synthesis
   after elaboration (1.0 GB peak) on the shared machine. The row above is
   its partial timing with the Gram model (``make synth-timing
-  UNIT=pra_lookaside SYNTH_PARTIAL=1``).
+  UNIT=pra_lookaside SYNTH_PARTIAL=1``). With the whitening model as well,
+  the hold figure outside the macros becomes 1.4 ps (see "Whole-top
+  timing").
 * The worst setup path (423.1 ps) runs from the APB address in
   ``apb_req_i`` through the register decode to a counter of the register
   file (``u_csr.count_q``). The worst register-to-register path (470.5 ps)
@@ -1844,18 +1847,18 @@ paths through an open unit are not timed and its pins are unconstrained.
      - unconstrained endpoints
      - make target
    * - ``pra_inline``
-     - ``pra_gram``
+     - ``pra_gram``, ``pra_whiten``
      - 393.4
-     - 22.9
+     - 1.4
      - 84.7
-     - 3,431
+     - 3,567
      - ``make synth-timing UNIT=pra_inline SYNTH_PARTIAL=1``
    * - ``pra_lookaside``
-     - ``pra_gram``
+     - ``pra_gram``, ``pra_whiten``
      - 423.1
-     - 22.9
+     - 1.4
      - -30.0
-     - 2,396
+     - 8,815
      - ``make synth-timing UNIT=pra_lookaside SYNTH_PARTIAL=1``
    * - ``pra_inline_reduced``
      - none run
@@ -1865,9 +1868,14 @@ paths through an open unit are not timed and its pins are unconstrained.
      - not run
      - ``make synth UNIT=pra_inline CONFIG=reduced``
 
-Both tops were run on commit 53cac4c and timed with the Gram model of the
-same commit. Every path between the top and ``pra_gram`` passes, with the
-same figures in both tops where the paths are the same. In ``pra_inline``:
+Both tops were run on commit 53cac4c and timed with the Gram and whitening
+models of the same commit. Every path between a top and these two units
+passes. The worst setup path into them has 1,604.2 ps in ``pra_inline``
+(from ``whiten_fact_q`` into ``u_whiten``) and 1,713.5 ps in
+``pra_lookaside``. The worst hold path into them has 1.4 ps in both tops,
+from a ``pra_beat_route`` flop into ``beat_i`` of ``pra_whiten``, whose beat
+data goes straight to the buffer macros. Between the top and ``pra_gram``
+in ``pra_inline``:
 
 * From the ``pra_beat_route`` flops into ``beat_i`` of ``pra_gram``, setup
   has 1,732.5 ps (``beat_o[1030]``) and hold 38.2 ps (``beat_o[1035]``).
@@ -1876,6 +1884,9 @@ same figures in both tops where the paths are the same. In ``pra_inline``:
   ``u_csr.increment``. The beat flops of ``pra_beat_route`` have 1,248.6 ps.
 * The worst hold path out of ``pra_gram`` has 116.4 ps, into
   ``u_route.valid_o[0]``.
+
+These figures of the ``pra_gram`` paths were taken with the Gram model
+alone, before the whitening model existed.
 
 The worst setup and hold paths of both tops are those of their own logic
 (see "Paths"). The hold failure of ``pra_lookaside`` at the macro pins is
@@ -1984,8 +1995,7 @@ builds during these runs (load average 22 to 26 on 8 cores), so the flat runs be
 took far longer than on an idle machine.
 
 * No top has a complete whole-top figure, because the models of
-  ``pra_engine``, ``pra_chol``, ``pra_whiten`` and ``pra_precode`` were not
-  made in time. ``pra_engine`` was synthesized on commit 53cac4c (1,247 s),
+  ``pra_engine``, ``pra_chol`` and ``pra_precode`` were not made in time. ``pra_engine`` was synthesized on commit 53cac4c (1,247 s),
   but its timing needs the model of ``pra_llr``, which was stopped (see
   "Timing models"). Of the factorization only ``pra_chol_subst_lane`` was
   run again, and the flat run of ``pra_chol_column`` was stopped after
