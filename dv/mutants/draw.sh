@@ -2,6 +2,7 @@
 # Draws one unit's mutants: COUNT lines picked with shuf from the unit's RTL,
 # half from control lines, each with one fault from operators.txt. Appends
 # rows to mutants.tsv; rows already there are never redrawn or removed.
+# CLASS=control or CLASS=data draws all COUNT lines from that class.
 set -eu
 unit=$1
 count=$2
@@ -60,6 +61,10 @@ draw_from() {
   while IFS=$'\t' read -r file line text; do
     [ $taken -lt "$wanted" ] || break
     grep -qP "\t$file\t$line\t" "$table" && continue
+    # Recorded line numbers go stale as files are edited, so a line is also
+    # known by its text.
+    FILE="$file" TEXT="$text" awk -F'\t' '$4 == ENVIRON["FILE"] && $6 == ENVIRON["TEXT"] { found = 1 }
+      END { exit !found }' "$table" && continue
     local mutated
     mutated=$(apply_operator "$text" "$file:$line") || continue
     [ "$mutated" != "$text" ] || continue
@@ -70,5 +75,11 @@ draw_from() {
   done < <(printf '%s\n' "$pool" | shuf --random-source=<(seeded "$tag"))
 }
 
-draw_from "$control" "$half" control
-draw_from "$data" $((count - half)) data
+case ${CLASS:-} in
+  control) draw_from "$control" "$count" control ;;
+  data) draw_from "$data" "$count" data ;;
+  *)
+    draw_from "$control" "$half" control
+    draw_from "$data" $((count - half)) data
+    ;;
+esac
