@@ -1633,6 +1633,175 @@ The CPU time of the CI runs was not measured. The CPU minutes of the
 Measurements table come from separate runs on the loaded machine, so they
 do not add up to the wall time of a CI run.
 
+Mutants
+-------
+
+``make mutants`` runs ``dv/mutants/run.sh``. Each row of
+``dv/mutants/mutants.tsv`` is applied to its own copy of the tree under
+``build/mutants``, and the row's unit test is built and run in that copy.
+The row's line is looked up by its text nearest to the recorded line
+number, so a row follows its line when the file is edited. A row is killed
+when its test fails, including by the testbench's cycle watchdog. A row that
+does not build or whose line is gone fails the target.
+
+A row that survives its test is counted as follows:
+
+* waived, when it is listed in ``dv/mutants/waivers.tsv`` with a reason (M02
+  and M13, the two waivers allowed);
+* open, when it is listed in ``dv/mutants/open.tsv`` with a reason. Open rows
+  are known issues and do not fail the target;
+* equivalent, when its proof in ``dv/mutants/equiv`` passes within
+  ``EQUIV_TIMEOUT`` seconds (1,800 by default);
+* survived otherwise, which fails the target.
+
+``dv/mutants/run.sh "M10 M23"`` runs some rows only, and
+``dv/mutants/run.sh --prove M42`` runs the proof of one row without its
+test.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``dv/mutants/draw.sh UNIT COUNT SEED TEST FILE...`` shuffles the lines of
+the files with ``shuf``, seeded from SEED, and applies one fault from
+``dv/mutants/operators.txt`` to each line it takes. Comments, declarations,
+assertions and lines already in the table are skipped. A line is a control
+line when it names a handshake, state, counter, pointer, enable or similar
+signal (the pattern is in the script), and a data line otherwise. A draw
+takes half of its lines from each class, or every line from one class with
+``CLASS=control`` or ``CLASS=data``. New rows are committed before they are
+run.
+
+The first draws gave the odd row of each unit to control, which left 24
+control and 10 data rows. We then drew 14 data rows with seed 5, as many
+for each unit as it had control rows over data rows:
+
+.. code-block:: sh
+
+   export CLASS=data
+   dv/mutants/draw.sh whiten 3 5 pra_whiten rtl/pra_ctx_store.sv rtl/pra_dispatch.sv
+   dv/mutants/draw.sh engine 3 5 pra_engine rtl/pra_engine.sv rtl/pra_stage.sv
+   dv/mutants/draw.sh extend 2 5 pra_extend rtl/pra_extend.sv rtl/pra_ps.sv \
+     rtl/pra_pc.sv rtl/pra_psk.sv rtl/pra_cordic.sv
+   dv/mutants/draw.sh chol 2 5 pra_chol rtl/pra_chol*.sv
+   dv/mutants/draw.sh egress 1 5 pra_egress rtl/pra_egress.sv
+   dv/mutants/draw.sh fetch 1 5 pra_engine rtl/pra_fetch.sv
+   dv/mutants/draw.sh ingress 1 5 pra_ingress rtl/pra_framer.sv rtl/pra_ingress.sv
+   dv/mutants/draw.sh llr 1 5 pra_engine rtl/pra_llr.sv rtl/pra_llr_leaf.sv \
+     rtl/pra_llr_scale.sv rtl/pra_llr_table.sv
+
+``pra_asort.sv``, ``pra_stage_ctrl.sv`` and the ``pra_whiten*.sv`` files
+were left out of this draw because their lines were being rewritten, and a
+row whose line is rewritten has to be replaced. The sorter has no other
+file, so its row went to the factorization, the largest of the other units.
+The generated tables (``pra_ring_table.sv``, ``pra_rsqrt_table.sv``) are
+not drawn from. The table now holds 24 control and 24 data rows.
+
+Proofs
+~~~~~~
+
+A proof reads the tree as ``gold`` and the mutated copy as ``gate``. Both
+tools match every register and output of the two designs by name and show
+that equal registers and inputs give equal outputs and next states, so the
+two designs stay equal from any common start state, reset or not.
+
+=====  ========================  ===========================  ==============================  ======
+row    module and configuration  tool                         assumption                      result
+=====  ========================  ===========================  ==============================  ======
+M10    ``pra_gram`` in the       eqy, then Yosys              none                            not
+       reduced build, RAMs and   equivalence passes                                           finished
+       MAC lanes as black boxes
+M23    ``pra_chol_matrix``,      eqy, SAT strategy, depth 2   none                            PASS
+       ``Layers`` = 1
+M25    ``pra_stage_ctrl``,       Yosys equivalence passes     every offered configuration     PASS
+       full configuration                                     is accepted
+M42    ``pra_ctx_store``,        Yosys equivalence passes     ``load_slot_o`` is read only    PASS
+       full configuration                                     with ``load_ready_o``
+M53    ``pra_llr_scale``         eqy, SAT then ABC PDR,       none                            PASS
+                                 depth 2
+=====  ========================  ===========================  ==============================  ======
+
+Notes on the proofs:
+
+* M10 holds only because every build has ``max_layers`` equal to
+  ``MaxLayers``. With fewer layers the entries of ``gram_o`` above
+  ``max_layers`` keep the default of ``gram_d``, which the mutant sets to
+  ones, so a reduced layer count cannot be used for this proof. The reduced
+  build (16 antennas) is the smallest one. Two eqy runs were stopped
+  after 7 and 38 minutes, before any partition of the Gram logic was
+  proved. With the Yosys passes every register and output was matched, but
+  ``equiv_simple`` proved about 60 of the 22,979 open points a minute, so
+  that run was stopped after 27 minutes. M10 therefore stays open, and no
+  script for it is kept.
+* M23 changes ``sat_x``, a function whose result does not depend on
+  ``Layers``, and one layer is the smallest configuration that uses it.
+  The same eqy run with ``sat_x`` returning ``WideMin`` at the top instead
+  fails, as it should.
+* M25 uses the condition of the assertion ``sort_cfg_ready_a`` as an
+  assumption (``dv/mutants/equiv/pra_sort_cfg_assume.sv``, bound into
+  ``pra_stage_ctrl``), and that assertion runs in every engine and
+  top-level run. ``cfg_accept`` and ``cfg_all`` are left out of the
+  matching, because they differ while no configuration is on offer, where
+  nothing reads them. Without the assumption the same script fails on
+  ``fetch_valid_o`` and ``root_valid_o``.
+* M42 compares ``load_slot_o`` only in cycles with ``load_ready_o``
+  (``dv/mutants/equiv/pra_ctx_store_slot_view.sv``). ``pra_whiten`` stores
+  the slot only then, but no assertion checks it, so M42 stays open and
+  its proof runs only with ``--prove``.
+* M53 saturates a value of exactly 127 to 127. Partitions with a
+  multiplier go to ABC's PDR after 3 seconds of SAT, because SAT does not
+  finish on two copies of a multiplier and ABC merges them.
+* An eqy run of M25 with the assumption bound in failed on
+  ``fetch_valid_o``, ``root_valid_o`` and ``cfg_done_q``, which are equal
+  only under the assumption, so eqy does not apply it within a partition.
+  M25 and M42 therefore use the Yosys equivalence passes (``equiv_make``,
+  ``equiv_simple``, ``equiv_induct -set-assumes``) on the whole module.
+
+Results
+~~~~~~~
+
+The rows drawn from data lines, each run against its unit test:
+
+=====  =================================  ==========================================
+row    line                               result
+=====  =================================  ==========================================
+M40    ``rtl/pra_ctx_store.sv`` 61        killed, watchdog of ``unit-pra_whiten``
+M41    ``rtl/pra_ctx_store.sv`` 58        killed, fourth group never dispatched
+M42    ``rtl/pra_ctx_store.sv`` 57        survived, open
+M43    ``rtl/pra_engine.sv`` 131          killed, eight layers at full rate
+M44    ``rtl/pra_engine.sv`` 60           killed, first cycle after reset
+M45    ``rtl/pra_engine.sv`` 387          killed, first cycle after reset
+M46    ``rtl/pra_ps.sv`` 205              killed, every order
+M47    ``rtl/pra_pc.sv`` 117              survived, open
+M48    ``rtl/pra_chol.sv`` 170            killed, 4-layer timing case
+M49    ``rtl/pra_chol_matrix.sv`` 123     killed, 4-layer timing case
+M50    ``rtl/pra_egress.sv`` 34           killed, first record
+M51    ``rtl/pra_fetch.sv`` 201           killed, assertion ``a_surv_held``
+M52    ``rtl/pra_framer.sv`` 59           killed, full rate
+M53    ``rtl/pra_llr_scale.sv`` 138       survived, proved equivalent
+=====  =================================  ==========================================
+
+We did not run the whole target after these changes. The machine was
+shared with other builds (load average 16 to 27), and the rows took 2 to 10
+minutes each at three jobs, so a run of all 48 rows would have taken well
+over an hour. The times we measured under that load:
+
+=============================================  ===========  ==========
+run                                            jobs         wall time
+=============================================  ===========  ==========
+rows M40 to M53, without a proof               3            50.5 min
+rows M23 and M25 with their proofs             1            13.3 min
+row M53 with its proof                         1            11.3 min
+proof of M23 (eqy)                             1            49 s
+proof of M25 (Yosys passes)                    1            113 s
+proof of M53 (eqy), alone                      1            12.4 min
+=============================================  ===========  ==========
+
+The proof of M53 runs inside the job of its engine test, so it lengthens
+the longest job of ``make mutants`` by about its own time. Rows M01 to M24
+were run on this tree before the proofs were added (16 killed, M02 and M13
+waived, M10 and M23 open). Rows M26 and M28 to M39 were not run again,
+because neither their lines nor their tests changed.
+
 Coverage
 --------
 

@@ -21,10 +21,10 @@ prove() {
   ln -sfn "$root" "$dir/gold"
   ln -sfn "$copy" "$dir/gate"
   if [ -f "$proofs/$id.eqy" ]; then
-    (cd "$dir" && timeout "${EQUIV_TIMEOUT:-1200}" eqy -f -j 1 -d "$id" "$proofs/$id.eqy") \
+    (cd "$dir" && timeout "${EQUIV_TIMEOUT:-1800}" eqy -f -j 1 -d "$id" "$proofs/$id.eqy") \
       >"$copy/equiv.log" 2>&1 && grep -q "DONE (PASS" "$copy/equiv.log" && status=0
   else
-    (cd "$dir" && timeout "${EQUIV_TIMEOUT:-1200}" yosys -q -l "$copy/equiv.log" "$proofs/$id.ys") \
+    (cd "$dir" && timeout "${EQUIV_TIMEOUT:-1800}" yosys -q -l "$copy/equiv.log" "$proofs/$id.ys") \
       >/dev/null 2>&1 && status=0
   fi
   return $status
