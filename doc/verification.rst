@@ -1780,10 +1780,10 @@ M52    ``rtl/pra_framer.sv`` 59           killed, full rate
 M53    ``rtl/pra_llr_scale.sv`` 138       survived, proved equivalent
 =====  =================================  ==========================================
 
-We did not run the whole target after these changes. The machine was
-shared with other builds (load average 16 to 27), and the rows took 2 to 10
-minutes each at three jobs, so a run of all 48 rows would have taken well
-over an hour. The times we measured under that load:
+``make mutants JOBS=3`` passed on this tree in 30.9 minutes: 40 rows
+killed, 3 proved equivalent (M23, M25, M53), 2 waived (M02, M13) and 3 open
+(M10, M42, M47). The machine was shared with other builds (load average 9
+to 14 during that run, 16 to 27 during the others). The other runs:
 
 =============================================  ===========  ==========
 run                                            jobs         wall time
@@ -1797,10 +1797,7 @@ proof of M53 (eqy), alone                      1            12.4 min
 =============================================  ===========  ==========
 
 The proof of M53 runs inside the job of its engine test, so it lengthens
-the longest job of ``make mutants`` by about its own time. Rows M01 to M24
-were run on this tree before the proofs were added (16 killed, M02 and M13
-waived, M10 and M23 open). Rows M26 and M28 to M39 were not run again,
-because neither their lines nor their tests changed.
+the longest job of ``make mutants`` by about its own time.
 
 Coverage
 --------
