@@ -126,8 +126,11 @@ segment is full, the lowest segment above it that is not full, up to l. The
 write address is the segment start plus its count. The count is incremented
 in the same cycle, so the next child in S2 already sees it. When no segment
 qualifies the child is dropped and ``drop_o`` is high for that cycle. A
-child whose metric is above the radius of its context breaks the extend contract.
-It is dropped and counted as well, and an assertion fires.
+child whose metric is above the radius of its context breaks the extend
+contract, and an assertion fires. Such a child is dropped and counted only
+when its metric is also above (l - 1) * step. Otherwise it is stored in the
+segment that its metric selects, because the step is rounded and
+(l - 1) * step can exceed the radius.
 
 The write address and data go from S2 to the bank without a further
 register. An eoa beat goes through the same stages without a write, so that

@@ -57,7 +57,8 @@ whitening, engines and reorder buffer) behind their own front end.
   fill, and a reorder buffer banked per engine.
 - Downlink precoder with regularized zero-forcing weights from the shared
   Gram and Cholesky units, power normalization per group through the
-  reciprocal square root, double-buffered weights and 64 complex MACs.
+  reciprocal square root, double-buffered weights and 64 complex MACs,
+  sized by `Cfg.max_rx` (16 antennas in the reduced build).
 - Lookaside DMA: descriptor ring with head and tail, the shared job check
   plus an alignment check on every descriptor, INCR bursts of up to 256
   bytes that never cross 4 KB, 32 read bursts in flight with buffer space
@@ -100,7 +101,7 @@ separately and do not fail the run (the list is empty now).
 | `make lint` | Verilator -Wall and slang on both builds, waivers with reasons in `syn/lint/verilator.vlt` |
 | `make elab VARIANT=...` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make test VARIANT=...` | all tests above |
-| `make formal` | SymbiYosys proofs of the ROB, job queue, context store and arbiter (`doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs of the ROB, job queue, context store, arbiter, sorter, sorter walker and the DMA read and write paths (`doc/formal.rst`) |
 | `make mutants` | the drawn RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
 | `make coverage` | line, branch and cover point coverage of the tests of both builds (`build/cov`) |
 | `make test-build` | every build that the two test lists use, in one parallel make |
@@ -109,9 +110,10 @@ separately and do not fail the run (the list is empty now).
 | `make throughput-lookaside` | the same case through the DMA, memory latency 100 cycles |
 | `make precode-sqnr` | the precoder SQNR run, 2,048 REs at condition number 100 |
 | `make ber` | the full accuracy sweep of `model/pra_ber` |
-| `make synth UNIT=...` | ASAP7 synthesis and timing of one unit |
-| `make synth-stitch UNIT=...` | timing and totals of a unit linked whole from the netlists of its runs |
-| `make gls UNIT=...` | gate-level simulation of a unit's netlist in Icarus |
+| `make synth UNIT=...` | ASAP7 synthesis and timing of one unit, against the timing models of its black boxes, and the unit's own timing models |
+| `make synth-timing UNIT=... [SYNTH_PARTIAL=1]` | the timing of a finished run again; a partial run leaves black boxes without a model open |
+| `make gls UNIT=...` | gate-level simulation of a unit's netlist in Icarus from an all-X start |
+| `make gls-top UNIT=...` | one top-level test with every instance of a unit taken from its netlist, in Verilator |
 | `make pnr UNIT=...` | place and route of a flat unit with the stock flow, and the routed checks (`doc/layout.rst`) |
 
 `make elab` reads each top at the full configuration with Yosys and checks
@@ -189,49 +191,70 @@ short run includes the fill of the first group, which the 4,096 vectors of
 examinations and bank occupancy per stage are tabled there too.
 
 Synthesis before placement at 2.22 ns, setup at the slow corner and hold at
-the fast corner (see `doc/synthesis.rst`). RAMs above 4,096 bits are
-macros, and nothing is mocked. Large units are synthesized block by block
-(`make synth UNIT=...`), and `make synth-stitch UNIT=...` links the netlists
-of a unit and its blocks in OpenSTA and times the unit whole, including the
-paths between blocks. The hold failures of 30 ps are at macro pins driven
-straight from ports or flops, before any hold repair.
+the fast corner on data pins (`doc/synthesis.rst`). RAMs above 4,096 bits
+are macros, and nothing is mocked. Large units are synthesized block by
+block. Every run of a block writes an OpenSTA timing model of it at both
+corners, and its parent is timed against those models, so the paths between
+units are timed without linking their netlists. Each row below is one run,
+of its unit without the blocks that have runs of their own, with the commit
+of the run. Hold at the macro pins (a flat 50 ps hold time) is repaired in
+the layouts and is given apart.
 
-| unit | cells | area (µm²) | setup slack (register to register) | hold slack | make target |
-|---|---|---|---|---|---|
-| `pra_engine`: 4 `pra_extend`, 32 `pra_asort`, `pra_llr` | 1,636,119 | 227,081 | +160.8 ps (+160.8 ps) | +1.1 ps | `synth-stitch UNIT=pra_engine` |
-| `pra_extend` | 278,208 | 36,740 | +160.8 ps (+160.8 ps) | +30.8 ps | `synth UNIT=pra_extend` |
-| `pra_asort` (8 macros) | 6,389 | 1,279 | +534.5 ps (+819.4 ps) | +1.1 ps | `synth UNIT=pra_asort` |
-| `pra_llr`, with table and scaling | 154,760 | 18,925 | +172.1 ps (+316.4 ps) | +21.0 ps | `synth-stitch UNIT=pra_llr` |
-| `pra_chol`, with its 21 blocks | 1,270,411 | 156,806 | +140.8 ps (+140.8 ps) | +24.9 ps | `synth-stitch UNIT=pra_chol` |
-| `pra_gram`, with its 32 lanes (46 macros) | 332,522 | 45,400 | -10.3 ps at an input (+55.6 ps) | -30.0 ps at the macros | `synth-stitch UNIT=pra_gram` |
-| `pra_whiten`, with context store and multipliers | 626,993 | 88,372 | +359.8 ps (+419.1 ps) | -30.0 ps at the macros | `synth-stitch UNIT=pra_whiten` |
-| `pra_precode`, with former, apply and lanes | 1,540,446 | 206,937 | +152.8 ps (+152.8 ps) | -30.0 ps at the macros | `synth-stitch UNIT=pra_precode` |
-| `pra_ingress` | 22,767 | 3,566 | +159.1 ps (+1,258.2 ps) | +26.7 ps | `synth UNIT=pra_ingress` |
-| `pra_rob` (48 macros) | 29,083 | 7,811 | +185.9 ps (+527.6 ps) | -30.0 ps at the macros | `synth UNIT=pra_rob` |
-| `pra_dma` (8 macros) | 33,315 | 6,978 | +699.0 ps (+976.4 ps) | -30.0 ps at the macros | `synth UNIT=pra_dma` |
-| `pra_inline`, own logic (48 macros) | 89,641 | 17,381 | +410.5 ps (+596.0 ps) | +22.9 ps | `synth UNIT=pra_inline` |
-| `pra_lookaside`, own logic | 73,612 | 16,616 | +391.5 ps (+561.4 ps) | -30.0 ps at the macros | `synth UNIT=pra_lookaside` |
-| `pra_inline` reduced, own logic | 78,293 | 14,009 | +395.1 ps (+768.7 ps) | +22.9 ps | `synth UNIT=pra_inline CONFIG=reduced` |
+| unit | cells | area (µm²) | setup slack (register to register) | hold slack | commit | make target |
+|---|---|---|---|---|---|---|
+| `pra_extend` | 278,208 | 36,740 | +160.8 ps (+160.8 ps) | +30.8 ps | d4017dc | `synth UNIT=pra_extend` |
+| `pra_asort` (8 macros) | 6,397 | 1,279 | +534.5 ps (+819.4 ps) | +1.1 ps | 53cac4c | `synth UNIT=pra_asort` |
+| `pra_llr`, against its table and scaling models | 40,983 | 4,977 | +172.1 ps (+332.1 ps) | +21.0 ps | 53cac4c | `synth UNIT=pra_llr` |
+| `pra_engine`, own logic | 163,860 | 20,256 | +967.8 ps (+967.8 ps) | +36.2 ps | f681b1d | `synth UNIT=pra_engine` |
+| `pra_chol`, own logic | 83,386 | 11,211 | +793.7 ps (+793.7 ps) | +24.9 ps | 02f5db0 | `synth UNIT=pra_chol` |
+| `pra_gram`, against its lane model (48 macros) | 104,907 | 18,287 | +527.2 ps (+527.2 ps) | +1.1 ps at the macros | 53cac4c | `synth UNIT=pra_gram` |
+| `pra_whiten`, own logic | 20,413 | 14,477 | +359.8 ps (+1,021.4 ps) | -30.0 ps at the macros | 53cac4c | `synth UNIT=pra_whiten` |
+| `pra_precode`, with former and apply, without lanes | 170,204 | 41,017 | +282.3 ps (+282.3 ps) | -30.0 ps at the macros | 86b33bb | `synth UNIT=pra_precode CONFIG=boundary` (`doc/synthesis.rst`) |
+| `pra_ingress` | 22,767 | 3,566 | +159.1 ps (+1,258.2 ps) | +26.7 ps | f681b1d | `synth UNIT=pra_ingress` |
+| `pra_rob` (48 macros) | 29,083 | 7,811 | +185.9 ps (+527.6 ps) | -30.0 ps at the macros | f681b1d | `synth UNIT=pra_rob` |
+| `pra_dma` (8 macros) | 33,315 | 6,978 | +699.0 ps (+976.4 ps) | -30.0 ps at the macros | f681b1d | `synth UNIT=pra_dma` |
 
-Added over the runs of all their parts ("Top totals" in `doc/synthesis.rst`),
-the full-size inline top comes to 10.4 million cells and 1,423,946 µm², 64
-percent of it in the four engines, the reduced top to 7.1 million cells and
-959,422 µm², and the lookaside top to 8.8 million cells and 1,216,240 µm².
-The area of `pra_extend` is 54.3 percent and that of `pra_asort` 43.3
-percent of their area before the area work.
+Whole-top timing is partial. Only the Gram and whitening units have timing
+models of a run of their current RTL, so the tops are timed against those
+two with the other units left open (`SYNTH_PARTIAL=1`):
+
+| top | cells of own logic | setup slack | hold slack | hold at macro pins | unconstrained endpoints | commit | make target |
+|---|---|---|---|---|---|---|---|
+| `pra_inline` | 90,452 | +393.4 ps | +1.4 ps | +84.7 ps | 3,567 | 53cac4c | `synth-timing UNIT=pra_inline SYNTH_PARTIAL=1` |
+| `pra_lookaside` | 73,616 | +423.1 ps | +1.4 ps | -30.0 ps | 8,815 | 53cac4c | `synth-timing UNIT=pra_lookaside SYNTH_PARTIAL=1` |
+| `pra_inline` reduced | 78,293 | not run | not run | not run | | | `synth UNIT=pra_inline CONFIG=reduced` |
+
+Every path between a top and the Gram and whitening units passes, the
+`pra_beat_route` flop into `beat_i` of `pra_gram` with +1,732.5 ps setup
+and +38.2 ps hold. Added over the runs of all their parts ("Top totals" in
+`doc/synthesis.rst`), the full-size inline top comes to 10.4 million cells
+and 1,424,509 µm², the reduced top to 7.1 million cells and 959,422 µm² with
+the earlier full-size precoder runs, and the lookaside top to 8.8 million
+cells and 1,216,739 µm². With the 16-antenna precoder runs the reduced top
+comes to about 6.2 million cells and 845,308 µm² (added by hand in
+`doc/uarch_precode.rst`, not in the totals table).
 
 `make gls UNIT=...` simulates a synthesized netlist in Icarus from an
 all-X start with macro models that hold their read data
 (`doc/verification.rst`, "Gate-level simulation"). The netlists of
 `pra_ingress`, `pra_rob`, `pra_asort`, `pra_dma`, `pra_llr`, `pra_llr_table`,
-`pra_llr_scale`, `pra_engine` and the reduced top leave reset with every
-control output known, and five of them also pass a short transaction test.
+`pra_llr_scale`, `pra_engine`, the reduced top's own logic, `pra_egress`,
+`pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol_scalars`, `pra_psk` and
+six product lanes leave reset with every control output known.
+`make gls-top` ran `top-dl_reset_mid` (uplink and downlink, backpressure, a
+reset in mid-traffic and an APB access in the first cycle after it) with
+the netlists of `pra_rob`, `pra_ingress`, `pra_asort` (128 instances),
+`pra_egress`, `pra_csr`, `pra_chol_scalars` and `pra_ctx_store` in place of
+their RTL, each printing exactly the output of the RTL run, and `pra_dma`
+passed `bus_errors_reset_mid` in the lookaside harness.
 
-Place and route at 2.22 ns (`make pnr UNIT=pra_asort`, `doc/layout.rst`):
-`pra_asort` routes with every net routed and no DRC violation, +355.0 ps
-setup at the slow corner and +13.4 ps hold at the fast corner, in a 5,489
-µm² core at 43.6 percent utilisation. No other unit has a layout yet (known
-issues).
+Place and route at 2.22 ns (`doc/layout.rst`): `pra_gram_lane` routes with
+every net routed and no DRC violation, +52.6 ps setup at the slow corner and
++36.7 ps hold at the fast corner (+66.2 ps at the slow one), 7,573 cells in
+a 2,141.6 µm² core at 40.9 percent (`make pnr UNIT=pra_gram_lane`, commit
+cebadf3). The port delays now count from the clock pin of a flop of the
+unit, so `pra_ingress` and `pra_csr` clear hold after the clock tree with
+no hold buffers, but their layouts did not finish (known issues).
 
 ## Known issues
 
@@ -254,44 +277,88 @@ issues).
   `--watchdog` derives it from the jobs instead (11 or 7 vectors times the
   largest T(v)), which comes to about 1.3 million cycles for that job, so
   there the run's cycle limit is what stops a hang.
-- The per-vector latency bound B(v) is checked in every top-level run, but
-  under full load it reaches about 20,000 cycles, so a starve of a few
-  thousand cycles is caught only at light load (a deliberate test bug that
-  holds one token 5,000 cycles fails it at light load, see
-  `doc/verification.rst`). The ROB's own late flag
-  (about 3.7 million cycles) still catches only a hang. The case of review
-  finding ER-01 was met in `top-overtake_five_layers` but no vector broke
-  even the narrower bound, so the runs do not show that fault.
+- Both harnesses check the bound B(v) and the stage bound E(v), counted
+  from the vector's admission into its engine, for every vector. At full
+  load E(v) is about 3,300 to 4,400 cycles for four 64-QAM layers, so the
+  deliberate test bug that holds one token 5,000 cycles fails
+  `make throughput`, but a hold shorter than about 4,000 cycles can still
+  pass. E(v) is argued in the engine note, not proved. The ROB's own late
+  flag still catches only a hang. The case of review finding ER-01 was met
+  in `top-overtake_five_layers` without any vector breaking the bounds.
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- No run times the paths between a top and its units. `make synth-stitch`
-  links and reads both tops, but the timing update needs about 27 GB for
-  the reduced top and 43 GB for the full top, more than this 23 GB machine
-  has. No top is synthesized flat, and the synthesized netlist has not
-  passed a top-level test, because no complete top netlist exists.
-- `pra_gram` fails setup by 10.3 ps at its input `beat_i`, where one cell
-  drives the write enables of its 46 column buffer macros before any
-  buffering. Inside the tops `beat_i` comes from one flop in
-  `pra_beat_route`, which only a stitched top would time. Its address
-  fields also reach 16 to 32 macro pins of `pra_whiten`.
+- Whole-top timing is partial. Only `pra_gram` and `pra_whiten` have
+  timing models of their current RTL, so paths into and out of the
+  engines, the factorization and the precoder are not timed (3,567
+  unconstrained endpoints in `pra_inline`), and the reduced top has no
+  whole-top run. The model of `pra_llr` was stopped after 1,231 s, because
+  `write_timing_model` does one search per input bit, so `pra_engine` has
+  no timing. The stitch target that timed the engine, factorization and
+  precoder whole was removed in favour of the models, so those units have
+  no whole-unit figure of their current RTL.
+- Several blocks fail setup at their own ports, which only their parent's
+  timing against their models can clear, and that has not run:
+  `pra_chol_column` (-381.8 ps), `pra_chol_subst` (-228.1 ps),
+  `pra_llr_scale` (-145.1 ps), `pra_chol_pivot` (-34.2 ps) and
+  `pra_chol_rows_lane` (-4.4 ps), all runs of commit f681b1d or d4017dc
+  (`doc/synthesis.rst`). Their register-to-register paths pass. The
+  reduced `pra_gram` run (-10.3 ps) predates the registered RAM writes.
+- A timing model keeps one delay per arc, the longest, so hold from a unit
+  output is timed with its longest clock-to-output path. Hold into
+  `beat_i` of `pra_whiten` from the beat-route flop has only +1.4 ps,
+  because the beat data goes straight to the buffer macros.
 - Hold fails by up to 30 ps at macro inputs before placement, where ports
   or flops drive the macro pins directly. The flow's hold repair has run
-  only in the layouts of `make pnr`.
-- `make pnr` passes only for `pra_asort`. The layouts of `pra_ingress` and
-  `pra_rob` stop in the clock tree step, because the minimum port delays
-  are taken from the ideal clock edge, so after the clock tree every path
-  from a port into a flop or macro fails hold and the hold repair runs out
-  of buffers (`doc/layout.rst`). The port budgets of the constraints have
-  to allow for the clock latency of the driving flops first. `pra_dma` and
-  the reduced top have no layout, and a unit with black boxes cannot be
-  placed.
+  only in the layouts of `make pnr`. `pra_ctx_store` has -11.8 ps hold in
+  its run of commit 53cac4c.
+- `make pnr` passes only for `pra_gram_lane`. `pra_ingress` and `pra_csr`
+  clear hold after the clock tree with the new port delays, but their
+  layouts were stopped in detailed routing. `pra_rob` stops in the clock
+  tree step, because 2,128 bank write-data pins take `wr_rec_i` straight
+  from the ports, and the hold repair reaches the flow's buffer limit
+  with -42.0 ps left (-114.1 ps before it). `pra_psk`, `pra_precode_lane`,
+  `pra_egress`, `pra_asort`, `pra_ctx_store`, `pra_whiten_lane`,
+  `pra_chol_scalars`, `pra_precode_form_lane`, `pra_dma` and
+  `pra_chol_subst_lane` were not run for lack of time, and `pra_llr_scale`,
+  `pra_chol_rows_lane`, `pra_chol_pivot` and `pra_llr_table` for memory
+  beside the other builds. The passing `pra_asort` layout is of older RTL
+  and constraints.
+- These units cannot be routed flat on this machine, where 60,000 ASAP7
+  cells take about 18 GB of its 23 GB, so they are misses of the
+  requirements' `make pnr` build (own logic and flat cells): `pra_extend`
+  (278,208), `pra_chol_column` (238,964), `pra_chol_matrix` (73,015),
+  `pra_chol_subst` (130,537 and 387,878), `pra_precode_form` (113,094 and
+  908,934), `pra_gram` (104,522 and 332,522), `pra_llr` (40,983 and
+  154,760), `pra_whiten_mac` (37,486 and 592,462), `pra_precode_apply`
+  (50,460 and 629,532), `pra_whiten` (20,421 and 626,993), `pra_chol`
+  (83,386 and 1,270,411), `pra_precode` (2,078 and 1,540,446),
+  `pra_engine` (163,860 and 1,636,119) and the 16-antenna two-engine build
+  (78,293 and about 7.1 million). No RTL was split for layout.
+- The `events_o` output of `pra_ingress` is combinational from
+  `jobq_view_i`, so it carries both port budgets. It had 10.3 ps of setup
+  slack after global routing.
+- No complete top netlist runs in a test. Units ran as netlists one at a
+  time in the harness, and `pra_llr`, `pra_extend`, the product lanes,
+  `pra_engine`, the tops' own logic and the factorization, whitening and
+  precoder units did not: their Verilator builds passed the 4 GB share of
+  a shared machine or did not finish, and the harness reads engine scopes
+  that a netlist does not keep (`doc/verification.rst`). The whole reduced
+  top (about 7.1 million cells) would need roughly 60 to 100 GB.
+- The netlists of `pra_chol` and its blocks other than the scalars,
+  `pra_whiten`, `pra_whiten_mac` and the precoder units have no reset check
+  from X, because no netlist of their current RTL was made in time.
+  `pra_extend`'s reset check failed on the netlist of commit d4017dc,
+  where `report_vid_o` stayed X while `report_valid_o` was low. The flops
+  now have a reset, and the check has not been run again.
 - Area: `pra_extend` is 36,740 µm², 54.3 percent of its area before the
   area work, so the aim of halving it is missed after two rounds
   (`make synth UNIT=pra_extend`, "Engine area" in `doc/synthesis.rst`).
   `pra_asort` is at 43.3 percent and meets it.
-- The reduced build carries the full 64-antenna precoder, because
-  `pra_precode` is sized by package constants and not by `Cfg.max_rx`.
+- The 16-antenna precoder is simulated only by its own unit test
+  (`make unit-pra_precode_reduced`), because the harness builds the
+  full-size top only. The reduced build still sends one 1024-bit beat per
+  RE, with lanes 16 to 31 zero.
 - A nearest-point child holds stage S1 of sorter 0 for 19 cycles while its
   step is formed, so beats dealt to PS block 0 behind it wait (review
   finding SR-02). The throughput run has no fallback and is not affected.
@@ -300,10 +367,11 @@ issues).
   shows which the real macro does. The RAM wrappers assume it holds. With
   payload inputs driven X while their valid is low, `cfg_ready_o` of
   `pra_asort` goes X, because it depends on the context in `cfg_i`.
-- `rtl/pra_whiten.sv` has about 690 lines of logic, past the guide of
-  splitting a module at about 600.
-- The ROB ordering and progress proofs are bounded (BMC depth 14); the other
-  proofs are unbounded.
+- The proof of the DMA read path (`pra_dma_read` with `pra_dma_pair` and
+  `pra_dma_count`) is bounded at 17 cycles, because the invariants of the
+  pairing unit's half counts are not written. The other proofs close by
+  k-induction (`doc/formal.rst`). The read harness allows at most two
+  descriptor reads in flight.
 - Mutants M10 and M23 survive their tests and are equivalent by reading,
   without an equivalence proof. M25 (sorter configuration accept in
   `pra_stage_ctrl`) survives because the case cannot occur, which the
@@ -323,8 +391,22 @@ issues).
   checked through the engine testbench (`unit-pra_engine`) and the tops.
 - The ingress testbench watches the framer input inside the DUT since the
   receive port got its skid buffer.
-- Lookaside tests reset at one point of a job only, and allow the DMA 4
-  cycles to react to an error response.
-- The NumPy weight check of the precoder runs at condition numbers up to 3
-  only. Saturation at full scale is checked against the bit-exact model
-  (`top-dl_saturation`, `top-dl_full_scale`), not against NumPy.
+- The DMA's reaction figures in the interface note (no request of an
+  aborted job after cycle t + 1, `irq_o` in cycle t + 2) were set from the
+  register stages and the ports of this design, and are checked exactly.
+  In the lookaside resets of the LLR-write and status-write phases usually
+  no read burst is in flight, because the DMA reads later jobs far ahead.
+  An error on the status write of a job that is already aborted is not
+  tested, because the interface note does not say whether it counts. The
+  APB access in the first cycle after each reset is always a read.
+- The NumPy check compares the precoder weights with NumPy's within 2^-10
+  up to condition number 100. Its scaled-identity, phase and gain checks
+  run only up to condition number 3, because the loading moves H^T W away
+  from the identity above that. Saturation at full scale is checked
+  against the bit-exact model (`top-dl_saturation`, `top-dl_full_scale`),
+  not against NumPy.
+- Some ports of `pra_stage`, `pra_fetch`, `pra_llr` and `pra_engine` are
+  sized by the package constants `MaxSegments` and `BankDepth`, which
+  match `Cfg` only at the sizes of the shipped builds. `pra_psk`, `pra_pc`,
+  `pra_ps` and `pra_extend` size their contexts by `StageCtxW`, which
+  `pra_stage_ctrl` checks against `Cfg.stage_contexts` at elaboration.
