@@ -1649,74 +1649,85 @@ from ``build-times.log``, and the checks overlap as described above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 14 14 14
+   :widths: 28 12 12 12 12 12 12
 
    * - Check
      - First run
      - Second run
      - Third run
      - Fourth run
-     - Last run
+     - Fifth run
+     - Run of 3e0c39c
    * - ``make lint``
      - 10.3 min
      - 5.0 min
      - 3.9 min
      - 1.7 min
      - 2.1 min
+     - 4.7 min
    * - ``make elab VARIANT=inline``
      - 20.3 min
      - 7.6 min
      - 5.3 min
      - 2.9 min
      - 3.7 min
+     - 7.8 min
    * - ``make elab VARIANT=lookaside``, after the inline one
      - 5.3 min
      - 2.8 min
      - 2.4 min
      - 1.9 min
      - 2.0 min
+     - 3.8 min
    * - ``make formal``
      - 4.4 min
      - 2.2 min
      - 1.5 min
      - 0.7 min
      - 0.8 min
+     - 8.1 min
    * - ``make test-build``
      - 10.0 min
      - 4.9 min
      - 3.6 min
      - 1.7 min
      - 1.9 min
+     - 5.9 min
    * - ``make test VARIANT=inline SEED=3``
      - 8.7 min
      - 2.1 min
      - 1.1 min
      - 1.0 min
      - 1.2 min
+     - 2.3 min
    * - ``make test VARIANT=lookaside SEED=3``
      - 0.9 min
      - 0.4 min
      - 0.4 min
      - 0.2 min
      - 0.2 min
+     - 0.5 min
    * - ``make mutants``
      - 11.2 min, failed
      - 9.6 min
      - 6.8 min
      - 3.3 min
      - 3.8 min
+     - 15.3 min
    * - ``make coverage``
      - 15.1 min
      - 11.6 min
      - 8.4 min
      - 4.8 min
      - 5.7 min
+     - 13.9 min
    * - ``.ci/run`` in all
      - 25.7 min, failed
      - 16.5 min, passed
      - 12.0 min, passed
      - 6.6 min, passed
      - 7.6 min, passed
+     - 21.2 min, passed
 
 The first run failed in ``make mutants`` alone. M08 and M27 had lost their
 lines when the whitening unit got three group banks and the stage sequencer
@@ -1725,12 +1736,20 @@ were replaced by new draws (M38 and M37), which their unit tests kill
 (``dv/mutants/run.sh "M37 M38"``). The second and third runs passed, with
 ``top-engine_reset_mid`` as the one known failure of that tree.
 
-The last run passed every check in 7.6 minutes: 73 inline and 43 lookaside
+The fifth run passed every check in 7.6 minutes: 73 inline and 43 lookaside
 tests passed with no known failure, both elaborations and the six proofs
 passed, 29 mutants were killed with 2 waived and 3 open, and coverage was
 98.7 % of lines (2,696 of 2,732), 97.7 % of branches (1,928 of 1,974) and
 66 of 66 cover points. The mutants and the coverage build, which run at a
 lower priority, were the last to finish.
+
+The run of commit 3e0c39c followed the proofs, mutants and tests of the
+verification closure. It passed in 21.2 minutes: 74 inline and 56 lookaside
+tests passed with no known failure, both elaborations and the 12 proofs
+passed, 40 mutants were killed, 3 proved equivalent, 2 waived and 3 open,
+and coverage was 98.7 % of lines, 97.7 % of branches and 66 of 66 cover
+points. The mutants took longest, mostly in the equivalence proofs. Two
+throughput runs shared the machine during its first 10 minutes.
 
 The CPU time of the CI runs was not measured. The CPU minutes of the
 Measurements table come from separate runs on the loaded machine, so they

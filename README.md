@@ -128,9 +128,12 @@ CI runs `.ci/run` on a clean clone. It runs `make lint`, `make elab` for
 both builds, `make test VARIANT=inline SEED=3`, the same for the lookaside
 build, `make formal`, `make mutants` and `make coverage`, side by side where
 they do not share build folders, and fails if any of them fails. The last
-timed run on a clean clone took 7.6 minutes on the 8-core machine, with
-little other work on it (`doc/verification.rst`, CI
-time).
+timed run, on a clean clone of commit 3e0c39c with `CI=true` and an empty
+`HOME`, passed in 21.2 minutes on the 8-core machine: 74 inline and 56
+lookaside tests, both elaborations, 12 proofs, the mutants (15.3 minutes,
+the longest check) and coverage. The throughput runs of the results
+above shared the machine for its first 10 minutes (`doc/verification.rst`,
+CI time).
 
 The harness takes the options of the requirements, for example:
 
@@ -156,7 +159,7 @@ antennas, condition number 100.
 | LLR mismatches against the model, 4,096 vectors at 20 dB | 0 | 0 | `make throughput` |
 | cycles per vector per engine, average | at most 45 | 39.02 | `make throughput` |
 | LLR mismatches through the DMA, same case | 0 | 0 | `make throughput-lookaside` |
-| cycles per vector per engine through the DMA | at most 45 | 39.27 | `make throughput-lookaside` |
+| cycles per vector per engine through the DMA | at most 45 | 39.26 | `make throughput-lookaside` |
 | read bursts in flight (`DMA_RD_HWM`, descriptor reads included) | at least 32 | 33 | `make throughput-lookaside` |
 | gap to double-precision strict-sort K-best at BER 1e-3 | at most 0.3 dB | 0.000 dB | `make ber` |
 | L against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 4.1e-6 | `make unit-pra_chol` |
@@ -166,12 +169,25 @@ antennas, condition number 100.
 | factorization cycles, four layers | at most 150 | 147 | `make unit-pra_chol` |
 | factorization cycles, eight layers | stated | 291 | `make unit-pra_chol` |
 | whitening cycles per four-layer 64-antenna group | 180 | 148 | `make unit-pra_whiten` |
-| ROB high-water mark | reported | 52 | `make throughput` |
+| ROB high-water mark | reported | 53 | `make throughput` |
 | largest latency over its bound B(v) | at most 1 | 0.213 | `make throughput` |
-| bank-pair occupancy per vector, stages 0 to 3 | at most 90 cycles each | 73.9, 72.5, 72.4, 56.4 | `make throughput` |
+| largest latency over the stage bound E(v), from admission | at most 1 | 0.301 | `make throughput` |
+| bank-pair occupancy per vector, stages 0 to 3 | at most 90 cycles each | 74.13, 72.83, 72.83, 56.40 | `make throughput` |
+| precoder weights against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 6.9e-4 | `make test` (`test_precode_weights`) |
+| requests of an aborted job after the error response in cycle t | none after t + 1 | none after t + 1 | `make test VARIANT=lookaside` (`abort_reaction_reads`, `abort_reaction_writes`) |
+| `irq_o` after an error response in cycle t | in cycle t + 2 | t + 2 in every case | `make test VARIANT=lookaside` (`bus_errors_interrupt`) |
+| mutant rows killed, proved equivalent, waived, open (48 rows, 24 control, 24 data) | all killed or proved, at most 2 waived | 40, 3, 2, 3 | `make mutants` |
 | RTL line coverage, both builds, seed 3 | 90 % | 98.7 % | `make coverage` |
 | RTL branch coverage, same run | 90 % | 97.7 % | `make coverage` |
 | cover points of the test plan hit | all | 66 of 66 | `make coverage` |
+
+The figures of `make throughput`, `make throughput-lookaside` and
+`make precode-sqnr` were measured on commit 7094385, whose RTL, harnesses
+and model are those of the tree as it stands. The factorization, whitening
+and NumPy figures were printed again by the tests of the CI run of commit
+3e0c39c, with the same RTL. The BER gap is from an earlier full run of
+`make ber` (`doc/verification.rst`); the short sweep of `make test` gave a
+gap of 0.000 dB in the same CI run.
 
 Uplink rate by group size (DR-08), 256 vectors at seed 11, from
 `build/pra_sim --variant inline --rx 64 --layers 4 --qam 64,64,64,64 --k 32
@@ -372,21 +388,19 @@ no hold buffers, but their layouts did not finish (known issues).
   pairing unit's half counts are not written. The other proofs close by
   k-induction (`doc/formal.rst`). The read harness allows at most two
   descriptor reads in flight.
-- Mutants M10 and M23 survive their tests and are equivalent by reading,
-  without an equivalence proof. M25 (sorter configuration accept in
-  `pra_stage_ctrl`) survives because the case cannot occur, which the
-  assertion `sort_cfg_ready_a` checks in every run, without an equivalence
-  proof. All three are listed in `dv/mutants/open.tsv` and reported by
-  `make mutants` without failing it. M02 and M13 are waived with reasons
-  (`dv/mutants/waivers.tsv`). M07 left the table when the context arbiter
-  was rewritten and M32 was drawn in its place, M27 left when the stage
-  sequencer was rewritten and M37 was drawn in its place, M08 left when the
-  whitening unit got three group banks and M38 was drawn in its place, and
-  M18 left when the sorter lost its write stage and M39 was drawn in its
-  place.
-  The table has more mutants on control lines than on data lines, because
-  each unit's odd share went to control, and a one-row draw gives a control
-  line.
+- Mutants M10, M42 and M47 survive their tests and are listed in
+  `dv/mutants/open.tsv`, which `make mutants` reports without failing.
+  M10 is equivalent by reading only while `max_layers` equals `MaxLayers`,
+  and eqy and the Yosys equivalence passes did not finish on `pra_gram`.
+  M42 is proved at `pra_ctx_store` only with `load_slot_o` compared while
+  `load_ready_o` is high, and no assertion checks that `pra_whiten` reads
+  the slot only then. M47 is not equivalent: the PC table set-up takes one
+  cycle longer, and no test checks the set-up time. M23 and M53 are proved
+  equivalent with eqy, and M25 with the Yosys equivalence passes under the
+  condition that the assertion `sort_cfg_ready_a` checks in every run
+  (`doc/verification.rst`, "Mutants"). M02 and M13 are waived with reasons
+  (`dv/mutants/waivers.tsv`). M07, M27, M08 and M18 left the table when
+  their lines were rewritten, and M32, M37, M38 and M39 replaced them.
 - `pra_llr` and `pra_fetch` have no unit testbench of their own. They are
   checked through the engine testbench (`unit-pra_engine`) and the tops.
 - The ingress testbench watches the framer input inside the DUT since the
