@@ -93,43 +93,7 @@ module tb_pra_csr_inline;
   end
 
   // APB ACCESS
-  logic [31:0] read_data;
-  logic slave_error;
-
-  task automatic apb_access(bit write, logic [11:0] address, logic [31:0] write_data);
-    apb_req.paddr = address;
-    apb_req.psel = 1'b1;
-    apb_req.penable = 1'b0;
-    apb_req.pwrite = write;
-    apb_req.pwdata = write_data;
-    apb_req.pstrb = 4'hf;
-    @(posedge clk_i);
-    #1 apb_req.penable = 1'b1;
-    do @(negedge clk_i); while (apb_rsp.pready !== 1'b1);
-    read_data   = apb_rsp.prdata;
-    slave_error = apb_rsp.pslverr;
-    @(posedge clk_i);
-    #1 apb_req = '0;
-  endtask
-
-  task automatic expect_read(logic [11:0] address, logic [31:0] value, bit error);
-    apb_access(1'b0, address, '0);
-    if (read_data !== value || slave_error !== error) begin
-      gls_fail($sformatf(
-               "read of 0x%03h gave 0x%08h with PSLVERR %b, expected 0x%08h and %b",
-               address,
-               read_data,
-               slave_error,
-               value,
-               error
-               ));
-    end
-  endtask
-
-  task automatic expect_irq(bit level);
-    @(negedge clk_i);
-    if (irq !== level) gls_fail($sformatf("irq_o is %b, expected %b", irq, level));
-  endtask
+  `include "gls_apb.svh"
 
   // STIMULUS
   int unsigned ready_cycles = 0;
