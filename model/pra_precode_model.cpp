@@ -5,6 +5,7 @@
 
 #include "pra_detect_model.h"
 #include "pra_fixed.h"
+#include "pra_linalg.h"
 
 namespace pra {
 
@@ -111,36 +112,6 @@ PrecodeResult precode_model(const Job& job, const ChannelCols& h, const Symbols&
 namespace {
 
 using MatrixD = std::vector<std::vector<CplxD>>;
-
-// Gauss-Jordan with partial pivoting
-MatrixD inverse(MatrixD a) {
-  const int n = static_cast<int>(a.size());
-  MatrixD inv(n, std::vector<CplxD>(n));
-  for (int i = 0; i < n; ++i) inv[i][i] = 1.0;
-  for (int col = 0; col < n; ++col) {
-    int pivot = col;
-    for (int row = col + 1; row < n; ++row) {
-      if (std::abs(a[row][col]) > std::abs(a[pivot][col])) pivot = row;
-    }
-    std::swap(a[col], a[pivot]);
-    std::swap(inv[col], inv[pivot]);
-    const CplxD scale = 1.0 / a[col][col];
-    for (int k = 0; k < n; ++k) {
-      a[col][k] *= scale;
-      inv[col][k] *= scale;
-    }
-    for (int row = 0; row < n; ++row) {
-      if (row == col) continue;
-      const CplxD factor = a[row][col];
-      if (factor == 0.0) continue;
-      for (int k = 0; k < n; ++k) {
-        a[row][k] -= factor * a[col][k];
-        inv[row][k] -= factor * inv[col][k];
-      }
-    }
-  }
-  return inv;
-}
 
 CplxD sample(const Cplx16& value) { return CplxD(value.re, value.im) / 32768.0; }
 

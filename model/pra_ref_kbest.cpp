@@ -5,6 +5,7 @@
 #include <cmath>
 #include <limits>
 
+#include "pra_linalg.h"
 #include "pra_qam.h"
 
 namespace pra {
@@ -12,41 +13,6 @@ namespace pra {
 namespace {
 
 using Matrix = std::vector<std::vector<Complex>>;
-
-Matrix identity(int n) {
-  Matrix m(n, std::vector<Complex>(n));
-  for (int i = 0; i < n; ++i) m[i][i] = 1.0;
-  return m;
-}
-
-// Gauss-Jordan with partial pivoting; n is at most 8
-Matrix inverse(Matrix a) {
-  const int n = static_cast<int>(a.size());
-  Matrix inv = identity(n);
-  for (int col = 0; col < n; ++col) {
-    int pivot = col;
-    for (int row = col + 1; row < n; ++row) {
-      if (std::abs(a[row][col]) > std::abs(a[pivot][col])) pivot = row;
-    }
-    std::swap(a[col], a[pivot]);
-    std::swap(inv[col], inv[pivot]);
-    const Complex scale = 1.0 / a[col][col];
-    for (int k = 0; k < n; ++k) {
-      a[col][k] *= scale;
-      inv[col][k] *= scale;
-    }
-    for (int row = 0; row < n; ++row) {
-      if (row == col) continue;
-      const Complex factor = a[row][col];
-      if (factor == 0.0) continue;
-      for (int k = 0; k < n; ++k) {
-        a[row][k] -= factor * a[col][k];
-        inv[row][k] -= factor * inv[col][k];
-      }
-    }
-  }
-  return inv;
-}
 
 // Lower C with a = C C^H
 Matrix cholesky(const Matrix& a) {
