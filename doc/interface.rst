@@ -443,8 +443,13 @@ The outcome of an error depends only on where it falls in the job's data:
   ``RECORDS`` counts the job's LLR writes that had an OKAY response, including
   writes issued before the error response arrived.
 * Each aborted job, each skipped descriptor and each status write with an
-  error response counts one in ``CNT_BUS_ERROR``. Further error responses of
-  a job that is already aborted are not counted.
+  error response counts one in ``CNT_BUS_ERROR``. Further error responses on
+  the reads and LLR writes of a job that is already aborted are not counted.
+* The status write of an aborted job is treated as any other status write.
+  An error response on it counts one more in ``CNT_BUS_ERROR`` and sets
+  ``STATUS.BUS_ERROR`` with the timing given above, so when firmware has
+  cleared the bit after the abort, ``irq_o`` rises again in cycle t + 2. The
+  job still counts once in ``CNT_DESC_ERROR`` and once in ``CNT_DESC_DONE``.
 * An abort never counts as a framing error.
 
 ``CNT_DESC_DONE`` and ``STATUS.DESC_DONE`` count a status write when its B

@@ -203,6 +203,11 @@ void Bench::plan_descriptors() {
     }
     draw_errors(good);
   }
+  for (Descriptor& descriptor : descriptors_) {
+    const bool aborting = descriptor.error == BusError::kColumns || descriptor.error == BusError::kSamples ||
+                          descriptor.error == BusError::kWrite;
+    descriptor.status_error = options_.status_error_after_abort && aborting;
+  }
 
   ring_base_ = kRingBase + 64ull * (rng_() % 64);
   add_region(ring_base_, 64ull * options_.ring, Kind::kRing, -1);
@@ -547,6 +552,10 @@ int Bench::write_response(uint64_t address) {
   const Region* region = find(address, &start);
   if (region == nullptr || region->descriptor < 0) return kOkay;
   Descriptor& descriptor = descriptors_[region->descriptor];
+  if (region->kind == Kind::kStatus && descriptor.status_error && aborts(descriptor) && !descriptor.status_injected) {
+    descriptor.status_injected = true;
+    return descriptor.error_response;
+  }
   if (descriptor.injected) return kOkay;
   if (region->kind == Kind::kStatus && descriptor.error == BusError::kStatus && address == descriptor.status_addr) {
     descriptor.injected = true;
@@ -975,11 +984,14 @@ void Bench::check_registers() {
       continue;
     }
     const top::GroupPlan& plan = stimulus_.plans()[descriptor.plan];
-    errors += descriptor.injected;
+    errors += descriptor.injected + descriptor.status_injected;
     desc_errors += aborts(descriptor) || descriptor.skipped;
     skipped += descriptor.skipped;
     if (descriptor.error != BusError::kNone && !descriptor.injected) {
       fail("the bus error planned on descriptor " + std::to_string(index) + " was never injected");
+    }
+    if (descriptor.status_error && !descriptor.status_injected) {
+      fail("the status write error planned on descriptor " + std::to_string(index) + " was never injected");
     }
     if (descriptor.skipped || (descriptor.injected && descriptor.error == BusError::kColumns)) continue;
     if (descriptor.injected && descriptor.error == BusError::kSamples) {
@@ -1078,7 +1090,8 @@ void Bench::check_buffers() {
 
     // A status write answered with an error leaves the old contents
     const uint32_t stored = memory_.read32(descriptor.status_addr);
-    if (descriptor.skipped || (descriptor.injected && descriptor.error == BusError::kStatus)) {
+    if (descriptor.skipped || descriptor.status_injected ||
+        (descriptor.injected && descriptor.error == BusError::kStatus)) {
       if (stored != descriptor.old_status) fail(name + " status buffer changed to " + hex(stored));
     } else if (!(stored & PRA_DSTAT_DONE)) {
       fail(name + " status in memory lacks DONE: " + hex(stored));
@@ -1109,9 +1122,10 @@ void Bench::report() {
     skipped += descriptor.skipped;
     if (descriptor.plan >= 0 && !aborts(descriptor) && !descriptor.skipped) vectors += descriptor.records;
     if (descriptor.injected) {
-      std::printf("bus error (%s) on %s at %s, descriptor %d (seq %d), %d records written\n",
+      std::printf("bus error (%s) on %s at %s, descriptor %d (seq %d), %d records written%s\n",
                   descriptor.error_response == kSlvErr ? "SLVERR" : "DECERR", bus_error_name(descriptor.error),
-                  hex(descriptor.error_address).c_str(), index, descriptor.seq, descriptor.records_okay);
+                  hex(descriptor.error_address).c_str(), index, descriptor.seq, descriptor.records_okay,
+                  descriptor.status_injected ? ", then on B of the status write" : "");
     }
   }
   std::printf("descriptors: %zu, status written %d, refused %d, aborted %d, skipped %d\n", phase_descriptors_.size(),

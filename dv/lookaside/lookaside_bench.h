@@ -52,6 +52,8 @@ struct Descriptor {
   bool injected = false;
   bool skipped = false;  // descriptor read answered with an error
   long error_cycle = -1;  // cycle of the error response handshake
+  bool status_error = false;  // the status write of the aborted job takes an error too
+  bool status_injected = false;
   uint64_t next_read = 0;  // address the next data read must start at
   bool status_issued = false;
   int next_record = 0;

@@ -131,6 +131,8 @@ Options parse_options(int argc, char** argv) {
       options.stimulus.reset_mid = true;
     } else if (flag == "--irq-bus-error") {
       options.irq_bus_error = true;
+    } else if (flag == "--status-error-after-abort") {
+      options.status_error_after_abort = true;
     } else if (flag == "--vectors") {
       usage("--vectors follows from --jobs and --group in the lookaside build");
     } else if (!top::parse_flag(options.stimulus, flag, value)) {

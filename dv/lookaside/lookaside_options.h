@@ -26,6 +26,7 @@ struct Options {
   int min_in_flight = 0;  // DMA_RD_HWM must reach it
   ResetPoint reset_at = ResetPoint::kNone;  // phase of a drawn job of the first batch
   bool irq_bus_error = false;  // IRQ_ENABLE holds BUS_ERROR only, cleared after each rise
+  bool status_error_after_abort = false;  // aborted jobs also take an error on their status write
 };
 
 Options parse_options(int argc, char** argv);
