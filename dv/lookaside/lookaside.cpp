@@ -40,7 +40,9 @@ int main(int argc, char** argv) {
   } else if (point.reset_mid) {
     std::printf(", reset in mid-job");
   }
+  if (!point.first_write.empty()) std::printf(", %s written in the first cycle after reset", point.first_write.c_str());
   if (options.irq_bus_error) std::printf(", interrupt on bus errors only");
+  if (options.status_error_after_abort) std::printf(", status write errors after aborts");
   std::printf("\n");
 
   top::Stimulus stimulus(point);

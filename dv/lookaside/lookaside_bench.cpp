@@ -5,6 +5,7 @@
 
 #include "pra_qam.h"
 #include "pra_regs.h"
+#include "register_check.h"
 
 namespace lookaside {
 
@@ -23,6 +24,7 @@ constexpr uint64_t kRingBase = 0x80000000ull;
 constexpr uint64_t kBufferBase = 0x100000000ull;
 constexpr uint64_t kBufferStride = 0x10000;
 constexpr int kWordsPerBeat = 2;  // 512-bit words per 1024-bit stream beat
+constexpr long kRegisterCheckCycles = 50000;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -861,8 +863,10 @@ bool Bench::reset_point_reached() const {
   return false;
 }
 
-// Reset, with an APB read whose access phase falls in the first cycle after
-// reset. Its setup phase is driven in the last reset cycle.
+// Reset, with an APB access whose access phase falls in the first cycle after
+// reset. Its setup phase is driven in the last reset cycle. The access is a
+// read of ID, or with --first-write a write of IRQ_ENABLE or RING_BASE_LO
+// that the setup of the phase then reads back instead of writing.
 void Bench::reset() {
   apb_.clear();
   bound_.clear();
@@ -878,6 +882,13 @@ void Bench::reset() {
   setup.select = true;
   setup.address = PRA_REG_ID;
   setup.strobe = 0;
+  const std::string& first_write = options_.stimulus.first_write;
+  if (!first_write.empty()) {
+    setup.write = true;
+    setup.strobe = 0xF;
+    setup.address = first_write == "ring-base" ? PRA_REG_RING_BASE_LO : PRA_REG_IRQ_ENABLE;
+    setup.data = first_write == "ring-base" ? static_cast<uint32_t>(ring_base_) : irq_enable() | ~PRA_ST_ALL;
+  }
   for (int cycle = 0; cycle < kResetCycles; ++cycle) {
     dut_.set_apb(cycle == kResetCycles - 1 ? setup : top::ApbRequest{});
     const AxiResponse response = memory_.drive(dut_.cycle());
@@ -910,7 +921,9 @@ void Bench::reset() {
   const top::ApbResponse read = dut_.apb();
   if (!read.ready) {
     fail("PREADY low in the second cycle after reset");
-  } else if (read.data != PRA_ID_VALUE || read.error) {
+  } else if (setup.write && read.error) {
+    fail("PSLVERR on the " + first_write + " write after reset");
+  } else if (!setup.write && (read.data != PRA_ID_VALUE || read.error)) {
     fail("ID read after reset returned " + hex(read.data));
   }
   request = dut_.axi();
@@ -941,7 +954,12 @@ void Bench::start_phase(int phase) {
   apb_.read(PRA_REG_BUILD, [this](const top::ApbResponse& read) {
     if (read.data != kBuildValue || read.error) fail("BUILD read " + hex(read.data) + ", expected " + hex(kBuildValue));
   });
-  apb_.write(PRA_REG_IRQ_ENABLE, options_.irq_bus_error ? PRA_ST_BUS_ERROR : PRA_ST_ALL);
+  const std::string& first_write = options_.stimulus.first_write;
+  if (first_write == "irq-enable") {
+    expect_written(PRA_REG_IRQ_ENABLE, "IRQ_ENABLE", irq_enable());
+  } else {
+    apb_.write(PRA_REG_IRQ_ENABLE, irq_enable());
+  }
 
   // The lookaside build has no job queue, so a push is refused with cause 12
   apb_.read(PRA_REG_JOB_PUSH, [this](const top::ApbResponse& read) {
@@ -952,7 +970,11 @@ void Bench::start_phase(int phase) {
            ", expected a refusal with cause 12");
     }
   });
-  apb_.write(PRA_REG_RING_BASE_LO, static_cast<uint32_t>(ring_base_));
+  if (first_write == "ring-base") {
+    expect_written(PRA_REG_RING_BASE_LO, "RING_BASE_LO", static_cast<uint32_t>(ring_base_));
+  } else {
+    apb_.write(PRA_REG_RING_BASE_LO, static_cast<uint32_t>(ring_base_));
+  }
   apb_.write(PRA_REG_RING_BASE_HI, static_cast<uint32_t>(ring_base_ >> 32));
   apb_.write(PRA_REG_RING_SIZE, static_cast<uint32_t>(options_.ring));
   apb_.write(PRA_REG_RING_TAIL, 0);
@@ -960,6 +982,17 @@ void Bench::start_phase(int phase) {
     if (read.data != 0) fail("RING_HEAD read " + std::to_string(read.data) + " after reset");
   });
   apb_.write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE, [this](const top::ApbResponse&) { setup_done_ = true; });
+}
+
+uint32_t Bench::irq_enable() const { return options_.irq_bus_error ? PRA_ST_BUS_ERROR : PRA_ST_ALL; }
+
+void Bench::expect_written(uint32_t address, const char* name, uint32_t value) {
+  apb_.read(address, [this, name, value](const top::ApbResponse& read) {
+    if (read.data != value || read.error) {
+      fail(std::string(name) + " read " + hex(read.data) + " after its write in the first cycle after reset, " +
+           "expected " + hex(value));
+    }
+  });
 }
 
 bool Bench::phase_done() const {
@@ -1210,7 +1243,28 @@ void Bench::check_reset_point() {
   if (!inside) fail("the reset missed the " + std::string(where) + " of descriptor " + std::to_string(reset_target_));
 }
 
+// Every register from reset. No AXI request may rise, because the ring is
+// never enabled with a descriptor to fetch.
+int Bench::run_register_check() {
+  top::RegisterCheck check(apb_, [this](const std::string& text) { fail(text); }, [this]() { return dut_.irq(); });
+  reset();
+  drain_ = true;
+  if (check.load(options_.stimulus.register_map, "lookaside")) check.queue();
+  const long limit = dut_.cycle() + kRegisterCheckCycles;
+  while (!apb_.idle() && dut_.cycle() < limit && !stopped_) step();
+  if (!apb_.idle()) fail("register check unfinished after " + std::to_string(limit) + " cycles");
+  std::printf("register check: %zu registers, %ld unmapped offsets, %ld accesses, %ld cycles\n", check.registers(),
+              check.unmapped(), check.accesses(), dut_.cycle());
+  if (failures_.empty()) {
+    std::printf("pra_sim: PASS\n");
+    return 0;
+  }
+  std::printf("pra_sim: FAIL (%zu failures, first: %s)\n", failures_.size(), failures_.front().c_str());
+  return 1;
+}
+
 int Bench::run() {
+  if (!options_.stimulus.register_map.empty()) return run_register_check();
   const int phases = options_.stimulus.reset_mid ? 2 : 1;
   for (int phase = 0; phase < phases && !stopped_; ++phase) {
     // Nothing of an earlier batch may be touched after the reset

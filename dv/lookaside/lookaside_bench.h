@@ -108,7 +108,10 @@ class Bench : public MemoryObserver {
   bool reset_point_reached() const;
   void check_reset_point();
   void reset();
+  int run_register_check();
   void start_phase(int phase);
+  uint32_t irq_enable() const;
+  void expect_written(uint32_t address, const char* name, uint32_t value);
   bool phase_done() const;
   void check_registers();
   void check_buffers();

@@ -15,6 +15,8 @@ namespace {
                "               [--bad-descriptor field|align|downlink]\n"
                "               [--batch N] [--starve N] [--near-4k] [--min-in-flight N] [--reset-mid]\n"
                "               [--reset-at descriptor|columns|samples|llr|status|abort] [--irq-bus-error]\n"
+               "               [--first-write irq-enable|ring-base] [--status-error-after-abort]\n"
+               "               [--register-map FILE]\n"
                "               [--rx N] [--layers N] [--qam q0,q1,..] [--k K] [--segments L] [--alpha A]\n"
                "               [--esn0 dB] [--group G] [--seed S] [--mmse] [--fill clamped|worst] [--gain G]\n"
                "               [--watchdog N]\n");

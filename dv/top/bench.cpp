@@ -5,6 +5,7 @@
 #include <functional>
 
 #include "pra_regs.h"
+#include "register_check.h"
 
 namespace top {
 
@@ -15,6 +16,7 @@ constexpr int kQueueLimit = 7;  // jobs outstanding, one below the queue depth
 constexpr int kDrainCycles = 200;
 constexpr double kTargetCycles = 45.0;
 constexpr double kOccupancyBudget = 90.0;
+constexpr long kRegisterCheckCycles = 50000;
 
 std::string hex(uint32_t value) {
   char text[16];
@@ -230,9 +232,10 @@ void Bench::run_until(const std::function<bool()>& stop) {
 }
 
 // PHASES
-// Reset, with an APB read whose access phase falls in the first cycle after
-// reset. Its setup phase is driven in the last reset cycle.
-void Bench::reset() {
+// Reset, with an APB access whose access phase falls in the first cycle after
+// reset. Its setup phase is driven in the last reset cycle. The access is a
+// read of ID, or with --first-write a write of all ones to IRQ_ENABLE.
+void Bench::reset(bool setup_phase) {
   apb_.clear();
   firmware_.forget_staging();
   scoreboard_.drop_pending();
@@ -253,6 +256,12 @@ void Bench::reset() {
   setup.select = true;
   setup.address = PRA_REG_ID;
   setup.strobe = 0;
+  if (!options_.first_write.empty()) {
+    setup.write = true;
+    setup.address = PRA_REG_IRQ_ENABLE;
+    setup.data = ~0u;
+    setup.strobe = 0xF;
+  }
   for (int cycle = 0; cycle < kResetCycles; ++cycle) {
     dut_.set_apb(cycle == kResetCycles - 1 ? setup : ApbRequest{});
     dut_.settle();
@@ -280,17 +289,31 @@ void Bench::reset() {
   const ApbResponse response = dut_.apb();
   if (!response.ready) {
     fail("PREADY low in the second cycle after reset");
-  } else if (response.data != PRA_ID_VALUE || response.error) {
+  } else if (setup.write && response.error) {
+    fail("PSLVERR on the IRQ_ENABLE write after reset");
+  } else if (!setup.write && (response.data != PRA_ID_VALUE || response.error)) {
     fail("ID read after reset returned " + hex(response.data));
   }
   dut_.tick();
   dut_.set_apb(ApbRequest{});
   progress_cycle_ = dut_.cycle();
+  if (!setup_phase) return;
 
   apb_.read(PRA_REG_BUILD, [this](const ApbResponse& read) {
     if (read.data != 0x00408440u || read.error) fail("BUILD read " + hex(read.data) + ", expected 0x00408440");
   });
-  apb_.write(PRA_REG_IRQ_ENABLE, PRA_ST_ALL);
+
+  // The write after reset already enabled every bit, and its unused bits must read zero
+  if (setup.write) {
+    apb_.read(PRA_REG_IRQ_ENABLE, [this](const ApbResponse& read) {
+      if (read.data != PRA_ST_ALL || read.error) {
+        fail("IRQ_ENABLE read " + hex(read.data) + " after its write in the first cycle after reset, expected " +
+             hex(PRA_ST_ALL));
+      }
+    });
+  } else {
+    apb_.write(PRA_REG_IRQ_ENABLE, PRA_ST_ALL);
+  }
 }
 
 void Bench::start_phase(int phase) {
@@ -546,7 +569,26 @@ void Bench::write_downlink_dump() {
   if (written == 0) fail("no complete downlink group to write to " + options_.dump_dl);
 }
 
+// Every register from reset, with no stream traffic
+int Bench::run_register_check() {
+  RegisterCheck check(apb_, [this](const std::string& text) { fail(text); }, [this]() { return dut_.irq(); });
+  reset(false);
+  if (check.load(options_.register_map, "inline")) check.queue();
+  const long limit = dut_.cycle() + kRegisterCheckCycles;
+  while (!apb_.idle() && dut_.cycle() < limit && !stopped_) step();
+  if (!apb_.idle()) fail("register check unfinished after " + std::to_string(limit) + " cycles");
+  std::printf("register check: %zu registers, %ld unmapped offsets, %ld accesses, %ld cycles\n", check.registers(),
+              check.unmapped(), check.accesses(), dut_.cycle());
+  if (failures_.empty()) {
+    std::printf("pra_sim: PASS\n");
+    return 0;
+  }
+  std::printf("pra_sim: FAIL (%zu failures, first: %s)\n", failures_.size(), failures_.front().c_str());
+  return 1;
+}
+
 int Bench::run() {
+  if (!options_.register_map.empty()) return run_register_check();
   const int phases = options_.reset_mid ? 2 : 1;
   for (int phase = 0; phase < phases && !stopped_; ++phase) {
     reset();

@@ -30,7 +30,8 @@ class Bench {
   void sample_engines();
 
   // PHASES
-  void reset();
+  void reset(bool setup = true);
+  int run_register_check();
   void start_phase(int phase);
   bool phase_done() const;
   void run_until(const std::function<bool()>& stop);

@@ -62,6 +62,7 @@ int main(int argc, char** argv) {
               options.mmse ? "on" : "off", options.backpressure, options.gap);
   for (top::Scenario scenario : options.scenarios) std::printf(", %s", top::scenario_name(scenario));
   if (options.reset_mid) std::printf(", reset in mid-traffic");
+  if (!options.first_write.empty()) std::printf(", IRQ_ENABLE written in the first cycle after reset");
   if (options.rank_deficient) std::printf(", rank-deficient groups");
   if (options.slow_group) std::printf(", slow groups");
   std::printf("\n");

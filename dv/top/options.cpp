@@ -17,7 +17,7 @@ namespace top {
                "               [--reset-mid] [--rank-deficient] [--all-fail] [--agree] [--noise-free]\n"
                "               [--slow-group] [--require-throughput] [--require-full N] [--watchdog N]\n"
                "               [--require-stage-full N] [--require-overlap N]\n"
-               "               [--dump FILE]\n"
+               "               [--dump FILE] [--first-write irq-enable] [--register-map FILE]\n"
                "               [--dl | --mix] [--tx N] [--cond C] [--dl-backpressure P] [--unit-symbols]\n"
                "               [--example-channel] [--min-sqnr DB] [--check-precoded] [--dump-dl FILE]\n"
                "               [--symbol-scale S] [--min-rails N]\n");
@@ -162,6 +162,10 @@ bool parse_flag(Options& options, const std::string& flag, const std::function<s
     options.scenarios.push_back(Scenario::kStaleGroup);
   } else if (flag == "--reset-mid") {
     options.reset_mid = true;
+  } else if (flag == "--register-map") {
+    options.register_map = value();
+  } else if (flag == "--first-write") {
+    options.first_write = value();
   } else if (flag == "--rank-deficient") {
     options.rank_deficient = true;
   } else if (flag == "--all-fail") {
@@ -247,6 +251,11 @@ void check_options(Options& options) {
   if (options.watchdog < 1) usage("--watchdog must be positive");
   if (options.gain <= 0.0 || options.gain >= 16.0) usage("--gain must lie in (0, 16)");
   if (options.slow_group && options.group < 7) usage("--slow-group needs a group size of at least 7");
+  const bool lookaside = options.variant == "lookaside";
+  if (!options.first_write.empty() && options.first_write != "irq-enable" &&
+      !(lookaside && options.first_write == "ring-base")) {
+    usage(lookaside ? "--first-write takes irq-enable or ring-base" : "--first-write takes irq-enable");
+  }
 }
 
 Options parse_options(int argc, char** argv) {

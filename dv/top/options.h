@@ -46,6 +46,8 @@ struct Options {
 
   std::vector<Scenario> scenarios;
   bool reset_mid = false;
+  std::string register_map;  // table of dv/py/regmap.py, checked from reset with no traffic
+  std::string first_write;  // irq-enable or ring-base, written in the first cycle after reset
   bool rank_deficient = false;
   bool all_fail = false;
   bool agree = false;

@@ -1,0 +1,315 @@
+#include "register_check.h"
+
+#include <cstdio>
+#include <fstream>
+#include <set>
+#include <sstream>
+
+namespace top {
+
+namespace {
+
+constexpr uint32_t kAddressSpace = 0x1000;
+constexpr uint32_t kPattern = 0xA5A5A5A5u;
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+std::vector<std::string> split(const std::string& line) {
+  std::vector<std::string> cells;
+  std::stringstream stream(line);
+  std::string cell;
+  while (std::getline(stream, cell, '\t')) cells.push_back(cell);
+  return cells;
+}
+
+bool number(const std::string& text, uint32_t& value) {
+  if (text.empty()) return false;
+  size_t used = 0;
+  try {
+    value = static_cast<uint32_t>(std::stoul(text, &used, 0));
+  } catch (...) {
+    return false;
+  }
+  return used == text.size();
+}
+
+}  // namespace
+
+uint32_t RegisterEntry::mask() const {
+  uint32_t value = 0;
+  for (const RegisterField& entry : fields) {
+    value |= static_cast<uint32_t>((1ull << entry.width) - 1) << entry.lsb;
+  }
+  return value;
+}
+
+RegisterCheck::RegisterCheck(ApbMaster& apb, std::function<void(const std::string&)> fail, std::function<bool()> irq)
+    : apb_(apb), fail_(std::move(fail)), irq_(std::move(irq)) {}
+
+// TABLE
+bool RegisterCheck::load(const std::string& path, const std::string& variant) {
+  variant_ = variant;
+  std::ifstream in(path);
+  if (!in) {
+    fail_("cannot read the register table " + path);
+    return false;
+  }
+  std::string line;
+  int number_of_line = 0;
+  bool good = true;
+  while (std::getline(in, line)) {
+    ++number_of_line;
+    if (line.empty() || line[0] == '#') continue;
+    const std::vector<std::string> cells = split(line);
+    uint32_t first = 0;
+    uint32_t second = 0;
+    bool parsed = false;
+    if (cells.size() == 5 && cells[0] == "register" && number(cells[1], first)) {
+      registers_.push_back({first, cells[2], cells[3], cells[4], {}});
+      parsed = cells[3] == "RO" || cells[3] == "RW" || cells[3] == "RC" || cells[3] == "W1C" || cells[3] == "RO/WC";
+      parsed = parsed && (cells[4] == "input" || cells[4] == "build" || number(cells[4], second));
+    } else if (cells.size() == 5 && cells[0] == "field" && number(cells[3], first) && number(cells[4], second)) {
+      parsed = !registers_.empty() && registers_.back().name == cells[1] && first + second <= 32 && second > 0;
+      if (parsed) registers_.back().fields.push_back({cells[2], static_cast<int>(first), static_cast<int>(second)});
+    } else if (cells.size() == 3 && cells[0] == "build" && number(cells[2], first)) {
+      build_[cells[1]] = first;
+      parsed = true;
+    } else if (cells.size() == 3 && cells[0] == "cause" && number(cells[2], first)) {
+      causes_[cells[1]] = first;
+      parsed = true;
+    }
+    if (!parsed) {
+      fail_("register table line " + std::to_string(number_of_line) + " not understood: " + line);
+      good = false;
+    }
+  }
+  if (registers_.empty() || build_.count(variant) == 0) {
+    fail_("register table " + path + " has no registers or no BUILD value of the " + variant + " build");
+    good = false;
+  }
+  return good;
+}
+
+const RegisterEntry& RegisterCheck::find(const std::string& name) const {
+  for (const RegisterEntry& entry : registers_) {
+    if (entry.name == name) return entry;
+  }
+  fail_("register " + name + " is not in the table");
+  static const RegisterEntry missing;
+  return missing;
+}
+
+// Places a value in a field of a register, as firmware would from the table
+uint32_t RegisterCheck::field(const std::string& name, const std::string& field_name, uint32_t value) const {
+  for (const RegisterField& entry : find(name).fields) {
+    if (entry.name == field_name) return (value & static_cast<uint32_t>((1ull << entry.width) - 1)) << entry.lsb;
+  }
+  fail_("field " + name + "." + field_name + " is not in the table");
+  return 0;
+}
+
+// Registers that show an input read zero while nothing has run since reset
+uint32_t RegisterCheck::reset_value(const RegisterEntry& entry) const {
+  if (entry.reset == "input") return 0;
+  if (entry.reset == "build") return build_.at(variant_);
+  uint32_t value = 0;
+  number(entry.reset, value);
+  return value;
+}
+
+// ACCESSES
+void RegisterCheck::expect(uint32_t address, uint32_t value, bool error, const std::string& what) {
+  ++accesses_;
+  apb_.read(address, [this, address, value, error, what](const ApbResponse& read) {
+    if (read.data != value || read.error != error) {
+      fail_(what + ": read of " + hex(address) + " gave " + hex(read.data) + (read.error ? " with" : " without") +
+            " PSLVERR, expected " + hex(value) + (error ? " with" : " without") + " PSLVERR");
+    }
+  });
+}
+
+void RegisterCheck::write(uint32_t address, uint32_t data, uint32_t strobe, bool error) {
+  ++accesses_;
+  ApbOp op;
+  op.write = true;
+  op.address = address;
+  op.data = data;
+  op.strobe = strobe;
+  op.done = [this, address, data, strobe, error](const ApbResponse& response) {
+    if (response.error != error) {
+      fail_("write of " + hex(data) + " with PSTRB " + std::to_string(strobe) + " to " + hex(address) +
+            (error ? " completed without PSLVERR" : " completed with PSLVERR"));
+    }
+  };
+  apb_.queue(std::move(op));
+}
+
+// Checked when the next read completes, two or more cycles after the
+// access before it
+void RegisterCheck::expect_irq(bool high, const std::string& what) {
+  ++accesses_;
+  apb_.read(find("ID").offset, [this, high, what](const ApbResponse&) {
+    if (irq_() != high) fail_(std::string("irq_o ") + (high ? "low" : "high") + " " + what);
+  });
+}
+
+// SEQUENCE
+void RegisterCheck::queue() {
+  check_resets();
+  check_read_only();
+  check_read_write();
+  check_unmapped();
+  check_push();
+}
+
+// A read of JOB_PUSH pushes, so it is left to check_push
+void RegisterCheck::check_resets() {
+  for (const RegisterEntry& entry : registers_) {
+    if (entry.access == "RC") continue;
+    expect(entry.offset, reset_value(entry), false, entry.name + " after reset");
+  }
+
+  // Address bits 1:0 are ignored
+  const RegisterEntry& id = find("ID");
+  for (uint32_t low = 1; low < 4; ++low) {
+    expect(id.offset + low, reset_value(id), false, "ID at byte offset " + std::to_string(low));
+  }
+}
+
+void RegisterCheck::check_read_only() {
+  for (const RegisterEntry& entry : registers_) {
+    if (entry.access != "RO" && entry.access != "RO/WC") continue;
+    write(entry.offset, ~0u);
+    expect(entry.offset, reset_value(entry), false, entry.name + " after a write of all ones");
+  }
+}
+
+// Every byte lane alone, on top of a pattern, then cleared again. RING_CTRL
+// goes last, with a ring of two empty slots, because an enabled ring must
+// have a size of at least 2 and a tail below it.
+void RegisterCheck::check_read_write() {
+  std::vector<const RegisterEntry*> order;
+  const RegisterEntry* control = nullptr;
+  for (const RegisterEntry& entry : registers_) {
+    if (entry.access != "RW") continue;
+    if (entry.name == "RING_CTRL") {
+      control = &entry;
+    } else {
+      order.push_back(&entry);
+    }
+  }
+  if (control != nullptr) order.push_back(control);
+
+  for (const RegisterEntry* entry : order) {
+    const uint32_t mask = entry->mask();
+    const std::string& name = entry->name;
+    if (entry == control) write(find("RING_SIZE").offset, 2);
+    write(entry->offset, ~0u);
+    expect(entry->offset, mask, false, name + " after a write of all ones");
+    write(entry->offset, 0);
+    expect(entry->offset, 0, false, name + " after a write of zero");
+    write(entry->offset, kPattern);
+    uint32_t value = kPattern & mask;
+    expect(entry->offset, value, false, name + " after a write of " + hex(kPattern));
+    for (int lane = 0; lane < 4; ++lane) {
+      write(entry->offset, ~0u, 1u << lane);
+      value |= (0xFFu << (8 * lane)) & mask;
+      expect(entry->offset, value, false, name + " after a write of all ones to byte " + std::to_string(lane));
+    }
+    write(entry->offset, 0);
+    expect(entry->offset, 0, false, name + " cleared");
+    if (entry == control) write(find("RING_SIZE").offset, 0);
+  }
+}
+
+// Every word offset outside the map, then the status bit it sets and its
+// write-one-to-clear behaviour by byte lane
+void RegisterCheck::check_unmapped() {
+  std::set<uint32_t> mapped;
+  for (const RegisterEntry& entry : registers_) mapped.insert(entry.offset);
+  const RegisterEntry& status = find("STATUS");
+  const RegisterEntry& enable = find("IRQ_ENABLE");
+  const uint32_t apb_error = field("STATUS", "APB_ERROR", 1);
+  uint32_t first = kAddressSpace;
+
+  for (uint32_t offset = 0; offset < kAddressSpace; offset += 4) {
+    if (mapped.count(offset)) continue;
+    expect(offset, 0, true, "unmapped offset");
+    ++unmapped_;
+    if (first < kAddressSpace) continue;
+    first = offset;
+    expect(status.offset, apb_error, false, "STATUS after the first unmapped read");
+    write(status.offset, apb_error);
+    expect(status.offset, 0, false, "STATUS after clearing APB_ERROR");
+  }
+  if (first == kAddressSpace) return;
+  write(first, ~0u, 0xF, true);
+  expect(status.offset, apb_error, false, "STATUS after every unmapped read and an unmapped write");
+
+  // A zero, or a one in a byte without its strobe, leaves the bit set
+  write(status.offset, 0);
+  const int lane = __builtin_ctz(apb_error) / 8;
+  write(status.offset, ~0u, 0xF & ~(1u << lane));
+  expect(status.offset, apb_error, false, "STATUS after writes that do not clear APB_ERROR");
+  expect_irq(false, "with APB_ERROR set and IRQ_ENABLE clear");
+  write(enable.offset, apb_error);
+  expect_irq(true, "after APB_ERROR was enabled");
+  write(status.offset, apb_error);
+  expect(status.offset, 0, false, "STATUS after clearing APB_ERROR");
+  expect_irq(false, "after APB_ERROR was cleared");
+  write(enable.offset, 0);
+}
+
+// A write to JOB_PUSH is ignored. A read refuses the empty staged job, and
+// in the inline build accepts a valid one. The lookaside build refuses
+// every push.
+void RegisterCheck::check_push() {
+  const RegisterEntry& push = find("JOB_PUSH");
+  const RegisterEntry& queue = find("QUEUE");
+  const RegisterEntry& cause = find("PUSH_CAUSE");
+  const RegisterEntry& status = find("STATUS");
+  const RegisterEntry& refused = find("CNT_REFUSED");
+  const bool inline_build = variant_ == "inline";
+  const uint32_t refused_bit = field("STATUS", "PUSH_REFUSED", 1);
+
+  write(push.offset, ~0u);
+  expect(queue.offset, 0, false, "QUEUE after a write of JOB_PUSH");
+
+  const uint32_t empty_cause = inline_build ? causes_.at("N_RX") : causes_.at("NO_QUEUE");
+  expect(push.offset, field("JOB_PUSH", "CAUSE", empty_cause), true, "JOB_PUSH of the reset staging registers");
+  expect(cause.offset, field("PUSH_CAUSE", "CAUSE", empty_cause), false, "PUSH_CAUSE after a refused push");
+  expect(status.offset, refused_bit, false, "STATUS after a refused push");
+  expect(refused.offset, 1, false, "CNT_REFUSED after a refused push");
+  write(refused.offset, 0);
+  expect(refused.offset, 0, false, "CNT_REFUSED after a write");
+  write(status.offset, refused_bit);
+  expect(status.offset, 0, false, "STATUS after clearing PUSH_REFUSED");
+
+  // One valid job, placed by the fields of the table
+  write(find("JOB_DIM").offset, field("JOB_DIM", "N_RX", 1) | field("JOB_DIM", "N_LAYERS", 1) |
+                                    field("JOB_DIM", "GROUP_SIZE", 1));
+  write(find("JOB_SEARCH").offset, field("JOB_SEARCH", "K", 1) | field("JOB_SEARCH", "SEGMENTS", 1));
+  write(find("JOB_ALPHA").offset, field("JOB_ALPHA", "ALPHA", 1));
+  write(find("JOB_N0").offset, field("JOB_N0", "N0", 1));
+  if (!inline_build) {
+    const uint32_t no_queue = causes_.at("NO_QUEUE");
+    expect(push.offset, field("JOB_PUSH", "CAUSE", no_queue), true, "JOB_PUSH of a valid job");
+    expect(refused.offset, 1, false, "CNT_REFUSED after a refused valid job");
+    expect(queue.offset, 0, false, "QUEUE after a refused valid job");
+    return;
+  }
+  for (uint32_t seq = 0; seq < 2; ++seq) {
+    expect(push.offset, field("JOB_PUSH", "ACCEPTED", 1) | field("JOB_PUSH", "SEQ", seq), false,
+           "JOB_PUSH of a valid job");
+    expect(queue.offset, field("QUEUE", "LEVEL", seq + 1) | field("QUEUE", "NEXT_SEQ", seq + 1), false,
+           "QUEUE after an accepted push");
+  }
+  expect(cause.offset, field("PUSH_CAUSE", "CAUSE", empty_cause), false, "PUSH_CAUSE after accepted pushes");
+  expect(status.offset, 0, false, "STATUS after accepted pushes");
+}
+
+}  // namespace top
