@@ -144,9 +144,14 @@ verification note.
        ``top-bus_error_write`` with ``VARIANT=lookaside``, and
        ``unit-pra_dma`` (read errors at a random beat of either part and LLR
        write errors, each followed by jobs that must complete).
+       ``top-bus_errors_status_after_write_abort`` and
+       ``top-bus_errors_status_after_read_abort`` add an error on the status
+       write of each aborted job, which the interface note counts as a
+       second error.
      - passed: ``unit-pra_dma`` and the three named tests in ``make test
        VARIANT=lookaside SEED=3``. Seeds 1, 2 and 4 passed on an earlier
-       four-engine build and were not repeated
+       four-engine build and were not repeated. The two status write tests
+       passed with seeds 1 to 5, run alone through ``build/pra_sim``
    * - DR-14
      - A ring wholly inside the radius makes the PSK walk cycle or store
        duplicate children.

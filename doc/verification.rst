@@ -152,6 +152,14 @@ reset. That access must be extended by one cycle and then return
 0x5052_0100. A read of ``BUILD`` must
 then return 0x0040_8440.
 
+With ``--first-write irq-enable`` the access in the first cycle after every
+reset is a write of all ones to ``IRQ_ENABLE`` instead of the ``ID`` read. It
+must be extended in the same way and complete without PSLVERR. Firmware then
+reads ``IRQ_ENABLE`` back in place of its own write and expects 0x7FF, so the
+unused bits must read zero, and the end-of-run check of ``irq_o`` uses the
+value written in that cycle. No write in this build starts work, because a
+job is pushed by a read.
+
 With ``--reset-mid`` the run resets the block halfway through the last group
 of a first batch, while earlier groups are still in the engines and the ROB.
 Records and downlink REs of the first batch that arrived before the reset
@@ -266,6 +274,10 @@ option                          meaning
 ``--seq-gap``                   a pushed job whose group is never sent
 ``--stale-group``               a cut group resent with its old number
 ``--reset-mid``                 reset in mid-traffic, then a fresh batch
+``--first-write irq-enable``    write ``IRQ_ENABLE`` in the first cycle after
+                                each reset instead of reading ``ID``
+``--register-map FILE``         the register check of FILE from reset, with
+                                no traffic, see "Register map"
 ``--rank-deficient``            every third group has two equal columns
 ``--all-fail``                  alpha of 1/256, so whole depths fail the radius
 ``--agree``                     35 dB and K = 2 unless given
@@ -351,6 +363,17 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
        backpressure 20 percent, then 96 fresh vectors
      - reset under traffic, first-cycle access after reset, counters and
        sequence numbers restart
+   * - ``reset_mid_first_write``
+     - ``reset_mid`` with ``--first-write irq-enable``
+     - a write in the first cycle after both resets, taken once and in use
+       for the rest of the run
+   * - ``dl_reset_mid_first_write``
+     - ``dl_reset_mid`` with ``--first-write irq-enable``
+     - the same with downlink groups in flight at the reset
+   * - ``register_map``
+     - the register check, see "Register map"
+     - every register from reset, the unmapped offsets, write strobes,
+       write-one-to-clear and the side effects of ``JOB_PUSH``
    * - ``all_fail_clamped``
      - alpha = 1/256, clamped fill
      - every child of a depth fails, retries and fallbacks at every depth
@@ -618,6 +641,14 @@ vector reserved behind them before their own record, which is the case of
 ER-01. None of them, and none of the 368 such vectors of
 ``mixed_eight_four``, would have exceeded a bound that charges later vectors
 only when they are written first. The harness prints both counts.
+
+The three tests added for the write in the first cycle after reset and for
+the register map passed with seeds 1 to 5, run alone through
+``build/pra_sim``, and the 54 older top-level tests passed again with
+``make run-top-<name> VARIANT=inline SEED=3`` on the new harness, before a
+last edit of its usage text. ``dv/py/test_register_map.py`` passed on its
+own. ``make test VARIANT=inline`` was not run as a whole after these
+additions.
 
 Downlink results
 ~~~~~~~~~~~~~~~~
@@ -906,6 +937,67 @@ runs show, because T(v) adds up the examined points of every PS block of a
 depth. It is also above the cycle limit of the run (251,200), so the cycle
 limit is what would stop a hang in this job.
 
+Register map
+------------
+
+The registers note, ``include/pra_regs.h`` and the register block are
+checked against each other in two steps.
+
+``dv/py/test_register_map.py`` runs in ``make test`` of both builds. It reads
+the register map, the status bits and the cause codes of the registers note,
+the descriptor and status word tables of the interface note, and every line
+of ``pra_regs.h``. It compares each offset, the position and width of each
+field, the status bits, the cause, QAM and fill codes, the queue depth, the
+descriptor offsets and the status word fields. A line of either file that it
+cannot parse fails the test, as do a field without its macros and a macro
+that matches nothing in the notes. Registers of one 32-bit field (the
+counters and ``RING_BASE_LO`` and ``RING_BASE_HI``) need no field macro, and
+the ring pointer and DMA burst masks serve every register that uses them.
+
+``dv/py/regmap.py --write`` writes what it parsed to
+``dv/tests/cases/register_map.tsv``, one line per register with its offset,
+access and reset value and one line per field. The test fails when the
+committed table differs from the note. The top-level test ``register_map``
+of each build gives that table to ``pra_sim --register-map``, which makes
+the accesses below from reset, with no stream or AXI traffic.
+
+==============  ===============================================================
+registers       accesses and expected results
+==============  ===============================================================
+reset values    a read of each register but ``JOB_PUSH`` returns its reset
+                value without PSLVERR. ``BUILD`` reads the value of the build,
+                and the registers that show an input read 0, because nothing
+                has run since reset
+``ID``          a read at byte offsets 1, 2 and 3 returns the same value
+RO, RO/WC       a write of all ones completes without PSLVERR, and the
+                register still reads its reset value
+RW              all ones reads back as the fields alone, then zero,
+                0xA5A5_A5A5 within the fields, all ones in each byte lane
+                alone on top of it, and zero again
+unmapped        each of the 989 word offsets outside the map reads zero with
+                PSLVERR, and a write to one completes with PSLVERR
+``STATUS``      the first unmapped access sets ``APB_ERROR`` alone and a one
+                clears it. After the others, a write of zero and a write of
+                ones in the byte lanes without the bit leave it set.
+                ``irq_o`` is low until ``IRQ_ENABLE.APB_ERROR`` is set and high
+                at the next access, and low again after the bit is cleared
+``JOB_PUSH``    a write pushes nothing. A read with the staging registers at
+                reset is refused with PSLVERR and cause 1 (inline) or 12
+                (lookaside), ``PUSH_CAUSE``, ``STATUS.PUSH_REFUSED`` and
+                ``CNT_REFUSED`` follow, and a write clears the counter
+``QUEUE``       a job of one antenna, one layer, one RE, K = 1, one segment
+                and alpha and N0 of 1, placed by the field positions of the
+                table, is accepted twice in the inline build with ``SEQ`` 0
+                and 1, and ``QUEUE`` reads ``LEVEL`` and ``NEXT_SEQ`` of 1 and
+                then 2. The lookaside build refuses it with cause 12
+==============  ===============================================================
+
+``RING_CTRL`` is written last, with ``RING_SIZE`` at 2 and the tail at 0,
+because an enabled ring must have a size of at least 2 and a tail below it.
+The ring is then empty, and the lookaside harness fails the run on any AXI
+request during the check. A table line that the harness cannot read fails
+the run before any access.
+
 Lookaside harness
 -----------------
 
@@ -955,6 +1047,14 @@ freed slots are refilled, so the ring wraps while the DMA runs. With
 ``--starve N`` firmware waits for the ring to run empty and then for N idle
 cycles before every refill.
 
+With ``--first-write`` the access in the first cycle after every reset is a
+write instead of the ``ID`` read, of ``IRQ_ENABLE`` (``irq-enable``, the
+enable bits of the run with every unused bit set) or of ``RING_BASE_LO``
+(``ring-base``, the low word of the ring base). It must be extended by one
+cycle and complete without PSLVERR. Firmware then reads that register back
+in place of its own write and expects the enable bits alone or the ring
+base, which every descriptor read of the batch then uses.
+
 Injected faults
 ~~~~~~~~~~~~~~~
 
@@ -1000,6 +1100,14 @@ status write and does not count in ``CNT_DESC_DONE``. ``STATUS.BUS_ERROR``
 is expected with any error and ``STATUS.DESC_ERROR`` with any aborted,
 skipped or refused descriptor. Every error that was planned must have been
 injected.
+
+With ``--status-error-after-abort`` every job that a ``columns``, ``samples``
+or ``write`` error aborts also gets an error response on its status write.
+The interface note counts it as any status write error, so it adds one to
+the expected ``CNT_BUS_ERROR`` and is timed by ``--irq-bus-error`` like the
+first error, while the job counts once in ``CNT_DESC_ERROR``. The status
+word must still carry ``BUS_ERROR`` and the records of the abort, and the
+status buffer must keep its old contents.
 
 Every
 ``--bad-descriptor`` option adds one refused descriptor after the first,
@@ -1060,8 +1168,8 @@ On every cycle the harness checks the AXI4 master:
 
 * ARVALID, AWVALID and WVALID low, and RREADY and BREADY low, in reset and in
   the first cycle after it, and PREADY low in the same cycles. The ``ID``
-  read whose access phase falls in the first cycle after reset must be
-  extended by one cycle.
+  read (or the write of ``--first-write``) whose access phase falls in the
+  first cycle after reset must be extended by one cycle.
 * RREADY and BREADY high in every other cycle.
 * A valid held until its ready, with a stable payload on AR, AW and W.
 * Every burst INCR with a size of 64 bytes, ID 0, a 64-byte aligned address,
@@ -1112,7 +1220,7 @@ register               expected
 ``CNT_RANK_DEF``
 ``CNT_FRAMING``        0, because an abort is never a framing error
 ``CNT_REFUSED``        1, the push that firmware tries after reset
-``CNT_BUS_ERROR``      1 with a bus error, else 0
+``CNT_BUS_ERROR``      the error responses that count, from the injected faults
 ``CNT_DESC_DONE``      descriptors of the batch
 ``CNT_DESC_ERROR``     refused descriptors plus the aborted one
 ``PUSH_CAUSE``         12
@@ -1147,27 +1255,34 @@ The operating-point options of the inline harness (``--rx`` to ``--gain``,
 ``--seed``, ``--mmse``, ``--fill``, ``--watchdog``) keep their meaning.
 ``--vectors`` is replaced by ``--jobs`` times ``--group``.
 
-==========================  ===================================================
-option                      meaning
-==========================  ===================================================
-``--ring N``                ring size in descriptors (16)
-``--jobs N``                descriptors per batch, refused ones included (8)
-``--backpressure P``        stalls on every AXI channel, percent of cycles
-``--mem-latency N``         cycles from AR to the first R beat (20)
-``--bus-error KIND``        ``columns``, ``samples``, ``write``, ``descriptor``,
-                            ``status`` or ``none``
-``--bus-errors N``          N errors on drawn descriptors, bursts and beats
-``--bad-descriptor KIND``   ``field``, ``align`` or ``downlink``, repeatable
-``--batch N``               descriptors per tail write
-``--starve N``              let the ring run empty, then idle N cycles
-``--near-4k``               data parts just below 4 KB boundaries
-``--min-in-flight N``       fail when fewer read bursts were ever in flight
-``--reset-mid``             reset in mid-job, then a fresh batch
-``--reset-at PHASE``        reset in ``descriptor``, ``columns``, ``samples``,
-                            ``llr``, ``status`` or ``abort`` of a drawn job
-``--irq-bus-error``         interrupt on ``BUS_ERROR`` only, cleared after
-                            each rise, with exact timing
-==========================  ===================================================
+================================  ===================================================
+option                            meaning
+================================  ===================================================
+``--ring N``                      ring size in descriptors (16)
+``--jobs N``                      descriptors per batch, refused ones included (8)
+``--backpressure P``              stalls on every AXI channel, percent of cycles
+``--mem-latency N``               cycles from AR to the first R beat (20)
+``--bus-error KIND``              ``columns``, ``samples``, ``write``, ``descriptor``,
+                                  ``status`` or ``none``
+``--bus-errors N``                N errors on drawn descriptors, bursts and beats
+``--bad-descriptor KIND``         ``field``, ``align`` or ``downlink``, repeatable
+``--batch N``                     descriptors per tail write
+``--starve N``                    let the ring run empty, then idle N cycles
+``--near-4k``                     data parts just below 4 KB boundaries
+``--min-in-flight N``             fail when fewer read bursts were ever in flight
+``--reset-mid``                   reset in mid-job, then a fresh batch
+``--reset-at PHASE``              reset in ``descriptor``, ``columns``, ``samples``,
+                                  ``llr``, ``status`` or ``abort`` of a drawn job
+``--irq-bus-error``               interrupt on ``BUS_ERROR`` only, cleared after
+                                  each rise, with exact timing
+``--status-error-after-abort``    an error on the status write of every aborted job
+                                  as well
+``--first-write REG``             ``irq-enable`` or ``ring-base``, written in the
+                                  first cycle after each reset instead of the ``ID``
+                                  read
+``--register-map FILE``           the register check of FILE from reset, with no AXI
+                                  traffic
+================================  ===================================================
 
 Test plan
 ~~~~~~~~~
@@ -1322,6 +1437,29 @@ of 16 and a memory latency of 20 cycles.
      - 12 descriptors of 16 REs, 5 LLR write errors, 70 percent stalls, so
        that records wait for AW
      - no LLR AW of the job after cycle t + 1
+   * - ``bus_errors_status_after_write_abort``
+     - 12 descriptors in groups of 8, 4 LLR write errors on drawn
+       descriptors, each followed by an error on the status write of the
+       same job, interrupt on bus errors only, 20 percent stalls
+     - the status write error of an aborted job counted and timed as a
+       second error (8 in ``CNT_BUS_ERROR``, 4 in ``CNT_DESC_ERROR``)
+   * - ``bus_errors_status_after_read_abort``
+     - the same with 4 sample-part read errors
+     - the same after read aborts
+   * - ``reset_descriptor_read_first_write``, ``reset_abort_drain_first_write``
+     - ``reset_descriptor_read`` and ``reset_abort_drain`` with
+       ``--first-write irq-enable``
+     - ``IRQ_ENABLE`` written in the first cycle after both resets and in
+       use for the rest of the run, with the interrupt timing of
+       ``--irq-bus-error`` in the second
+   * - ``reset_llr_writes_first_write``, ``reset_status_write_first_write``
+     - ``reset_llr_writes`` and ``reset_status_write`` with
+       ``--first-write ring-base``
+     - ``RING_BASE_LO`` written in the first cycle after both resets and
+       used by every descriptor read of the batch
+   * - ``register_map``
+     - the register check, see "Register map"
+     - every register from reset in the lookaside build, no AXI request
 
 The throughput case of the requirements runs through the DMA as ``make
 throughput-lookaside``: 4,096 vectors in 256 descriptors of 16 REs at 20 dB,
@@ -1374,8 +1512,21 @@ VARIANT=lookaside`` (seed 3). Each also passed with seeds 1, 2 and 4, and
 ``build/pra_sim_lookaside``. Over the nine runs of ``bus_errors_drawn`` the 45 drawn errors fell 10 times on
 a descriptor read, 9 times on a status write, 11 times on an LLR write, 8
 times in a channel part and 7 times in a sample part, with both responses.
-An error on the status write of a job that was already aborted is not
-drawn, because the interface note does not say whether it counts.
+``--bus-errors`` puts one error on each drawn descriptor, so it never
+places an error on the status write of an aborted job. The two
+``bus_errors_status_after_`` tests cover that case.
+
+The seven tests added for that case, for the write in the first cycle after
+reset and for the register map passed with seeds 1 to 5, run alone through
+``build/pra_sim`` with the arguments of ``make test``. In both status write
+tests each status write error of an aborted job counted in
+``CNT_BUS_ERROR`` and raised ``irq_o`` two cycles after its response, so at
+seed 3 the counter read 8 after 4 aborts while ``CNT_DESC_ERROR`` read 4.
+The register check made 1,294 accesses in 2,594 cycles, 989 of them to
+unmapped offsets. The 35 older top-level tests passed again with ``make
+run-top-<name> VARIANT=lookaside SEED=3`` on the new harness, before a last
+edit that changed only the usage text and the code path of the new option.
+``make test VARIANT=lookaside`` was not run as a whole.
 
 The twelve tests added for resets in each phase, interrupt timing and the
 reaction to an error response also passed with seeds 1, 2, 4 and 5, run
