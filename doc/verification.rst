@@ -1522,7 +1522,7 @@ reset and for the register map passed with seeds 1 to 5, run alone through
 tests each status write error of an aborted job counted in
 ``CNT_BUS_ERROR`` and raised ``irq_o`` two cycles after its response, so at
 seed 3 the counter read 8 after 4 aborts while ``CNT_DESC_ERROR`` read 4.
-The register check made 1,294 accesses in 2,594 cycles, 989 of them to
+The register check made 1,294 accesses in 2,588 cycles, 989 of them to
 unmapped offsets. The 35 older top-level tests passed again with ``make
 run-top-<name> VARIANT=lookaside SEED=3`` on the new harness, before a last
 edit that changed only the usage text and the code path of the new option.

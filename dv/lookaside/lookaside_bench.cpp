@@ -24,7 +24,6 @@ constexpr uint64_t kRingBase = 0x80000000ull;
 constexpr uint64_t kBufferBase = 0x100000000ull;
 constexpr uint64_t kBufferStride = 0x10000;
 constexpr int kWordsPerBeat = 2;  // 512-bit words per 1024-bit stream beat
-constexpr long kRegisterCheckCycles = 50000;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -1249,12 +1248,10 @@ int Bench::run_register_check() {
   top::RegisterCheck check(apb_, [this](const std::string& text) { fail(text); }, [this]() { return dut_.irq(); });
   reset();
   drain_ = true;
-  if (check.load(options_.stimulus.register_map, "lookaside")) check.queue();
-  const long limit = dut_.cycle() + kRegisterCheckCycles;
-  while (!apb_.idle() && dut_.cycle() < limit && !stopped_) step();
-  if (!apb_.idle()) fail("register check unfinished after " + std::to_string(limit) + " cycles");
-  std::printf("register check: %zu registers, %ld unmapped offsets, %ld accesses, %ld cycles\n", check.registers(),
-              check.unmapped(), check.accesses(), dut_.cycle());
+  check.run(options_.stimulus.register_map, "lookaside", [this]() {
+    step();
+    return !stopped_;
+  });
   if (failures_.empty()) {
     std::printf("pra_sim: PASS\n");
     return 0;

@@ -16,7 +16,6 @@ constexpr int kQueueLimit = 7;  // jobs outstanding, one below the queue depth
 constexpr int kDrainCycles = 200;
 constexpr double kTargetCycles = 45.0;
 constexpr double kOccupancyBudget = 90.0;
-constexpr long kRegisterCheckCycles = 50000;
 
 std::string hex(uint32_t value) {
   char text[16];
@@ -573,12 +572,10 @@ void Bench::write_downlink_dump() {
 int Bench::run_register_check() {
   RegisterCheck check(apb_, [this](const std::string& text) { fail(text); }, [this]() { return dut_.irq(); });
   reset(false);
-  if (check.load(options_.register_map, "inline")) check.queue();
-  const long limit = dut_.cycle() + kRegisterCheckCycles;
-  while (!apb_.idle() && dut_.cycle() < limit && !stopped_) step();
-  if (!apb_.idle()) fail("register check unfinished after " + std::to_string(limit) + " cycles");
-  std::printf("register check: %zu registers, %ld unmapped offsets, %ld accesses, %ld cycles\n", check.registers(),
-              check.unmapped(), check.accesses(), dut_.cycle());
+  check.run(options_.register_map, "inline", [this]() {
+    step();
+    return !stopped_;
+  });
   if (failures_.empty()) {
     std::printf("pra_sim: PASS\n");
     return 0;

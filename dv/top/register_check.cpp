@@ -10,6 +10,7 @@ namespace top {
 namespace {
 
 constexpr uint32_t kAddressSpace = 0x1000;
+constexpr long kCheckCycles = 50000;  // the accesses take about 2,600 cycles
 constexpr uint32_t kPattern = 0xA5A5A5A5u;
 
 std::string hex(uint32_t value) {
@@ -155,6 +156,15 @@ void RegisterCheck::expect_irq(bool high, const std::string& what) {
   apb_.read(find("ID").offset, [this, high, what](const ApbResponse&) {
     if (irq_() != high) fail_(std::string("irq_o ") + (high ? "low" : "high") + " " + what);
   });
+}
+
+void RegisterCheck::run(const std::string& path, const std::string& variant, const std::function<bool()>& step) {
+  if (load(path, variant)) queue();
+  long cycles = 0;
+  while (!apb_.idle() && cycles < kCheckCycles && step()) ++cycles;
+  if (!apb_.idle()) fail_("register check unfinished after " + std::to_string(cycles) + " cycles");
+  std::printf("register check: %zu registers, %ld unmapped offsets, %ld accesses, %ld cycles\n", registers_.size(),
+              unmapped_, accesses_, cycles);
 }
 
 // SEQUENCE

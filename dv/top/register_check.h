@@ -32,15 +32,14 @@ class RegisterCheck {
  public:
   RegisterCheck(ApbMaster& apb, std::function<void(const std::string&)> fail, std::function<bool()> irq);
 
-  // A line of the table that cannot be read fails the check
-  bool load(const std::string& path, const std::string& variant);
-  void queue();
-
-  size_t registers() const { return registers_.size(); }
-  long accesses() const { return accesses_; }
-  long unmapped() const { return unmapped_; }
+  // Makes every access, with step() taking one cycle of the bench and
+  // returning false once the bench has stopped. A line of the table that
+  // cannot be read fails the check before any access.
+  void run(const std::string& path, const std::string& variant, const std::function<bool()>& step);
 
  private:
+  bool load(const std::string& path, const std::string& variant);
+  void queue();
   const RegisterEntry& find(const std::string& name) const;
   uint32_t field(const std::string& name, const std::string& field_name, uint32_t value) const;
   uint32_t reset_value(const RegisterEntry& entry) const;
