@@ -1,13 +1,11 @@
 #include <cstdio>
 #include <memory>
 
+#include "../coverage/coverage_write.h"
 #include "lookaside_bench.h"
 #include "lookaside_options.h"
 #include "stimulus.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 int main(int argc, char** argv) {
   const lookaside::Options options = lookaside::parse_options(argc, argv);
@@ -52,9 +50,7 @@ int main(int argc, char** argv) {
 
   lookaside::Bench bench(options, stimulus, context.get());
   const int status = bench.run();
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
+  write_coverage(*context);
   std::fflush(stdout);
   return status;
 }

@@ -4,13 +4,11 @@
 #include <cstdlib>
 #include <memory>
 
+#include "../coverage/coverage_write.h"
 #include "bench.h"
 #include "options.h"
 #include "stimulus.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 namespace {
 
@@ -84,9 +82,7 @@ int main(int argc, char** argv) {
 
   top::Bench bench(options, stimulus, context.get());
   const int status = bench.run();
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
+  write_coverage(*context);
   std::fflush(stdout);
   return status;
 }

@@ -9,12 +9,10 @@
 #include <string>
 #include <vector>
 
+#include "../../coverage/coverage_write.h"
 #include "../../../model/pra_detect_model.h"
 #include "Vtb_pra_asort.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 using namespace pra;
 
@@ -674,9 +672,7 @@ int main(int argc, char** argv) {
   }
 
   top->final();
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
+  write_coverage(*context);
   top.reset();
   std::printf("tb_pra_asort: PASS (%ld checks)\n", checks);
   return 0;

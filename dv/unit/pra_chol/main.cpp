@@ -5,12 +5,10 @@
 #include <string>
 #include <vector>
 
+#include "../../coverage/coverage_write.h"
 #include "Vtb_pra_chol.h"
 #include "tb_util.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 namespace {
 
@@ -545,8 +543,6 @@ int main(int argc, char** argv) {
   if (bench.failed_cases() > 0) bench.fail(std::to_string(bench.failed_cases()) + " cases differ from the model");
   std::printf("tb_pra_chol: PASS (%ld checks)\n", bench.checks());
   bench.top()->final();
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
+  write_coverage(*context);
   return 0;
 }

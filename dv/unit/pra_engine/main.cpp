@@ -14,13 +14,11 @@
 #include <string>
 #include <vector>
 
+#include "../../coverage/coverage_write.h"
 #include "../../../model/pra_detect_model.h"
 #include "../../../model/pra_group_model.h"
 #include "Vtb_pra_engine.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 using namespace pra;
 
@@ -836,9 +834,7 @@ int main(int argc, char** argv) {
   }
 
   top->final();
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
+  write_coverage(*context);
   top.reset();
   std::printf("%ld records, %ld cycles\n", records, cycle);
   std::printf("tb_pra_engine: PASS (%ld checks)\n", checks);

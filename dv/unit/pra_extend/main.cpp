@@ -11,12 +11,10 @@
 #include <string>
 #include <vector>
 
+#include "../../coverage/coverage_write.h"
 #include "../../../model/pra_detect_model.h"
 #include "Vtb_pra_extend.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 using namespace pra;
 
@@ -545,9 +543,7 @@ int main(int argc, char** argv) {
   }
 
   top->final();
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
+  write_coverage(*context);
   top.reset();
   std::printf("%ld attempts (%ld empty), %ld children, %ld cycles\n", attempts_total, empty_total, children_total,
               cycle);

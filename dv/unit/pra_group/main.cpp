@@ -8,12 +8,10 @@
 #include <string>
 #include <vector>
 
+#include "../../coverage/coverage_write.h"
 #include "../pra_chol/tb_util.h"
 #include "Vtb_pra_group.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 namespace {
 
@@ -893,8 +891,6 @@ int main(int argc, char** argv) {
 
   std::printf("tb_pra_group: PASS (%ld checks)\n", chain.checks());
   chain.top()->final();
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
+  write_coverage(*context);
   return 0;
 }

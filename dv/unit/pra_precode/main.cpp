@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "../../coverage/coverage_write.h"
 #include "../../../model/pra_group_model.h"
 #include "../../../model/pra_precode_model.h"
 #ifdef PRA_TB_REDUCED
@@ -18,9 +19,6 @@
 #include "Vtb_pra_precode.h"
 #endif
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 namespace {
 
@@ -544,8 +542,6 @@ int main(int argc, char** argv) {
               bench.worst_sqnr(), bench.worst_cond_sqnr());
   std::printf("tb_pra_precode: PASS (%ld beats checked)\n", bench.checks());
   bench.top()->final();
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
+  write_coverage(*context);
   return 0;
 }
