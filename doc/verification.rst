@@ -644,11 +644,10 @@ only when they are written first. The harness prints both counts.
 
 The three tests added for the write in the first cycle after reset and for
 the register map passed with seeds 1 to 5, run alone through
-``build/pra_sim``, and the 54 older top-level tests passed again with
-``make run-top-<name> VARIANT=inline SEED=3`` on the new harness, before a
-last edit of its usage text. ``dv/py/test_register_map.py`` passed on its
-own. ``make test VARIANT=inline`` was not run as a whole after these
-additions.
+``build/pra_sim``. All 57 top-level tests of the plan and
+``test_register_map`` then passed with ``make run-top-<name>
+run-py-test_register_map VARIANT=inline SEED=3`` on the final harness.
+``make test VARIANT=inline`` was not run as a whole after these additions.
 
 Downlink results
 ~~~~~~~~~~~~~~~~
@@ -1523,10 +1522,13 @@ tests each status write error of an aborted job counted in
 ``CNT_BUS_ERROR`` and raised ``irq_o`` two cycles after its response, so at
 seed 3 the counter read 8 after 4 aborts while ``CNT_DESC_ERROR`` read 4.
 The register check made 1,294 accesses in 2,588 cycles, 989 of them to
-unmapped offsets. The 35 older top-level tests passed again with ``make
-run-top-<name> VARIANT=lookaside SEED=3`` on the new harness, before a last
-edit that changed only the usage text and the code path of the new option.
-``make test VARIANT=lookaside`` was not run as a whole.
+unmapped offsets. All 42 top-level tests of the plan and
+``test_register_map`` then passed with ``make run-top-<name>
+run-py-test_register_map VARIANT=lookaside SEED=3`` on the final harness,
+and the seven unit tests whose mains changed (``unit-pra_asort``,
+``_chol``, ``_group``, ``_precode``, ``_precode_reduced``, ``_extend`` and
+``_engine``) passed with ``make unit-<name> SEED=3``. ``make test
+VARIANT=lookaside`` was not run as a whole.
 
 The twelve tests added for resets in each phase, interrupt timing and the
 reaction to an error response also passed with seeds 1, 2, 4 and 5, run
