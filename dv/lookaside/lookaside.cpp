@@ -1,13 +1,11 @@
 #include <cstdio>
 #include <memory>
 
+#include "../coverage/coverage_write.h"
 #include "lookaside_bench.h"
 #include "lookaside_options.h"
 #include "stimulus.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 int main(int argc, char** argv) {
   const lookaside::Options options = lookaside::parse_options(argc, argv);
@@ -40,7 +38,9 @@ int main(int argc, char** argv) {
   } else if (point.reset_mid) {
     std::printf(", reset in mid-job");
   }
+  if (!point.first_write.empty()) std::printf(", %s written in the first cycle after reset", point.first_write.c_str());
   if (options.irq_bus_error) std::printf(", interrupt on bus errors only");
+  if (options.status_error_after_abort) std::printf(", status write errors after aborts");
   std::printf("\n");
 
   top::Stimulus stimulus(point);
@@ -50,9 +50,7 @@ int main(int argc, char** argv) {
 
   lookaside::Bench bench(options, stimulus, context.get());
   const int status = bench.run();
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
+  write_coverage(*context);
   std::fflush(stdout);
   return status;
 }

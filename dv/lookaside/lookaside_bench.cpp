@@ -5,6 +5,7 @@
 
 #include "pra_qam.h"
 #include "pra_regs.h"
+#include "register_check.h"
 
 namespace lookaside {
 
@@ -202,6 +203,11 @@ void Bench::plan_descriptors() {
       if (descriptor.phase == phases - 1 && descriptor.plan >= 0) good.push_back(descriptor.index);
     }
     draw_errors(good);
+  }
+  for (Descriptor& descriptor : descriptors_) {
+    const bool aborting = descriptor.error == BusError::kColumns || descriptor.error == BusError::kSamples ||
+                          descriptor.error == BusError::kWrite;
+    descriptor.status_error = options_.status_error_after_abort && aborting;
   }
 
   ring_base_ = kRingBase + 64ull * (rng_() % 64);
@@ -547,6 +553,10 @@ int Bench::write_response(uint64_t address) {
   const Region* region = find(address, &start);
   if (region == nullptr || region->descriptor < 0) return kOkay;
   Descriptor& descriptor = descriptors_[region->descriptor];
+  if (region->kind == Kind::kStatus && descriptor.status_error && aborts(descriptor) && !descriptor.status_injected) {
+    descriptor.status_injected = true;
+    return descriptor.error_response;
+  }
   if (descriptor.injected) return kOkay;
   if (region->kind == Kind::kStatus && descriptor.error == BusError::kStatus && address == descriptor.status_addr) {
     descriptor.injected = true;
@@ -852,8 +862,10 @@ bool Bench::reset_point_reached() const {
   return false;
 }
 
-// Reset, with an APB read whose access phase falls in the first cycle after
-// reset. Its setup phase is driven in the last reset cycle.
+// Reset, with an APB access whose access phase falls in the first cycle after
+// reset. Its setup phase is driven in the last reset cycle. The access is a
+// read of ID, or with --first-write a write of IRQ_ENABLE or RING_BASE_LO
+// that the setup of the phase then reads back instead of writing.
 void Bench::reset() {
   apb_.clear();
   bound_.clear();
@@ -869,6 +881,13 @@ void Bench::reset() {
   setup.select = true;
   setup.address = PRA_REG_ID;
   setup.strobe = 0;
+  const std::string& first_write = options_.stimulus.first_write;
+  if (!first_write.empty()) {
+    setup.write = true;
+    setup.strobe = 0xF;
+    setup.address = first_write == "ring-base" ? PRA_REG_RING_BASE_LO : PRA_REG_IRQ_ENABLE;
+    setup.data = first_write == "ring-base" ? static_cast<uint32_t>(ring_base_) : irq_enable() | ~PRA_ST_ALL;
+  }
   for (int cycle = 0; cycle < kResetCycles; ++cycle) {
     dut_.set_apb(cycle == kResetCycles - 1 ? setup : top::ApbRequest{});
     const AxiResponse response = memory_.drive(dut_.cycle());
@@ -901,7 +920,9 @@ void Bench::reset() {
   const top::ApbResponse read = dut_.apb();
   if (!read.ready) {
     fail("PREADY low in the second cycle after reset");
-  } else if (read.data != PRA_ID_VALUE || read.error) {
+  } else if (setup.write && read.error) {
+    fail("PSLVERR on the " + first_write + " write after reset");
+  } else if (!setup.write && (read.data != PRA_ID_VALUE || read.error)) {
     fail("ID read after reset returned " + hex(read.data));
   }
   request = dut_.axi();
@@ -932,7 +953,12 @@ void Bench::start_phase(int phase) {
   apb_.read(PRA_REG_BUILD, [this](const top::ApbResponse& read) {
     if (read.data != kBuildValue || read.error) fail("BUILD read " + hex(read.data) + ", expected " + hex(kBuildValue));
   });
-  apb_.write(PRA_REG_IRQ_ENABLE, options_.irq_bus_error ? PRA_ST_BUS_ERROR : PRA_ST_ALL);
+  const std::string& first_write = options_.stimulus.first_write;
+  if (first_write == "irq-enable") {
+    expect_written(PRA_REG_IRQ_ENABLE, "IRQ_ENABLE", irq_enable());
+  } else {
+    apb_.write(PRA_REG_IRQ_ENABLE, irq_enable());
+  }
 
   // The lookaside build has no job queue, so a push is refused with cause 12
   apb_.read(PRA_REG_JOB_PUSH, [this](const top::ApbResponse& read) {
@@ -943,7 +969,11 @@ void Bench::start_phase(int phase) {
            ", expected a refusal with cause 12");
     }
   });
-  apb_.write(PRA_REG_RING_BASE_LO, static_cast<uint32_t>(ring_base_));
+  if (first_write == "ring-base") {
+    expect_written(PRA_REG_RING_BASE_LO, "RING_BASE_LO", static_cast<uint32_t>(ring_base_));
+  } else {
+    apb_.write(PRA_REG_RING_BASE_LO, static_cast<uint32_t>(ring_base_));
+  }
   apb_.write(PRA_REG_RING_BASE_HI, static_cast<uint32_t>(ring_base_ >> 32));
   apb_.write(PRA_REG_RING_SIZE, static_cast<uint32_t>(options_.ring));
   apb_.write(PRA_REG_RING_TAIL, 0);
@@ -951,6 +981,17 @@ void Bench::start_phase(int phase) {
     if (read.data != 0) fail("RING_HEAD read " + std::to_string(read.data) + " after reset");
   });
   apb_.write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE, [this](const top::ApbResponse&) { setup_done_ = true; });
+}
+
+uint32_t Bench::irq_enable() const { return options_.irq_bus_error ? PRA_ST_BUS_ERROR : PRA_ST_ALL; }
+
+void Bench::expect_written(uint32_t address, const char* name, uint32_t value) {
+  apb_.read(address, [this, name, value](const top::ApbResponse& read) {
+    if (read.data != value || read.error) {
+      fail(std::string(name) + " read " + hex(read.data) + " after its write in the first cycle after reset, " +
+           "expected " + hex(value));
+    }
+  });
 }
 
 bool Bench::phase_done() const {
@@ -975,11 +1016,14 @@ void Bench::check_registers() {
       continue;
     }
     const top::GroupPlan& plan = stimulus_.plans()[descriptor.plan];
-    errors += descriptor.injected;
+    errors += descriptor.injected + descriptor.status_injected;
     desc_errors += aborts(descriptor) || descriptor.skipped;
     skipped += descriptor.skipped;
     if (descriptor.error != BusError::kNone && !descriptor.injected) {
       fail("the bus error planned on descriptor " + std::to_string(index) + " was never injected");
+    }
+    if (descriptor.status_error && !descriptor.status_injected) {
+      fail("the status write error planned on descriptor " + std::to_string(index) + " was never injected");
     }
     if (descriptor.skipped || (descriptor.injected && descriptor.error == BusError::kColumns)) continue;
     if (descriptor.injected && descriptor.error == BusError::kSamples) {
@@ -1078,7 +1122,8 @@ void Bench::check_buffers() {
 
     // A status write answered with an error leaves the old contents
     const uint32_t stored = memory_.read32(descriptor.status_addr);
-    if (descriptor.skipped || (descriptor.injected && descriptor.error == BusError::kStatus)) {
+    if (descriptor.skipped || descriptor.status_injected ||
+        (descriptor.injected && descriptor.error == BusError::kStatus)) {
       if (stored != descriptor.old_status) fail(name + " status buffer changed to " + hex(stored));
     } else if (!(stored & PRA_DSTAT_DONE)) {
       fail(name + " status in memory lacks DONE: " + hex(stored));
@@ -1109,9 +1154,10 @@ void Bench::report() {
     skipped += descriptor.skipped;
     if (descriptor.plan >= 0 && !aborts(descriptor) && !descriptor.skipped) vectors += descriptor.records;
     if (descriptor.injected) {
-      std::printf("bus error (%s) on %s at %s, descriptor %d (seq %d), %d records written\n",
+      std::printf("bus error (%s) on %s at %s, descriptor %d (seq %d), %d records written%s\n",
                   descriptor.error_response == kSlvErr ? "SLVERR" : "DECERR", bus_error_name(descriptor.error),
-                  hex(descriptor.error_address).c_str(), index, descriptor.seq, descriptor.records_okay);
+                  hex(descriptor.error_address).c_str(), index, descriptor.seq, descriptor.records_okay,
+                  descriptor.status_injected ? ", then on B of the status write" : "");
     }
   }
   std::printf("descriptors: %zu, status written %d, refused %d, aborted %d, skipped %d\n", phase_descriptors_.size(),
@@ -1196,7 +1242,26 @@ void Bench::check_reset_point() {
   if (!inside) fail("the reset missed the " + std::string(where) + " of descriptor " + std::to_string(reset_target_));
 }
 
+// Every register from reset. No AXI request may rise, because the ring is
+// never enabled with a descriptor to fetch.
+int Bench::run_register_check() {
+  top::RegisterCheck check(apb_, [this](const std::string& text) { fail(text); }, [this]() { return dut_.irq(); });
+  reset();
+  drain_ = true;
+  check.run(options_.stimulus.register_map, "lookaside", [this]() {
+    step();
+    return !stopped_;
+  });
+  if (failures_.empty()) {
+    std::printf("pra_sim: PASS\n");
+    return 0;
+  }
+  std::printf("pra_sim: FAIL (%zu failures, first: %s)\n", failures_.size(), failures_.front().c_str());
+  return 1;
+}
+
 int Bench::run() {
+  if (!options_.stimulus.register_map.empty()) return run_register_check();
   const int phases = options_.stimulus.reset_mid ? 2 : 1;
   for (int phase = 0; phase < phases && !stopped_; ++phase) {
     // Nothing of an earlier batch may be touched after the reset

@@ -52,6 +52,8 @@ struct Descriptor {
   bool injected = false;
   bool skipped = false;  // descriptor read answered with an error
   long error_cycle = -1;  // cycle of the error response handshake
+  bool status_error = false;  // the status write of the aborted job takes an error too
+  bool status_injected = false;
   uint64_t next_read = 0;  // address the next data read must start at
   bool status_issued = false;
   int next_record = 0;
@@ -106,7 +108,10 @@ class Bench : public MemoryObserver {
   bool reset_point_reached() const;
   void check_reset_point();
   void reset();
+  int run_register_check();
   void start_phase(int phase);
+  uint32_t irq_enable() const;
+  void expect_written(uint32_t address, const char* name, uint32_t value);
   bool phase_done() const;
   void check_registers();
   void check_buffers();

@@ -15,6 +15,8 @@ namespace {
                "               [--bad-descriptor field|align|downlink]\n"
                "               [--batch N] [--starve N] [--near-4k] [--min-in-flight N] [--reset-mid]\n"
                "               [--reset-at descriptor|columns|samples|llr|status|abort] [--irq-bus-error]\n"
+               "               [--first-write irq-enable|ring-base] [--status-error-after-abort]\n"
+               "               [--register-map FILE]\n"
                "               [--rx N] [--layers N] [--qam q0,q1,..] [--k K] [--segments L] [--alpha A]\n"
                "               [--esn0 dB] [--group G] [--seed S] [--mmse] [--fill clamped|worst] [--gain G]\n"
                "               [--watchdog N]\n");
@@ -131,6 +133,8 @@ Options parse_options(int argc, char** argv) {
       options.stimulus.reset_mid = true;
     } else if (flag == "--irq-bus-error") {
       options.irq_bus_error = true;
+    } else if (flag == "--status-error-after-abort") {
+      options.status_error_after_abort = true;
     } else if (flag == "--vectors") {
       usage("--vectors follows from --jobs and --group in the lookaside build");
     } else if (!top::parse_flag(options.stimulus, flag, value)) {

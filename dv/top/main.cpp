@@ -4,13 +4,11 @@
 #include <cstdlib>
 #include <memory>
 
+#include "../coverage/coverage_write.h"
 #include "bench.h"
 #include "options.h"
 #include "stimulus.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 namespace {
 
@@ -62,6 +60,7 @@ int main(int argc, char** argv) {
               options.mmse ? "on" : "off", options.backpressure, options.gap);
   for (top::Scenario scenario : options.scenarios) std::printf(", %s", top::scenario_name(scenario));
   if (options.reset_mid) std::printf(", reset in mid-traffic");
+  if (!options.first_write.empty()) std::printf(", IRQ_ENABLE written in the first cycle after reset");
   if (options.rank_deficient) std::printf(", rank-deficient groups");
   if (options.slow_group) std::printf(", slow groups");
   std::printf("\n");
@@ -83,9 +82,7 @@ int main(int argc, char** argv) {
 
   top::Bench bench(options, stimulus, context.get());
   const int status = bench.run();
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
+  write_coverage(*context);
   std::fflush(stdout);
   return status;
 }
