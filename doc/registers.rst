@@ -78,7 +78,9 @@ RC means that a read has a side effect, and RO/WC that a write of any value
 clears the register. ``BUILD`` reads the configuration of the build, so the
 full inline build reads 0x0040_8440 and the full lookaside build 0x0140_8440
 (``VARIANT`` is 0 for inline and 1 for lookaside). ``ROB_HWM`` and
-``RING_HEAD`` show their input ports directly.
+``RING_HEAD`` show their input ports directly. The reorder buffer and the
+DMA reset the counts behind ``ROB_HWM``, ``RING_HEAD``, ``DMA_RD_OUT`` and
+``DMA_WR_OUT``, so these registers read 0 after reset.
 
 The descriptor ring and DMA registers are present in both builds. The inline
 build leaves the ring outputs unconnected and reads zero from the DMA inputs.
