@@ -30,6 +30,7 @@ module pra_rob #(
   import pra_engine_pkg::*;
 
   localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned BankAddrW = $clog2(Depth);
   localparam int unsigned ListIdxW = $clog2(ListDepth);
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
@@ -169,6 +170,30 @@ module pra_rob #(
     end
   end
 
+  // WRITE STAGE
+  // The banks are written one cycle after the port, from flops that can be
+  // placed beside the macros. Driven straight from the ports, the macro data
+  // pins failed hold after the clock tree.
+  logic [Engines-1:0] write_valid_q;
+  logic [Engines-1:0][BankAddrW-1:0] write_slot_q;
+  rec_t [Engines-1:0] write_rec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= '0;
+      write_slot_q  <= '0;
+    end else begin
+      write_valid_q <= wr_valid_i;
+      for (int e = 0; e < Engines; e++) begin
+        write_slot_q[e] <= wr_rec_i[e].tag[BankAddrW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_rec_q <= wr_rec_i;
+  end
+
   // BANKS
   rec_t [Engines-1:0] bank_rdata;
 
@@ -180,13 +205,33 @@ module pra_rob #(
         .data_t(rec_t)
     ) u_bank (
         .clk_i  (clk_i),
-        .we_i   (wr_valid_i[e]),
-        .waddr_i(wr_rec_i[e].tag[$clog2(Depth)-1:0]),
-        .wdata_i(wr_rec_i[e]),
+        .we_i   (write_valid_q[e]),
+        .waddr_i(write_slot_q[e]),
+        .wdata_i(write_rec_q[e]),
         .re_i   (release_en[e]),
-        .raddr_i(release_ptr_q[e][$clog2(Depth)-1:0]),
+        .raddr_i(release_ptr_q[e][BankAddrW-1:0]),
         .rdata_o(bank_rdata[e])
     );
+  end
+
+  // WRITE FORWARDING
+  // The full bit is set from the port, so the head can be read in the cycle
+  // its record is still in the write stage. The bank then returns the old
+  // word, and the record is taken from the stage instead.
+  logic forward_q;
+  rec_t forward_rec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= 1'b0;
+    end else begin
+      forward_q <= issue && write_valid_q[head_engine]
+          && (write_slot_q[head_engine] == release_ptr_q[head_engine][BankAddrW-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    forward_rec_q <= write_rec_q[head_engine];
   end
 
   // OUTPUT BUFFER
@@ -231,7 +276,7 @@ module pra_rob #(
 
   always_ff @(posedge clk_i) begin
     if (read_pending_q) begin
-      out_q[out_wr_q] <= bank_rdata[read_engine_q];
+      out_q[out_wr_q] <= forward_q ? forward_rec_q : bank_rdata[read_engine_q];
     end
   end
 
@@ -392,7 +437,13 @@ module pra_rob #(
         e, wr_rec_i[e].tag
     ) && !full_q[e][wr_rec_i[e].tag])
     else $error("pra_rob: write of engine %0d into slot %0d not reserved", e, wr_rec_i[e].tag);
+
+    stage_full_a :
+    assert property (@(posedge clk_i) disable iff (sva_off)
+        write_valid_q[e] |-> full_q[e][write_slot_q[e]])
+    else $error("pra_rob: bank %0d written into slot %0d that is not full", e, write_slot_q[e]);
   end
+
   head_issue_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
       head_ready && !issue && out_ready_i |=> issue || !out_ready_i)

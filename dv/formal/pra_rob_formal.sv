@@ -150,7 +150,11 @@ module pra_rob_formal (
     end
   end
 
+  // A slot written in the last cycle still has its record in the write stage
   function automatic logic [SerialW-1:0] mem_serial(int unsigned engine, int unsigned slot);
+    if (u_rob.write_valid_q[engine] && (32'(u_rob.write_slot_q[engine]) == slot)) begin
+      return u_rob.write_rec_q[engine].serial;
+    end
     if (engine == 0) return u_rob.gen_bank[0].u_bank.gen_model.mem_q[slot].serial;
     return u_rob.gen_bank[1].u_bank.gen_model.mem_q[slot].serial;
   endfunction
@@ -285,7 +289,8 @@ module pra_rob_formal (
         end
       end
       if (u_rob.read_pending_q) begin
-        assert (u_rob.bank_rdata[u_rob.read_engine_q].serial ==
+        assert ((u_rob.forward_q ? u_rob.forward_rec_q.serial :
+            u_rob.bank_rdata[u_rob.read_engine_q].serial) ==
             SerialW'(pop_serial_q + SerialW'(u_rob.out_count_q)));
         assert (serial_state_q[SerialW'(pop_serial_q+SerialW'(u_rob.out_count_q))] == SlotWritten);
       end
