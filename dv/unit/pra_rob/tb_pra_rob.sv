@@ -340,6 +340,36 @@ module tb_pra_rob;
       end
     end
 
+    // Head records written in consecutive cycles, by one engine and by two
+    for (int pattern = 0; pattern < 2; pattern++) begin
+      for (int i = 0; i < 8; i++) begin
+        int unsigned engine;
+        engine = (pattern == 0) ? 1 : 3 * (i % 2);
+        idle_inputs();
+        rob_alloc[engine] = 1'b1;
+        commit();
+        tick();
+      end
+      idle_inputs();
+      repeat (3) tick();
+      for (int i = 0; i < 12; i++) begin
+        idle_inputs();
+        out_ready = 1'b1;
+        if (i < 8) begin
+          plan_write((pattern == 0) ? 1 : 3 * (i % 2), 1'b1);
+        end
+        if (out_valid != ((i >= 3) && (i < 11))) begin
+          fail($sformatf("out_valid = %0d in cycle %0d of a back-to-back stream", out_valid, i));
+        end
+        checks++;
+        commit();
+        tick();
+      end
+      if (order.size() != 0) begin
+        fail("back-to-back stream not drained");
+      end
+    end
+
     // High-water mark with unwritten slots
     apply_reset(2);
     for (int i = 0; i < 10; i++) begin
