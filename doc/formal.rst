@@ -219,7 +219,9 @@ invariants that tie every record in flight to its serial. The output buffer,
 the bank read under way and the dispatch list hold consecutive serials from
 the next one to pop, each list entry names the bank slot that holds its
 record, and the bank word of every written slot carries the serial of its
-allocation. The cover run at depth 14 shows that the environment reaches
+allocation. For a slot written in the cycle before, that word is the write
+register, and a read under way that was forwarded takes the forwarding
+register in place of the bank output. The cover run at depth 14 shows that the environment reaches
 both banks full, a full output buffer, a pop after the 3-bit serial
 wraps and a record that waits the whole progress bound.
 
@@ -269,8 +271,9 @@ walker and DMA harnesses were run against these faults:
 
 The ``pra_rob`` order harness with its invariants was run against a read
 issued when the output buffer and the read under way already fill its three
-entries. The induction step fails, and the base case at depth 2 does not
-reach the fault.
+entries, and against the write stage without its forwarding register. In
+both the induction step fails, and the base case at depth 2 does not reach
+the fault.
 
 The concurrent forms in the harnesses are compiled by Verilator
 (``--lint-only``) only. No simulation drives the harnesses.

@@ -559,13 +559,19 @@ the engine index of every reserved slot, ``Cfg.num_engines`` x
 
 * ``rob_free_o[e]`` is high when bank e has a free slot, and ``rob_tag_o[e]``
   is its allocation pointer. At most one allocation is made per cycle.
-* An LLR record of engine e is written into slot ``rec.tag`` of bank e in the
-  cycle it arrives and marks the slot full. Four engines can write in the
-  same cycle, because every bank has its own write port.
+* An LLR record of engine e marks slot ``rec.tag`` of bank e full in the
+  cycle it arrives. The record is registered and written into the bank in
+  the next cycle, so every macro data pin is driven by a flop of
+  ``pra_rob``. Four engines can write in the same cycle, because every bank
+  has its own write port and its own write register.
 * When the engine at the head of the list has its release slot full and the
   three-entry output buffer has room for it, counting a read still under
   way, the slot is read, freed and popped from the list. The record reaches
   the output buffer one cycle later.
+* A head slot can be read in the cycle after its record arrived, while the
+  bank is still being written and returns the old word. That read takes the
+  record from the write register instead. One forwarding register serves
+  all banks, because at most one slot is read per cycle.
 
 A record written into the head slot in cycle t, with the output buffer empty,
 is therefore offered on the output from cycle t + 3. The ROB delivers one
@@ -597,10 +603,11 @@ Reset
 Reset clears the queue, the stage sequencers with their contexts and start
 state, the state, counts, owner, next owner and close request of every
 sorter bank, the mode, nearest-done flag and segment count of every sorter
-context, the counters, the ROB pointers, list and full bits, and the
-egress state. RAM contents are kept. During reset and in the first cycle
-after it ``vec_ready_o``, ``rob_free_o``, ``rec_ready_o``, every
-``tok_ready_o`` and the sorter ready outputs are low and ``tvalid`` is low.
+context, the counters, the ROB pointers, list, full bits and write-register
+valid bits, and the egress state. RAM contents are kept. During reset and in
+the first cycle after it ``vec_ready_o``, ``rob_free_o``, ``rec_ready_o``,
+every ``tok_ready_o`` and the sorter ready outputs are low and ``tvalid`` is
+low.
 
 Counters and events
 -------------------
