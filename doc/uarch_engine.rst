@@ -759,7 +759,8 @@ Each rule below is checked by a concurrent assertion in the unit named.
 
 * ``pra_rob``: every reserved slot leaves once, in dispatch order, and its
   write meets the coarse bound. An LLR write hits a reserved slot that is not
-  yet full.
+  yet full, and the bank write a cycle later goes into a slot that is
+  marked full.
 * ``pra_engine``: at most ``Cfg.engine_max_vectors`` vectors are in the
   stages, at most ``Cfg.engine_loop_vectors`` while one of them has more than
   four layers, and at most 3 while there is also one with K above 43. The K
