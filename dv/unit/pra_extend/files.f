@@ -7,5 +7,6 @@ rtl/pra_psk.sv
 rtl/pra_ps.sv
 rtl/pra_extend.sv
 dv/unit/pra_extend/tb_pra_extend.sv
+dv/unit/pra_extend/tb_pra_extend_setup.sv
 model/pra_detect_model.cpp
 model/pra_qam.cpp
