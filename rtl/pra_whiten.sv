@@ -726,6 +726,19 @@ module pra_whiten #(
         && u_buffers.g_a_slice[slice].pos.depth == whiten_depth_q
         && u_buffers.g_a_slice[slice].pos.block == whiten_block_q);
   end
+
+  // load_slot names a slot only while load_ready is high, so the banks take
+  // it on an accepted load and hold their slots otherwise.
+  logic [Banks-1:0][SlotW-1:0] bank_slots;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_slots
+    assign bank_slots[bank] = slot_q[bank];
+  end
+
+  slot_only_on_load_a :
+  assert property (@(posedge clk_i) disable iff (in_reset) !(load_valid && load_ready) |=> $stable(
+      bank_slots
+  ));
 `endif
 
 endmodule
