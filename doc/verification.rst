@@ -1821,39 +1821,53 @@ not drawn from. The table now holds 24 control and 24 data rows.
 Proofs
 ~~~~~~
 
-A proof reads the tree as ``gold`` and the mutated copy as ``gate``. Both
-tools match every register and output of the two designs by name and show
-that equal registers and inputs give equal outputs and next states, so the
-two designs stay equal from any common start state, reset or not.
+A proof reads the tree as ``gold`` and the mutated copy as ``gate``. Every
+proof matches the registers and outputs of the two designs by name and
+shows that equal registers and inputs give equal outputs and next states,
+so the two designs stay equal from any common start state, reset or not.
 
 =====  ========================  ===========================  ==============================  ======
 row    module and configuration  tool                         assumption                      result
 =====  ========================  ===========================  ==============================  ======
-M10    ``pra_gram`` in the       eqy, then Yosys              none                            not
-       reduced build, RAMs and   equivalence passes                                           finished
-       MAC lanes as black boxes
+M10    ``pra_gram``, full        Yosys miter and SAT          none                            PASS
+       configuration, RAMs and
+       MAC lanes cut
 M23    ``pra_chol_matrix``,      eqy, SAT strategy, depth 2   none                            PASS
        ``Layers`` = 1
 M25    ``pra_stage_ctrl``,       Yosys equivalence passes     every offered configuration     PASS
        full configuration                                     is accepted
 M42    ``pra_ctx_store``,        Yosys equivalence passes     ``load_slot_o`` is read only    PASS
-       full configuration                                     with ``load_ready_o``
+       full configuration                                     with ``load_ready_o``, checked
+                                                              by ``slot_only_on_load_a``
 M53    ``pra_llr_scale``         eqy, SAT then ABC PDR,       none                            PASS
                                  depth 2
 =====  ========================  ===========================  ==============================  ======
 
 Notes on the proofs:
 
-* M10 holds only because every build has ``max_layers`` equal to
-  ``MaxLayers``. With fewer layers the entries of ``gram_o`` above
-  ``max_layers`` keep the default of ``gram_d``, which the mutant sets to
-  ones, so a reduced layer count cannot be used for this proof. The reduced
-  build (16 antennas) is the smallest one. Two eqy runs were stopped
-  after 7 and 38 minutes, before any partition of the Gram logic was
-  proved. With the Yosys passes every register and output was matched, but
-  ``equiv_simple`` proved about 60 of the 22,979 open points a minute, so
-  that run was stopped after 27 minutes. M10 therefore stays open, and no
-  script for it is kept.
+* M10 holds only because ``max_layers`` equals ``MaxLayers``. With fewer
+  layers the entries of ``gram_o`` above ``max_layers`` would keep the
+  default of ``gram_d``, which the mutant sets to ones. No configuration in
+  ``pra_pkg`` or in a testbench builds ``pra_gram`` with fewer layers, so
+  no test can kill the row. ``pra_gram`` reads only ``max_layers`` and
+  ``max_rx`` of its configuration, and both builds give it 8 layers and 64
+  antennas, so the proof reads it at ``FullCfg``.
+* ``dv/mutants/equiv/M10.ys`` keeps the channel RAMs and the MAC lanes as
+  black boxes. In each copy it then turns every flip-flop, memory and
+  instance into a current-state input and a next-state output (``expose
+  -evert -evert-dff``), and asserts that no state is left. The miter of
+  the two copies is combinational. ``opt`` merges the logic they share, and
+  SAT shows that no inputs and state make an output, a next state or a
+  wire of the two copies differ. The script took 2.9 minutes and 1.1 GB
+  on its own, and ``dv/mutants/run.sh --prove M10`` took 6.2 minutes on
+  the loaded machine.
+* The same script fails, as it should, on a copy of the mutant that also
+  drops the line ``gram_d.exp = exp_q``, so that the ones of the default
+  reach ``gram_o``.
+* Earlier attempts at M10 matched the registers and left every point to a
+  SAT call of its own. Two eqy runs were stopped after 7 and 38 minutes, and
+  ``equiv_simple`` proved about 60 of 22,979 points a minute. Neither
+  finished.
 * M23 changes ``sat_x``, a function whose result does not depend on
   ``Layers``, and one layer is the smallest configuration that uses it.
   The same eqy run with ``sat_x`` returning ``WideMin`` at the top instead
@@ -1866,9 +1880,17 @@ Notes on the proofs:
   nothing reads them. Without the assumption the same script fails on
   ``fetch_valid_o`` and ``root_valid_o``.
 * M42 compares ``load_slot_o`` only in cycles with ``load_ready_o``
-  (``dv/mutants/equiv/pra_ctx_store_slot_view.sv``). ``pra_whiten`` stores
-  the slot only then, but no assertion checks it, so M42 stays open and
-  its proof runs only with ``--prove``.
+  (``dv/mutants/equiv/pra_ctx_store_slot_view.sv``). In ``pra_whiten``
+  only ``slot_q`` takes ``load_slot_o``, and the assertion
+  ``slot_only_on_load_a`` at the end of ``pra_whiten`` checks that no bank
+  of ``slot_q`` changes after a cycle without an accepted load
+  (``load_valid`` and ``load_ready``). It runs in the unit test of
+  ``pra_whiten`` and in every top-level run of both builds. The assertion
+  compares values, so it cannot see a write of the slot a bank already
+  holds. That case rests on ``slot_q`` having one write in the RTL.
+* On a copy of ``pra_whiten`` that stores the slot whenever ``load_valid``
+  is high, ``slot_only_on_load_a`` fails in the first group of
+  ``unit-pra_whiten``.
 * M53 saturates a value of exactly 127 to 127. Partitions with a
   multiplier go to ABC's PDR after 3 seconds of SAT, because SAT does not
   finish on two copies of a multiplier and ABC merges them.
@@ -1888,12 +1910,12 @@ row    line                               result
 =====  =================================  ==========================================
 M40    ``rtl/pra_ctx_store.sv`` 61        killed, watchdog of ``unit-pra_whiten``
 M41    ``rtl/pra_ctx_store.sv`` 58        killed, fourth group never dispatched
-M42    ``rtl/pra_ctx_store.sv`` 57        survived, open
+M42    ``rtl/pra_ctx_store.sv`` 57        survived, proved equivalent
 M43    ``rtl/pra_engine.sv`` 131          killed, eight layers at full rate
 M44    ``rtl/pra_engine.sv`` 60           killed, first cycle after reset
 M45    ``rtl/pra_engine.sv`` 387          killed, first cycle after reset
 M46    ``rtl/pra_ps.sv`` 205              killed, every order
-M47    ``rtl/pra_pc.sv`` 117              survived, open
+M47    ``rtl/pra_pc.sv`` 117              killed, table set-up time
 M48    ``rtl/pra_chol.sv`` 170            killed, 4-layer timing case
 M49    ``rtl/pra_chol_matrix.sv`` 123     killed, 4-layer timing case
 M50    ``rtl/pra_egress.sv`` 34           killed, first record
@@ -1902,10 +1924,21 @@ M52    ``rtl/pra_framer.sv`` 59           killed, full rate
 M53    ``rtl/pra_llr_scale.sv`` 138       survived, proved equivalent
 =====  =================================  ==========================================
 
-``make mutants JOBS=3`` passed on this tree in 30.9 minutes: 40 rows
-killed, 3 proved equivalent (M23, M25, M53), 2 waived (M02, M13) and 3 open
-(M10, M42, M47). The machine was shared with other builds (load average 9
-to 14 during that run, 16 to 27 during the others). The other runs:
+M47 starts the set-up round counter of ``pra_pc`` at all ones, so the table
+set-up takes 9 rounds instead of 8 and writes the same tables.
+``dv/unit/pra_extend/tb_pra_extend_setup.sv``, bound into the extend
+testbench, measures ``vec_ready_o`` after every accepted vector and fails
+unless it is low for exactly the 9 cycles that the extend note gives. It
+measured 1,757 set-ups at seed 3 and stops the mutant at its first vector.
+
+``make mutants JOBS=3`` passed on commit 2cb1edc in 46.1 minutes: 41 rows
+killed, 4 proved equivalent (M23, M25, M42, M53), 2 waived (M02, M13) and
+M10 still counted as open, because its line in ``dv/mutants/open.tsv`` was
+removed only after that run had started. ``dv/mutants/run.sh M10`` then ran
+the row with its test and its proof, and the proof passed. The load average
+was 19 to 26 throughout. The earlier run of this table, before M10, M42 and
+M47 were settled, passed in 30.9 minutes at a load average of 9 to 14. The
+other runs:
 
 =============================================  ===========  ==========
 run                                            jobs         wall time
@@ -1913,8 +1946,12 @@ run                                            jobs         wall time
 rows M40 to M53, without a proof               3            50.5 min
 rows M23 and M25 with their proofs             1            13.3 min
 row M53 with its proof                         1            11.3 min
+row M10 with its proof                         1            11.1 min
+row M42 with its proof                         1            5.4 min
+row M47                                        1            2.6 min
 proof of M23 (eqy)                             1            49 s
 proof of M25 (Yosys passes)                    1            113 s
+proof of M10 (Yosys miter), alone              1            2.9 min
 proof of M53 (eqy), alone                      1            12.4 min
 =============================================  ===========  ==========
 
