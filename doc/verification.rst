@@ -1931,14 +1931,12 @@ testbench, measures ``vec_ready_o`` after every accepted vector and fails
 unless it is low for exactly the 9 cycles that the extend note gives. It
 measured 1,757 set-ups at seed 3 and stops the mutant at its first vector.
 
-``make mutants JOBS=3`` passed on commit 2cb1edc in 46.1 minutes: 41 rows
-killed, 4 proved equivalent (M23, M25, M42, M53), 2 waived (M02, M13) and
-M10 still counted as open, because its line in ``dv/mutants/open.tsv`` was
-removed only after that run had started. ``dv/mutants/run.sh M10`` then ran
-the row with its test and its proof, and the proof passed. The load average
-was 19 to 26 throughout. The earlier run of this table, before M10, M42 and
-M47 were settled, passed in 30.9 minutes at a load average of 9 to 14. The
-other runs:
+``make mutants JOBS=3`` passed on commit 14f6b83 in 22.9 minutes: 41 rows
+killed, 5 proved equivalent (M10, M23, M25, M42, M53), 2 waived (M02, M13)
+and none open, while other builds shared the machine. An earlier run on
+commit 2cb1edc, with M10 still listed as open, took 46.1 minutes and gave
+the same result for every other row. The run before M10, M42 and M47 were
+settled passed in 30.9 minutes at a load average of 9 to 14. The other runs:
 
 =============================================  ===========  ==========
 run                                            jobs         wall time
