@@ -1884,8 +1884,9 @@ Notes on the proofs:
   only ``slot_q`` takes ``load_slot_o``, and the assertion
   ``slot_only_on_load_a`` at the end of ``pra_whiten`` checks that no bank
   of ``slot_q`` changes after a cycle without an accepted load
-  (``load_valid`` and ``load_ready``). It runs in the unit test of
-  ``pra_whiten`` and in every top-level run of both builds. The assertion
+  (``load_valid`` and ``load_ready``). It runs in the unit tests of
+  ``pra_whiten`` and ``pra_group`` and in every top-level run of both
+  builds. The assertion
   compares values, so it cannot see a write of the slot a bank already
   holds. That case rests on ``slot_q`` having one write in the RTL.
 * On a copy of ``pra_whiten`` that stores the slot whenever ``load_valid``
