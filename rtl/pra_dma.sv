@@ -316,6 +316,89 @@ module pra_dma #(
       (32'(PtrW'(start_ptr - deliver_ptr)) <= JobSlots) &&
       (32'(PtrW'(deliver_ptr - retire_ptr)) <= JobSlots))
   else $error("pra_dma: job stage pointers out of order");
+
+  // READ PATH ACCOUNTING
+  // These tie the read unit, the pairing unit and the outstanding count
+  // together. They are the invariants of the read path proof.
+  localparam int unsigned BufferDepth = Cfg.axi_max_bursts * MaxBurstBeats;
+  localparam int unsigned TagPtrW = $clog2(Cfg.axi_max_bursts + MaxDescReads) + 1;
+
+  logic [TagPtrW-1:0] sva_tags;
+
+  assign sva_tags = u_read.tag_wr_q - u_read.tag_rd_q;
+
+  reads_match_tags_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) 32'(rd_out_o) == 32'(sva_tags))
+  else $error("pra_dma: %0d reads outstanding, %0d tags", rd_out_o, sva_tags);
+
+  buffer_space_exact_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      32'(u_read.free_q) + 32'(u_pair.sva_occupancy) + 32'(u_read.sva_owed_q) == BufferDepth)
+  else $error("pra_dma: read buffer space does not add up");
+
+  descriptor_reads_counted_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      32'(PtrW'(u_fetch.alloc_ptr_q - fill_ptr)) == 32'(u_read.sva_desc_tags) +
+      32'(u_read.ar_valid_q && u_read.ar_desc_q) + 32'(desc_req_valid))
+  else $error("pra_dma: descriptor reads in flight do not match the fetches");
+
+  issue_ahead_of_fetch_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      u_read.active_q && !aborted[u_read.slot_q] |->
+      32'(PtrW'(u_fetch.alloc_ptr_q - start_ptr)) < JobSlots)
+  else $error("pra_dma: descriptor fetch ahead of the slot being read");
+
+  // The oldest data burst in flight is for the job of the newest buffered
+  // beat or a later one, as R returns in AR order. A place counts the jobs
+  // started after the one of its slot.
+  logic [SlotIdxW-1:0] sva_burst_place;
+  logic [SlotIdxW-1:0] sva_buffered_place;
+
+  assign sva_burst_place = slot_of(start_ptr) - u_read.sva_oldest_slot - 1'b1;
+  assign sva_buffered_place = slot_of(start_ptr) - u_pair.sva_last_slot - 1'b1;
+
+  data_behind_buffer_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      u_read.sva_data_out && (u_pair.sva_occupancy != '0) |->
+      sva_burst_place <= sva_buffered_place)
+  else $error("pra_dma: data burst of slot %0d behind a later job", u_read.sva_oldest_slot);
+
+  // Beats written, beats owed and beats not yet issued make up every job from
+  // deliver to start, or less once it is aborted. Another slot has none,
+  // except beats owed to an aborted job, which are dropped.
+  logic [PtrW-1:0] sva_waiting;
+  logic sva_job_beats_ok;
+
+  assign sva_waiting = start_ptr - deliver_ptr;
+
+  always_comb begin
+    logic [7:0] expected;
+    logic [7:0] unissued;
+    logic [9:0] present;
+    sva_job_beats_ok = 1'b1;
+    for (int s = 0; s < JobSlots; s++) begin
+      expected = '0;
+      if (runnable(table_entries[s])) begin
+        expected = (8'(table_entries[s].desc.job.n_layers) +
+                    8'(table_entries[s].desc.job.group_size)) *
+            8'(rx_blocks(table_entries[s].desc.job.n_rx)) * 8'(CoreHalves);
+      end
+      unissued = '0;
+      if (u_read.active_q && (u_read.slot_q == SlotIdxW'(s))) begin
+        unissued = 8'(u_read.sva_unissued);
+      end
+      present = 10'(u_pair.sva_written_q[s]) + 10'(u_read.sva_slot_owed[s]) + 10'(unissued);
+      if (32'(SlotIdxW'(SlotIdxW'(s) - slot_of(deliver_ptr))) < 32'(sva_waiting)) begin
+        sva_job_beats_ok &= aborted[s] ? (present <= 10'(expected)) : (present == 10'(expected));
+      end else begin
+        sva_job_beats_ok &= (unissued == '0) && (aborted[s] || (u_read.sva_slot_owed[s] == '0));
+      end
+    end
+  end
+
+  job_beats_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) sva_job_beats_ok)
+  else $error("pra_dma: beats of a job lost or doubled");
 `endif
 
 endmodule

@@ -322,6 +322,144 @@ module pra_dma_pair #(
   abort_only_between_groups_a :
   assert property (@(posedge clk_i) disable iff (sva_off) abort_q |-> !(take && !out_first_q))
   else $error("pra_dma_pair: beat taken while the abort is held");
+
+  // Half-beat pipeline
+  halves_counted_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      active_q |-> (32'(halves_read_q) == 32'(formed_q) * CoreHalves + 32'(low_valid_q) +
+      32'(inflight_q)) && (32'(halves_read_q) <= 32'(total_beats_q) * CoreHalves))
+  else $error("pra_dma_pair: %0d halves read for %0d beats formed", halves_read_q, formed_q);
+
+  idle_pipeline_empty_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      !active_q |-> !inflight_q && !low_valid_q && !out_valid_q)
+  else $error("pra_dma_pair: half beat left between jobs");
+
+  last_flag_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      out_valid_q |-> (formed_q != '0) && (out_last_q == (formed_q == total_beats_q)))
+  else $error("pra_dma_pair: last flag wrong at beat %0d of %0d", formed_q, total_beats_q);
+
+  entry_t sva_entry;
+  logic [AntBlockW:0] sva_entry_blocks;
+  logic [CoreBeatW-1:0] sva_entry_beats;
+  logic sva_entry_runnable;
+  logic [SlotIdxW-1:0] sva_deliver_slot;
+
+  assign sva_entry = table_i[slot_q];
+  assign sva_entry_blocks = rx_blocks(sva_entry.desc.job.n_rx);
+  assign sva_entry_beats = CoreBeatW'((CoreBeatW'(sva_entry.desc.job.n_layers) +
+                                       CoreBeatW'(sva_entry.desc.job.group_size)) *
+                                      sva_entry_blocks);
+  assign sva_entry_runnable = runnable(sva_entry);
+  assign sva_deliver_slot = slot_of(deliver_ptr_q);
+
+  job_from_table_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      active_q |-> (slot_q == sva_deliver_slot) && (deliver_ptr_q != start_ptr_i) &&
+      sva_entry_runnable && (total_beats_q == sva_entry_beats))
+  else $error("pra_dma_pair: job state does not match slot %0d", slot_q);
+
+  // Beats written per slot since its job started, and the index within its
+  // job of every buffered beat. The count of the slot that starts next is
+  // held at zero, because the old job of that slot writes no more beats.
+  logic [Slots-1:0][HalfW-1:0] sva_written_q;
+  logic [BufferDepth-1:0][HalfW-1:0] sva_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_written_q <= '0;
+    end else begin
+      sva_written_q[slot_of(start_ptr_i)] <= '0;
+      if (buffer_write_i) begin
+        sva_written_q[buffer_slot_i] <= sva_written_q[buffer_slot_i] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buffer_write_i) begin
+      sva_index_q[write_ptr_q[BufferIdxW-1:0]] <= sva_written_q[buffer_slot_i];
+    end
+  end
+
+  // Buffered beats belong to the jobs from deliver to start and run from
+  // older to newer jobs. A job's beats are consecutive with their indices in
+  // order, and its last one is the last beat written for it. A job whose
+  // beats are not all read has one of them in the buffer.
+  function automatic logic [SlotIdxW-1:0] sva_place(logic [SlotIdxW-1:0] slot,
+                                                    logic [PtrW-1:0] start_ptr);
+    return slot_of(start_ptr) - slot - 1'b1;
+  endfunction
+
+  logic [BufferIdxW:0] sva_occupancy;
+  logic [PtrW-1:0] sva_waiting;
+  logic [Slots-1:0][HalfW-1:0] sva_read;
+  logic [Slots-1:0] sva_buffered;
+  logic [SlotIdxW-1:0] sva_last_slot;  // slot of the newest buffered beat
+  logic sva_order_ok;
+  logic sva_runs_ok;
+
+  assign sva_occupancy = write_ptr_q - read_ptr_q;
+  assign sva_waiting   = start_ptr_i - deliver_ptr_q;
+
+  always_comb begin
+    logic [BufferIdxW-1:0] index;
+    logic [BufferIdxW-1:0] next;
+    logic [  SlotIdxW-1:0] slot;
+    sva_order_ok  = 32'(sva_occupancy) <= BufferDepth;
+    sva_runs_ok   = 1'b1;
+    sva_buffered  = '0;
+    sva_last_slot = '0;
+    for (int s = 0; s < Slots; s++) begin
+      sva_read[s] = (active_q && (slot_q == SlotIdxW'(s))) ? halves_read_q : '0;
+    end
+    for (int i = 0; i < BufferDepth; i++) begin
+      index = read_ptr_q[BufferIdxW-1:0] + BufferIdxW'(i);
+      next  = index + 1'b1;
+      slot  = slot_tag_q[index];
+      if (32'(i) < 32'(sva_occupancy)) begin
+        sva_buffered[slot] = 1'b1;
+        sva_last_slot = slot;
+        sva_runs_ok &= (sva_index_q[index] < sva_written_q[slot]);
+        if ((32'(sva_place(
+                slot, start_ptr_i
+            )) >= 32'(sva_waiting)) || (sva_place(
+                slot, start_ptr_i
+            ) > sva_place(
+                head_slot, start_ptr_i
+            ))) begin
+          sva_order_ok = 1'b0;
+        end
+        if ((32'(i) + 1 < 32'(sva_occupancy)) && (slot_tag_q[next] == slot)) begin
+          sva_runs_ok &= (sva_index_q[next] == sva_index_q[index] + 1'b1);
+        end else begin
+          sva_runs_ok &= (sva_index_q[index] + 1'b1 == sva_written_q[slot]);
+        end
+        if ((32'(i) + 1 < 32'(sva_occupancy)) && (slot_tag_q[next] != slot)) begin
+          sva_order_ok &= (sva_place(slot_tag_q[next], start_ptr_i) < sva_place(slot, start_ptr_i));
+          sva_runs_ok &= (sva_index_q[next] == '0);
+        end
+      end
+    end
+    if (!buffer_empty) begin
+      sva_runs_ok &= (sva_index_q[read_ptr_q[BufferIdxW-1:0]] == sva_read[head_slot]);
+    end
+    for (int s = 0; s < Slots; s++) begin
+      if (32'(SlotIdxW'(SlotIdxW'(s) - slot_of(deliver_ptr_q))) < 32'(sva_waiting)) begin
+        sva_runs_ok &= (sva_read[s] <= sva_written_q[s]);
+        sva_runs_ok &= (sva_written_q[s] == sva_read[s]) || sva_buffered[s];
+      end
+    end
+  end
+
+  buffer_in_job_order_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) sva_order_ok)
+  else $error("pra_dma_pair: buffered beats out of job order");
+
+  buffer_runs_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) sva_runs_ok)
+  else $error("pra_dma_pair: buffered beats do not match the beats written");
 `endif
 
 endmodule

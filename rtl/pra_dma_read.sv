@@ -403,6 +403,119 @@ module pra_dma_read #(
   desc_single_beat_a :
   assert property (@(posedge clk_i) disable iff (sva_off) r_fire && head_desc |-> r_last_i)
   else $error("pra_dma_read: descriptor read longer than one beat");
+
+  ar_len_in_range_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      ar_valid_q |-> (ar_desc_q ? (ar_len_q == '0) : (32'(ar_len_q) < MaxBurstBeats)))
+  else $error("pra_dma_read: AR length %0d", ar_len_q);
+
+  entry_t sva_entry;
+  logic [AntBlockW:0] sva_entry_blocks;
+  logic [RegionBeatW-1:0] sva_entry_samples;
+  logic sva_entry_runnable;
+  logic [SlotIdxW-1:0] sva_issue_slot;
+
+  assign sva_entry = table_i[slot_q];
+  assign sva_entry_blocks = rx_blocks(sva_entry.desc.job.n_rx);
+  assign sva_entry_samples = RegionBeatW'(sva_entry.desc.job.group_size * sva_entry_blocks *
+                                          CoreHalves);
+  assign sva_entry_runnable = runnable(sva_entry);
+  assign sva_issue_slot = slot_of(start_ptr_q - 1'b1);
+
+  issue_state_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      active_q |-> (slot_q == sva_issue_slot) && sva_entry_runnable && (remaining_q != '0) &&
+      (second_region_q || (sample_beats_q == sva_entry_samples)))
+  else $error("pra_dma_read: issue state does not match slot %0d", slot_q);
+
+  // Lengths of the bursts in the tag FIFO and the beats of the head burst
+  // taken so far, to give the beats owed to each slot
+  logic [TagDepth-1:0][BurstLenW-1:0] sva_tag_len_q;
+  logic [BurstLenW-1:0] sva_beat_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ar_fire) begin
+      sva_tag_len_q[tag_wr_q[TagIdxW-1:0]] <= BurstLenW'(ar_len_q) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_beat_q <= '0;
+    end else if (r_fire) begin
+      sva_beat_q <= r_last_i ? '0 : sva_beat_q + 1'b1;
+    end
+  end
+
+  // Data bursts go from older to newer jobs. A descriptor read ahead of a
+  // data burst is for a job that cannot take the burst's slot before the
+  // burst is in, which is what keeps a slot from restarting under its own
+  // beats.
+  function automatic logic [SlotIdxW-1:0] sva_place(logic [SlotIdxW-1:0] slot,
+                                                    logic [PtrW-1:0] start_ptr);
+    return slot_of(start_ptr) - slot - 1'b1;
+  endfunction
+
+  logic [Slots-1:0][FreeW-1:0] sva_slot_owed;
+  logic [TagIdxW:0] sva_desc_tags;
+  logic sva_data_out;  // a data burst is in flight
+  logic [SlotIdxW-1:0] sva_oldest_slot;  // slot of the oldest one
+  logic [RegionBeatW:0] sva_unissued;
+  logic sva_tag_order_ok;
+
+  always_comb begin
+    logic [TagIdxW-1:0] index;
+    logic [SlotIdxW-1:0] newest;
+    logic [SlotIdxW-1:0] place;
+    logic [PtrW-1:0] filled;
+    filled = fill_ptr_i - start_ptr_q;
+    newest = SlotIdxW'(Slots - 1);
+    index = '0;
+    place = '0;
+    sva_unissued = '0;
+    sva_desc_tags = '0;
+    sva_data_out = 1'b0;
+    sva_oldest_slot = '0;
+    sva_tag_order_ok = 1'b1;
+    sva_slot_owed = '0;
+    for (int p = 0; p < int'(TagDepth); p++) begin
+      index = tag_rd_q[TagIdxW-1:0] + TagIdxW'(p);
+      if (32'(p) < 32'((TagIdxW + 1)'(tag_wr_q - tag_rd_q))) begin
+        if (tag_desc_q[index]) begin
+          sva_desc_tags = sva_desc_tags + 1'b1;
+        end else begin
+          if (!sva_data_out) begin
+            sva_oldest_slot = tag_slot_q[index];
+          end
+          sva_data_out = 1'b1;
+          place = sva_place(tag_slot_q[index], start_ptr_q);
+          sva_tag_order_ok &= (place <= newest);
+          sva_tag_order_ok &= (32'(place) + 32'(sva_desc_tags) + 32'(filled) < Slots);
+          newest = place;
+          sva_slot_owed[tag_slot_q[index]] = sva_slot_owed[tag_slot_q[index]] +
+              FreeW'(sva_tag_len_q[index]) - ((p == 0) ? FreeW'(sva_beat_q) : '0);
+        end
+      end
+    end
+    if (ar_valid_q && !ar_desc_q) begin
+      if (!sva_data_out) begin
+        sva_oldest_slot = ar_slot_q;
+      end
+      sva_data_out = 1'b1;
+      place = sva_place(ar_slot_q, start_ptr_q);
+      sva_tag_order_ok &= (place <= newest);
+      sva_tag_order_ok &= (32'(place) + 32'(sva_desc_tags) + 32'(filled) < Slots);
+      sva_slot_owed[ar_slot_q] = sva_slot_owed[ar_slot_q] + FreeW'(ar_len_q) + 1'b1;
+    end
+    if (active_q && !aborted_q[slot_q]) begin
+      sva_unissued = (RegionBeatW + 1)'(remaining_q) +
+          (second_region_q ? '0 : (RegionBeatW + 1)'(sample_beats_q));
+    end
+  end
+
+  tags_in_job_order_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) sva_tag_order_ok)
+  else $error("pra_dma_read: data burst out of job order or behind a descriptor of its slot");
 `endif
 
 endmodule
