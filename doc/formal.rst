@@ -13,14 +13,16 @@ the harness: as an immediate assertion for the proof and as a concurrent
 assertion under ``ifndef SYNTHESIS`` for Verilator. Every run starts with
 reset asserted in the first step, and reset can be asserted again in any
 later step. The harnesses of the ``pra_rob`` order proof, the sorter, the
-walker and the DMA write unit also hold the strengthening invariants that
+walker and both DMA units also hold the strengthening invariants that
 make the k-induction close. They are
 immediate assertions like the properties, so a wrong invariant fails the run.
 
 Each property of the sorter, the walker and the DMA that a unit can state
 from its own signals is also a concurrent assertion in the unit's assertion
 section, so it runs in every unit and top test that contains the unit. The
-table below pairs them.
+invariants of the DMA read path are concurrent assertions too. Those that
+tie the read unit, the pairing unit and the outstanding count together sit
+in ``pra_dma``, which holds all three. The table below pairs them.
 
 ``make formal`` runs every proof with ``sby`` and writes to ``build/formal/``.
 A proof passes only if sby reports PASS within ``FORMAL_TIMEOUT`` (900
@@ -38,8 +40,8 @@ Unit                   Size
 ``pra_whiten_rr_arb``  4 requesters
 ``pra_asort``          ``bank_depth`` 8, ``max_segments`` 4, attempts of 1 to 4 segments
 ``pra_asort_walk``     3 sorters, ``bank_depth`` 4, ``max_segments`` 3, 2 lanes or 1 lane
-``pra_dma_read``       ``axi_max_bursts`` 2 (an 8-beat read buffer), 8 job slots, with
-                       ``pra_dma_pair`` and ``pra_dma_count``
+``pra_dma_read``       ``axi_max_bursts`` 2 (an 8-beat read buffer), 8 job slots and up
+                       to 8 descriptor reads, with ``pra_dma_pair`` and ``pra_dma_count``
 ``pra_dma_write``      ``MaxWrites`` 4, 8 job slots
 =====================  ===========================================================
 
@@ -81,9 +83,11 @@ The harnesses assume the following:
   ARLEN + 1 beats, with any RRESP on any beat, and sends R only while a burst
   is outstanding. ARREADY, RVALID and the framer ready are free. A model of
   the descriptor fetch takes a slot with each request, fills it when the
-  descriptor beat returns (with a read error if that beat failed), keeps at
-  most two descriptor reads in flight and retires a job at any time after
-  delivery. Descriptors hold field values that pass the job check and
+  descriptor beat returns (with a read error if that beat failed) and
+  retires a job at any time after delivery. As in ``pra_dma_fetch``, every
+  free slot can have its descriptor read in flight, so up to 8 descriptor
+  reads and 2 data bursts are outstanding and the tag FIFO holds up to 10
+  entries. Descriptors hold field values that pass the job check and
   beat-aligned addresses.
 * ``pra_dma_write``: B comes in order, only once both AW and W of a write are
   taken, with any BRESP. Jobs arrive with at most 16 records, a job that read
@@ -155,8 +159,9 @@ walk.
 * A walk reads at most K paths, and its last read brings the count to the
   smaller of K and the paths stored.
 
-``pra_dma_read``. The harness keeps a FIFO of the bursts the memory owes,
-with their kind, slot and length.
+``pra_dma_read``. The harness keeps the kind of every burst the memory owes
+in AR order, and the data bursts, with their slot, length and place in that
+order, in a queue of their own.
 
 * R is ready in every cycle after reset, and a beat written to the read
   buffer always finds room.
@@ -171,6 +176,43 @@ with their kind, slot and length.
   of the old one is left.
 * The pairing unit sees a beat of the next job at the buffer head only after
   an abort or once its own job has every half.
+
+The harness also counts the beats written to the buffer for each slot since
+its job started and gives every buffered beat its index within its job. The
+invariants fall into these groups:
+
+* Stages. The retire, deliver, start, fill and fetch pointers are in order
+  within the 8 slots. The tag FIFO matches the harness order of bursts, the
+  descriptor reads in flight (in the FIFO, in the AR register and in the
+  fetch request) equal the fetches not yet filled, and every data burst of
+  the queue sits at its place in that order.
+* Table. The jobs from deliver to fill hold descriptors that passed the
+  checks.
+* Issue. The read unit works on the job just before the start pointer,
+  which is runnable, with beats left and the sample count of its
+  descriptor.
+* Pairing. Halves read equal twice the beats formed plus the low half held
+  plus the half in flight, never more than the job has. The last flag is set
+  at the job's last beat only, and the pipeline is empty between jobs.
+* Job beats, per slot. For each job from deliver to start, the beats
+  written, the beats owed and the beats not yet issued add up to its length,
+  or to less once it is aborted. The pairing unit has read no more than was
+  written, and a job with unread beats has one in the buffer. Any other slot
+  has none of these, except beats owed to an aborted job.
+* Buffer, per entry. Buffered beats belong to the jobs from deliver to start
+  and run from older to newer jobs. The beats of a job are consecutive with
+  their indices in order, the head's index equals the halves the pairing
+  unit has read, and the last one of a job is the last beat written for it.
+* Order. Data bursts go from older to newer jobs, none older than the newest
+  buffered beat. A descriptor read ahead of a data burst is for a job that
+  cannot take the burst's slot before the burst is in, which is what keeps a
+  slot from restarting under its own beats. While the read unit issues,
+  fewer than 8 jobs lie between the start pointer and the newest fetch.
+
+Every group is also a concurrent assertion in the RTL, as listed below, with
+two exceptions. The table group is about the harness model of the fetch
+unit, and the parts of the stage group that compare the tag FIFO with the
+harness memory model have no counterpart outside the harness.
 
 ``pra_dma_write``. The harness keeps the writes in flight by kind and slot,
 the LLR writes of each slot still without a response, and the slots whose
@@ -197,6 +239,9 @@ Unit                     Property                             Assertion in the u
 ``pra_dma_read``         outstanding bursts                   ``bursts_counted_a``, ``tags_in_range_a``
 ``pra_dma_read``         rest of an aborted job dropped       ``aborted_dropped_a``, ``restart_after_bursts_a``
 ``pra_dma_pair``         no overflow, head order              ``buffer_no_overflow_a``, ``foreign_head_only_after_abort_a``
+``pra_dma_read``         issue and tag order invariants       ``ar_len_in_range_a``, ``issue_state_a``, ``tags_in_job_order_a``
+``pra_dma_pair``         pairing and buffer invariants        ``halves_counted_a``, ``idle_pipeline_empty_a``, ``last_flag_a``, ``job_from_table_a``, ``buffer_in_job_order_a``, ``buffer_runs_a``
+``pra_dma``              read path invariants                 ``reads_match_tags_a``, ``buffer_space_exact_a``, ``descriptor_reads_counted_a``, ``issue_ahead_of_fetch_a``, ``data_behind_buffer_a``, ``job_beats_a``
 ``pra_dma_write``        status after the LLR responses       ``status_after_llr_responses_a``, ``status_after_llr_b_a``
 =======================  ===================================  ===========================================
 
@@ -204,15 +249,17 @@ The walker assertion follows its row and the sorters read in it instead of a
 map of every path, so it costs a few flops in simulation. The unit tests of
 ``pra_asort``, ``pra_engine`` and ``pra_dma`` and every top test of both
 builds (54 inline, 23 lookaside, seed 3) were run with these assertions and
-pass.
+pass. The read path invariants of ``pra_dma_read``, ``pra_dma_pair`` and
+``pra_dma`` were added later and were run in the ``pra_dma`` unit test and
+in the 35 lookaside top tests at seed 3, which pass. The inline build has no
+DMA.
 
 Results
 -------
 
-The table lists the run times of ``make formal JOBS=2`` on the shared 8-core
-machine while other jobs ran, so an idle machine is faster. A k-induction
-result holds at every depth at the size given. The BMC result holds for the
-first 17 cycles after reset only.
+The table lists the run times of ``make formal JOBS=2`` at commit 3eb4de3
+on the shared 8-core machine while other jobs ran, so an idle machine is
+faster. A k-induction result holds at every depth at the size given.
 
 The ``pra_rob`` ordering and progress properties close by k-induction with
 invariants that tie every record in flight to its serial. The output buffer,
@@ -223,33 +270,44 @@ allocation. The cover run at depth 14 shows that the environment reaches
 both banks full, a full output buffer, a pop after the 3-bit serial
 wraps and a record that waits the whole progress bound.
 
-The DMA read path is checked by BMC to depth 17. Its k-induction needs
-invariants that tie the pairing unit's half counts to the beats in the
-buffer and order the descriptor bursts against the data bursts of a slot,
-and we have not written them. The cover run shows that 17 cycles reach a
-full read buffer (the last of its points, at cycle 16), both data bursts in
-flight, a dropped beat of an aborted job with more beats owed, an abort
-finish in the pairing unit and a second job delivered.
+The DMA read path closes by 1-induction. It is split into tasks, because a
+single run that checked all invariants together had not finished after 10
+minutes when we stopped it. Each group of invariants is one assertion, with
+one per job slot for the job beats and one per buffer entry. Each task of
+``pra_dma_read.sby`` checks one of them, and Yosys turns all the others
+into assumptions on the cycle before (``chformal -delay 1``, then
+``-assert2assume``). Together the 22 tasks show that all groups and
+properties hold after any cycle in which they all held. They hold after
+reset, so the properties hold at every depth. The ``properties`` task
+checks every assertion that is not an ``inv_`` group or in ``gen_slot`` or
+``gen_entry``, so a new property cannot be left unchecked. A new group
+needs a task of its own.
+
+The cover run shows that 20 cycles reach 3 descriptor reads in flight (at
+cycle 4), both data bursts in flight (8), a dropped beat of an aborted job
+with more beats owed (9), an abort finish in the pairing unit (9), a second
+job delivered (15) and a full read buffer (19).
 
 =====================  ===========================  ======================  =====  ======  ========
 Unit                   Properties                   Proof                   Depth  Result  Run time
 =====================  ===========================  ======================  =====  ======  ========
 ``pra_rob``            slot ownership, write check  k-induction (yices)     8      PASS    4 s
-``pra_rob``            order, once, stable, bound   k-induction (bitwuzla)  2      PASS    11 s
-``pra_rob``            reach of the base case       cover (bitwuzla)        14     PASS    11 s
-``pra_jobq``           all                          k-induction (yices)     8      PASS    3 s
+``pra_rob``            order, once, stable, bound   k-induction (bitwuzla)  2      PASS    16 s
+``pra_rob``            reach of the base case       cover (bitwuzla)        14     PASS    21 s
+``pra_jobq``           all                          k-induction (yices)     8      PASS    6 s
 ``pra_ctx_store``      all                          k-induction (yices)     8      PASS    3 s
 ``pra_whiten_rr_arb``  all                          k-induction (yices)     8      PASS    2 s
-``pra_asort``          all                          k-induction (yices)     8      PASS    46 s
-``pra_asort_walk``     all, 2 lanes                 k-induction (bitwuzla)  3      PASS    53 s
-``pra_asort_walk``     all, 1 lane                  k-induction (bitwuzla)  3      PASS    30 s
-``pra_dma_read``       all                          BMC (bitwuzla)          17     PASS    305 s
-``pra_dma_read``       reach of the bounded run     cover (yices)           17     PASS    39 s
-``pra_dma_write``      all                          k-induction (yices)     2      PASS    8 s
+``pra_asort``          all                          k-induction (yices)     8      PASS    43 s
+``pra_asort_walk``     all, 2 lanes                 k-induction (bitwuzla)  3      PASS    43 s
+``pra_asort_walk``     all, 1 lane                  k-induction (bitwuzla)  3      PASS    25 s
+``pra_dma_read``       all, in 22 tasks             k-induction (bitwuzla)  1      PASS    749 s
+``pra_dma_read``       reach of the environment     cover (yices)           20     PASS    39 s
+``pra_dma_write``      all                          k-induction (yices)     2      PASS    7 s
 =====================  ===========================  ======================  =====  ======  ========
 
-The whole target took 8.6 minutes with two proofs at a time, of which the
-DMA read BMC takes five.
+The whole target took 8.2 minutes with two proofs at a time. The time of
+the DMA read path is the sum of its 22 tasks, which take 13 to 113 seconds
+each and about three quarters of the solver time.
 
 The harnesses of the ROB, the job queue, the context store and the arbiter
 were each run once against a one-line fault in their unit (or, for the
@@ -262,8 +320,9 @@ walker and DMA harnesses were run against these faults:
   cycle. The one-lane proof fails in the induction step. The two-lane proof
   passes, because with three sorters and two lanes a row never takes a third
   cycle.
-* ``pra_dma_read``: beats of an aborted job written to the buffer. BMC
-  fails at step 9.
+* ``pra_dma_read``: beats of an aborted job written to the buffer. The
+  ``properties`` task fails in the induction step on the drop check, and
+  the base case at depth 1 does not reach the fault.
 * ``pra_dma_write``: a status word without the wait for pending LLR
   responses. BMC fails at step 3.
 
