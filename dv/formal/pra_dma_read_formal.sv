@@ -682,7 +682,7 @@ module pra_dma_read_formal (
     end
   end
 
-  // States the bounded run must reach
+  // States the environment must reach
   always_comb begin
     if (rst_ni) begin
       cover (32'(occupancy) == BufferDepth);
@@ -690,7 +690,7 @@ module pra_dma_read_formal (
       cover (data_beat && aborted[data_head.slot] && (owed > 1));
       cover (u_pair.abort_finish);
       cover (u_pair.finish && (deliver_ptr != '0));
-      cover (32'(fetching) > 2);
+      cover (32'(fetching) == JobSlots);
     end
   end
 
