@@ -257,7 +257,7 @@ DMA.
 Results
 -------
 
-The table lists the run times of ``make formal JOBS=2`` at commit 3eb4de3
+The table lists the run times of ``make formal JOBS=2`` at commit d2a2ec5
 on the shared 8-core machine while other jobs ran, so an idle machine is
 faster. A k-induction result holds at every depth at the size given.
 
@@ -283,31 +283,33 @@ checks every assertion that is not an ``inv_`` group or in ``gen_slot`` or
 ``gen_entry``, so a new property cannot be left unchecked. A new group
 needs a task of its own.
 
-The cover run shows that 20 cycles reach 3 descriptor reads in flight (at
-cycle 4), both data bursts in flight (8), a dropped beat of an aborted job
-with more beats owed (9), an abort finish in the pairing unit (9), a second
-job delivered (15) and a full read buffer (19).
+The cover run shows that 20 cycles reach both data bursts in flight (at
+cycle 8), a dropped beat of an aborted job with more beats owed (9), an
+abort finish in the pairing unit (9), a descriptor read in flight for every
+slot (9), a second job delivered (15) and a full read buffer (19).
 
 =====================  ===========================  ======================  =====  ======  ========
 Unit                   Properties                   Proof                   Depth  Result  Run time
 =====================  ===========================  ======================  =====  ======  ========
 ``pra_rob``            slot ownership, write check  k-induction (yices)     8      PASS    4 s
-``pra_rob``            order, once, stable, bound   k-induction (bitwuzla)  2      PASS    16 s
-``pra_rob``            reach of the base case       cover (bitwuzla)        14     PASS    21 s
-``pra_jobq``           all                          k-induction (yices)     8      PASS    6 s
+``pra_rob``            order, once, stable, bound   k-induction (bitwuzla)  2      PASS    13 s
+``pra_rob``            reach of the base case       cover (bitwuzla)        14     PASS    18 s
+``pra_jobq``           all                          k-induction (yices)     8      PASS    4 s
 ``pra_ctx_store``      all                          k-induction (yices)     8      PASS    3 s
-``pra_whiten_rr_arb``  all                          k-induction (yices)     8      PASS    2 s
-``pra_asort``          all                          k-induction (yices)     8      PASS    43 s
-``pra_asort_walk``     all, 2 lanes                 k-induction (bitwuzla)  3      PASS    43 s
-``pra_asort_walk``     all, 1 lane                  k-induction (bitwuzla)  3      PASS    25 s
-``pra_dma_read``       all, in 22 tasks             k-induction (bitwuzla)  1      PASS    749 s
-``pra_dma_read``       reach of the environment     cover (yices)           20     PASS    39 s
-``pra_dma_write``      all                          k-induction (yices)     2      PASS    7 s
+``pra_whiten_rr_arb``  all                          k-induction (yices)     8      PASS    3 s
+``pra_asort``          all                          k-induction (yices)     8      PASS    51 s
+``pra_asort_walk``     all, 2 lanes                 k-induction (bitwuzla)  3      PASS    48 s
+``pra_asort_walk``     all, 1 lane                  k-induction (bitwuzla)  3      PASS    33 s
+``pra_dma_read``       all, in 22 tasks             k-induction (bitwuzla)  1      PASS    945 s
+``pra_dma_read``       reach of the environment     cover (yices)           20     PASS    42 s
+``pra_dma_write``      all                          k-induction (yices)     2      PASS    9 s
 =====================  ===========================  ======================  =====  ======  ========
 
-The whole target took 8.2 minutes with two proofs at a time. The time of
-the DMA read path is the sum of its 22 tasks, which take 13 to 113 seconds
-each and about three quarters of the solver time.
+The whole target took 10.0 minutes with two proofs at a time, with a load
+average of 12 to 17 on the machine. At commit 3eb4de3, which differs only
+in one cover point, it took 8.2 minutes under a lighter load. The time of
+the DMA read path is the sum of its 22 tasks, which take 17 to 162 seconds
+each and about four fifths of the solver time.
 
 The harnesses of the ROB, the job queue, the context store and the arbiter
 were each run once against a one-line fault in their unit (or, for the
