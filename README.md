@@ -383,24 +383,12 @@ no hold buffers, but their layouts did not finish (known issues).
   shows which the real macro does. The RAM wrappers assume it holds. With
   payload inputs driven X while their valid is low, `cfg_ready_o` of
   `pra_asort` goes X, because it depends on the context in `cfg_i`.
-- The proof of the DMA read path (`pra_dma_read` with `pra_dma_pair` and
-  `pra_dma_count`) is bounded at 17 cycles, because the invariants of the
-  pairing unit's half counts are not written. The other proofs close by
-  k-induction (`doc/formal.rst`). The read harness allows at most two
-  descriptor reads in flight.
-- Mutants M10, M42 and M47 survive their tests and are listed in
-  `dv/mutants/open.tsv`, which `make mutants` reports without failing.
-  M10 is equivalent by reading only while `max_layers` equals `MaxLayers`,
-  and eqy and the Yosys equivalence passes did not finish on `pra_gram`.
-  M42 is proved at `pra_ctx_store` only with `load_slot_o` compared while
-  `load_ready_o` is high, and no assertion checks that `pra_whiten` reads
-  the slot only then. M47 is not equivalent: the PC table set-up takes one
-  cycle longer, and no test checks the set-up time. M23 and M53 are proved
-  equivalent with eqy, and M25 with the Yosys equivalence passes under the
-  condition that the assertion `sort_cfg_ready_a` checks in every run
-  (`doc/verification.rst`, "Mutants"). M02 and M13 are waived with reasons
-  (`dv/mutants/waivers.tsv`). M07, M27, M08 and M18 left the table when
-  their lines were rewritten, and M32, M37, M38 and M39 replaced them.
+- Mutants M25 and M42 are proved equivalent only under conditions that the
+  assertions `sort_cfg_ready_a` and `slot_only_on_load_a` check in every
+  run (`doc/verification.rst`, "Mutants"). `slot_only_on_load_a` compares
+  values, so it would not see `pra_whiten` rewrite a slot with the value
+  that the bank already holds. M02 and M13 are waived with reasons
+  (`dv/mutants/waivers.tsv`).
 - `pra_llr` and `pra_fetch` have no unit testbench of their own. They are
   checked through the engine testbench (`unit-pra_engine`) and the tops.
 - The ingress testbench watches the framer input inside the DUT since the
@@ -410,9 +398,12 @@ no hold buffers, but their layouts did not finish (known issues).
   register stages and the ports of this design, and are checked exactly.
   In the lookaside resets of the LLR-write and status-write phases usually
   no read burst is in flight, because the DMA reads later jobs far ahead.
-  An error on the status write of a job that is already aborted is not
-  tested, because the interface note does not say whether it counts. The
-  APB access in the first cycle after each reset is always a read.
+  Further error responses on the reads and LLR writes of a job that is
+  already aborted are not injected, because the lookaside harness places
+  one data error per job.
+- The register check reads the registers that show an input as 0 after
+  reset with no traffic. A counter write with PSTRB 0, which clears the
+  counter as any write does, is not tested.
 - The NumPy check compares the precoder weights with NumPy's within 2^-10
   up to condition number 100. Its scaled-identity, phase and gain checks
   run only up to condition number 3, because the loading moves H^T W away
