@@ -21,8 +21,8 @@ A block is laid out at the size that it has in the full build. Where the
 module defaults differ from the parameters of its instance, ``make pnr``
 synthesizes a wrapper in ``syn/wrappers`` instead (``PNR_TOP_<unit>``).
 This is the case for ``pra_csr`` only, whose wrapper ``pra_csr_inline``
-sets the parameters of ``pra_inline`` and leaves the ring and DMA ports
-open as the inline top does. Every other block in the list has the
+sets the parameters of ``pra_inline`` and, as the inline top does, ties the
+ring and DMA inputs to zero and leaves the ring outputs open. Every other block in the list has the
 parameters of its instance as defaults.
 
 Settings of the flow can be changed for one unit or for one run without
@@ -189,7 +189,10 @@ Units
 ``PNR_UNITS`` holds every flat unit and block of the full build that this
 machine can route, smallest first, and then the two blocks whose lanes are
 black boxes. The cell counts are those of the synthesis runs in the
-synthesis note (``make synth UNIT=<block>``).
+synthesis note (``make synth UNIT=<block>``). ``pra_egress`` and
+``pra_csr`` have no run of their own there, and their counts are those of
+``make pnr-synth`` on commit 523e558, as is the count of ``pra_asort``,
+whose RTL has changed since its synthesis run.
 
 .. list-table::
    :header-rows: 1
@@ -198,6 +201,14 @@ synthesis note (``make synth UNIT=<block>``).
      - parent
      - cells in synthesis
      - macros
+   * - ``pra_egress``
+     - ``pra_inline``
+     - 2,678
+     -
+   * - ``pra_asort``
+     - ``pra_engine``
+     - 6,425
+     - 8 ``fakeram_64x22``
    * - ``pra_gram_lane``
      - ``pra_gram``
      - 7,126
@@ -212,16 +223,8 @@ synthesis note (``make synth UNIT=<block>``).
      -
    * - ``pra_csr``
      - top
-     - not synthesized alone
+     - 13,510
      -
-   * - ``pra_egress``
-     - ``pra_inline``
-     - not synthesized alone
-     -
-   * - ``pra_asort``
-     - ``pra_engine``
-     - 6,389
-     - 8 ``fakeram_64x22``
    * - ``pra_ctx_store``
      - ``pra_whiten``
      - 14,144
@@ -330,9 +333,9 @@ again with ``make pnr-check UNIT=pra_gram_lane`` after the check of the
 register-to-register slack was changed to accept a unit without such a
 path. Detailed routing took 62 of its 83 minutes.
 
-``pra_ingress`` and ``pra_rob`` were started on commit cebadf3 as well and
-had not finished by the time this note was written. Their progress is
-given under "Runs not finished".
+The other layouts have not finished. Their progress is given under
+"Runs not finished", and the failing first attempt at ``pra_rob`` under
+"Failed runs".
 
 Paths
 -----
@@ -350,14 +353,41 @@ register-to-register path.
   repair after the clock tree nor the one after global routing found a
   hold violation, and no hold buffer was inserted.
 
+Failed runs
+-----------
+
+The first attempt at ``pra_rob`` (``make pnr UNIT=pra_rob PNR_CORES=2``
+on commit cebadf3) stopped in the clock tree step. Its core is 21,844.2
+square micrometres with its 48 ``fakeregfile_32x46`` macros, and it had
+35,014 cells after global placement. After the clock tree, 2,180 endpoints
+failed hold, all of them write data pins of the bank macros (the worst
+-114.1 ps at
+``gen_bank[2].u_bank.gen_macro.u_macro.gen_row[0].gen_column[10].gen_32x46.u_ram/wdata_in[38]``).
+The repair inserted 7,124 hold buffers, reached the flow's limit
+(RSZ-0060) with -42.0 ps and -23.9 ns in total left, and stopped the run.
+With the delays from the ideal edge the same step had left -343.5 ps.
+
+The failing pins were driven from the ports with no gate in between.
+``pra_rob`` wrote ``wr_rec_i`` (532 bits per engine) straight into the
+``wdata_i`` of its four bank RAMs, each 12 macros wide, so 2,128 macro data
+pins took a port bit directly, each with the flat 50 ps hold time of the
+fakeregfile Liberty file. The flow has no setting for its limit on
+inserted buffers, so this was fixed in the RTL. ``pra_rob`` now registers
+the bank writes (``write_rec_q``) and forwards a head read in the cycle
+after its write. In the netlist of ``make pnr-synth UNIT=pra_rob`` on
+commit 1641216 (35,897 cells) every ``wdata_in`` pin of the 48 macros is
+driven by a ``write_rec_q`` flop and none by a port. The second attempt
+on this netlist has not been run (see "Not run").
+
 Runs not finished
 -----------------
 
-The runs below are ``make pnr UNIT=<unit> PNR_CORES=2``, the first two on
-commit cebadf3 and the third on commit 5c7deaa, with the same RTL.
+The two runs below resume detailed routing from the global routes of
+their earlier attempts, with ``PNR_CORES=3``, and were started at
+08:25 UTC. The steps up to global routing ran with ``PNR_CORES=2``.
 
-``pra_ingress`` (started 04:47 UTC) passed the clock tree step that
-stopped it before. Its figures so far:
+``pra_ingress`` is of commit cebadf3, and its RTL is unchanged in this
+tree. Its figures before detailed routing:
 
 * 27,904 cells after detailed placement, in a core of 8,889.5 square
   micrometres at 43.8 percent.
@@ -368,54 +398,60 @@ stopped it before. Its figures so far:
 * After global routing the repair again found no hold violation (16.5 ps).
   Seven endpoints of ``events_o`` failed setup by up to 23.9 ps, and the
   repair resized two cells and inserted one buffer to reach 10.3 ps.
-* Detailed routing started at 06:23 UTC. At 07:18 UTC its first pass was
-  70 percent done, with 2,527 violations left to the later passes and
-  7.2 GB in use.
+* The router's pin access took 39 minutes, and its first pass started at
+  about 09:05 UTC. At 09:55 UTC the first pass was half done, with 1,302
+  violations so far and 7.7 GB resident.
 
 The setup margin of ``pra_ingress`` is thin on one path. ``events_o`` is
 combinational from ``jobq_view_i`` through the job match, so the path
 carries both port budgets and has 888 ps for its logic. It had 159.1 ps in
 synthesis, and it is the path most likely to fail after detailed routing.
 
-``pra_rob`` (started 06:14 UTC) stopped in the clock tree step again. Its
-core is 21,844.2 square micrometres with its 48 ``fakeregfile_32x46``
-macros, and it had 35,014 cells after global placement. After the clock
-tree, 2,180 endpoints failed hold, all of them write data pins of the bank
-macros (the worst -114.1 ps at
-``gen_bank[2].u_bank.gen_macro.u_macro.gen_row[0].gen_column[10].gen_32x46.u_ram/wdata_in[38]``).
-The repair inserted 7,124 hold buffers, reached the flow's limit
-(RSZ-0060) with -42.0 ps and -23.9 ns in total left, and stopped the run.
-With the delays from the ideal edge the same step had left -343.5 ps.
+``pra_csr`` (through ``pra_csr_inline``) is of commit 5c7deaa, on which the
+wrapper left the ring and DMA inputs open. It had 15,235 cells after
+detailed placement in a core of 4,290.5 square micrometres at 42.2 percent.
+After the clock tree the repair found no hold violation and inserted no
+hold buffer (169.6 ps setup and 13.9 ps hold on placement parasitics). The
+first pass of detailed routing ended with 3,678 violations at about
+09:35 UTC, and at 09:55 UTC the second pass was 40 percent done, with
+5.2 GB resident.
 
-The failing pins are driven from the ports with no gate in between.
-``pra_rob`` writes ``wr_rec_i`` (532 bits per engine) straight into the
-``wdata_i`` of its four bank RAMs, each 12 macros wide, so 2,128 macro data
-pins take a port bit directly. Each of them has the flat 50 ps hold time of
-the fakeregfile Liberty file on top of any clock skew between the macros
-and the reference flop. In the parent the driver is the output register of
-an engine, which gives the same path, so these buffers are needed there
-too. The run ends because the flow's limit on inserted buffers is reached
-before the 2,128 pins are fixed. A second attempt was not made, because
-the flow has no setting for that limit and the run would not have finished
-in the time left. We have not worked out the skew between the macros and
-the flops of this tree.
-
-``pra_csr`` (started 06:57 UTC, through ``pra_csr_inline``) had 15,235
-cells after detailed placement in a core of 4,290.5 square micrometres at
-42.2 percent. After the clock tree the repair found no hold violation and
-inserted no hold buffer (169.6 ps setup and 13.9 ps hold on placement
-parasitics). At 07:18 UTC it was in detailed routing.
+The wrapper now ties those inputs to zero, and this changes the netlist.
+``make pnr-synth UNIT=pra_csr`` on commit 523e558 gives 13,510 cells and
+1,723.9 square micrometres, against 13,528 cells and 1,729.0 square
+micrometres for the netlist of the resumed run. ``rtl/pra_csr.sv`` itself
+is unchanged. The resumed run therefore does not stand for this tree, and
+``pra_csr`` needs a fresh ``make pnr UNIT=pra_csr``.
 
 Not run
 -------
 
-No other block of ``PNR_UNITS`` was run, because the layouts above took
-the time. In particular ``pra_asort`` has no layout of its current RTL and
-constraints. ``pra_chol_pivot`` (65,173 cells) and ``pra_llr_table``
-(66,508 cells) would need about 20 GB and can only be run alone on an idle
-machine. By the same figure ``pra_llr_scale`` (47,358 cells) and
-``pra_chol_rows_lane`` (50,052 cells) would need 14 to 15 GB, so they
-cannot run beside another layout either.
+No other block of ``PNR_UNITS`` was laid out, because only two layouts
+can run at a time and the two above held both places. The netlists of
+``pra_egress``, ``pra_asort``, ``pra_psk``, ``pra_precode_lane``,
+``pra_ctx_store``, ``pra_whiten_lane``, ``pra_chol_scalars``,
+``pra_precode_form_lane``, ``pra_dma`` and ``pra_chol_subst_lane`` were made
+with ``make pnr-synth`` on commit 523e558, so their layouts can start with
+``make pnr-layout``. In particular ``pra_asort`` has no layout of its
+current RTL and constraints, and the second attempt at ``pra_rob`` waits
+for a place as well.
+
+Four blocks need more memory than this machine has beside another layout.
+``pra_chol_pivot`` (65,173 cells) and ``pra_llr_table`` (66,508 cells)
+would need about 20 GB, and ``pra_llr_scale`` (47,358 cells) and
+``pra_chol_rows_lane`` (50,052 cells) 14 to 15 GB, so each can only run
+alone on an idle machine. Three of them would also fail the setup check on
+their own ports, because they fail the 666 ps port budgets in synthesis:
+
+* ``pra_chol_pivot`` by 34.2 ps from ``diag_i`` to ``key_q``,
+* ``pra_chol_rows_lane`` by 4.4 ps from ``product_q`` to ``x_o``,
+* ``pra_llr_scale`` by 145.1 ps from ``diff_set_i`` to ``m1_low_q``.
+
+In the parent each of these ports is driven or captured by a flop, and the
+parent's timing in the synthesis note gives these paths 530.0 ps,
+384.6 ps and 415.2 ps. The layouts time them against the flat 666 ps
+budget, which leaves each block less time than its parent does. These three are misses of the
+layout sign-off until either the RTL or the budgets change.
 
 Units not laid out
 ------------------

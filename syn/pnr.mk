@@ -2,7 +2,7 @@
 # make pnr UNIT=pra_asort [CONFIG=full|reduced] takes one unit from the RTL
 # to a routed layout, and make pnr runs PNR_UNITS one after another. The flow
 # configuration and constraints are those of make synth.
-PNR_UNITS ?= pra_gram_lane pra_psk pra_precode_lane pra_csr pra_egress pra_asort pra_ctx_store \
+PNR_UNITS ?= pra_egress pra_asort pra_gram_lane pra_psk pra_precode_lane pra_csr pra_ctx_store \
 	pra_whiten_lane pra_chol_scalars pra_ingress pra_precode_form_lane pra_rob pra_dma \
 	pra_chol_subst_lane pra_llr_scale pra_chol_rows_lane pra_chol_pivot pra_llr_table \
 	pra_whiten_mac pra_precode_apply
