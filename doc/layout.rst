@@ -42,6 +42,9 @@ synthesis, after a change of the place and route settings, and cleans the
 flow's layout steps first because the flow does not track its settings.
 Note that the flow does track the SDC, so a change of ``constraints.sdc``
 makes the next run synthesize the unit again.
+``make pnr-resume UNIT=...`` continues a layout that stopped, from its last
+finished step, and then runs the checks. The steps already made keep their
+netlist and settings, so a resumed layout is of the commit of its netlist.
 ``make pnr-check UNIT=...`` repeats the checks of a finished run.
 
 Only flat units can be placed. A unit with a black box list
@@ -383,8 +386,8 @@ Runs not finished
 -----------------
 
 The two runs below resume detailed routing from the global routes of
-their earlier attempts, with ``PNR_CORES=3``, and were started at
-08:25 UTC. The steps up to global routing ran with ``PNR_CORES=2``.
+their earlier attempts, as ``make pnr-resume UNIT=<unit> PNR_CORES=3``
+does, and were started at 08:25 UTC. The steps up to global routing ran with ``PNR_CORES=2``.
 
 ``pra_ingress`` is of commit cebadf3, and its RTL is unchanged in this
 tree. Its figures before detailed routing:

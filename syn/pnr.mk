@@ -71,7 +71,7 @@ pnr_check = SYN_WC_LIBS="$(call pnr_libs,$(1),$(2),$(3),WC_LIB_FILES)" \
 	  grep -q "^PNR PASS" $(call pnr_reports,$(3))/pnr_check.rpt && [ $$status -eq 0 ]
 pnr_libs = $$($(call pnr_flow,$(1),$(2),$(3)) print-$(4) | sed -n 's/^$(4): //p')
 
-.PHONY: pnr pnr-one pnr-all pnr-synth pnr-layout pnr-check
+.PHONY: pnr pnr-one pnr-all pnr-synth pnr-layout pnr-resume pnr-check
 pnr: $(if $(UNIT),pnr-one,pnr-all)
 
 pnr-one: pnr-synth
@@ -87,6 +87,18 @@ pnr-synth:
 # make pnr-layout UNIT=... repeats the layout of a finished synthesis
 pnr-layout:
 	$(call pnr_layout,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG)))
+
+# make pnr-resume UNIT=... continues a stopped layout from its last
+# finished step, with the settings of the run that made those steps
+pnr-resume:
+	@start=$$(date +%s); \
+	$(call pnr_flow,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG))) \
+	  $(call pnr_logs,$(call synth_nick,$(UNIT),$(CONFIG)))/6_report.log \
+	  >> $(PNR_DIR)/$(call synth_nick,$(UNIT),$(CONFIG)).log 2>&1 || \
+	  { tail -30 $(PNR_DIR)/$(call synth_nick,$(UNIT),$(CONFIG)).log; exit 1; }; \
+	echo "pnr: resumed layout took $$(( $$(date +%s) - start )) s" | \
+	  tee -a $(PNR_DIR)/$(call synth_nick,$(UNIT),$(CONFIG)).log
+	@$(call pnr_check,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG)))
 
 # make pnr-check UNIT=... repeats the checks of a finished run
 pnr-check:
