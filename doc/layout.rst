@@ -330,11 +330,36 @@ was 20 to 28 on 8 cores during these runs, because other builds shared it.
      - 2.6 GB
      - ``make pnr UNIT=pra_gram_lane``
      - cebadf3
+   * - ``pra_csr``
+     - 15,235
+     - 4,290.5
+     - 43.0 %
+     - 167.2
+     - 10.2
+     - 8.5
+     - 0
+     - 152 min
+     - 5.1 GB
+     - ``make pnr UNIT=pra_csr``, then ``make pnr-resume UNIT=pra_csr``
+     - 5c7deaa
 
 ``pra_gram_lane`` passes every check (``PNR PASS``). Its checks were read
 again with ``make pnr-check UNIT=pra_gram_lane`` after the check of the
 register-to-register slack was changed to accept a unit without such a
 path. Detailed routing took 62 of its 83 minutes.
+
+``pra_csr`` passes every check as well, at 871.9 ps register to register,
+1,024.5 ps recovery and 22.6 ps removal. Its netlist is that of the wrapper
+of commit 5c7deaa, which left the ring and DMA inputs open. The wrapper now
+ties them to zero, and ``make pnr-synth UNIT=pra_csr`` on commit 523e558
+gives 13,510 cells and 1,723.9 square micrometres, against 13,528 cells
+and 1,729.0 square micrometres for the netlist of this layout.
+``rtl/pra_csr.sv`` itself is unchanged. A layout of the current netlist
+has not been run. The run time is the 14 minutes from floorplan to global
+routing of the first attempt and the 138 minutes of the resumed run from
+detailed routing to the checks. Detailed routing took 136 minutes and
+five passes (3,678, 328, 200, 5 and 0 violations). The time of the first
+attempt's detailed routing, which was stopped, is not counted.
 
 The other layouts have not finished. Their progress is given under
 "Runs not finished", and the failing first attempt at ``pra_rob`` under
@@ -355,6 +380,20 @@ register-to-register path.
   corner and between 92.3 and 109.5 ps at the slow corner. Neither the
   repair after the clock tree nor the one after global routing found a
   hold violation, and no hold buffer was inserted.
+
+``pra_csr`` (through ``pra_csr_inline``) has no register-to-register
+path near the limit. The reference pin of its port delays is
+``u_csr.alive_q``.
+
+* The worst setup path (167.2 ps) runs from the input ``apb_req_i[44]``,
+  after its 666 ps budget, through three buffers with 54 to 62 loads and
+  the read multiplexer into ``apb_rsp_o[3]``. It carries both port budgets.
+* The worst hold path (10.2 ps at the fast corner, 8.5 ps at the slow one)
+  runs from ``rob_late_i`` into ``u_csr.rob_late_q`` through one buffer.
+  The reference pin got the clock at 89.3 ps and the capturing flop at
+  98.2 ps at the fast corner.
+* The clock tree reaches the flops between 87.9 and 103.8 ps at the fast
+  corner and between 156.7 and 180.4 ps at the slow corner.
 
 Failed runs
 -----------
@@ -380,17 +419,16 @@ the bank writes (``write_rec_q``) and forwards a head read in the cycle
 after its write. In the netlist of ``make pnr-synth UNIT=pra_rob`` on
 commit 1641216 (35,897 cells) every ``wdata_in`` pin of the 48 macros is
 driven by a ``write_rec_q`` flop and none by a port. The second attempt
-on this netlist has not been run (see "Not run").
+on this netlist was started at 10:44 UTC (see "Runs not finished").
 
 Runs not finished
 -----------------
 
-The two runs below resume detailed routing from the global routes of
-their earlier attempts, as ``make pnr-resume UNIT=<unit> PNR_CORES=3``
-does, and were started at 08:25 UTC. The steps up to global routing ran with ``PNR_CORES=2``.
-
-``pra_ingress`` is of commit cebadf3, and its RTL is unchanged in this
-tree. Its figures before detailed routing:
+``pra_ingress`` resumes detailed routing from the global routes of its
+earlier attempt, as ``make pnr-resume UNIT=pra_ingress PNR_CORES=3`` does,
+and was started at 08:25 UTC. The steps up to global routing ran with
+``PNR_CORES=2`` on commit cebadf3, and the RTL of ``pra_ingress`` is
+unchanged in this tree. Its figures before detailed routing:
 
 * 27,904 cells after detailed placement, in a core of 8,889.5 square
   micrometres at 43.8 percent.
@@ -401,43 +439,37 @@ tree. Its figures before detailed routing:
 * After global routing the repair again found no hold violation (16.5 ps).
   Seven endpoints of ``events_o`` failed setup by up to 23.9 ps, and the
   repair resized two cells and inserted one buffer to reach 10.3 ps.
-* The router's pin access took 39 minutes, and its first pass started at
-  about 09:05 UTC. At 09:55 UTC the first pass was half done, with 1,302
-  violations so far and 7.7 GB resident.
+* The router's pin access took 39 minutes. The first pass ran from about
+  09:05 to 10:40 UTC and left 7,119 violations. At 10:47 UTC the second
+  pass was 30 percent done with 5,315 violations, and the router had
+  9.4 GB resident.
 
 The setup margin of ``pra_ingress`` is thin on one path. ``events_o`` is
 combinational from ``jobq_view_i`` through the job match, so the path
 carries both port budgets and has 888 ps for its logic. It had 159.1 ps in
 synthesis, and it is the path most likely to fail after detailed routing.
 
-``pra_csr`` (through ``pra_csr_inline``) is of commit 5c7deaa, on which the
-wrapper left the ring and DMA inputs open. It had 15,235 cells after
-detailed placement in a core of 4,290.5 square micrometres at 42.2 percent.
-After the clock tree the repair found no hold violation and inserted no
-hold buffer (169.6 ps setup and 13.9 ps hold on placement parasitics). The
-first pass of detailed routing ended with 3,678 violations at about
-09:35 UTC, and at 09:55 UTC the second pass was 40 percent done, with
-5.2 GB resident.
-
-The wrapper now ties those inputs to zero, and this changes the netlist.
-``make pnr-synth UNIT=pra_csr`` on commit 523e558 gives 13,510 cells and
-1,723.9 square micrometres, against 13,528 cells and 1,729.0 square
-micrometres for the netlist of the resumed run. ``rtl/pra_csr.sv`` itself
-is unchanged. The resumed run therefore does not stand for this tree, and
-``pra_csr`` needs a fresh ``make pnr UNIT=pra_csr``.
+The second attempt at ``pra_rob`` (``make pnr-layout UNIT=pra_rob
+PNR_CORES=3``, on the netlist of ``make pnr-synth UNIT=pra_rob`` on commit
+1641216) was started at 10:44 UTC and was in macro placement at 10:47 UTC.
+Each write data pin of a macro now takes a flop, whose clock-to-output
+delay at the fast corner (about 32 ps for ``DFFHQNx1``) is still below the
+50 ps hold time of the pin. We therefore expect the hold repair to buffer
+most of the 2,128 pins again, where the first attempt needed more than
+three buffers per pin.
 
 Not run
 -------
 
 No other block of ``PNR_UNITS`` was laid out, because only two layouts
-can run at a time and the two above held both places. The netlists of
-``pra_egress``, ``pra_asort``, ``pra_psk``, ``pra_precode_lane``,
-``pra_ctx_store``, ``pra_whiten_lane``, ``pra_chol_scalars``,
-``pra_precode_form_lane``, ``pra_dma`` and ``pra_chol_subst_lane`` were made
-with ``make pnr-synth`` on commit 523e558, so their layouts can start with
-``make pnr-layout``. In particular ``pra_asort`` has no layout of its
-current RTL and constraints, and the second attempt at ``pra_rob`` waits
-for a place as well.
+can run at a time and the runs above held both places. ``pra_egress`` is
+the next in line. The netlists of ``pra_egress``, ``pra_asort``,
+``pra_psk``, ``pra_precode_lane``, ``pra_ctx_store``, ``pra_whiten_lane``,
+``pra_chol_scalars``, ``pra_precode_form_lane``, ``pra_dma`` and
+``pra_chol_subst_lane`` were made with ``make pnr-synth`` on commit
+523e558, so their layouts can start with ``make pnr-layout``. In
+particular ``pra_asort`` has no layout of its current RTL and constraints,
+and ``pra_csr`` has none of its current wrapper.
 
 Four blocks need more memory than this machine has beside another layout.
 ``pra_chol_pivot`` (65,173 cells) and ``pra_llr_table`` (66,508 cells)
