@@ -301,7 +301,7 @@ square micrometres, and utilisation is the area of the cells and macros
 after routing, without fillers and tap cells, over the core area. Run time
 is the layout from floorplan to final report, without synthesis, and peak
 memory is the largest of the layout steps. The load average of the machine
-was 20 to 28 on 8 cores during these runs, because other builds shared it.
+was 16 to 28 on 8 cores during these runs, because other builds shared it.
 
 .. list-table::
    :header-rows: 1
@@ -440,9 +440,9 @@ unchanged in this tree. Its figures before detailed routing:
   Seven endpoints of ``events_o`` failed setup by up to 23.9 ps, and the
   repair resized two cells and inserted one buffer to reach 10.3 ps.
 * The router's pin access took 39 minutes. The first pass ran from about
-  09:05 to 10:40 UTC and left 7,119 violations. At 10:47 UTC the second
-  pass was 30 percent done with 5,315 violations, and the router had
-  9.4 GB resident.
+  09:05 to 10:40 UTC and left 7,119 violations. At 11:01 UTC the second
+  pass was 80 percent done with 2,352 violations, and the router had
+  9.5 GB resident.
 
 The setup margin of ``pra_ingress`` is thin on one path. ``events_o`` is
 combinational from ``jobq_view_i`` through the job match, so the path
@@ -451,7 +451,8 @@ synthesis, and it is the path most likely to fail after detailed routing.
 
 The second attempt at ``pra_rob`` (``make pnr-layout UNIT=pra_rob
 PNR_CORES=3``, on the netlist of ``make pnr-synth UNIT=pra_rob`` on commit
-1641216) was started at 10:44 UTC and was in macro placement at 10:47 UTC.
+1641216) was started at 10:44 UTC and was in detailed placement at
+11:01 UTC.
 Each write data pin of a macro now takes a flop, whose clock-to-output
 delay at the fast corner (about 32 ps for ``DFFHQNx1``) is still below the
 50 ps hold time of the pin. We therefore expect the hold repair to buffer
