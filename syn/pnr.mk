@@ -2,7 +2,7 @@
 # make pnr UNIT=pra_asort [CONFIG=full|reduced] takes one unit from the RTL
 # to a routed layout, and make pnr runs PNR_UNITS one after another. The flow
 # configuration and constraints are those of make synth.
-PNR_UNITS ?= pra_gram_lane pra_psk pra_precode_lane pra_csr pra_egress pra_asort pra_ctx_store \
+PNR_UNITS ?= pra_egress pra_asort pra_gram_lane pra_psk pra_precode_lane pra_csr pra_ctx_store \
 	pra_whiten_lane pra_chol_scalars pra_ingress pra_precode_form_lane pra_rob pra_dma \
 	pra_chol_subst_lane pra_llr_scale pra_chol_rows_lane pra_chol_pivot pra_llr_table \
 	pra_whiten_mac pra_precode_apply
@@ -71,7 +71,7 @@ pnr_check = SYN_WC_LIBS="$(call pnr_libs,$(1),$(2),$(3),WC_LIB_FILES)" \
 	  grep -q "^PNR PASS" $(call pnr_reports,$(3))/pnr_check.rpt && [ $$status -eq 0 ]
 pnr_libs = $$($(call pnr_flow,$(1),$(2),$(3)) print-$(4) | sed -n 's/^$(4): //p')
 
-.PHONY: pnr pnr-one pnr-all pnr-synth pnr-layout pnr-check
+.PHONY: pnr pnr-one pnr-all pnr-synth pnr-layout pnr-resume pnr-check
 pnr: $(if $(UNIT),pnr-one,pnr-all)
 
 pnr-one: pnr-synth
@@ -87,6 +87,18 @@ pnr-synth:
 # make pnr-layout UNIT=... repeats the layout of a finished synthesis
 pnr-layout:
 	$(call pnr_layout,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG)))
+
+# make pnr-resume UNIT=... continues a stopped layout from its last
+# finished step, with the settings of the run that made those steps
+pnr-resume:
+	@start=$$(date +%s); \
+	$(call pnr_flow,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG))) \
+	  $(call pnr_logs,$(call synth_nick,$(UNIT),$(CONFIG)))/6_report.log \
+	  >> $(PNR_DIR)/$(call synth_nick,$(UNIT),$(CONFIG)).log 2>&1 || \
+	  { tail -30 $(PNR_DIR)/$(call synth_nick,$(UNIT),$(CONFIG)).log; exit 1; }; \
+	echo "pnr: resumed layout took $$(( $$(date +%s) - start )) s" | \
+	  tee -a $(PNR_DIR)/$(call synth_nick,$(UNIT),$(CONFIG)).log
+	@$(call pnr_check,$(UNIT),$(CONFIG),$(call synth_nick,$(UNIT),$(CONFIG)))
 
 # make pnr-check UNIT=... repeats the checks of a finished run
 pnr-check:
