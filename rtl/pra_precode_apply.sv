@@ -275,7 +275,9 @@ module pra_precode_apply #(
         dl_req_o.tdata = DlDataW'(head.lanes[block*Lanes+:Lanes]);
       end
     end
-    dl_req_o.tlast = head.last && (beat_q == head.last_block);
+    // The queue entries have no reset, so TLAST is gated with TVALID to keep
+    // it known from reset to the first RE.
+    dl_req_o.tlast = (count_q != '0) && head.last && (beat_q == head.last_block);
   end
 
   // ASSERTIONS
