@@ -22,22 +22,38 @@ GLS_TOP_MODULE = $(or $(GLS_TOP_SYNTH_$(UNIT)),$(UNIT))
 GLS_TOP_SHIM = $(wildcard dv/gls/top/$(UNIT).sv)
 GLS_TOP_NETLIST = $(or $(NETLIST),$(SYNTH_DIR)/results/asap7/$(GLS_TOP_MODULE)_full/base/1_2_yosys.v)
 
-# Blocks that a unit's run left as black boxes come from their own netlists
-# in the same run. The unit's netlist names each black box after its
-# instance (pra_llr_table$pra_llr.u_table), so a copy of it in the build
-# folder names the module of the block instead.
-GLS_TOP_PARTS_pra_llr := pra_llr_table pra_llr_scale
+# A unit's run leaves its large blocks as black boxes and names each after
+# its instance (pra_llr_table$pra_llr.u_table). A copy of the netlist in the
+# build folder names the module of the block instead, so the block runs as
+# RTL, or from its own netlist where GLS_TOP_PARTS_<unit> lists it (for
+# example GLS_TOP_PARTS_pra_llr="pra_llr_table pra_llr_scale").
 GLS_TOP_PARTS = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)),$(SYNTH_DIR)/results/asap7/$(part)_full/base/1_2_yosys.v)
+GLS_TOP_BOXES = $(filter-out $(GLS_TOP_PARTS_$(UNIT)),$(SYNTH_BLACKBOXES_$(GLS_TOP_MODULE)))
 GLS_TOP_NETLISTS = $(strip $(GLS_TOP_NETLIST) $(GLS_TOP_PARTS))
 GLS_TOP_READ = $(if $(GLS_TOP_EDIT),$(abspath $(GLS_TOP_DIR))/netlist.v $(abspath $(GLS_TOP_PARTS)),$(abspath $(GLS_TOP_NETLIST)))
 
 # A shim of the unit's own name places the netlist module under the name
 # <unit>_netlist, given to it in the copy
 GLS_TOP_RENAME = $(if $(and $(GLS_TOP_SHIM),$(if $(GLS_TOP_SYNTH_$(UNIT)),,1)),-e 's/^module $(UNIT)\b/module $(UNIT)_netlist/')
-GLS_TOP_EDIT = $(strip $(GLS_TOP_PARTS) $(GLS_TOP_RENAME))
-gls_top_rename = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)),-e 's/^\( *\)\\$(part)\$$[^ ]* /\1$(part) /')
+GLS_TOP_EDIT = $(strip $(GLS_TOP_PARTS) $(GLS_TOP_BOXES) $(GLS_TOP_RENAME))
+gls_top_rename = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)) $(GLS_TOP_BOXES),-e 's/^\( *\)\\$(part)\$$[^ ]* /\1$(part) /')
 GLS_TOP_DIR = $(BUILD)/gls_top/$(or $(GLS_TOP_NAME),$(UNIT))
 GLS_TOP_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) dv/gls/top/asap7_seq.v
+
+# LIBRARY
+# Verilator holds every cell of a netlist once per instance, and the lanes
+# grew past 4 GB that way. The units below are verilated once into a library
+# of their own, as the stage is, and the harness places its wrapper under the
+# unit's name, one small instance per RTL instance.
+GLS_TOP_LIBRARY_UNITS := pra_gram_lane pra_whiten_lane pra_precode_lane pra_precode_form_lane \
+	pra_chol_subst_lane pra_chol_rows_lane pra_llr_table pra_llr_scale pra_chol_pivot pra_chol_column \
+	pra_chol_matrix
+gls_top_library = $(filter $(GLS_TOP_LIBRARY_UNITS),$(UNIT))
+GLS_TOP_LIB_DIR = $(GLS_TOP_DIR)/lib
+GLS_TOP_LIB_NAME = $(UNIT)_gls
+GLS_TOP_LIB = $(if $(gls_top_library),$(GLS_TOP_LIB_DIR)/lib$(GLS_TOP_LIB_NAME).a)
+GLS_TOP_SOURCES = $(if $(gls_top_library),$(abspath $(GLS_TOP_LIB_DIR))/$(UNIT).sv,\
+	$(GLS_TOP_READ) $(GLS_TOP_SHIM) $(GLS_TOP_DIR)/netlist.vlt $(GLS_TOP_CELLS) $(GLS_MACROS))
 
 # Modules below pra_stage live in the stage library, which is then built
 # again from the same file list
@@ -65,7 +81,8 @@ endif
 endif
 
 # FILE LIST
-$(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM)
+$(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM) \
+	$(if $(gls_top_library),$(GLS_TOP_LIB_DIR)/$(UNIT).sv)
 	@mkdir -p $(@D)
 	@for file in $(GLS_TOP_NETLISTS); do \
 	  [ -f $$file ] || { echo "gls-top $(UNIT): FAIL, $$file is missing"; exit 1; }; \
@@ -77,12 +94,28 @@ $(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM)
 	  grep -vxF -f <(sed 's|.*|rtl/&.sv|' $(@D)/modules.txt) > $(@D)/rtl.f
 	@{ echo '`verilator_config'; sed 's/.*/no_inline -module "&"/' $(@D)/modules.txt; } > $(@D)/netlist.vlt
 	@$(if $(GLS_TOP_EDIT),sed -e '' $(gls_top_rename) $(GLS_TOP_RENAME) $(GLS_TOP_NETLIST) > $(@D)/netlist.v)
-	@{ cat $(@D)/rtl.f; printf "%s\n" $(GLS_TOP_READ) $(GLS_TOP_SHIM) $(@D)/netlist.vlt; \
-	  printf '%s\n' $(GLS_TOP_CELLS) $(GLS_MACROS); } > $@
+	@{ cat $(@D)/rtl.f; printf "%s\n" $(GLS_TOP_SOURCES); } > $@
 	@echo "gls-top $(UNIT): $(GLS_TOP_NETLISTS), RTL of $$(grep -cxF -f $(@D)/modules.txt \
 	  <(sed -e 's/[[:space:]]*#.*//' -e 's|^rtl/||' -e 's|\.sv$$||' $(GLS_TOP_FILELIST))) files replaced"
 
 $(GLS_TOP_DIR)/files.f: SHELL := /bin/bash
+
+# NETLIST LIBRARY
+$(GLS_TOP_LIB_DIR)/V$(GLS_TOP_LIB_NAME).mk: $(GLS_TOP_NETLIST)
+	@mkdir -p $(@D)
+	@$(GLS_TOP_TIME) -o $(@D)/verilate.time \
+	  $(VERILATOR) --cc --lib-create $(GLS_TOP_LIB_NAME) $(GLS_TOP_VFLAGS) $(abspath $(GLS_TOP_NETLIST)) \
+	  $(GLS_TOP_CELLS) $(GLS_MACROS) --top-module $(GLS_TOP_MODULE) --prefix V$(GLS_TOP_LIB_NAME) \
+	  -Mdir $(@D) > $(@D)/verilate.log 2>&1 || { tail -30 $(@D)/verilate.log; exit 1; }
+
+$(GLS_TOP_LIB_DIR)/$(UNIT).sv: $(GLS_TOP_LIB_DIR)/V$(GLS_TOP_LIB_NAME).mk
+	@sed -e 's/^module $(GLS_TOP_LIB_NAME) (/module $(UNIT) (/' \
+	  -e 's/-module "$(GLS_TOP_LIB_NAME)"/-module "$(UNIT)"/' $(@D)/$(GLS_TOP_LIB_NAME).sv > $@
+
+$(GLS_TOP_LIB_DIR)/lib$(GLS_TOP_LIB_NAME).a: $(GLS_TOP_LIB_DIR)/V$(GLS_TOP_LIB_NAME).mk
+	@$(GLS_TOP_TIME) -o $(@D)/compile.time \
+	  $(MAKE) --no-print-directory $(NESTED_MAKE_JOBS) -C $(@D) -f V$(GLS_TOP_LIB_NAME).mk $(GLS_TOP_OPT) \
+	  lib$(GLS_TOP_LIB_NAME).a > $(@D)/build.log 2>&1 || { grep -m 20 -A6 'error' $(@D)/build.log; exit 1; }
 
 # HARNESS
 $(GLS_TOP_DIR)/obj/V$(GLS_TOP_HARNESS).mk: $(GLS_TOP_DIR)/files.f $(GLS_TOP_STAGE)/pra_stage.sv $(GLS_TOP_VLT) \
@@ -92,10 +125,10 @@ $(GLS_TOP_DIR)/obj/V$(GLS_TOP_HARNESS).mk: $(GLS_TOP_DIR)/files.f $(GLS_TOP_STAG
 	  $(VERILATOR) --cc --exe $(GLS_TOP_VFLAGS) $(GLS_TOP_VLT) dv/gls/top/gls_top.vlt \
 	  $$(grep -vx 'rtl/pra_stage.sv' $(GLS_TOP_DIR)/files.f) $(GLS_TOP_STAGE)/pra_stage.sv \
 	  --top-module $(GLS_TOP_HARNESS) --prefix V$(GLS_TOP_HARNESS) -Mdir $(@D) -o pra_sim \
-	  -CFLAGS "$($(GLS_TOP_HARNESS)_CFLAGS)" $(abspath $(GLS_TOP_MAIN) $(GLS_TOP_STAGE)/libpra_stage_lib.a) \
+	  -CFLAGS "$($(GLS_TOP_HARNESS)_CFLAGS)" $(abspath $(GLS_TOP_MAIN) $(GLS_TOP_STAGE)/libpra_stage_lib.a $(GLS_TOP_LIB)) \
 	  > $(GLS_TOP_DIR)/verilate.log 2>&1 || { tail -30 $(GLS_TOP_DIR)/verilate.log; exit 1; }
 
-$(GLS_TOP_DIR)/pra_sim: $(GLS_TOP_DIR)/obj/V$(GLS_TOP_HARNESS).mk $(GLS_TOP_STAGE)/libpra_stage_lib.a \
+$(GLS_TOP_DIR)/pra_sim: $(GLS_TOP_DIR)/obj/V$(GLS_TOP_HARNESS).mk $(GLS_TOP_STAGE)/libpra_stage_lib.a $(GLS_TOP_LIB) \
 	$(GLS_TOP_MAIN) $(GLS_TOP_SRCS) $($(GLS_TOP_HARNESS)_HDRS)
 	@$(GLS_TOP_TIME) -o $(GLS_TOP_DIR)/compile.time \
 	  $(MAKE) --no-print-directory $(NESTED_MAKE_JOBS) -C $(GLS_TOP_DIR)/obj -f V$(GLS_TOP_HARNESS).mk \
@@ -115,7 +148,7 @@ gls-top:
 	  $(GLS_TOP_DIR)/pra_sim --variant $(GLS_TOP_VARIANT) --seed $(GLS_TOP_SEED) --watchdog $(TOP_WATCHDOG) \
 	  $$(cat $(GLS_TOP_TESTS)/$(GLS_TOP_TEST).args) > $(GLS_TOP_DIR)/run.log 2>&1; \
 	  status=$$?; tail -12 $(GLS_TOP_DIR)/run.log; \
-	  for step in verilate compile run; do \
+	  for step in lib/verilate lib/compile verilate compile run; do \
 	    [ -f $(GLS_TOP_DIR)/$$step.time ] && echo "$$step: $$(tail -1 $(GLS_TOP_DIR)/$$step.time)"; \
 	  done; \
 	  [ $$status = 0 ] || { echo "gls-top $(UNIT): FAIL, top-$(GLS_TOP_TEST)"; exit 1; }; \
