@@ -2185,9 +2185,10 @@ macro                       netlists run (instances)
 ==========================  ==========================================
 ``fakeram_64x22``           ``pra_asort`` (8)
 ``fakeregfile_32x46``       ``pra_rob`` (48), ``pra_inline_reduced`` (24),
-                            ``pra_ctx_store`` (9), ``pra_gram`` (48)
-``fakeregfile_128x64``      ``pra_dma`` (8)
-``fakeregfile_64x64``       none (used by ``pra_whiten`` and ``pra_precode``)
+                            ``pra_ctx_store`` (9), ``pra_gram`` (48),
+                            ``pra_precode`` (142)
+``fakeregfile_128x64``      ``pra_dma`` (8), ``pra_whiten`` (16)
+``fakeregfile_64x64``       ``pra_whiten`` (34), ``pra_precode`` (20)
 ==========================  ==========================================
 
 Checked outputs
@@ -2246,6 +2247,32 @@ unit                    known from the first cycle after reset          low in r
 ``pra_ctx_store``       ``load_ready_o``, ``load_slot_o``,              ``load_ready_o``,
                         ``stall_o``, ``req_ready_o``,                   ``req_ready_o``,
                         ``rsp_valid_o``                                 ``rsp_valid_o``
+``pra_chol``            ``gram_ready_o``, ``fact_valid_o``,             ``gram_ready_o``,
+                        ``event_o``                                     ``fact_valid_o``, ``event_o``
+``pra_chol_pivot``      ``select_o``, ``index_o``, ``floored_o``,       ``select_o``, ``root_valid_o``
+                        ``root_valid_o``, ``root_scalar_o``
+``pra_chol_column``     ``swept_valid_o``, ``swept_copy_o``,            ``swept_valid_o``,
+                        ``swept_transfer_o``, ``swept_pivot_o``,        ``subst_write_o``
+                        ``subst_write_o``, ``subst_row_o``,
+                        ``subst_mask_o``
+``pra_chol_rows``       ``valid_o``, ``tag_o``                          ``valid_o``
+``pra_whiten``          ``beat_ready_o``, ``fact_ready_o``,             ``beat_ready_o``,
+                        ``vec_valid_o``, ``rob_alloc_o``,               ``fact_ready_o``,
+                        ``ctx_req_ready_o``, ``ctx_rsp_valid_o``,       ``vec_valid_o``,
+                        ``stall_cycles_o``                              ``rob_alloc_o``,
+                                                                        ``ctx_req_ready_o``,
+                                                                        ``stall_cycles_o``
+``pra_whiten_mac``      ``a_wr_valid_o``, ``a_wr_bank_o``,              ``a_wr_valid_o``, ``z_valid_o``
+                        ``a_wr_depth_o``, ``a_wr_block_o``,
+                        ``z_valid_o``, ``z_depth_o``, ``z_end_o``
+``pra_precode``         ``beat_ready_o``, ``fact_ready_o``, TVALID      ``beat_ready_o``,
+                        and TLAST of ``dl_req_o``, ``event_o``          ``fact_ready_o``, TVALID
+``pra_precode_form``    ``start_ready_o``, ``h_read_o``, ``h_col_o``,   ``h_read_o``, ``w_write_o``,
+                        ``h_block_o``, ``w_write_o``, ``w_bank_o``,     ``done_o``
+                        ``w_col_o``, ``w_block_o``, ``done_o``
+``pra_precode_apply``   ``group_done_o``, ``read_o``, ``col_o``,        ``group_done_o``, ``read_o``,
+                        ``re_o``, TVALID and TLAST of ``dl_req_o``,     TVALID, ``re_done_o``
+                        ``re_done_o``
 ======================  ==============================================  ===============================
 
 The ports of ``pra_extend``, ``pra_psk``, ``pra_chol_scalars`` and
@@ -2264,6 +2291,31 @@ The product lanes (``pra_gram_lane``, ``pra_precode_lane``,
 testbenches run the reset sequence with the inputs at zero and then check
 every output for known values once the pipeline has been loaded from known
 inputs, as described under "Transaction tests".
+
+The ports of the factorization blocks, the whitening unit and its MAC array
+and the precoder blocks are in no note either, so their lists follow the
+same rule. The address of a read or write (column, block, bank, row, mask)
+counts as control, and so do the copy, transfer and pivot flags of a swept
+column and the scalar flag of a root. ``start_ready_o`` of
+``pra_precode_form`` is high in reset, because the former idles there, so it
+is only checked for known values.
+
+A few checked outputs of a unit come straight from a black box and are
+therefore 0 in its run: the request ready and response valid of
+``pra_whiten`` (from the context store) and the stream of ``pra_precode``
+(from the apply block). Their checks say nothing in these runs.
+
+``pra_chol_matrix`` and ``pra_chol_subst`` have no control output. Their
+testbenches load known values and then check every output:
+
+* ``pra_chol_matrix`` loads a group of random Gram entries with all eight
+  layers and MMSE loading, then takes random square, swept-column and row
+  writes for 400 cycles. ``x_o`` must be known from the second cycle after
+  the load.
+* ``pra_chol_subst`` writes all eight rows of L' with their diagonals and
+  converts every row, then takes random terms, rows and conversions for 400
+  cycles. ``v_o`` and ``l_o`` must be known from the eighth cycle after the
+  last conversion.
 
 Black boxes
 ~~~~~~~~~~~
@@ -2473,6 +2525,56 @@ field of ``report_valid_o`` in the sense used above. The stage reads it
 only with the valid, so no wrong result follows, but the check stays as it
 is until the two flops get a reset.
 
+The runs below cover the factorization, whitening and precoder blocks and
+repeat the two runs whose netlists were of other RTL. The netlist column
+gives the commit of the RTL that was synthesized and the tree that ran
+``make synth`` (this tree, or the parallel synthesis runs). In each case the
+files of the unit are the same at f2046b7, except for ``pra_precode_apply``
+(see below). The netlists of other trees were passed with ``NETLIST=``.
+Compile and run are as above, at a load average of about 19 to 23 on 8
+cores.
+
+======================  =======  =========================  =================================  =================  ================
+unit                    cells    netlist                    result                             compile            run
+======================  =======  =========================  =================================  =================  ================
+``pra_gram``            104,907  30425f5, synthesis runs    PASS, lanes tied off               108.6 s, 1.14 GB   69.8 s, 0.40 GB
+``pra_whiten``          20,413   30425f5, synthesis runs    PASS, blocks tied off              5.9 s, 0.25 GB     5.3 s, 0.08 GB
+``pra_whiten_mac``      37,486   30425f5, synthesis runs    FAIL, write and z sideband is X    13.9 s, 0.44 GB    12.6 s, 0.16 GB
+``pra_precode``         1,859    523e558, this tree         PASS, blocks tied off              2.9 s, 0.12 GB     1.6 s, 0.03 GB
+``pra_precode_apply``   50,767   523e558, this tree         FAIL, TLAST is X                   37.9 s, 0.56 GB    52.1 s, 0.19 GB
+``pra_chol_rows``       57       523e558, this tree         PASS, lanes tied off               0.4 s, 0.02 GB     0.0 s, 0.01 GB
+``pra_chol_pivot``      65,173   523e558, synthesis runs    FAIL, ``root_scalar_o`` is X       40.9 s, 0.69 GB    43.5 s, 0.25 GB
+``pra_chol``            83,386   523e558, synthesis runs    PASS, blocks tied off              246.1 s, 0.92 GB   35.3 s, 0.31 GB
+======================  =======  =========================  =================================  =================  ================
+
+The ``pra_gram`` and ``pra_whiten`` runs leave the lanes, the context store
+and the MAC array to their own runs, as in the synthesis. ``pra_gram`` now
+passes on a netlist of the RTL of this tree. ``pra_whiten`` runs its 34
+``fakeregfile_64x64`` and 16 ``fakeregfile_128x64`` macros on our models,
+and ``pra_precode`` its 142 ``fakeregfile_32x46`` and 20
+``fakeregfile_64x64``.
+
+The three failures, each with the reset sequence and idle inputs as
+stimulus:
+
+* ``pra_whiten_mac``: ``a_wr_bank_o``, ``a_wr_depth_o``, ``a_wr_block_o``,
+  ``z_depth_o`` and ``z_end_o`` are X in every cycle after reset while
+  ``a_wr_valid_o`` and ``z_valid_o`` are low. Their flops (``wr_bank_q``,
+  ``wr_depth_q``, ``wr_block_q``, ``sum_depth_q``, ``sum_end_q``) have no
+  reset and load only with a valid. The whitening unit reads them only with
+  the valid, so no wrong result follows, but the check fails until they get
+  a reset.
+* ``pra_precode_apply``: TLAST of ``dl_req_o`` is X in every cycle after
+  reset while TVALID is low, because it is read from the head entry of the
+  output queue, which has no reset. It reaches ``m_axis_dl`` of the inline
+  top. Commit f2046b7 gates TLAST with TVALID.
+* ``pra_chol_pivot``: ``root_scalar_o`` is X in the first four cycles after
+  reset. It is the tag of the root pipeline (``newton_scalar_q`` and the
+  ten stages of ``pra_chol_newton``), whose flops have no reset and shift
+  every cycle. The X of power-up leaves only after eleven edges, which is
+  four cycles after the release in this sequence. A reset in mid-traffic
+  leaves known values in the pipeline.
+
 Icarus loads the reduced top, with its black boxes tied off, in 8.4 s and
 under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and
 1.7 GB, so netlists of this size are no obstacle. The five cell
@@ -2556,8 +2658,20 @@ The build differs from ``make sim`` in these points:
   The shim ``dv/gls/top/pra_ctx_store.sv`` packs the array with element 0
   at the top, the order of a bit-stream cast, and places the netlist, which
   the build renames to ``pra_ctx_store_netlist`` in its copy.
-* ``pra_llr`` runs with the netlists of its table and scaling unit, because
-  its own run leaves them as black boxes.
+* A block that the unit's run left as a black box runs as RTL. The build
+  renames the black box instance in a copy of the netlist
+  (``pra_chol_rows_lane$pra_chol_rows.gen_lane[0].u_lane`` becomes
+  ``pra_chol_rows_lane``). ``GLS_TOP_PARTS_<unit>`` can list blocks whose
+  own netlists are read instead, as the earlier ``pra_llr`` attempt did with
+  its table and scaling unit.
+* The lanes, ``pra_llr_table``, ``pra_llr_scale``, ``pra_chol_pivot``,
+  ``pra_chol_column`` and ``pra_chol_matrix`` are verilated once into a
+  library of their own (``--lib-create``), as the stage is, and the harness
+  places the library wrapper under the unit's name, once per RTL instance.
+  Verilator otherwise holds the cells of a netlist once per instance. A
+  test top of eight ``pra_precode_lane`` netlists (9,048 cells each) took
+  0.97 GB to verilate, about 13 kB per cell and instance, so the 64 lanes of
+  the precoder would have needed about 8 GB.
 * ``dv/gls/top/gls_top.vlt`` keeps ``pra_engine`` from being inlined. With a
   netlist in the design Verilator inlined it, and the harness reads the
   engine ports through their scopes.
@@ -2595,45 +2709,66 @@ compared with an RTL run of the lookaside harness line by line. A copy of
 the ``pra_egress`` netlist with a planted fault is listed under "Deliberate
 test bugs".
 
+The runs below came later, on the tree of commit f2046b7 for every module
+other than the unit. The lanes, ``pra_llr_table``, ``pra_llr_scale``,
+``pra_chol_pivot`` and ``pra_chol_matrix`` ran from their libraries, and
+``pra_chol_rows`` and ``pra_precode`` with their netlists in the harness and
+their black boxes as RTL. The library build is the verilation and compile of
+the library, and the harness build those of the harness, each given as the
+summed wall time and the larger peak memory. The runs were made on the
+shared machine at a load average of about 19 to 23 on 8 cores, with 2
+compile jobs (1 for ``pra_chol_rows`` and ``pra_precode``).
+
+=========================  =======  =======  =========  ======  ===============  ===============  ===============
+unit                       cells    netlist  instances  result  library build    harness build    run
+=========================  =======  =======  =========  ======  ===============  ===============  ===============
+``pra_gram_lane``          7,126    30425f5  32         PASS    169 s, 0.30 GB   424 s, 0.56 GB   43.3 s, 0.01 GB
+``pra_precode_lane``       9,048    d4017dc  64         PASS    149 s, 0.30 GB   402 s, 0.56 GB   58.9 s, 0.02 GB
+``pra_whiten_lane``        17,343   d4017dc  32         PASS    242 s, 0.39 GB   305 s, 0.56 GB   62.2 s, 0.02 GB
+``pra_precode_form_lane``  24,870   d4017dc  32         PASS    366 s, 0.54 GB   364 s, 0.55 GB   103.2 s, 0.02 GB
+``pra_chol_subst_lane``    36,763   d4017dc  7          PASS    423 s, 0.78 GB   305 s, 0.53 GB   20.2 s, 0.02 GB
+``pra_chol_rows_lane``     50,052   d4017dc  8          PASS    546 s, 1.05 GB   207 s, 0.56 GB   38.7 s, 0.02 GB
+``pra_llr_scale``          47,358   d4017dc  4          PASS    512 s, 0.95 GB   266 s, 0.55 GB   46.5 s, 0.02 GB
+``pra_llr_table``          66,508   d4017dc  4          PASS    740 s, 1.30 GB   194 s, 0.55 GB   48.4 s, 0.02 GB
+``pra_chol_pivot``         65,173   523e558  1          PASS    505 s, 1.32 GB   200 s, 0.56 GB   35.9 s, 0.02 GB
+``pra_chol_rows``          57       523e558  1          PASS                     524 s, 0.55 GB   52.9 s, 0.01 GB
+``pra_precode``            1,859    523e558  1          PASS                     686 s, 0.49 GB   20.1 s, 0.01 GB
+=========================  =======  =======  =========  ======  ===============  ===============  ===============
+
+The netlist column gives the commit of the RTL that was synthesized. The
+``pra_gram_lane`` and ``pra_chol_pivot`` netlists come from the parallel
+synthesis runs, and the others from ``make synth`` in this tree. In each case the files of the unit
+are the same at f2046b7. Every run printed the same output as the RTL run of
+f2046b7 (``make sim``, then ``build/pra_sim`` with the arguments that
+``make test`` gives ``top-dl_reset_mid``), line for line, in 3,487 cycles.
+
+A library build rose from 0.30 GB for ``pra_gram_lane`` to 1.30 GB for
+``pra_llr_table``, about 19 kB per cell at the top of that range.
+
 The units below did not run in the top-level test:
 
-* ``pra_gram_lane`` (7,126 cells, 32 instances), ``pra_precode_lane``
-  (9,048 cells, 64 instances) and ``pra_whiten_lane`` (17,343 cells, 32
-  instances). Verilator grew past the 4 GB that a run may take here while
-  it elaborated the harness, and we stopped it: ``pra_gram_lane`` at 2.9 GB
-  after 14 minutes, with the lane inlined, ``pra_precode_lane`` at 6.0 GB and
-  again at 5.3 GB with the lane kept whole, and ``pra_whiten_lane`` at 4.9 GB
-  with the lane kept whole. A lane library built once, as for
-  ``pra_stage``, would avoid the copies.
-* ``pra_llr`` with ``pra_llr_table`` and ``pra_llr_scale`` (40,983, 66,508
-  and 47,358 cells, 4 instances each). Verilator reached 6.6 GB after 29
-  minutes (11 minutes of CPU time) while it elaborated the harness, and we
-  stopped it.
-* ``pra_extend`` (278,208 cells, 16 instances, 1 in each stage). Verilator
-  was still elaborating the stage library with the netlist after 56 minutes
-  (27 minutes of CPU time) at a steady 2.6 GB. We stopped it, because the
-  library and harness builds after it would not have finished in time.
-* ``pra_engine`` (163,860 cells of its own) and the own logic of
-  ``pra_inline`` (89,641 cells). The inline harness reads the engine ports
-  through the scope of ``pra_engine`` and the statistics of ``pra_inline``,
-  which a netlist does not keep. The own logic of ``pra_lookaside`` (73,612
-  cells) was not tried for lack of time. Every unit of the top's own logic that has a
-  netlist of its own (``pra_csr``, ``pra_ingress``, ``pra_egress``,
-  ``pra_rob``) ran instead. What is left of the top's own logic ran as RTL
-  only: the factor routing register of ``pra_core``, the event vector and
-  the wiring.
-* ``pra_chol_subst_lane`` (36,763 cells, 7 instances). Verilator passed
-  3.5 GB after 2.5 minutes and was still growing, and we stopped it.
-* ``pra_chol_rows_lane`` (50,052 cells, 8 instances) and
-  ``pra_precode_form_lane`` (24,870 cells, 32 instances). We did not try
-  them, for lack of time and because the lanes above did not fit.
-* ``pra_gram``, ``pra_chol`` and its pivot, column, matrix, substitution
-  and update blocks, ``pra_whiten`` with ``pra_whiten_mac``, and
-  ``pra_precode`` with its former and apply blocks. No netlist of their
-  RTL at this commit was ready in time, and the ``pra_gram`` netlist is of
-  other RTL. Their cell counts with all their
-  blocks are those of the synthesis note (for example 1,270,411 cells for
-  ``pra_chol`` and 1,540,446 for ``pra_precode``).
+* ``pra_extend`` (278,208 cells, 16 instances, 1 in each stage). Its
+  netlist goes into the stage library, which holds it once, so a library of
+  its own gains nothing. The last attempt was still elaborating the stage
+  library after 56 minutes (27 minutes of CPU time) at a steady 2.6 GB. At
+  the rate of the ``pra_llr_table`` library (740 s for 66,508 cells) the
+  library steps alone would take about 50 minutes and 5 GB, which did not
+  fit beside the other runs.
+* ``pra_engine`` (164,181 cells of its own) and the own logic of
+  ``pra_inline`` (90,452 cells) and ``pra_lookaside`` (73,616 cells). The
+  engine netlists at hand are of RTL before the sorter walk changed, and
+  ``pra_inline`` keeps the statistics that the harness reads
+  (``engine_vectors`` and the others) only as single bits in its netlist.
+  Every unit of the top's own logic that has a netlist of its own
+  (``pra_csr``, ``pra_ingress``, ``pra_egress``, ``pra_rob``) ran instead.
+  What is left of the top's own logic ran as RTL only: the factor routing
+  register of ``pra_core``, the event vector and the wiring.
+* ``pra_llr`` (40,983 cells of its own, 4 instances), ``pra_chol`` and its
+  column and substitution blocks, ``pra_gram``, ``pra_whiten`` with
+  ``pra_whiten_mac``, and ``pra_precode_form`` and ``pra_precode_apply``.
+  Their netlists of this tree were not ready in time. ``pra_whiten`` also
+  has unpacked array ports, which would need a shim like that of
+  ``pra_ctx_store``.
 * The whole reduced top, which adds up to about 7.1 million cells in the
   top totals of the synthesis note (see "Not run" below).
 
