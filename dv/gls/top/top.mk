@@ -36,6 +36,11 @@ GLS_TOP_READ = $(if $(GLS_TOP_EDIT),$(abspath $(GLS_TOP_DIR))/netlist.v $(abspat
 # <unit>_netlist, given to it in the copy
 GLS_TOP_RENAME = $(if $(and $(GLS_TOP_SHIM),$(if $(GLS_TOP_SYNTH_$(UNIT)),,1)),-e 's/^module $(UNIT)\b/module $(UNIT)_netlist/')
 GLS_TOP_EDIT = $(strip $(GLS_TOP_PARTS) $(GLS_TOP_BOXES) $(GLS_TOP_RENAME))
+
+# The connections of a black box can fill one line with more tokens than the
+# Verilator preprocessor takes (40,000), so the copy breaks long lines after
+# each comma.
+GLS_TOP_SPLIT := -e '/^.\{20000\}/s/, /,\n/g'
 gls_top_rename = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)) $(GLS_TOP_BOXES),-e 's/^\( *\)\\$(part)\$$[^ ]* /\1$(part) /')
 GLS_TOP_DIR = $(BUILD)/gls_top/$(or $(GLS_TOP_NAME),$(UNIT))
 GLS_TOP_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) dv/gls/top/asap7_seq.v
@@ -93,7 +98,7 @@ $(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM) 
 	@sed -e 's/[[:space:]]*#.*//' -e '/^$$/d' $(GLS_TOP_FILELIST) | \
 	  grep -vxF -f <(sed 's|.*|rtl/&.sv|' $(@D)/modules.txt) > $(@D)/rtl.f
 	@{ echo '`verilator_config'; sed 's/.*/no_inline -module "&"/' $(@D)/modules.txt; } > $(@D)/netlist.vlt
-	@$(if $(GLS_TOP_EDIT),sed -e '' $(gls_top_rename) $(GLS_TOP_RENAME) $(GLS_TOP_NETLIST) > $(@D)/netlist.v)
+	@$(if $(GLS_TOP_EDIT),sed -e '' $(gls_top_rename) $(GLS_TOP_RENAME) $(GLS_TOP_SPLIT) $(GLS_TOP_NETLIST) > $(@D)/netlist.v)
 	@{ cat $(@D)/rtl.f; printf "%s\n" $(GLS_TOP_SOURCES); } > $@
 	@echo "gls-top $(UNIT): $(GLS_TOP_NETLISTS), RTL of $$(grep -cxF -f $(@D)/modules.txt \
 	  <(sed -e 's/[[:space:]]*#.*//' -e 's|^rtl/||' -e 's|\.sv$$||' $(GLS_TOP_FILELIST))) files replaced"
