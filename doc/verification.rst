@@ -2534,18 +2534,21 @@ files of the unit are the same at f2046b7, except for ``pra_precode_apply``
 Compile and run are as above, at a load average of about 19 to 23 on 8
 cores.
 
-======================  =======  =========================  =================================  =================  ================
-unit                    cells    netlist                    result                             compile            run
-======================  =======  =========================  =================================  =================  ================
-``pra_gram``            104,907  30425f5, synthesis runs    PASS, lanes tied off               108.6 s, 1.14 GB   69.8 s, 0.40 GB
-``pra_whiten``          20,413   30425f5, synthesis runs    PASS, blocks tied off              5.9 s, 0.25 GB     5.3 s, 0.08 GB
-``pra_whiten_mac``      37,486   30425f5, synthesis runs    FAIL, write and z sideband is X    13.9 s, 0.44 GB    12.6 s, 0.16 GB
-``pra_precode``         1,859    523e558, this tree         PASS, blocks tied off              2.9 s, 0.12 GB     1.6 s, 0.03 GB
-``pra_precode_apply``   50,767   523e558, this tree         FAIL, TLAST is X                   37.9 s, 0.56 GB    52.1 s, 0.19 GB
-``pra_chol_rows``       57       523e558, this tree         PASS, lanes tied off               0.4 s, 0.02 GB     0.0 s, 0.01 GB
-``pra_chol_pivot``      65,173   523e558, synthesis runs    FAIL, ``root_scalar_o`` is X       40.9 s, 0.69 GB    43.5 s, 0.25 GB
-``pra_chol``            83,386   523e558, synthesis runs    PASS, blocks tied off              246.1 s, 0.92 GB   35.3 s, 0.31 GB
-======================  =======  =========================  =================================  =================  ================
+=====================  =======  =======================  ===============================  ==================  ==================
+unit                   cells    netlist                  result                           compile             run
+=====================  =======  =======================  ===============================  ==================  ==================
+``pra_gram``           104,907  30425f5, synthesis runs  PASS, lanes tied off             108.6 s, 1.14 GB    69.8 s, 0.40 GB
+``pra_whiten``         20,413   30425f5, synthesis runs  PASS, blocks tied off            5.9 s, 0.25 GB      5.3 s, 0.08 GB
+``pra_whiten_mac``     37,486   30425f5, synthesis runs  FAIL, write and z sideband is X  13.9 s, 0.44 GB     12.6 s, 0.16 GB
+``pra_precode``        1,859    523e558, this tree       PASS, blocks tied off            2.9 s, 0.12 GB      1.6 s, 0.03 GB
+``pra_precode_apply``  50,767   523e558, this tree       FAIL, TLAST is X                 37.9 s, 0.56 GB     52.1 s, 0.19 GB
+``pra_chol_rows``      57       523e558, this tree       PASS, lanes tied off             0.4 s, 0.02 GB      0.0 s, 0.01 GB
+``pra_chol_pivot``     65,173   523e558, synthesis runs  FAIL, ``root_scalar_o`` is X     40.9 s, 0.69 GB     43.5 s, 0.25 GB
+``pra_chol_matrix``    73,015   523e558, synthesis runs  FAIL, ``x_o`` has X bits         1,111.3 s, 0.75 GB  2,219.8 s, 0.26 GB
+``pra_chol``           83,386   523e558, synthesis runs  PASS, blocks tied off            246.1 s, 0.92 GB    35.3 s, 0.31 GB
+``pra_extend``         278,316  523e558, this tree       FAIL, ``report_vid_o`` is X      127.1 s, 2.89 GB    122.5 s, 1.03 GB
+``pra_psk``            9,019    ``pra_extend`` netlist   PASS                             12.4 s, 0.59 GB     1.9 s, 0.04 GB
+=====================  =======  =======================  ===============================  ==================  ==================
 
 The ``pra_gram`` and ``pra_whiten`` runs leave the lanes, the context store
 and the MAC array to their own runs, as in the synthesis. ``pra_gram`` now
@@ -2554,8 +2557,7 @@ passes on a netlist of the RTL of this tree. ``pra_whiten`` runs its 34
 and ``pra_precode`` its 142 ``fakeregfile_32x46`` and 20
 ``fakeregfile_64x64``.
 
-The three failures, each with the reset sequence and idle inputs as
-stimulus:
+The failures, each after the reset sequence with idle inputs:
 
 * ``pra_whiten_mac``: ``a_wr_bank_o``, ``a_wr_depth_o``, ``a_wr_block_o``,
   ``z_depth_o`` and ``z_end_o`` are X in every cycle after reset while
@@ -2574,6 +2576,21 @@ stimulus:
   every cycle. The X of power-up leaves only after eleven edges, which is
   four cycles after the release in this sequence. A reset in mid-traffic
   leaves known values in the pipeline.
+* ``pra_chol_matrix``: after the group load, ``x_o`` has X in a few bits of
+  some entries of the first copy, mostly in the upper bits of imaginary
+  parts, from the first checked cycle, and in 83 of the 400 checked cycles
+  in all. The inputs are known in every one of those cycles. We did not find
+  the cause in the time. It may be a real path from a flop without reset or
+  X pessimism of the cell models, and the Verilator run of the same netlist
+  in the top-level test passes (see "Netlists in the top-level test").
+
+``pra_extend`` still fails on ``report_vid_o`` after commit 4b781a9 gave
+``group_vid_q`` and ``report_vid_o`` a reset. The output is 0 in the first
+two cycles after reset and X from the third to the end of the run, because
+``group_vid_q`` loads the vid of PS block 0 in every cycle, and that vid is
+read from the report queue of ``pra_ps`` (``report_vid_q``), which has no
+reset and holds X until the first report. Loading ``group_vid_q`` only with
+``block_report_pop``, or a reset of the queue, would close it.
 
 Icarus loads the reduced top, with its black boxes tied off, in 8.4 s and
 under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and
@@ -2663,7 +2680,10 @@ The build differs from ``make sim`` in these points:
   (``pra_chol_rows_lane$pra_chol_rows.gen_lane[0].u_lane`` becomes
   ``pra_chol_rows_lane``). ``GLS_TOP_PARTS_<unit>`` can list blocks whose
   own netlists are read instead, as the earlier ``pra_llr`` attempt did with
-  its table and scaling unit.
+  its table and scaling unit. The copy also breaks every line of more
+  than 20,000 characters after each comma, because the connections of a
+  black box can give one line more tokens than the Verilator preprocessor
+  takes (40,000).
 * The lanes, ``pra_llr_table``, ``pra_llr_scale``, ``pra_chol_pivot``,
   ``pra_chol_column`` and ``pra_chol_matrix`` are verilated once into a
   library of their own (``--lib-create``), as the stage is, and the harness
@@ -2731,13 +2751,14 @@ unit                       cells    netlist  instances  result  library build   
 ``pra_llr_scale``          47,358   d4017dc  4          PASS    512 s, 0.95 GB   266 s, 0.55 GB   46.5 s, 0.02 GB
 ``pra_llr_table``          66,508   d4017dc  4          PASS    740 s, 1.30 GB   194 s, 0.55 GB   48.4 s, 0.02 GB
 ``pra_chol_pivot``         65,173   523e558  1          PASS    505 s, 1.32 GB   200 s, 0.56 GB   35.9 s, 0.02 GB
+``pra_chol_matrix``        73,015   523e558  1          PASS    653 s, 1.44 GB   158 s, 0.55 GB   29.3 s, 0.02 GB
 ``pra_chol_rows``          57       523e558  1          PASS                     524 s, 0.55 GB   52.9 s, 0.01 GB
 ``pra_precode``            1,859    523e558  1          PASS                     686 s, 0.49 GB   20.1 s, 0.01 GB
 =========================  =======  =======  =========  ======  ===============  ===============  ===============
 
 The netlist column gives the commit of the RTL that was synthesized. The
-``pra_gram_lane`` and ``pra_chol_pivot`` netlists come from the parallel
-synthesis runs, and the others from ``make synth`` in this tree. In each case the files of the unit
+``pra_gram_lane``, ``pra_chol_pivot`` and ``pra_chol_matrix`` netlists
+come from the parallel synthesis runs, and the others from ``make synth`` in this tree. In each case the files of the unit
 are the same at f2046b7. Every run printed the same output as the RTL run of
 f2046b7 (``make sim``, then ``build/pra_sim`` with the arguments that
 ``make test`` gives ``top-dl_reset_mid``), line for line, in 3,487 cycles.
@@ -2794,11 +2815,9 @@ Not run
   40 kB (``pra_llr`` with its table and scaling), so it would not fit
   either.
 * The engine ran its own logic only, with its sorters, extend units and
-  LLR unit tied off, and the LLR unit without its table and scaling.
-  ``pra_chol`` and its pivot, column, matrix, substitution and update
-  blocks, ``pra_whiten`` and ``pra_whiten_mac``, and ``pra_precode`` with
-  ``pra_precode_form`` and ``pra_precode_apply`` have no testbench here,
-  because no netlist of their RTL at this commit was ready in time.
+  LLR unit tied off, and the LLR unit without its table and scaling. The
+  factorization, whitening and precoder units likewise ran their own logic
+  with their blocks tied off, and each block ran alone.
 * The runs are zero-delay with no SDF, so no setup, hold, recovery or
   removal check is made. The cell models are UDPs, which can be more or less
   pessimistic about X than the silicon.
