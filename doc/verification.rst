@@ -2529,8 +2529,8 @@ The runs below cover the factorization, whitening and precoder blocks and
 repeat the two runs whose netlists were of other RTL. The netlist column
 gives the commit of the RTL that was synthesized and the tree that ran
 ``make synth`` (this tree, or the parallel synthesis runs). In each case the
-files of the unit are the same at f2046b7, except for ``pra_precode_apply``
-(see below). The netlists of other trees were passed with ``NETLIST=``.
+files of the unit are the same at f2046b7, except for the first
+``pra_precode_apply`` netlist (see below). The netlists of other trees were passed with ``NETLIST=``.
 Compile and run are as above, at a load average of about 19 to 23 on 8
 cores.
 
@@ -2542,12 +2542,14 @@ unit                   cells    netlist                  result                 
 ``pra_whiten_mac``     37,486   30425f5, synthesis runs  FAIL, write and z sideband is X  13.9 s, 0.44 GB     12.6 s, 0.16 GB
 ``pra_precode``        1,859    523e558, this tree       PASS, blocks tied off            2.9 s, 0.12 GB      1.6 s, 0.03 GB
 ``pra_precode_apply``  50,767   523e558, this tree       FAIL, TLAST is X                 37.9 s, 0.56 GB     52.1 s, 0.19 GB
+``pra_precode_apply``  49,923   f2046b7, this tree       PASS, lanes tied off             15.5 s, 0.56 GB     13.0 s, 0.19 GB
 ``pra_chol_rows``      57       523e558, this tree       PASS, lanes tied off             0.4 s, 0.02 GB      0.0 s, 0.01 GB
 ``pra_chol_pivot``     65,173   523e558, synthesis runs  FAIL, ``root_scalar_o`` is X     40.9 s, 0.69 GB     43.5 s, 0.25 GB
 ``pra_chol_matrix``    73,015   523e558, synthesis runs  FAIL, ``x_o`` has X bits         1,111.3 s, 0.75 GB  2,219.8 s, 0.26 GB
 ``pra_chol``           83,386   523e558, synthesis runs  PASS, blocks tied off            246.1 s, 0.92 GB    35.3 s, 0.31 GB
 ``pra_extend``         278,316  523e558, this tree       FAIL, ``report_vid_o`` is X      127.1 s, 2.89 GB    122.5 s, 1.03 GB
 ``pra_psk``            9,019    ``pra_extend`` netlist   PASS                             12.4 s, 0.59 GB     1.9 s, 0.04 GB
+``pra_llr``            40,983   f2046b7, this tree       PASS, blocks tied off            9.0 s, 0.45 GB      9.7 s, 0.16 GB
 =====================  =======  =======================  ===============================  ==================  ==================
 
 The ``pra_gram`` and ``pra_whiten`` runs leave the lanes, the context store
@@ -2569,7 +2571,7 @@ The failures, each after the reset sequence with idle inputs:
 * ``pra_precode_apply``: TLAST of ``dl_req_o`` is X in every cycle after
   reset while TVALID is low, because it is read from the head entry of the
   output queue, which has no reset. It reaches ``m_axis_dl`` of the inline
-  top. Commit f2046b7 gates TLAST with TVALID.
+  top. Commit f2046b7 gates TLAST with TVALID, and its netlist passes.
 * ``pra_chol_pivot``: ``root_scalar_o`` is X in the first four cycles after
   reset. It is the tag of the root pipeline (``newton_scalar_q`` and the
   ten stages of ``pra_chol_newton``), whose flops have no reset and shift
@@ -2731,34 +2733,35 @@ test bugs".
 
 The runs below came later, on the tree of commit f2046b7 for every module
 other than the unit. The lanes, ``pra_llr_table``, ``pra_llr_scale``,
-``pra_chol_pivot`` and ``pra_chol_matrix`` ran from their libraries, and
-``pra_chol_rows`` and ``pra_precode`` with their netlists in the harness and
-their black boxes as RTL. The library build is the verilation and compile of
+``pra_chol_pivot`` and ``pra_chol_matrix`` ran from their libraries, and ``pra_chol_rows``,
+``pra_precode`` and ``pra_chol_subst`` with their netlists in the harness
+and their black boxes as RTL. The library build is the verilation and compile of
 the library, and the harness build those of the harness, each given as the
 summed wall time and the larger peak memory. The runs were made on the
 shared machine at a load average of about 19 to 23 on 8 cores, with 2
 compile jobs (1 for ``pra_chol_rows`` and ``pra_precode``).
 
-=========================  =======  =======  =========  ======  ===============  ===============  ===============
-unit                       cells    netlist  instances  result  library build    harness build    run
-=========================  =======  =======  =========  ======  ===============  ===============  ===============
-``pra_gram_lane``          7,126    30425f5  32         PASS    169 s, 0.30 GB   424 s, 0.56 GB   43.3 s, 0.01 GB
-``pra_precode_lane``       9,048    d4017dc  64         PASS    149 s, 0.30 GB   402 s, 0.56 GB   58.9 s, 0.02 GB
-``pra_whiten_lane``        17,343   d4017dc  32         PASS    242 s, 0.39 GB   305 s, 0.56 GB   62.2 s, 0.02 GB
-``pra_precode_form_lane``  24,870   d4017dc  32         PASS    366 s, 0.54 GB   364 s, 0.55 GB   103.2 s, 0.02 GB
-``pra_chol_subst_lane``    36,763   d4017dc  7          PASS    423 s, 0.78 GB   305 s, 0.53 GB   20.2 s, 0.02 GB
-``pra_chol_rows_lane``     50,052   d4017dc  8          PASS    546 s, 1.05 GB   207 s, 0.56 GB   38.7 s, 0.02 GB
-``pra_llr_scale``          47,358   d4017dc  4          PASS    512 s, 0.95 GB   266 s, 0.55 GB   46.5 s, 0.02 GB
-``pra_llr_table``          66,508   d4017dc  4          PASS    740 s, 1.30 GB   194 s, 0.55 GB   48.4 s, 0.02 GB
-``pra_chol_pivot``         65,173   523e558  1          PASS    505 s, 1.32 GB   200 s, 0.56 GB   35.9 s, 0.02 GB
-``pra_chol_matrix``        73,015   523e558  1          PASS    653 s, 1.44 GB   158 s, 0.55 GB   29.3 s, 0.02 GB
-``pra_chol_rows``          57       523e558  1          PASS                     524 s, 0.55 GB   52.9 s, 0.01 GB
-``pra_precode``            1,859    523e558  1          PASS                     686 s, 0.49 GB   20.1 s, 0.01 GB
-=========================  =======  =======  =========  ======  ===============  ===============  ===============
+=========================  =======  =======  =========  ======  ==============  ================  ================
+unit                       cells    netlist  instances  result  library build   harness build     run
+=========================  =======  =======  =========  ======  ==============  ================  ================
+``pra_gram_lane``          7,126    30425f5  32         PASS    169 s, 0.30 GB  424 s, 0.56 GB    43.3 s, 0.01 GB
+``pra_precode_lane``       9,048    d4017dc  64         PASS    149 s, 0.30 GB  402 s, 0.56 GB    58.9 s, 0.02 GB
+``pra_whiten_lane``        17,343   d4017dc  32         PASS    242 s, 0.39 GB  305 s, 0.56 GB    62.2 s, 0.02 GB
+``pra_precode_form_lane``  24,870   d4017dc  32         PASS    366 s, 0.54 GB  364 s, 0.55 GB    103.2 s, 0.02 GB
+``pra_chol_subst_lane``    36,763   d4017dc  7          PASS    423 s, 0.78 GB  305 s, 0.53 GB    20.2 s, 0.02 GB
+``pra_chol_rows_lane``     50,052   d4017dc  8          PASS    546 s, 1.05 GB  207 s, 0.56 GB    38.7 s, 0.02 GB
+``pra_llr_scale``          47,358   d4017dc  4          PASS    512 s, 0.95 GB  266 s, 0.55 GB    46.5 s, 0.02 GB
+``pra_llr_table``          66,508   d4017dc  4          PASS    740 s, 1.30 GB  194 s, 0.55 GB    48.4 s, 0.02 GB
+``pra_chol_pivot``         65,173   523e558  1          PASS    505 s, 1.32 GB  200 s, 0.56 GB    35.9 s, 0.02 GB
+``pra_chol_matrix``        73,015   523e558  1          PASS    653 s, 1.44 GB  158 s, 0.55 GB    29.3 s, 0.02 GB
+``pra_chol_rows``          57       523e558  1          PASS                    524 s, 0.55 GB    52.9 s, 0.01 GB
+``pra_precode``            1,859    523e558  1          PASS                    686 s, 0.49 GB    20.1 s, 0.01 GB
+``pra_chol_subst``         130,537  523e558  1          PASS                    1,274 s, 2.56 GB  25.5 s, 0.02 GB
+=========================  =======  =======  =========  ======  ==============  ================  ================
 
 The netlist column gives the commit of the RTL that was synthesized. The
-``pra_gram_lane``, ``pra_chol_pivot`` and ``pra_chol_matrix`` netlists
-come from the parallel synthesis runs, and the others from ``make synth`` in this tree. In each case the files of the unit
+``pra_gram_lane``, ``pra_chol_pivot``, ``pra_chol_matrix`` and
+``pra_chol_subst`` netlists come from the parallel synthesis runs, and the others from ``make synth`` in this tree. In each case the files of the unit
 are the same at f2046b7. Every run printed the same output as the RTL run of
 f2046b7 (``make sim``, then ``build/pra_sim`` with the arguments that
 ``make test`` gives ``top-dl_reset_mid``), line for line, in 3,487 cycles.
@@ -2784,12 +2787,14 @@ The units below did not run in the top-level test:
   (``pra_csr``, ``pra_ingress``, ``pra_egress``, ``pra_rob``) ran instead.
   What is left of the top's own logic ran as RTL only: the factor routing
   register of ``pra_core``, the event vector and the wiring.
-* ``pra_llr`` (40,983 cells of its own, 4 instances), ``pra_chol`` and its
-  column and substitution blocks, ``pra_gram``, ``pra_whiten`` with
-  ``pra_whiten_mac``, and ``pra_precode_form`` and ``pra_precode_apply``.
-  Their netlists of this tree were not ready in time. ``pra_whiten`` also
-  has unpacked array ports, which would need a shim like that of
-  ``pra_ctx_store``.
+* ``pra_chol_column`` (238,964 cells, 1 instance). At the 19 kB per cell of
+  the ``pra_llr_table`` library its library would take about 4.5 GB, which
+  did not fit beside the layouts that shared the machine.
+* ``pra_llr`` (4 instances), ``pra_gram``, ``pra_whiten``,
+  ``pra_whiten_mac``, ``pra_precode_form`` and ``pra_precode_apply``, each
+  with its blocks as RTL. Their runs did not fit in the time, after the
+  blocks and lanes above. ``pra_whiten`` also has unpacked array ports,
+  which would need a shim like that of ``pra_ctx_store``.
 * The whole reduced top, which adds up to about 7.1 million cells in the
   top totals of the synthesis note (see "Not run" below).
 
