@@ -2547,6 +2547,7 @@ unit                   cells    netlist                  result                 
 ``pra_chol_pivot``     65,173   523e558, synthesis runs  FAIL, ``root_scalar_o`` is X     40.9 s, 0.69 GB     43.5 s, 0.25 GB
 ``pra_chol_matrix``    73,015   523e558, synthesis runs  FAIL, ``x_o`` has X bits         1,111.3 s, 0.75 GB  2,219.8 s, 0.26 GB
 ``pra_chol``           83,386   523e558, synthesis runs  PASS, blocks tied off            246.1 s, 0.92 GB    35.3 s, 0.31 GB
+``pra_chol_subst``     130,537  523e558, synthesis runs  PASS, lanes tied off             36.4 s, 1.36 GB     346.9 s, 0.48 GB
 ``pra_extend``         278,316  523e558, this tree       FAIL, ``report_vid_o`` is X      127.1 s, 2.89 GB    122.5 s, 1.03 GB
 ``pra_psk``            9,019    ``pra_extend`` netlist   PASS                             12.4 s, 0.59 GB     1.9 s, 0.04 GB
 ``pra_llr``            40,983   f2046b7, this tree       PASS, blocks tied off            9.0 s, 0.45 GB      9.7 s, 0.16 GB
@@ -2766,8 +2767,8 @@ are the same at f2046b7. Every run printed the same output as the RTL run of
 f2046b7 (``make sim``, then ``build/pra_sim`` with the arguments that
 ``make test`` gives ``top-dl_reset_mid``), line for line, in 3,487 cycles.
 
-A library build rose from 0.30 GB for ``pra_gram_lane`` to 1.30 GB for
-``pra_llr_table``, about 19 kB per cell at the top of that range.
+A library build rose from 0.30 GB for ``pra_gram_lane`` to 1.44 GB for
+``pra_chol_matrix``, about 20 kB per cell at the top of that range.
 
 The units below did not run in the top-level test:
 
@@ -2775,9 +2776,9 @@ The units below did not run in the top-level test:
   netlist goes into the stage library, which holds it once, so a library of
   its own gains nothing. The last attempt was still elaborating the stage
   library after 56 minutes (27 minutes of CPU time) at a steady 2.6 GB. At
-  the rate of the ``pra_llr_table`` library (740 s for 66,508 cells) the
-  library steps alone would take about 50 minutes and 5 GB, which did not
-  fit beside the other runs.
+  the rate of the ``pra_llr_table`` library (740 s for 66,508 cells) and
+  20 kB per cell, the library steps alone would take about 50 minutes and
+  5.5 GB, which did not fit beside the other runs.
 * ``pra_engine`` (164,181 cells of its own) and the own logic of
   ``pra_inline`` (90,452 cells) and ``pra_lookaside`` (73,616 cells). The
   engine netlists at hand are of RTL before the sorter walk changed, and
@@ -2787,9 +2788,9 @@ The units below did not run in the top-level test:
   (``pra_csr``, ``pra_ingress``, ``pra_egress``, ``pra_rob``) ran instead.
   What is left of the top's own logic ran as RTL only: the factor routing
   register of ``pra_core``, the event vector and the wiring.
-* ``pra_chol_column`` (238,964 cells, 1 instance). At the 19 kB per cell of
-  the ``pra_llr_table`` library its library would take about 4.5 GB, which
-  did not fit beside the layouts that shared the machine.
+* ``pra_chol_column`` (238,964 cells, 1 instance). At 20 kB per cell its
+  library would take about 4.8 GB, which did not fit beside the layouts
+  that shared the machine.
 * ``pra_llr`` (4 instances), ``pra_gram``, ``pra_whiten``,
   ``pra_whiten_mac``, ``pra_precode_form`` and ``pra_precode_apply``, each
   with its blocks as RTL. Their runs did not fit in the time, after the
@@ -2823,6 +2824,10 @@ Not run
   LLR unit tied off, and the LLR unit without its table and scaling. The
   factorization, whitening and precoder units likewise ran their own logic
   with their blocks tied off, and each block ran alone.
+* The reset check of ``pra_chol_column`` (238,964 cells) did not run. At
+  the 10 kB per cell that Icarus took for ``pra_chol_matrix`` its compile
+  would need about 2.4 GB, and the matrix compile alone took 1,111 s, so it
+  did not fit beside the layouts that shared the machine.
 * The runs are zero-delay with no SDF, so no setup, hold, recovery or
   removal check is made. The cell models are UDPs, which can be more or less
   pessimistic about X than the silicon.
