@@ -2735,8 +2735,8 @@ test bugs".
 The runs below came later, on the tree of commit f2046b7 for every module
 other than the unit. The lanes, ``pra_llr_table``, ``pra_llr_scale``,
 ``pra_chol_pivot`` and ``pra_chol_matrix`` ran from their libraries, and ``pra_chol_rows``,
-``pra_precode`` and ``pra_chol_subst`` with their netlists in the harness
-and their black boxes as RTL. The library build is the verilation and compile of
+``pra_precode``, ``pra_chol_subst`` and ``pra_precode_apply`` with their
+netlists in the harness and their black boxes as RTL. The library build is the verilation and compile of
 the library, and the harness build those of the harness, each given as the
 summed wall time and the larger peak memory. The runs were made on the
 shared machine at a load average of about 19 to 23 on 8 cores, with 2
@@ -2758,6 +2758,7 @@ unit                       cells    netlist  instances  result  library build   
 ``pra_chol_rows``          57       523e558  1          PASS                    524 s, 0.55 GB    52.9 s, 0.01 GB
 ``pra_precode``            1,859    523e558  1          PASS                    686 s, 0.49 GB    20.1 s, 0.01 GB
 ``pra_chol_subst``         130,537  523e558  1          PASS                    1,274 s, 2.56 GB  25.5 s, 0.02 GB
+``pra_precode_apply``      49,923   f2046b7  1          PASS                    310 s, 1.00 GB    12.8 s, 0.02 GB
 =========================  =======  =======  =========  ======  ==============  ================  ================
 
 The netlist column gives the commit of the RTL that was synthesized. The
@@ -2792,8 +2793,7 @@ The units below did not run in the top-level test:
   library would take about 4.8 GB, which did not fit beside the layouts
   that shared the machine.
 * ``pra_llr`` (4 instances), ``pra_gram``, ``pra_whiten``,
-  ``pra_whiten_mac``, ``pra_precode_form`` and ``pra_precode_apply``, each
-  with its blocks as RTL. Their runs did not fit in the time, after the
+  ``pra_whiten_mac`` and ``pra_precode_form``, each with its blocks as RTL. Their runs did not fit in the time, after the
   blocks and lanes above. ``pra_whiten`` also has unpacked array ports,
   which would need a shim like that of ``pra_ctx_store``.
 * The whole reduced top, which adds up to about 7.1 million cells in the
