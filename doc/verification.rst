@@ -2543,6 +2543,7 @@ unit                   cells    netlist                  result                 
 ``pra_precode``        1,859    523e558, this tree       PASS, blocks tied off            2.9 s, 0.12 GB      1.6 s, 0.03 GB
 ``pra_precode_apply``  50,767   523e558, this tree       FAIL, TLAST is X                 37.9 s, 0.56 GB     52.1 s, 0.19 GB
 ``pra_precode_apply``  49,923   f2046b7, this tree       PASS, lanes tied off             15.5 s, 0.56 GB     13.0 s, 0.19 GB
+``pra_precode_form``   112,958  f2046b7, this tree       FAIL, ``w_bank_o`` is X          18.1 s, 1.20 GB     17.0 s, 0.42 GB
 ``pra_chol_rows``      57       523e558, this tree       PASS, lanes tied off             0.4 s, 0.02 GB      0.0 s, 0.01 GB
 ``pra_chol_pivot``     65,173   523e558, synthesis runs  FAIL, ``root_scalar_o`` is X     40.9 s, 0.69 GB     43.5 s, 0.25 GB
 ``pra_chol_matrix``    73,015   523e558, synthesis runs  FAIL, ``x_o`` has X bits         1,111.3 s, 0.75 GB  2,219.8 s, 0.26 GB
@@ -2579,6 +2580,11 @@ The failures, each after the reset sequence with idle inputs:
   every cycle. The X of power-up leaves only after eleven edges, which is
   four cycles after the release in this sequence. A reset in mid-traffic
   leaves known values in the pipeline.
+* ``pra_precode_form``: ``w_bank_o`` is X in every cycle after reset while
+  ``w_write_o`` is low, and ``w_col_o`` and ``w_block_o`` in the first cycle
+  after it. The bank is ``bank_q``, which has no reset and loads only when a
+  group starts, and the column and block come from the lane control
+  pipeline. The precoder writes the weight store only with ``w_write_o``.
 * ``pra_chol_matrix``: after the group load, ``x_o`` has X in a few bits of
   some entries of the first copy, mostly in the upper bits of imaginary
   parts, from the first checked cycle, and in 83 of the 400 checked cycles
@@ -2735,8 +2741,9 @@ test bugs".
 The runs below came later, on the tree of commit f2046b7 for every module
 other than the unit. The lanes, ``pra_llr_table``, ``pra_llr_scale``,
 ``pra_chol_pivot`` and ``pra_chol_matrix`` ran from their libraries, and ``pra_chol_rows``,
-``pra_precode``, ``pra_chol_subst`` and ``pra_precode_apply`` with their
-netlists in the harness and their black boxes as RTL. The library build is the verilation and compile of
+``pra_precode``, ``pra_chol_subst``, ``pra_precode_apply`` and
+``pra_chol`` with their netlists in the harness and their black boxes as
+RTL. The library build is the verilation and compile of
 the library, and the harness build those of the harness, each given as the
 summed wall time and the larger peak memory. The runs were made on the
 shared machine at a load average of about 19 to 23 on 8 cores, with 2
@@ -2759,11 +2766,13 @@ unit                       cells    netlist  instances  result  library build   
 ``pra_precode``            1,859    523e558  1          PASS                    686 s, 0.49 GB    20.1 s, 0.01 GB
 ``pra_chol_subst``         130,537  523e558  1          PASS                    1,274 s, 2.56 GB  25.5 s, 0.02 GB
 ``pra_precode_apply``      49,923   f2046b7  1          PASS                    310 s, 1.00 GB    12.8 s, 0.02 GB
+``pra_chol``               83,386   523e558  1          PASS                    632 s, 1.67 GB    13.5 s, 0.02 GB
 =========================  =======  =======  =========  ======  ==============  ================  ================
 
 The netlist column gives the commit of the RTL that was synthesized. The
-``pra_gram_lane``, ``pra_chol_pivot``, ``pra_chol_matrix`` and
-``pra_chol_subst`` netlists come from the parallel synthesis runs, and the others from ``make synth`` in this tree. In each case the files of the unit
+``pra_gram_lane``, ``pra_chol_pivot``, ``pra_chol_matrix``,
+``pra_chol_subst`` and ``pra_chol`` netlists come from the parallel
+synthesis runs, and the others from ``make synth`` in this tree. In each case the files of the unit
 are the same at f2046b7. Every run printed the same output as the RTL run of
 f2046b7 (``make sim``, then ``build/pra_sim`` with the arguments that
 ``make test`` gives ``top-dl_reset_mid``), line for line, in 3,487 cycles.
@@ -2792,8 +2801,8 @@ The units below did not run in the top-level test:
 * ``pra_chol_column`` (238,964 cells, 1 instance). At 20 kB per cell its
   library would take about 4.8 GB, which did not fit beside the layouts
   that shared the machine.
-* ``pra_llr`` (4 instances), ``pra_gram``, ``pra_whiten``,
-  ``pra_whiten_mac`` and ``pra_precode_form``, each with its blocks as RTL. Their runs did not fit in the time, after the
+* ``pra_gram``, ``pra_whiten``, ``pra_whiten_mac`` and
+  ``pra_precode_form``, each with its blocks as RTL. Their runs did not fit in the time, after the
   blocks and lanes above. ``pra_whiten`` also has unpacked array ports,
   which would need a shim like that of ``pra_ctx_store``.
 * The whole reduced top, which adds up to about 7.1 million cells in the
