@@ -2832,7 +2832,8 @@ Not run
 * The engine ran its own logic only, with its sorters, extend units and
   LLR unit tied off, and the LLR unit without its table and scaling. The
   factorization, whitening and precoder units likewise ran their own logic
-  with their blocks tied off, and each block ran alone.
+  with their blocks tied off, and each block but ``pra_chol_column`` ran
+  alone.
 * The reset check of ``pra_chol_column`` (238,964 cells) did not run. At
   the 10 kB per cell that Icarus took for ``pra_chol_matrix`` its compile
   would need about 2.4 GB, and the matrix compile alone took 1,111 s, so it
