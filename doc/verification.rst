@@ -2251,10 +2251,6 @@ unit                    known from the first cycle after reset          low in r
                         ``event_o``                                     ``fact_valid_o``, ``event_o``
 ``pra_chol_pivot``      ``select_o``, ``index_o``, ``floored_o``,       ``select_o``, ``root_valid_o``
                         ``root_valid_o``, ``root_scalar_o``
-``pra_chol_column``     ``swept_valid_o``, ``swept_copy_o``,            ``swept_valid_o``,
-                        ``swept_transfer_o``, ``swept_pivot_o``,        ``subst_write_o``
-                        ``subst_write_o``, ``subst_row_o``,
-                        ``subst_mask_o``
 ``pra_chol_rows``       ``valid_o``, ``tag_o``                          ``valid_o``
 ``pra_whiten``          ``beat_ready_o``, ``fact_ready_o``,             ``beat_ready_o``,
                         ``vec_valid_o``, ``rob_alloc_o``,               ``fact_ready_o``,
@@ -2295,8 +2291,7 @@ inputs, as described under "Transaction tests".
 The ports of the factorization blocks, the whitening unit and its MAC array
 and the precoder blocks are in no note either, so their lists follow the
 same rule. The address of a read or write (column, block, bank, row, mask)
-counts as control, and so do the copy, transfer and pivot flags of a swept
-column and the scalar flag of a root. ``start_ready_o`` of
+counts as control, and so does the scalar flag of a root. ``start_ready_o`` of
 ``pra_precode_form`` is high in reset, because the former idles there, so it
 is only checked for known values.
 
