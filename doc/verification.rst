@@ -2736,8 +2736,8 @@ test bugs".
 The runs below came later, on the tree of commit f2046b7 for every module
 other than the unit. The lanes, ``pra_llr_table``, ``pra_llr_scale``,
 ``pra_chol_pivot`` and ``pra_chol_matrix`` ran from their libraries, and ``pra_chol_rows``,
-``pra_precode``, ``pra_chol_subst``, ``pra_precode_apply`` and
-``pra_chol`` with their netlists in the harness and their black boxes as
+``pra_precode``, ``pra_chol_subst``, ``pra_precode_apply``, ``pra_chol``
+and ``pra_llr`` with their netlists in the harness and their black boxes as
 RTL. The library build is the verilation and compile of
 the library, and the harness build those of the harness, each given as the
 summed wall time and the larger peak memory. The runs were made on the
@@ -2762,6 +2762,7 @@ unit                       cells    netlist  instances  result  library build   
 ``pra_chol_subst``         130,537  523e558  1          PASS                    1,274 s, 2.56 GB  25.5 s, 0.02 GB
 ``pra_precode_apply``      49,923   f2046b7  1          PASS                    310 s, 1.00 GB    12.8 s, 0.02 GB
 ``pra_chol``               83,386   523e558  1          PASS                    632 s, 1.67 GB    13.5 s, 0.02 GB
+``pra_llr``                40,983   f2046b7  4          PASS                    374 s, 2.21 GB    15.9 s, 0.02 GB
 =========================  =======  =======  =========  ======  ==============  ================  ================
 
 The netlist column gives the commit of the RTL that was synthesized. The
