@@ -2736,9 +2736,9 @@ test bugs".
 The runs below came later, on the tree of commit f2046b7 for every module
 other than the unit. The lanes, ``pra_llr_table``, ``pra_llr_scale``,
 ``pra_chol_pivot`` and ``pra_chol_matrix`` ran from their libraries, and ``pra_chol_rows``,
-``pra_precode``, ``pra_chol_subst``, ``pra_precode_apply``, ``pra_chol``
-and ``pra_llr`` with their netlists in the harness and their black boxes as
-RTL. The library build is the verilation and compile of
+``pra_precode``, ``pra_chol_subst``, ``pra_precode_apply``, ``pra_chol``,
+``pra_llr`` and ``pra_whiten_mac`` with their netlists in the harness and
+their black boxes as RTL. The library build is the verilation and compile of
 the library, and the harness build those of the harness, each given as the
 summed wall time and the larger peak memory. The runs were made on the
 shared machine at a load average of about 19 to 23 on 8 cores, with 2
@@ -2763,12 +2763,13 @@ unit                       cells    netlist  instances  result  library build   
 ``pra_precode_apply``      49,923   f2046b7  1          PASS                    310 s, 1.00 GB    12.8 s, 0.02 GB
 ``pra_chol``               83,386   523e558  1          PASS                    632 s, 1.67 GB    13.5 s, 0.02 GB
 ``pra_llr``                40,983   f2046b7  4          PASS                    374 s, 2.21 GB    15.9 s, 0.02 GB
+``pra_whiten_mac``         37,486   30425f5  1          PASS                    183 s, 0.90 GB    9.4 s, 0.02 GB
 =========================  =======  =======  =========  ======  ==============  ================  ================
 
 The netlist column gives the commit of the RTL that was synthesized. The
 ``pra_gram_lane``, ``pra_chol_pivot``, ``pra_chol_matrix``,
-``pra_chol_subst`` and ``pra_chol`` netlists come from the parallel
-synthesis runs, and the others from ``make synth`` in this tree. In each case the files of the unit
+``pra_chol_subst``, ``pra_chol`` and ``pra_whiten_mac`` netlists come from
+the parallel synthesis runs, and the others from ``make synth`` in this tree. In each case the files of the unit
 are the same at f2046b7. Every run printed the same output as the RTL run of
 f2046b7 (``make sim``, then ``build/pra_sim`` with the arguments that
 ``make test`` gives ``top-dl_reset_mid``), line for line, in 3,487 cycles.
@@ -2797,8 +2798,8 @@ The units below did not run in the top-level test:
 * ``pra_chol_column`` (238,964 cells, 1 instance). At 20 kB per cell its
   library would take about 4.8 GB, which did not fit beside the layouts
   that shared the machine.
-* ``pra_gram``, ``pra_whiten``, ``pra_whiten_mac`` and
-  ``pra_precode_form``, each with its blocks as RTL. Their runs did not fit in the time, after the
+* ``pra_gram``, ``pra_whiten`` and ``pra_precode_form``, each with its
+  blocks as RTL. Their runs did not fit in the time, after the
   blocks and lanes above. ``pra_whiten`` also has unpacked array ports,
   which would need a shim like that of ``pra_ctx_store``.
 * The whole reduced top, which adds up to about 7.1 million cells in the
