@@ -2735,14 +2735,16 @@ test bugs".
 
 The runs below came later, on the tree of commit f2046b7 for every module
 other than the unit. The lanes, ``pra_llr_table``, ``pra_llr_scale``,
-``pra_chol_pivot`` and ``pra_chol_matrix`` ran from their libraries, and ``pra_chol_rows``,
-``pra_precode``, ``pra_chol_subst``, ``pra_precode_apply``, ``pra_chol``,
-``pra_llr`` and ``pra_whiten_mac`` with their netlists in the harness and
-their black boxes as RTL. The library build is the verilation and compile of
-the library, and the harness build those of the harness, each given as the
-summed wall time and the larger peak memory. The runs were made on the
-shared machine at a load average of about 19 to 23 on 8 cores, with 2
-compile jobs (1 for ``pra_chol_rows`` and ``pra_precode``).
+``pra_chol_pivot`` and ``pra_chol_matrix`` ran from their libraries, and
+``pra_chol_rows``, ``pra_precode``, ``pra_chol_subst``,
+``pra_precode_apply``, ``pra_chol``, ``pra_llr`` and ``pra_whiten_mac`` with
+their netlists in the harness and their black boxes as RTL. The library
+build is the verilation and compile of the library, and the harness build
+those of the harness, each given as the summed wall time and the larger peak
+memory. The runs were made on the shared machine at a load average of about
+19 to 23 on 8 cores, with 2 compile jobs (1 for ``pra_chol_rows`` and
+``pra_precode``).
+
 
 =========================  =======  =======  =========  ======  ==============  ================  ================
 unit                       cells    netlist  instances  result  library build   harness build     run
@@ -2769,23 +2771,25 @@ unit                       cells    netlist  instances  result  library build   
 The netlist column gives the commit of the RTL that was synthesized. The
 ``pra_gram_lane``, ``pra_chol_pivot``, ``pra_chol_matrix``,
 ``pra_chol_subst``, ``pra_chol`` and ``pra_whiten_mac`` netlists come from
-the parallel synthesis runs, and the others from ``make synth`` in this tree. In each case the files of the unit
-are the same at f2046b7. Every run printed the same output as the RTL run of
-f2046b7 (``make sim``, then ``build/pra_sim`` with the arguments that
-``make test`` gives ``top-dl_reset_mid``), line for line, in 3,487 cycles.
+the parallel synthesis runs, and the others from ``make synth`` in this
+tree. In each case the files of the unit are the same at f2046b7. Every run
+printed the same output as the RTL run of f2046b7 (``make sim``, then
+``build/pra_sim`` with the arguments that ``make test`` gives
+``top-dl_reset_mid``), line for line, in 3,487 cycles.
+
 
 A library build rose from 0.30 GB for ``pra_gram_lane`` to 1.44 GB for
 ``pra_chol_matrix``, about 20 kB per cell at the top of that range.
 
 The units below did not run in the top-level test:
 
-* ``pra_extend`` (278,208 cells, 16 instances, 1 in each stage). Its
-  netlist goes into the stage library, which holds it once, so a library of
-  its own gains nothing. The last attempt was still elaborating the stage
+* ``pra_extend`` (278,316 cells at 523e558, 16 instances, 1 in each stage).
+  Its netlist goes into the stage library, which holds it once, so a library
+  of its own gains nothing. The last attempt was still elaborating the stage
   library after 56 minutes (27 minutes of CPU time) at a steady 2.6 GB. At
-  the rate of the ``pra_llr_table`` library (740 s for 66,508 cells) and
-  20 kB per cell, the library steps alone would take about 50 minutes and
-  5.5 GB, which did not fit beside the other runs.
+  the rate of the ``pra_llr_table`` library (740 s for 66,508 cells) and 20
+  kB per cell, the library steps alone would take about 50 minutes and 5.5
+  GB, which did not fit beside the other runs.
 * ``pra_engine`` (164,181 cells of its own) and the own logic of
   ``pra_inline`` (90,452 cells) and ``pra_lookaside`` (73,616 cells). The
   engine netlists at hand are of RTL before the sorter walk changed, and
