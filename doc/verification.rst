@@ -2737,13 +2737,13 @@ The runs below came later, on the tree of commit f2046b7 for every module
 other than the unit. The lanes, ``pra_llr_table``, ``pra_llr_scale``,
 ``pra_chol_pivot`` and ``pra_chol_matrix`` ran from their libraries, and
 ``pra_chol_rows``, ``pra_precode``, ``pra_chol_subst``,
-``pra_precode_apply``, ``pra_chol``, ``pra_llr`` and ``pra_whiten_mac`` with
-their netlists in the harness and their black boxes as RTL. The library
+``pra_precode_apply``, ``pra_chol``, ``pra_llr``, ``pra_whiten_mac``,
+``pra_gram`` and ``pra_precode_form`` with their netlists in the harness and their black boxes as RTL. The library
 build is the verilation and compile of the library, and the harness build
 those of the harness, each given as the summed wall time and the larger peak
 memory. The runs were made on the shared machine at a load average of about
-19 to 23 on 8 cores, with 2 compile jobs (1 for ``pra_chol_rows`` and
-``pra_precode``).
+19 to 23 on 8 cores, with 2 compile jobs (1 for ``pra_chol_rows``,
+``pra_precode``, ``pra_gram`` and ``pra_precode_form``).
 
 
 =========================  =======  =======  =========  ======  ==============  ================  ================
@@ -2766,13 +2766,15 @@ unit                       cells    netlist  instances  result  library build   
 ``pra_chol``               83,386   523e558  1          PASS                    632 s, 1.67 GB    13.5 s, 0.02 GB
 ``pra_llr``                40,983   f2046b7  4          PASS                    374 s, 2.21 GB    15.9 s, 0.02 GB
 ``pra_whiten_mac``         37,486   30425f5  1          PASS                    183 s, 0.90 GB    9.4 s, 0.02 GB
+``pra_gram``               104,907  30425f5  1          PASS                    541 s, 2.07 GB    13.2 s, 0.02 GB
+``pra_precode_form``       112,958  f2046b7  1          PASS                    552 s, 2.19 GB    13.1 s, 0.02 GB
 =========================  =======  =======  =========  ======  ==============  ================  ================
 
 The netlist column gives the commit of the RTL that was synthesized. The
 ``pra_gram_lane``, ``pra_chol_pivot``, ``pra_chol_matrix``,
-``pra_chol_subst``, ``pra_chol`` and ``pra_whiten_mac`` netlists come from
-the parallel synthesis runs, and the others from ``make synth`` in this
-tree. In each case the files of the unit are the same at f2046b7. Every run
+``pra_chol_subst``, ``pra_chol``, ``pra_whiten_mac`` and ``pra_gram``
+netlists come from the parallel synthesis runs, and the others from
+``make synth`` in this tree. In each case the files of the unit are the same at f2046b7. Every run
 printed the same output as the RTL run of f2046b7 (``make sim``, then
 ``build/pra_sim`` with the arguments that ``make test`` gives
 ``top-dl_reset_mid``), line for line, in 3,487 cycles.
@@ -2802,10 +2804,9 @@ The units below did not run in the top-level test:
 * ``pra_chol_column`` (238,964 cells, 1 instance). At 20 kB per cell its
   library would take about 4.8 GB, which did not fit beside the layouts
   that shared the machine.
-* ``pra_gram``, ``pra_whiten`` and ``pra_precode_form``, each with its
-  blocks as RTL. Their runs did not fit in the time, after the
-  blocks and lanes above. ``pra_whiten`` also has unpacked array ports,
-  which would need a shim like that of ``pra_ctx_store``.
+* ``pra_whiten`` (20,413 cells of its own). It has unpacked array ports,
+  which would need a shim like that of ``pra_ctx_store``, and there was no
+  time left to write one.
 * The whole reduced top, which adds up to about 7.1 million cells in the
   top totals of the synthesis note (see "Not run" below).
 
