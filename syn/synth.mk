@@ -69,12 +69,6 @@ synth_nick = $(1)_$(2)
 synth_boxes = $(or $(SYNTH_BLACKBOXES_$(call synth_top,$(1),$(2))),$(SYNTH_BLACKBOXES_$(1)))
 synth_base = $(SYNTH_DIR)/results/asap7/$(1)/base
 
-# Under a reduced parent, a black box takes its reduced run where it has a
-# wrapper and its full-size run otherwise.
-synth_box_config = $(if $(and $(filter reduced,$(2)),$(wildcard syn/wrappers/$(1)_reduced.sv)),reduced,full)
-synth_models = $(foreach box,$(call synth_boxes,$(1),$(2)),\
-	$(box) $(call synth_base,$(call synth_nick,$(box),$(call synth_box_config,$(box),$(2)))))
-
 synth_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(SYNTH_DIR) FLOW_HOME=$(FLOW_HOME) \
 	  NUM_CORES=$(SYNTH_CORES) SYN_HOME=$(abspath syn) SYN_SNAPSHOT=$(SYNTH_DIR)/src/$(3) \
@@ -97,22 +91,34 @@ define synth_run
 	@$(call synth_sta,$(1),$(2),$(3))
 endef
 
-# OpenSTA times the netlist at both corners with the models of its black
-# boxes in place, and writes the unit's own models unless it is a top. It is
-# used instead of OpenROAD, which refuses a netlist with a module that has no
-# LEF. SYNTH_PARTIAL=1 leaves a black box without a model open instead of
-# stopping, and the summary then names it.
+# OpenSTA times the netlist at both corners with the models or netlists of
+# its black boxes in place, and writes the unit's own models unless it is a
+# top. It is used instead of OpenROAD, which refuses a netlist with a module
+# that has no LEF. SYNTH_PARTIAL=1 leaves a black box without a model open
+# instead of stopping, and the summary then names it.
 SYNTH_PARTIAL ?=
+
+# Writing a model takes one timing search per input bit, and these blocks
+# have up to 8,192 input bits each, so their parents link the netlists of
+# their runs instead and they write no model
+SYNTH_LINKED ?= pra_llr pra_chol_pivot pra_chol_column pra_chol_matrix pra_chol_subst \
+	pra_chol_rows pra_precode pra_precode_form pra_precode_apply
+
+# OpenSTA reads its script while it runs, so each run takes a copy
 synth_libs = $$($(call synth_flow,$(1),$(2),$(3)) print-$(4) | sed -n 's/^$(4): //p')
 synth_report = $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_timing.rpt
 synth_sta = rm -f $(call synth_base,$(3))/model_*.lib; \
+	cp syn/orfs/timing.tcl $(call synth_base,$(3))/timing.tcl; \
 	SYN_WC_LIBS="$(call synth_libs,$(1),$(2),$(3),WC_LIB_FILES)" \
 	  SYN_BC_LIBS="$(call synth_libs,$(1),$(2),$(3),BC_LIB_FILES)" \
-	  SYN_NETLIST=$(call synth_base,$(3))/1_2_yosys.v SYN_MODELS="$(call synth_models,$(1),$(2))" \
-	  SYN_MODEL_DIR=$(call synth_base,$(3)) SYN_PARTIAL=$(SYNTH_PARTIAL) SYN_MODEL_CELL=$(if $(filter $(1),$(SYNTH_TOPS)),,$(1)) \
+	  SYN_NETLIST=$(call synth_base,$(3))/1_2_yosys.v SYN_CONFIG=$(or $(2),full) \
+	  SYN_RESULTS=$(SYNTH_DIR)/results/asap7 SYN_WRAPPERS=$(abspath syn/wrappers) SYN_LINKED="$(SYNTH_LINKED)" \
+	  SYN_MODEL_DIR=$(call synth_base,$(3)) SYN_PARTIAL=$(SYNTH_PARTIAL) \
+	  SYN_MODEL_CELL=$(if $(filter $(1),$(SYNTH_TOPS) $(SYNTH_LINKED)),,$(1)) \
 	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_SDC=$(abspath syn/orfs/constraints.sdc) \
-	  sta -no_splash -exit $(abspath syn/orfs/timing.tcl) > $(synth_report) 2>&1; \
-	sed -n '/^TIMING summary/,/^asynchronous/p' $(synth_report); \
+	  /usr/bin/time -f "TIMING usage %e s %M kB" \
+	  sta -no_splash -threads $(SYNTH_CORES) -exit $(call synth_base,$(3))/timing.tcl > $(synth_report) 2>&1; \
+	sed -n '/^TIMING summary/,/^whole/p;/^TIMING usage/p' $(synth_report); \
 	grep -q "^TIMING done" $(synth_report) || { grep -m5 -i "error" $(synth_report); \
 	  echo "synth: timing of $(3) did not finish"; exit 1; }
 

@@ -6,44 +6,86 @@ foreach lib $::env(SYN_BC_LIBS) {
   read_liberty -corner BC $lib
 }
 
-# BLACK BOX MODELS
-# Every black box is replaced by the timing models that the run of its module
-# wrote. slang gives each instance a module of its own, named
-# <module>$<instance path>, so the references are renamed to the model cell
-# in a copy of the netlist.
-set netlist $::env(SYN_NETLIST)
+# BLACK BOXES
+# slang gives each instance a module of its own, named <module>$<instance
+# path>, so every black box reference is renamed in a copy of the netlist. A
+# block listed in SYN_LINKED is replaced by the netlist of its own run, whose
+# black boxes are resolved in turn. Every other block is replaced by the
+# timing models that its run wrote.
 set model_cells {}
 set open_boxes {}
+set linked_runs {}
+set linked_text ""
 suppress_msg 1551
-if {[llength $::env(SYN_MODELS)]} {
+
+proc box_run {module config} {
+  set name ${module}_full
+  if {$config eq "reduced" && [file exists [file join $::env(SYN_WRAPPERS) ${module}_reduced.sv]]} {
+    set name ${module}_reduced
+  }
+  return [list $name [file join $::env(SYN_RESULTS) $name base]]
+}
+
+proc resolve_boxes {netlist config} {
+  global model_cells open_boxes linked_runs linked_text
   set handle [open $netlist]
   set text [read $handle]
   close $handle
-  foreach {module folder} $::env(SYN_MODELS) {
-    if {![file exists [file join $folder model_WC.lib]] && $::env(SYN_PARTIAL) ne ""} {
-      lappend open_boxes $module
-      continue
+
+  set defined {}
+  foreach {line name} [regexp -all -inline -line {^module\s+\\?(\S+)\s*\(} $text] {
+    lappend defined $name
+  }
+  set boxes {}
+  foreach {line name module} [regexp -all -inline -line {^\s+\\?((pra_\w+)\$\S*)\s} $text] {
+    if {$name ni $defined && $module ni $boxes} {
+      lappend boxes $module
     }
-    foreach corner {WC BC} {
-      set lib [file join $folder model_$corner.lib]
-      if {![file exists $lib]} {
-        error "no timing model $lib for the black box $module"
+  }
+
+  foreach module $boxes {
+    lassign [box_run $module $config] run folder
+    set block_netlist [file join $folder 1_2_yosys.v]
+    if {$module in $::env(SYN_LINKED)} {
+      if {![file exists $block_netlist]} {
+        if {$::env(SYN_PARTIAL) ne ""} {
+          lappend open_boxes $module
+          continue
+        }
+        error "no netlist $block_netlist for the black box $module"
       }
-      read_liberty -corner $corner $lib
+      set top [string map {_full ""} $run]
+      if {$run ni $linked_runs} {
+        lappend linked_runs $run
+        append linked_text [resolve_boxes $block_netlist [expr {[string match *_reduced $run] ? "reduced" : "full"}]]
+      }
+    } else {
+      if {![file exists [file join $folder model_WC.lib]]} {
+        if {$::env(SYN_PARTIAL) ne ""} {
+          lappend open_boxes $module
+          continue
+        }
+        error "no timing model in $folder for the black box $module"
+      }
+      if {$module ni $model_cells} {
+        foreach corner {WC BC} {
+          read_liberty -corner $corner [file join $folder model_$corner.lib]
+        }
+        lappend model_cells $module
+      }
+      set top $module
     }
-    regsub -all -line "^(\\s+)\\\\?$module\\\$\\S*" $text "\\1$module" text
-    lappend model_cells $module
+    regsub -all -line "^(\\s+)\\\\?$module\\\$\\S*" $text "\\1$top" text
   }
-  foreach {line module} [regexp -all -inline -line {^\s+\\?(pra_\w+)\$\S*} $text] {
-    if {$module ni $open_boxes} {
-      error "the black box $module has no timing model"
-    }
-  }
-  set netlist [file join $::env(SYN_MODEL_DIR) linked.v]
-  set handle [open $netlist w]
-  puts -nonewline $handle $text
-  close $handle
+  return $text
 }
+
+set text [resolve_boxes $::env(SYN_NETLIST) $::env(SYN_CONFIG)]
+set netlist [file join $::env(SYN_MODEL_DIR) linked.v]
+set handle [open $netlist w]
+puts -nonewline $handle $text
+puts -nonewline $handle $linked_text
+close $handle
 
 read_verilog $netlist
 link_design $::env(SYN_TOP)
@@ -118,6 +160,47 @@ if {"unit_resets" in $groups} {
   report_checks -path_delay min -corner BC -path_group unit_resets -digits 1
 }
 
+# BLOCK PORTS
+# Worst paths into and out of every block, all instances of a module
+# together, so that a block that fails at its own ports is seen in its parent
+proc worst_path {delay corner args} {
+  set slacks {}
+  foreach path [find_timing_paths -path_delay $delay -corner $corner {*}$args] {
+    lappend slacks [get_property $path slack]
+  }
+  if {![llength $slacks]} {
+    return "none"
+  }
+  return [format "%.1f" [tcl::mathfunc::min {*}$slacks]]
+}
+
+proc data_pins {cells direction} {
+  set pins {}
+  foreach pin [get_pins -quiet -of_objects $cells -filter "direction == $direction"] {
+    if {[get_property $pin name] ni {clk_i rst_ni}} {
+      lappend pins $pin
+    }
+  }
+  return $pins
+}
+
+puts "TIMING block ports"
+puts [format "%-26s %9s %10s %10s %10s" block instances "setup in" "hold in" "setup out"]
+foreach module $model_cells {
+  set cells [get_cells -quiet -hierarchical -filter "ref_name == $module"]
+  set inputs [data_pins $cells input]
+  puts [format "%-26s %9d %10s %10s %10s" $module [llength $cells] [worst_path max WC -to $inputs] \
+    [worst_path min BC -to $inputs] [worst_path max WC -from $cells]]
+}
+foreach run $linked_runs {
+  set module [string map {_full ""} $run]
+  set cells [get_cells -quiet -hierarchical -filter "ref_name == $module"]
+  set inputs [data_pins $cells input]
+  set outputs [data_pins $cells output]
+  puts [format "%-26s %9d %10s %10s %10s" $module [llength $cells] [worst_path max WC -through $inputs] \
+    [worst_path min BC -through $inputs] [worst_path max WC -through $outputs]]
+}
+
 # SUMMARY
 proc worst {delay corner group args} {
   set paths [find_timing_paths -path_delay $delay -corner $corner -path_group $group {*}$args]
@@ -133,16 +216,42 @@ with_output_to_variable unconstrained {
 set unconstrained_count 0
 regexp {(\d+) unconstrained endpoint} $unconstrained unconstrained_match unconstrained_count
 
+proc least {values} {
+  set numbers [lsearch -all -inline -not -exact $values none]
+  if {![llength $numbers]} {
+    return "none"
+  }
+  return [tcl::mathfunc::min {*}$numbers]
+}
+
 puts "TIMING summary"
 if {[llength $open_boxes]} {
-  puts "partial, no model for [join [lsort -unique $open_boxes] {, }]"
+  puts "partial, no model or netlist for [join [lsort -unique $open_boxes] {, }]"
+}
+if {[llength $linked_runs]} {
+  puts "linked netlists [join $linked_runs {, }]"
 }
 puts "unconstrained endpoints $unconstrained_count"
 puts [format "%-12s %10s %10s %10s" group "setup WC" "reg-to-reg" "hold BC"]
+set setup_slacks {}
+set hold_slacks {}
 foreach group [concat $groups asynchronous] {
+  set setup [worst max WC $group]
+  set hold [worst min BC $group]
   set internal [worst max WC $group -from [all_registers] -to [all_registers]]
-  puts [format "%-12s %10s %10s %10s" $group [worst max WC $group] $internal [worst min BC $group]]
+  puts [format "%-12s %10s %10s %10s" $group $setup $internal $hold]
+  if {$group in {clk_i unit_inputs macro_pins}} {
+    lappend setup_slacks $setup
+  }
+  if {$group in {clk_i unit_inputs}} {
+    lappend hold_slacks $hold
+  }
 }
+
+# Hold at the macro pins is left out of the whole figure, because the flat
+# 50 ps hold time of the macros is repaired by the layout.
+set macro_hold [expr {"macro_pins" in $groups ? [worst min BC macro_pins] : "none"}]
+puts "whole setup WC [least $setup_slacks] hold BC [least $hold_slacks] macro hold BC $macro_hold"
 
 # MODELS
 # A unit that is a black box elsewhere leaves one model per corner for its
