@@ -104,16 +104,19 @@ SYNTH_PARTIAL ?=
 SYNTH_LINKED ?= pra_llr pra_chol_pivot pra_chol_column pra_chol_matrix pra_chol_subst \
 	pra_chol_rows pra_precode pra_precode_form pra_precode_apply
 
-# OpenSTA reads its script while it runs, so each run takes a copy
+# SYNTH_MODEL_ONLY=1 writes the models of a timed unit without its reports,
+# into synth_model.rpt. OpenSTA reads its script while it runs, so each run
+# takes a copy.
+SYNTH_MODEL_ONLY ?=
 synth_libs = $$($(call synth_flow,$(1),$(2),$(3)) print-$(4) | sed -n 's/^$(4): //p')
-synth_report = $(SYNTH_DIR)/reports/asap7/$(3)/base/synth_timing.rpt
+synth_report = $(SYNTH_DIR)/reports/asap7/$(3)/base/$(if $(SYNTH_MODEL_ONLY),synth_model,synth_timing).rpt
 synth_sta = rm -f $(call synth_base,$(3))/model_*.lib; \
 	cp syn/orfs/timing.tcl $(call synth_base,$(3))/timing.tcl; \
 	SYN_WC_LIBS="$(call synth_libs,$(1),$(2),$(3),WC_LIB_FILES)" \
 	  SYN_BC_LIBS="$(call synth_libs,$(1),$(2),$(3),BC_LIB_FILES)" \
 	  SYN_NETLIST=$(call synth_base,$(3))/1_2_yosys.v SYN_CONFIG=$(or $(2),full) \
 	  SYN_RESULTS=$(SYNTH_DIR)/results/asap7 SYN_WRAPPERS=$(abspath syn/wrappers) SYN_LINKED="$(SYNTH_LINKED)" \
-	  SYN_MODEL_DIR=$(call synth_base,$(3)) SYN_PARTIAL=$(SYNTH_PARTIAL) \
+	  SYN_MODEL_DIR=$(call synth_base,$(3)) SYN_PARTIAL=$(SYNTH_PARTIAL) SYN_MODEL_ONLY=$(SYNTH_MODEL_ONLY) \
 	  SYN_MODEL_CELL=$(if $(filter $(1),$(SYNTH_TOPS) $(SYNTH_LINKED)),,$(1)) \
 	  SYN_TOP=$(call synth_top,$(1),$(2)) SYN_SDC=$(abspath syn/orfs/constraints.sdc) \
 	  /usr/bin/time -f "TIMING usage %e s %M kB" \

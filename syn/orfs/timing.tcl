@@ -120,6 +120,26 @@ foreach {group cells names} [list macro_pins $macros data unit_inputs $boxes dat
   }
 }
 
+# MODELS
+# A unit that is a black box elsewhere leaves one model per corner for its
+# parents. Port delays are not part of a model, and a partial run leaves none.
+proc write_models {} {
+  if {$::env(SYN_MODEL_CELL) ne "" && ![llength $::open_boxes]} {
+    foreach corner {WC BC} {
+      write_timing_model -scene $corner -library_name $::env(SYN_MODEL_CELL)_$corner \
+        -cell_name $::env(SYN_MODEL_CELL) [file join $::env(SYN_MODEL_DIR) model_$corner.lib]
+    }
+  }
+}
+
+# The reports of a large unit take longer than its models, so a model-only
+# run skips them when the unit has been timed already
+if {$::env(SYN_MODEL_ONLY) ne ""} {
+  write_models
+  puts "TIMING done"
+  exit
+}
+
 # SETUP AT THE SLOW CORNER
 foreach group $groups {
   if {$group eq "unit_resets"} {
@@ -238,7 +258,10 @@ set hold_slacks {}
 foreach group [concat $groups asynchronous] {
   set setup [worst max WC $group]
   set hold [worst min BC $group]
-  set internal [worst max WC $group -from [all_registers] -to [all_registers]]
+  set internal "-"
+  if {$group in {clk_i macro_pins}} {
+    set internal [worst max WC $group -from [all_registers] -to [all_registers]]
+  }
   puts [format "%-12s %10s %10s %10s" $group $setup $internal $hold]
   if {$group in {clk_i unit_inputs macro_pins}} {
     lappend setup_slacks $setup
@@ -253,13 +276,5 @@ foreach group [concat $groups asynchronous] {
 set macro_hold [expr {"macro_pins" in $groups ? [worst min BC macro_pins] : "none"}]
 puts "whole setup WC [least $setup_slacks] hold BC [least $hold_slacks] macro hold BC $macro_hold"
 
-# MODELS
-# A unit that is a black box elsewhere leaves one model per corner for its
-# parents. Port delays are not part of a model, and a partial run leaves none.
-if {$::env(SYN_MODEL_CELL) ne "" && ![llength $open_boxes]} {
-  foreach corner {WC BC} {
-    write_timing_model -scene $corner -library_name $::env(SYN_MODEL_CELL)_$corner \
-      -cell_name $::env(SYN_MODEL_CELL) [file join $::env(SYN_MODEL_DIR) model_$corner.lib]
-  }
-}
+write_models
 puts "TIMING done"
