@@ -308,12 +308,12 @@ the macros.
      - commit
      - make target
    * - ``pra_asort``
-     - 6,397
+     - 6,389
      - 1,279
      - 534.5
      - 819.4
      - 1.1
-     - 53cac4c
+     - 523e558
      - ``make synth UNIT=pra_asort``
    * - ``pra_extend``
      - 278,208
@@ -353,7 +353,7 @@ the macros.
      - -34.2
      - 535.7
      - 12.1
-     - f681b1d
+     - 523e558
      - ``make synth UNIT=pra_chol_pivot``
    * - ``pra_chol_column``
      - 238,964
@@ -377,7 +377,7 @@ the macros.
      - 62.4
      - 611.5
      - 10.0
-     - f681b1d
+     - 523e558
      - ``make synth UNIT=pra_chol_matrix``
    * - ``pra_chol_subst``, without its lanes
      - 130,537
@@ -385,7 +385,7 @@ the macros.
      - -228.1
      - 370.0
      - 10.0
-     - f681b1d
+     - 523e558
      - ``make synth UNIT=pra_chol_subst``
    * - ``pra_chol_subst_lane``, one lane
      - 36,763
@@ -580,23 +580,23 @@ the macros.
      - 395.1
      - 768.7
      - 22.9
-     - 8e777a8
+     - 523e558
      - ``make synth UNIT=pra_inline CONFIG=reduced``
    * - ``pra_gram_reduced``, without its lanes
-     - 88,788
-     - 15,578
-     - -10.3
-     - 131.9
-     - -5.7
-     - b75684c
+     - 106,911
+     - 18,451
+     - 571.3
+     - 571.3
+     - 1.1
+     - 523e558
      - ``make synth UNIT=pra_gram CONFIG=reduced``
    * - ``pra_whiten_reduced``, without its context store and multipliers
-     - 19,677
-     - 10,097
-     - 748.5
-     - 1,387.9
+     - 19,654
+     - 10,095
+     - 501.4
+     - 1,057.3
      - -30.0
-     - 8e777a8
+     - 523e558
      - ``make synth UNIT=pra_whiten CONFIG=reduced``
    * - ``pra_ctx_store_reduced``
      - 13,876
@@ -608,17 +608,17 @@ the macros.
      - ``make synth UNIT=pra_ctx_store CONFIG=reduced``
 
 The commit column names the commit of each run. Every run had the ABC
-delay target. The runs of commits d4017dc, 30425f5 and 53cac4c were made
-for the timing models, and their timing reports were made with the models
-of their blocks in place. The runs of ``pra_llr_table``, ``pra_llr_scale``
+delay target. The runs of commit 523e558 were made again for the whole-top
+timing and gave the same figures as their earlier runs, except that
+``pra_asort``, now sized from the configuration, has 8 cells fewer, and
+the reduced Gram and whitening units, which are new. The runs of commits
+d4017dc, 30425f5 and 53cac4c were made for the timing models, and their
+timing reports were made with the models of their blocks in place. The runs of ``pra_llr_table``, ``pra_llr_scale``
 and ``pra_whiten_lane`` were made in another work folder on commit d4017dc
 and copied, and their RTL is the same in this tree. The other rows are of
-earlier runs. Of these, ``pra_whiten_reduced`` predates the move of the
-buffers into ``pra_whiten_buffers``, the precoder rows
-predate its sizing by ``Cfg.max_rx``, ``pra_engine`` predates the sizing of
-the stage contexts from the configuration, ``pra_gram_reduced`` predates
-the write registers of ``pra_gram``, and the reduced top's own run
-predates the reset of the egress last flag. The factorization blocks of commit
+earlier runs. Of these, the precoder rows predate its sizing by
+``Cfg.max_rx``, and ``pra_engine`` predates the sizing of the stage
+contexts from the configuration. The factorization blocks of commit
 f681b1d gave the same figures as their earlier runs without the delay
 target, and so did the whitening lane, the context store and the
 precoder's former and lanes.
@@ -631,8 +631,8 @@ corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
 ``pra_gram_lane`` and ``pra_whiten_lane``) hold only data registers and have
 no reset.
 
-The totals of the units with black boxes are under "Whole-unit timing",
-where each unit is linked and timed whole.
+The totals of the units with black boxes are under "Top totals", and the
+units timed whole with their blocks are under "Whole-unit timing".
 
 The area of ``pra_asort`` splits into 806.4 of logic and 473.0 for its two
 banks (4 ``fakeram_64x22`` each, 236.5 a bank). ``pra_rob`` holds 48
@@ -817,20 +817,19 @@ Paths
 
 ``pra_gram_reduced``, without its lanes:
 
-* This run is of commit b75684c, before the write registers and register
-  copies of ``pra_gram`` (see "RTL changes for timing"), and has not been
-  repeated since.
+* The run is of commit 523e558, with the write registers and register
+  copies of ``pra_gram``, and is timed with the lane model. It took
+  809.5 s in Yosys and ABC and 137 s for the timing and the models.
 * The column buffers are still 46 ``fakeregfile_32x46``, because 16 words
-  need a full macro as much as 32 do, so only the logic shrinks. The run
-  took 6 minutes 52 seconds in Yosys and ABC (588 MB peak).
-* Setup fails on the same input path as in the full-size run, with the
-  same -10.3 ps and -475.6 ps in total, through the single ``AND3x1`` on
-  the write enables of the 46 macros.
-* The worst register-to-register path (131.9 ps) runs from
-  ``mac_state_q`` into ``col_q``. One ``INVx1`` with 51 loads takes
-  1,507.0 ps on it, so this is again the missing buffer tree.
-* Hold fails by 5.7 ps where ``beat_i`` drives the write data of the
-  column buffer macros through one gate.
+  need a full macro as much as 32 do, so only the logic shrinks.
+* No setup path fails. The worst (571.3 ps) is the first level of the
+  adder tree, from a lane output into ``tree1_re_q``. Into the lanes setup
+  has 642.6 ps, and the macro pins have 1,694.7 ps.
+* The worst hold path (21.1 ps) runs from ``beat_i`` into the write word
+  register ``write_word_q``, and the macro pins pass hold with 1.1 ps.
+  The -10.3 ps of setup and -5.7 ps of hold at ``beat_i`` of the earlier
+  run of commit b75684c are gone, because ``beat_i`` no longer reaches a
+  macro pin.
 
 ``pra_ctx_store``:
 
@@ -1050,17 +1049,17 @@ Paths
 
 ``pra_whiten_reduced``, without its context store and multipliers:
 
-* The channel and A buffers are 49 ``fakeregfile_32x46`` and the sample
-  buffer is 16 ``fakeregfile_64x64``. The run took 25 seconds.
-* No setup path fails. The worst (586.6 ps) runs from ``beat_i`` to the
-  write enables of the channel buffer macros, and the worst
-  register-to-register path (674.8 ps) runs from ``whiten_bank_q`` through
-  the read enable of the A buffer macros into ``out_q``. The read enable
-  has 46 loads and takes 717.3 ps. At full size the path from
-  ``whiten_bank_q`` into ``out_q`` fails by 546.8 ps through the read
-  address.
-* Hold fails by 30.0 ps where ``beat_i`` drives the write data of the
-  channel buffer macros, as at full size.
+* The run is of commit 523e558, with the buffers in ``pra_whiten_buffers``,
+  and is timed with the models of the reduced context store and of the
+  multiplier array. The channel and A buffers are 49 ``fakeregfile_32x46``
+  and the sample buffer is 16 ``fakeregfile_64x64``.
+* No setup path fails. The worst (501.4 ps) runs from the input
+  ``ctx_req_valid_i`` to ``ctx_req_ready_o``, which is combinational. The
+  worst register-to-register path (1,057.3 ps) runs from the multiplier
+  array into ``out_q``.
+* Hold at the context store inputs is -11.8 ps, the hold failure of its own
+  macros seen through its model, as at full size. Hold fails by 30.0 ps
+  where ``beat_i`` drives the write data of the channel buffer macros.
 
 ``pra_whiten_mac``, without its lanes:
 
@@ -1787,6 +1786,24 @@ model stops the timing. Under a reduced parent a black box takes the model
 of its reduced run where it has a wrapper, and of its full-size run
 otherwise.
 
+A block named in ``SYNTH_LINKED`` (``syn/synth.mk``) writes no model.
+Its parent reads the netlist of the block's run instead, with the block's
+own black boxes resolved in the same way, and every instance of the block
+shares that one netlist. Paths into and out of a linked block are then timed
+through its own cells, and the paths inside it are timed again in the
+parent. We link ``pra_llr``, the five factorization blocks with logic of
+their own (pivot, column, matrix, substitution and rows) and the three parts
+of the precoder, because their models would take too long to write (see the
+limits below). ``pra_engine`` and ``pra_chol`` are timed with these blocks
+linked and write models of the result, so that a top reads two models in
+place of about 1.4 million cells.
+
+After the path groups, the report lists every block module (``TIMING block
+ports``) with the worst setup slack into its inputs, the worst hold slack at
+them and the worst setup slack from its outputs, over all its instances. A
+block that fails at its own ports against the 666 ps budget is judged by
+these figures in its parent.
+
 The report gives each of these path groups apart:
 
 .. list-table::
@@ -1795,7 +1812,8 @@ The report gives each of these path groups apart:
    * - group
      - endpoints
    * - ``clk_i``
-     - the flops and output ports of the run's own netlist
+     - the flops and output ports of the run's own netlist and of its linked
+       blocks
    * - ``unit_inputs``
      - the data inputs of the black boxes
    * - ``macro_pins``
@@ -1831,88 +1849,299 @@ Note the following limits:
   synthesized in place could differ.
 * As for every run, the clocks are ideal and the netlist has no wires and no
   buffer trees.
-* Writing a model takes one timing search per input bit and edge, so its
-  time grows with the inputs and their fan-out cones. ``make synth-timing``
-  took 55 s for ``pra_whiten_lane``, 127 s for ``pra_llr_table``, 410 s for
+* Writing a model takes one timing search per input bit and edge, and
+  after each search OpenSTA visits every endpoint of the unit, so its time
+  grows with the inputs, their fan-out cones and the size of the unit.
+  ``make synth-timing`` took 55 s for ``pra_whiten_lane``, 127 s for
+  ``pra_llr_table``, 279 s for ``pra_chol_rows_lane``, 410 s for
   ``pra_extend`` and 1,075 s for ``pra_llr_scale`` (592 input bits) on the
   shared machine, and it was stopped after 1,231 s for ``pra_llr`` (3,748
-  input bits) without a model.
+  input bits) without a model. ``pra_llr`` is therefore linked into
+  ``pra_engine``, whose own 1,219 input bits reach mostly short cones, and
+  the engine's models then took about one minute per corner. The models of
+  ``pra_chol`` (4,221 input bits, with about 591,000 cells of its blocks
+  linked) took about three to four minutes per corner.
+
+Whole-unit timing
+-----------------
+
+The units below have blocks that are linked, so each run times the unit
+whole, down to the models of its lanes and leaf blocks. The timing runs are
+of commit 0bc39f6 and use the netlists of "Results", with ``pra_engine``
+from its run of commit 53cac4c, whose engine logic is that of this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - linked
+     - models
+     - setup WC
+     - hold BC
+     - unconstrained endpoints
+     - peak memory
+     - time
+     - make target
+   * - ``pra_engine``
+     - ``pra_llr``
+     - ``pra_extend``, ``pra_asort``, ``pra_llr_table``, ``pra_llr_scale``
+     - 332.1
+     - 21.0
+     - 0
+     - 1.5 GB
+     - 341 s
+     - ``make synth-timing UNIT=pra_engine``
+   * - ``pra_chol``
+     - pivot, column, matrix, substitution, rows
+     - ``pra_chol_subst_lane``, ``pra_chol_rows_lane``, ``pra_chol_scalars``
+     - 140.8
+     - 24.9
+     - 0
+     - 3.4 GB
+     - 2,299 s
+     - ``make synth UNIT=pra_chol``
+   * - ``pra_precode``
+     - ``pra_precode_form``, ``pra_precode_apply``
+     - ``pra_precode_lane``, ``pra_precode_form_lane``
+     - 296.4
+     - 25.3 (-30.0 at macro pins)
+     - 0
+     - 1.3 GB
+     - 949 s
+     - ``make synth-timing UNIT=pra_precode``
+
+Peak memory and time are those of OpenSTA on the shared machine. They
+include the block port report, and for ``pra_engine`` the writing of its
+models. The ``pra_chol`` run was stopped in its summary, after every figure
+above had been reported, because each register-to-register search took
+about five minutes at this size. Its models were then written by ``make
+synth-timing UNIT=pra_chol SYNTH_MODEL_ONLY=1`` in 473 s (3.1 GB).
+
+``pra_engine``:
+
+* The worst setup path (332.1 ps) is the register-to-register path of the
+  LLR unit, from the survivor read ``r_path_q`` into ``b1_product_q``, as
+  in the run of ``pra_llr``. The worst path into a model is from
+  ``u_table`` into ``diff_set_i`` of ``u_scale`` (415.2 ps).
+* The worst hold path (21.0 ps) runs from the input ``ctx_req_ready_i`` to
+  ``u_llr/front_state_q``.
+* Into the 32 sorters setup has 776.0 ps and hold 66.0 ps, and out of them
+  setup has 343.9 ps. Into the four extend units setup has 482.3 ps and
+  hold 80.2 ps.
+* The model of ``pra_extend`` is that of its run of commit d4017dc. Since
+  then the extend unit resets ``group_vid_q`` and ``report_vid_o``, which
+  changes the flop type of these two registers and nothing else.
+
+``pra_chol``:
+
+* The worst setup path (140.8 ps) runs from the step token ``tok_q``
+  through ``subst_i`` of ``pra_chol_column`` and the operand select of its
+  scale lanes into ``u_scale.part_q``. In the column's own run this input
+  path fails by 381.8 ps against the 666 ps budget.
+* The worst hold path (24.9 ps) runs from the input ``gram_i`` to
+  ``active_q``.
+* The worst path into a model runs from ``tok_q`` into a row lane
+  (340.1 ps).
+
+``pra_precode``:
+
+* The worst setup path (296.4 ps) is the first level of the norm sum, from
+  the square outputs of a former lane into ``quad_q``. No earlier run timed
+  it, because it starts at a black box pin in the former's run and at a lane
+  output in the lane's run.
+* Hold is 25.3 ps on the data pins of the flops and models. At the macro
+  pins it is -30.0 ps, where the input ``fact_i`` drives the write data of
+  the factor store (see "Hold at the macro pins").
+* The weight buffer, the channel store and the lanes are met from the former
+  and the apply with 309.1 ps or more.
+
+Blocks in their parents
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Five blocks fail setup at their own ports against the 666 ps budget. Each
+is timed in its parent from the real start and end points, and passes there.
+The slack in the parent is the worst setup path through the block's inputs
+or, for ``pra_chol_rows_lane``, from its outputs, over every instance
+(``TIMING block ports`` in the parent's report).
+
+===========================  ===========  ================  =================
+block                        own run      in the parent     parent run
+===========================  ===========  ================  =================
+``pra_chol_column``             -381.8             140.8    ``pra_chol``
+``pra_chol_subst``              -228.1             171.8    ``pra_chol``
+``pra_llr_scale``               -145.1             415.2    ``pra_engine``
+``pra_chol_pivot``               -34.2             193.0    ``pra_chol``
+``pra_chol_rows_lane``            -4.4             385.1    ``pra_chol``
+===========================  ===========  ================  =================
+
+The own runs of the substitution, the pivot and the row lane were timed
+again on commit 523e558 and gave the figures above. The column was
+synthesized again with the same cells and area, and its figure is that of
+its run of commit f681b1d. That of the scaling is of commit d4017dc, whose
+RTL is the same.
 
 Whole-top timing
 ----------------
 
 ``make synth UNIT=pra_inline`` (and likewise ``pra_lookaside`` and
-``pra_inline CONFIG=reduced``) times the top's own netlist against the
-models of its five units, and its summary is the whole-top figure. The
-models of the units contain those of their blocks, so every run below the
-top must have finished first. Setup is taken at the slow corner and hold at
-the fast corner, before placement, on the data pins only, as described
-under "Timing models".
+``pra_inline CONFIG=reduced``) times the top's own netlist with every unit
+in place, and the last line of its summary (``whole setup WC ... hold BC
+...``) gives the whole-top figure. ``make synth-timing`` repeats the timing
+of a finished run. Setup is taken at the slow corner and hold at the fast
+corner, before placement, with the constraints of every other run.
 
-Only partial whole-top figures exist. The machine was shared by eight
-builds (load average 16 to 26 on 8 cores), and the unit runs that the
-models need did not all finish in the time we had. ``SYNTH_PARTIAL=1``
-times a top with the units that have a model and leaves the others open, so
-paths through an open unit are not timed and its pins are unconstrained.
+The units are in place as follows. A model is written by the unit's own
+run, with its linked blocks and the models of its leaf blocks in place, so
+every path between the top and a unit, and between the blocks of a unit, is
+timed by one of the runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - in the top
+     - blocks
+   * - ``pra_engine``
+     - model
+     - ``pra_llr`` linked, ``pra_extend``, ``pra_asort``, ``pra_llr_table``
+       and ``pra_llr_scale`` as models
+   * - ``pra_chol``
+     - model
+     - pivot, column, matrix, substitution and rows linked, their lanes and
+       ``pra_chol_scalars`` as models
+   * - ``pra_gram``
+     - model
+     - lanes as models
+   * - ``pra_whiten``
+     - model
+     - ``pra_ctx_store`` and ``pra_whiten_mac`` as models, the latter with
+       its lanes as models
+   * - ``pra_precode``
+     - linked
+     - ``pra_precode_form`` and ``pra_precode_apply`` linked, their lanes as
+       models
+
+The reduced top links ``pra_whiten_reduced`` as well (``SYNTH_LINKED`` on the
+command line, see the table below), because the model of that run was
+still being written when the top was timed.
+
+No hold repair runs before layout. The hold figure is therefore counted on
+the data pins of the flops and of the unit models (the ``clk_i`` and
+``unit_inputs`` groups), and the macro pins, whose flat 50 ps hold time the
+layouts' repair clears, are given apart (see "Hold at the macro pins").
 
 .. list-table::
    :header-rows: 1
 
    * - top
-     - units with a model
      - setup WC
-     - hold BC
-     - hold BC at macro pins
+     - hold BC, data pins
+     - hold BC, macro pins
      - unconstrained endpoints
+     - peak memory
+     - time
      - make target
    * - ``pra_inline``
-     - ``pra_gram``, ``pra_whiten``
-     - 393.4
+     - 296.4
      - 1.4
-     - 84.7
-     - 3,567
-     - ``make synth-timing UNIT=pra_inline SYNTH_PARTIAL=1``
+     - -1.6
+     - 22
+     - 2.1 GB
+     - 236 s
+     - ``make synth-timing UNIT=pra_inline``
    * - ``pra_lookaside``
-     - ``pra_gram``, ``pra_whiten``
      - 423.1
      - 1.4
      - -30.0
-     - 8,815
-     - ``make synth-timing UNIT=pra_lookaside SYNTH_PARTIAL=1``
+     - 16
+     - 0.9 GB
+     - 81 s
+     - ``make synth-timing UNIT=pra_lookaside``
    * - ``pra_inline_reduced``
-     - none run
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=pra_inline CONFIG=reduced``
+     - 307.2
+     - 12.4
+     - -1.6
+     - 13
+     - 1.8 GB
+     - 208 s
+     - ``make synth-timing UNIT=pra_inline CONFIG=reduced``, with
+       ``pra_whiten`` added to ``SYNTH_LINKED``
 
-Both tops were run on commit 53cac4c and timed with the Gram and whitening
-models of the same commit. Every path between a top and these two units
-passes. The worst setup path into them has 1,604.2 ps in ``pra_inline``
-(from ``whiten_fact_q`` into ``u_whiten``) and 1,713.5 ps in
-``pra_lookaside``. The worst hold path into them has 1.4 ps in both tops,
-from a ``pra_beat_route`` flop into ``beat_i`` of ``pra_whiten``, whose beat
-data goes straight to the buffer macros. Between the top and ``pra_gram``
-in ``pra_inline``:
+Slacks are in ps. The timing runs are of commit cd6a6ac. The netlists are
+those of the "Results" table, with the lookaside top run again on commit
+0bc39f6 (same cells and area as before, although the DMA RTL has changed
+since 53cac4c) and the reduced top run on commit 523e558. No path between
+units fails setup or hold on the data pins, so no RTL was changed for the
+whole-top timing.
 
-* From the ``pra_beat_route`` flops into ``beat_i`` of ``pra_gram``, setup
-  has 1,732.5 ps (``beat_o[1030]``) and hold 38.2 ps (``beat_o[1035]``).
-* From ``beat_ready_o`` of ``pra_gram``, which comes from a flop, the worst
-  path has 1,450.0 ps and runs through the ingress into
-  ``u_csr.increment``. The beat flops of ``pra_beat_route`` have 1,248.6 ps.
-* The worst hold path out of ``pra_gram`` has 116.4 ps, into
-  ``u_route.valid_o[0]``.
+The worst paths between the top and each unit, from the ``TIMING block
+ports`` table of each run (setup into the unit, hold into it, setup out of
+it):
 
-These figures of the ``pra_gram`` paths were taken with the Gram model
-alone, before the whitening model existed.
+=================  ========================  ========================
+unit               ``pra_inline``            ``pra_lookaside``
+=================  ========================  ========================
+``pra_engine``     874.0 / 97.8 / 644.3      874.0 / 97.8 / 644.3
+``pra_chol``       843.4 / 76.7 / 1,557.7    843.4 / 96.1 / 1,433.9
+``pra_gram``       1,557.7 / 38.2 / 843.4    1,557.7 / 38.2 / 843.4
+``pra_whiten``     644.3 / 1.4 / 849.4       644.3 / 1.4 / 855.8
+``pra_precode``    1,205.4 / -1.6 / 1,077.9  none
+=================  ========================  ========================
 
-The worst setup and hold paths of both tops are those of their own logic
-(see "Paths"). The hold failure of ``pra_lookaside`` at the macro pins is
-that of the DMA read buffer, whose write data comes straight from
-``axi_rsp_i``, as in the ``pra_dma`` run. The paths between a top and the
-engines, the factorization, the whitening and the precoder are not timed
-yet.
+``pra_inline``:
+
+* The worst setup path (296.4 ps) is inside the precoder, the first level
+  of the norm sum (see "Whole-unit timing"). The worst path into a macro
+  runs from ``u_rob.release_ptr_q`` into the ROB bank macros (647.4 ps).
+  The engine outputs into the whitening context requests have 644.3 ps,
+  and the Gram output into the factorization 843.4 ps.
+* The worst hold path (1.4 ps) runs from the ``pra_beat_route`` flop
+  ``beat_o[1155]`` into ``beat_i`` of ``pra_whiten``, whose beat data goes
+  straight to the buffer macros. The model keeps the largest hold margin of
+  each input bit, so the figure errs on the safe side.
+* Hold at the macro pins is -1.6 ps, from the beat register ``beat_o[2310]``
+  of ``pra_beat_route`` into the write data of the precoder's symbol
+  store. The -1.6 ps into ``pra_precode`` in the table above is this path.
+  Hold into the apply and the former has 32.0 ps and 69.9 ps.
+* From ``pra_beat_route`` into ``beat_i`` of ``pra_gram`` setup has
+  1,557.7 ps and hold 38.2 ps, so the Gram input and the beat flop that
+  feeds it pass with margin.
+* The 22 unconstrained endpoints are all fed by unit outputs that the
+  units' netlists tie low (``TIELOx1``), so no signal reaches them. They are
+  the depth field of the LLR unit's context request in each engine (three
+  bits of ``ctx_req_i`` of ``pra_whiten`` per engine), bit 4,096 of
+  ``gram_o`` into ``pra_chol``, and nine register file flops
+  (``u_csr.increment``) whose sum comes from tied event bits of the
+  engines. We listed them with ``check_setup -verbose
+  -unconstrained_endpoints`` and traced each kind to its tie cell with
+  ``report_checks -unconstrained`` on the run's ``linked.v``.
+
+``pra_lookaside``:
+
+* The worst setup path (423.1 ps) runs from the APB address to a counter of
+  the register file (``u_csr.count_q``), as in the partial run. The worst
+  hold path is the one into ``pra_whiten`` described above (1.4 ps).
+* Hold at the macro pins fails by 30.0 ps at the write data of the DMA read
+  buffer, which takes the R data straight from ``axi_rsp_i``.
+* The 16 unconstrained endpoints are of the same kinds as in ``pra_inline``,
+  with three register file flops in place of nine.
+
+``pra_inline_reduced``:
+
+* The worst setup path (307.2 ps) is inside the reduced precoder, the clamp
+  of N2 / n from ``x_part_q`` into ``x_q``. Into the engines setup has
+  1,036.8 ps, and the Gram output into the factorization 843.3 ps.
+* The worst hold path on the data pins (12.4 ps) runs from the factor
+  register ``whiten_fact_q`` of the top into the reduced context store,
+  whose own run fails hold there by 11.8 ps against the 20 ps input budget.
+  The beat register into the reduced whitening unit has 1.4 ps, at the
+  write data of its buffer macros.
+* Hold at the macro pins is -1.6 ps, on the same path into the precoder's
+  symbol store as in ``pra_inline``.
+* The 13 unconstrained endpoints are of the same kinds as in
+  ``pra_inline``: the tied depth bits of two engines (at the request input
+  of the context store, because the whitening unit is linked), bit 4,096 of
+  the Gram output and six register file flops.
 
 Top totals
 ----------
@@ -1936,7 +2165,7 @@ part                         cells      area  full  reduced  lookaside  run
 ``pra_lookaside``           73,616  16,617.5                         1  53cac4c
 ``pra_engine``             163,860  20,256.2     4        2          4  f681b1d
 ``pra_extend``             278,208  36,739.9    16        8         16  d4017dc
-``pra_asort``                6,397   1,279.4   128       64        128  53cac4c
+``pra_asort``                6,389   1,279.4   128       64        128  523e558
 ``pra_llr``                 40,983   4,976.8     4        2          4  53cac4c
 ``pra_llr_table``           66,508   8,415.0     4        2          4  d4017dc
 ``pra_llr_scale``           47,358   5,713.6     4        2          4  d4017dc
@@ -1971,9 +2200,9 @@ cell of no area.
 ======================  ==========  ===========
 top                          cells         area
 ======================  ==========  ===========
-``pra_inline``          10,406,374  1,424,509.1
-``pra_inline_reduced``   7,104,594    959,421.9
-``pra_lookaside``        8,848,994  1,216,739.0
+``pra_inline``          10,405,350  1,424,509.1
+``pra_inline_reduced``   7,104,082    959,421.9
+``pra_lookaside``        8,847,970  1,216,739.0
 ======================  ==========  ===========
 
 Area by unit, in square micrometres and in percent of the top:
@@ -1990,6 +2219,10 @@ precoder       206,941.5 (14.5)  206,941.5 (21.6)              none
 =============  ================  ================  ================
 
 Note the following about these totals:
+
+* The reduced Gram and whitening runs of commit 523e558 (see "Results") are
+  not in these totals yet. The new Gram run adds 18,123 cells and 2,873.4
+  square micrometres to the reduced top.
 
 * No timing is added up here. The paths between a top and its units are
   timed through the models (see "Whole-top timing").
@@ -2013,14 +2246,12 @@ Place and route is in ``doc/layout.rst``. The machine was shared with other
 builds during these runs (load average 22 to 26 on 8 cores), so the flat runs below
 took far longer than on an idle machine.
 
-* No top has a complete whole-top figure, because the models of
-  ``pra_engine``, ``pra_chol`` and ``pra_precode`` were not made in time. ``pra_engine`` was synthesized on commit 53cac4c (1,247 s),
-  but its timing needs the model of ``pra_llr``, which was stopped (see
-  "Timing models"). Of the factorization only ``pra_chol_subst_lane`` was
-  run again, and the flat run of ``pra_chol_column`` was stopped after
-  75 minutes in ABC to leave its slot to ``pra_gram``. The precoder and its
-  blocks were not run again, and neither were the reduced Gram, whitening,
-  context store and top.
+* The model of ``pra_llr`` was not written to the end. The earlier run was
+  stopped after 1,231 s. We stopped a second run early to give its slot to
+  the factorization blocks, because ``pra_engine`` links the unit instead
+  (see "Timing models"), so its writing time is still unknown.
+* ``pra_extend`` was not synthesized again, so the engine model holds the
+  extend model of commit d4017dc (see "Whole-unit timing").
 * ``pra_chol`` as one flat run did not finish. It was stopped after 76
   minutes (58 CPU-minutes) in the Yosys coarse passes, with mocking on. It is
   now split: ``SYNTH_BLACKBOXES_pra_chol`` leaves its pivot, column, matrix,

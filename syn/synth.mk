@@ -98,9 +98,10 @@ endef
 # instead of stopping, and the summary then names it.
 SYNTH_PARTIAL ?=
 
-# Writing a model takes one timing search per input bit, and these blocks
-# have up to 8,192 input bits each, so their parents link the netlists of
-# their runs instead and they write no model
+# Writing a model takes one timing search per input bit. That of pra_llr
+# did not finish in 20 minutes, and the factorization and precoder blocks
+# below have up to 13,201 input bits, so their parents link the netlists of
+# their runs instead and they write no model.
 SYNTH_LINKED ?= pra_llr pra_chol_pivot pra_chol_column pra_chol_matrix pra_chol_subst \
 	pra_chol_rows pra_precode pra_precode_form pra_precode_apply
 
