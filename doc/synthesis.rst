@@ -1791,10 +1791,10 @@ Its parent reads the netlist of the block's run instead, with the block's
 own black boxes resolved in the same way, and every instance of the block
 shares that one netlist. Paths into and out of a linked block are then timed
 through its own cells, and the paths inside it are timed again in the
-parent. We link ``pra_llr``, the five factorization blocks with logic of
-their own (pivot, column, matrix, substitution and rows) and the three parts
-of the precoder, because their models would take too long to write (see the
-limits below). ``pra_engine`` and ``pra_chol`` are timed with these blocks
+parent. We link ``pra_llr``, five factorization blocks (pivot, column,
+matrix, substitution and rows) and the three parts of the precoder, because
+their models would take too long to write (see the limits below).
+``pra_engine`` and ``pra_chol`` are timed with these blocks
 linked and write models of the result, so that a top reads two models in
 place of about 1.4 million cells.
 
@@ -2069,7 +2069,7 @@ layouts' repair clears, are given apart (see "Hold at the macro pins").
 
 Slacks are in ps. The timing runs are of commit cd6a6ac. The netlists are
 those of the "Results" table, with the lookaside top run again on commit
-0bc39f6 (same cells and area as before, although the DMA RTL has changed
+523e558 (same cells and area as before, although the DMA RTL has changed
 since 53cac4c) and the reduced top run on commit 523e558. No path between
 units fails setup or hold on the data pins, so no RTL was changed for the
 whole-top timing.
@@ -2093,8 +2093,6 @@ unit               ``pra_inline``            ``pra_lookaside``
 * The worst setup path (296.4 ps) is inside the precoder, the first level
   of the norm sum (see "Whole-unit timing"). The worst path into a macro
   runs from ``u_rob.release_ptr_q`` into the ROB bank macros (647.4 ps).
-  The engine outputs into the whitening context requests have 644.3 ps,
-  and the Gram output into the factorization 843.4 ps.
 * The worst hold path (1.4 ps) runs from the ``pra_beat_route`` flop
   ``beat_o[1155]`` into ``beat_i`` of ``pra_whiten``, whose beat data goes
   straight to the buffer macros. The model keeps the largest hold margin of
@@ -2129,13 +2127,13 @@ unit               ``pra_inline``            ``pra_lookaside``
 ``pra_inline_reduced``:
 
 * The worst setup path (307.2 ps) is inside the reduced precoder, the clamp
-  of N2 / n from ``x_part_q`` into ``x_q``. Into the engines setup has
-  1,036.8 ps, and the Gram output into the factorization 843.3 ps.
+  of N2 / n from ``x_part_q`` into ``x_q``. Setup into the engines has
+  1,036.8 ps and into the factorization 843.3 ps.
 * The worst hold path on the data pins (12.4 ps) runs from the factor
   register ``whiten_fact_q`` of the top into the reduced context store,
   whose own run fails hold there by 11.8 ps against the 20 ps input budget.
-  The beat register into the reduced whitening unit has 1.4 ps, at the
-  write data of its buffer macros.
+  The beat register into the reduced whitening unit has 1.4 ps, at its
+  buffer macros.
 * Hold at the macro pins is -1.6 ps, on the same path into the precoder's
   symbol store as in ``pra_inline``.
 * The 13 unconstrained endpoints are of the same kinds as in
