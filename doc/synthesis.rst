@@ -2021,10 +2021,6 @@ timed by one of the runs.
      - ``pra_precode_form`` and ``pra_precode_apply`` linked, their lanes as
        models
 
-The reduced top links ``pra_whiten_reduced`` as well (``SYNTH_LINKED`` on the
-command line, see the table below), because the model of that run was
-still being written when the top was timed.
-
 No hold repair runs before layout. The hold figure is therefore counted on
 the data pins of the flops and of the unit models (the ``clk_i`` and
 ``unit_inputs`` groups), and the macro pins, whose flat 50 ps hold time the
@@ -2059,13 +2055,12 @@ layouts' repair clears, are given apart (see "Hold at the macro pins").
      - ``make synth-timing UNIT=pra_lookaside``
    * - ``pra_inline_reduced``
      - 307.2
-     - 12.4
+     - 1.4
      - -1.6
      - 13
-     - 1.8 GB
-     - 208 s
-     - ``make synth-timing UNIT=pra_inline CONFIG=reduced``, with
-       ``pra_whiten`` added to ``SYNTH_LINKED``
+     - 1.7 GB
+     - 166 s
+     - ``make synth-timing UNIT=pra_inline CONFIG=reduced``
 
 Slacks are in ps. The timing runs are of commit cd6a6ac. The netlists are
 those of the "Results" table, with the lookaside top run again on commit
@@ -2129,17 +2124,19 @@ unit               ``pra_inline``            ``pra_lookaside``
 * The worst setup path (307.2 ps) is inside the reduced precoder, the clamp
   of N2 / n from ``x_part_q`` into ``x_q``. Setup into the engines has
   1,036.8 ps and into the factorization 843.3 ps.
-* The worst hold path on the data pins (12.4 ps) runs from the factor
-  register ``whiten_fact_q`` of the top into the reduced context store,
-  whose own run fails hold there by 11.8 ps against the 20 ps input budget.
-  The beat register into the reduced whitening unit has 1.4 ps, at its
-  buffer macros.
+* The worst hold path (1.4 ps) is the one into ``beat_i`` of the whitening
+  unit, as in ``pra_inline``. A run with the reduced whitening unit linked
+  instead of its model (``pra_whiten`` added to ``SYNTH_LINKED``) gave the
+  same setup and 12.4 ps of hold on the data pins, from the factor register
+  ``whiten_fact_q`` into the reduced context store, whose own run fails
+  hold there by 11.8 ps against the 20 ps input budget. The beat path then
+  ends at the buffer macros with 1.4 ps.
 * Hold at the macro pins is -1.6 ps, on the same path into the precoder's
   symbol store as in ``pra_inline``.
 * The 13 unconstrained endpoints are of the same kinds as in
-  ``pra_inline``: the tied depth bits of two engines (at the request input
-  of the context store, because the whitening unit is linked), bit 4,096 of
-  the Gram output and six register file flops.
+  ``pra_inline``. We listed them on the run with the whitening unit linked,
+  where they are the tied depth bits of two engines, bit 4,096 of the Gram
+  output and six register file flops.
 
 Top totals
 ----------

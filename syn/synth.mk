@@ -1,8 +1,9 @@
 # SYNTHESIS AND TIMING
 # make synth UNIT=pra_extend [CONFIG=full|reduced] runs one unit, make synth
 # runs SYNTH_UNITS one after another. CONFIG=reduced selects the wrapper
-# syn/wrappers/<unit>_reduced.sv. A unit is timed against the models of its
-# black boxes, so the list runs every block before its parents.
+# syn/wrappers/<unit>_reduced.sv. A unit is timed against the models or
+# netlists of its black boxes, so the list runs every block before its
+# parents.
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_UNITS ?= pra_gram_lane pra_gram pra_chol_pivot pra_chol_column pra_chol_matrix \
 	pra_chol_subst_lane pra_chol_subst pra_chol_rows_lane pra_chol_rows pra_chol_scalars pra_chol \
