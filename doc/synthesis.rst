@@ -580,7 +580,7 @@ the macros.
      - 395.1
      - 768.7
      - 22.9
-     - 523e558
+     - 8e777a8
      - ``make synth UNIT=pra_inline CONFIG=reduced``
    * - ``pra_gram_reduced``, without its lanes
      - 106,911
@@ -604,7 +604,7 @@ the macros.
      - 501.4
      - 1,184.8
      - -11.8
-     - b75684c
+     - 523e558
      - ``make synth UNIT=pra_ctx_store CONFIG=reduced``
 
 The commit column names the commit of each run. Every run had the ABC
@@ -759,7 +759,8 @@ Paths
 * The netlist holds the register file, the ingress, the egress, the ROB with
   its 24 ``fakeregfile_32x46`` (1,978 of the area) and the glue of
   ``pra_core``. The run is of commit b75684c and gave the same figures as
-  an earlier run of commit 39f225e. It took 1 minute 23 seconds to
+  an earlier run of commit 39f225e. A run of commit 523e558, used for the
+  whole-top timing, has the same cells and area. It took 1 minute 23 seconds to
   elaborate (961 MB peak) and 1 minute 41 seconds for the Yosys synthesis
   with ABC (620 MB peak).
 * The worst setup path (395.1 ps) runs from the APB address in
@@ -769,15 +770,8 @@ Paths
   run.
 * The worst hold path (22.9 ps) runs from the APB write data to
   ``u_csr.dim_q``.
-* Paths into and out of the black boxes are not timed. Between the units
-  that stay in the netlist (the register file, ingress, egress and ROB) the
-  paths are timed. OpenSTA finds 2,244
-  unconstrained endpoints: 1,184 data pins of the ROB bank macros (written
-  from the engines), the 1,026 bits of ``dl_req_o`` (driven by the
-  precoder), 32 register file flops and 2 ROB flops. We counted them with
-  ``check_setup -verbose -unconstrained_endpoints`` on the run's netlist,
-  with the libraries and constraints of ``syn/orfs/timing.tcl``. The hold
-  failure at the ROB macro pins of the ROB run therefore does not show here.
+* Paths into and out of the black boxes are not timed in this run. The
+  whole-top run times them (see "Whole-top timing").
 
 ``pra_ingress``:
 
