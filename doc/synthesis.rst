@@ -1863,6 +1863,13 @@ The units below have blocks that are linked, so each run times the unit
 whole, down to the models of its lanes and leaf blocks. The timing runs are
 of commit 0bc39f6 and use the netlists of "Results", with ``pra_engine``
 from its run of commit 53cac4c, whose engine logic is that of this tree.
+Some netlists were made in other work folders on the same RTL and copied:
+``pra_precode`` and ``pra_precode_form`` at both sizes from runs of commit
+544d466, ``pra_precode_apply`` at full size from a run of commit 523e558,
+the reduced top from a run of commit 523e558, and ``pra_chol_rows_lane``
+and ``pra_chol_scalars`` from runs whose factorization RTL is that of this
+tree. The precoder figures under "Results" are of the earlier runs of
+commits 86b33bb and a899a8e.
 
 .. list-table::
    :header-rows: 1
