@@ -2243,9 +2243,10 @@ builds during these runs (load average 22 to 26 on 8 cores), so the flat runs be
 took far longer than on an idle machine.
 
 * The model of ``pra_llr`` was not written to the end. The earlier run was
-  stopped after 1,231 s. We stopped a second run early to give its slot to
-  the factorization blocks, because ``pra_engine`` links the unit instead
-  (see "Timing models"), so its writing time is still unknown.
+  stopped after 1,231 s, and a model-only run (``SYNTH_MODEL_ONLY=1``) was
+  stopped after 17 minutes without the slow-corner model, so its writing
+  time is still unknown. ``pra_engine`` links the unit instead (see "Timing
+  models").
 * ``pra_extend`` was not synthesized again, so the engine model holds the
   extend model of commit d4017dc (see "Whole-unit timing").
 * ``pra_chol`` as one flat run did not finish. It was stopped after 76
