@@ -72,7 +72,7 @@ whitening, engines and reorder buffer) behind their own front end.
 | folder | contents |
 |---|---|
 | `rtl/` | RTL, one module per file, with `pra_inline.f` and `pra_lookaside.f` |
-| `dv/` | unit testbenches (`dv/unit`), Python checks (`dv/py`), inline harness and tests (`dv/top`), lookaside harness and tests (`dv/lookaside`), proofs, mutants |
+| `dv/` | unit testbenches (`dv/unit`), Python checks (`dv/py`), inline harness and tests (`dv/top`), lookaside harness and tests (`dv/lookaside`), the register map table generated from the registers note (`dv/tests/cases`), proofs, mutants |
 | `model/` | bit-exact C++ models of detection and precoding, double-precision references, `pra_ber` |
 | `doc/` | interface, registers, algorithm, microarchitecture notes, design review, verification, synthesis, layout |
 | `include/` | C register header `pra_regs.h` |
@@ -227,21 +227,35 @@ the layouts and is given apart.
 | `pra_whiten`, own logic | 20,413 | 14,477 | +359.8 ps (+1,021.4 ps) | -30.0 ps at the macros | 53cac4c | `synth UNIT=pra_whiten` |
 | `pra_precode`, with former and apply, without lanes | 170,204 | 41,017 | +282.3 ps (+282.3 ps) | -30.0 ps at the macros | 86b33bb | `synth UNIT=pra_precode CONFIG=boundary` (`doc/synthesis.rst`) |
 | `pra_ingress` | 22,767 | 3,566 | +159.1 ps (+1,258.2 ps) | +26.7 ps | f681b1d | `synth UNIT=pra_ingress` |
-| `pra_rob` (48 macros) | 29,083 | 7,811 | +185.9 ps (+527.6 ps) | -30.0 ps at the macros | f681b1d | `synth UNIT=pra_rob` |
+| `pra_rob` (48 macros) | 35,897 | 9,172 | +127.7 ps (+471.8 ps) | +10.0 ps, -1.9 ps at the macros | b0cf8c8 | `synth UNIT=pra_rob` |
 | `pra_dma` (8 macros) | 33,315 | 6,978 | +699.0 ps (+976.4 ps) | -30.0 ps at the macros | f681b1d | `synth UNIT=pra_dma` |
 
-Whole-top timing is partial. Only the Gram and whitening units have timing
-models of a run of their current RTL, so the tops are timed against those
-two with the other units left open (`SYNTH_PARTIAL=1`):
+Each top is timed whole, setup at the slow corner and hold at the fast
+corner, against the models of its units. The engine and the factorization
+are models written from runs with their blocks linked as netlists, and the
+precoder is linked with its former and apply blocks (`SYNTH_LINKED`,
+"Whole-top timing" in `doc/synthesis.rst`):
 
 | top | cells of own logic | setup slack | hold slack | hold at macro pins | unconstrained endpoints | commit | make target |
 |---|---|---|---|---|---|---|---|
-| `pra_inline` | 90,452 | +393.4 ps | +1.4 ps | +84.7 ps | 3,567 | 53cac4c | `synth-timing UNIT=pra_inline SYNTH_PARTIAL=1` |
-| `pra_lookaside` | 73,616 | +423.1 ps | +1.4 ps | -30.0 ps | 8,815 | 53cac4c | `synth-timing UNIT=pra_lookaside SYNTH_PARTIAL=1` |
-| `pra_inline` reduced | 78,293 | not run | not run | not run | | | `synth UNIT=pra_inline CONFIG=reduced` |
+| `pra_inline` | 90,452 | +296.4 ps | +1.4 ps | -1.6 ps | 22 (tied outputs) | cd6a6ac | `synth-timing UNIT=pra_inline` |
+| `pra_lookaside` | 73,616 | +423.1 ps | +1.4 ps | -30.0 ps | 16 (tied outputs) | cd6a6ac | `synth-timing UNIT=pra_lookaside` |
+| `pra_inline` reduced | 78,293 | +307.2 ps | +1.4 ps | -1.6 ps | 13 (tied outputs) | cd6a6ac | `synth-timing UNIT=pra_inline CONFIG=reduced` |
 
-Every path between a top and the Gram and whitening units passes, the
-`pra_beat_route` flop into `beat_i` of `pra_gram` with +1,732.5 ps setup
+The units timed whole with their blocks in place:
+
+| unit | setup slack | hold slack | make target |
+|---|---|---|---|
+| `pra_engine` | +332.1 ps | +21.0 ps | `synth-timing UNIT=pra_engine` |
+| `pra_chol` | +140.8 ps | +24.9 ps | `synth UNIT=pra_chol` |
+| `pra_precode` | +296.4 ps | +25.3 ps, -30.0 ps at the macros | `synth-timing UNIT=pra_precode` |
+
+The five blocks that fail setup at their own 666 ps port budgets pass in
+their parents: `pra_chol_column` +140.8 ps (-381.8 ps alone),
+`pra_chol_subst` +171.8 ps (-228.1), `pra_chol_pivot` +193.0 ps (-34.2),
+`pra_chol_rows_lane` +385.1 ps (-4.4) and `pra_llr_scale` +415.2 ps
+(-145.1). Every unconstrained endpoint that was traced is fed by a unit
+output tied low. The `pra_beat_route` flop into `beat_i` of `pra_gram` has +1,557.7 ps setup
 and +38.2 ps hold. Added over the runs of all their parts ("Top totals" in
 `doc/synthesis.rst`), the full-size inline top comes to 10.4 million cells
 and 1,424,509 µm², the reduced top to 7.1 million cells and 959,422 µm² with
@@ -255,14 +269,20 @@ all-X start with macro models that hold their read data
 (`doc/verification.rst`, "Gate-level simulation"). The netlists of
 `pra_ingress`, `pra_rob`, `pra_asort`, `pra_dma`, `pra_llr`, `pra_llr_table`,
 `pra_llr_scale`, `pra_engine`, the reduced top's own logic, `pra_egress`,
-`pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol_scalars`, `pra_psk` and
-six product lanes leave reset with every control output known.
-`make gls-top` ran `top-dl_reset_mid` (uplink and downlink, backpressure, a
-reset in mid-traffic and an APB access in the first cycle after it) with
-the netlists of `pra_rob`, `pra_ingress`, `pra_asort` (128 instances),
-`pra_egress`, `pra_csr`, `pra_chol_scalars` and `pra_ctx_store` in place of
-their RTL, each printing exactly the output of the RTL run, and `pra_dma`
-passed `bus_errors_reset_mid` in the lookaside harness.
+`pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`,
+`pra_chol_rows`, `pra_chol_subst`, `pra_whiten`, `pra_precode`,
+`pra_precode_apply`, `pra_psk` and six product lanes leave reset with every
+control output known. Five units fail this check (known issues).
+`make gls-top` runs `top-dl_reset_mid` (uplink and downlink, backpressure,
+a reset in mid-traffic and an APB access in the first cycle after it) with
+every instance of one unit taken from its netlist. It printed exactly the
+output of the RTL run with `pra_rob`, `pra_ingress`, `pra_asort` (128
+instances), `pra_egress`, `pra_csr`, `pra_chol_scalars`, `pra_ctx_store`,
+the six product lanes, `pra_llr_table`, `pra_llr_scale`, `pra_llr`,
+`pra_chol_pivot`, `pra_chol_matrix`, `pra_chol_rows`, `pra_chol_subst`,
+`pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_precode`, `pra_precode_form`
+and `pra_precode_apply` as netlists, and `pra_dma` passed
+`bus_errors_reset_mid` in the lookaside harness.
 
 Place and route at 2.22 ns (`doc/layout.rst`): `pra_gram_lane` routes with
 every net routed and no DRC violation, +52.6 ps setup at the slow corner and
@@ -304,42 +324,37 @@ no hold buffers, but their layouts did not finish (known issues).
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- Whole-top timing is partial. Only `pra_gram` and `pra_whiten` have
-  timing models of their current RTL, so paths into and out of the
-  engines, the factorization and the precoder are not timed (3,567
-  unconstrained endpoints in `pra_inline`), and the reduced top has no
-  whole-top run. The model of `pra_llr` was stopped after 1,231 s, because
-  `write_timing_model` does one search per input bit, so `pra_engine` has
-  no timing. The stitch target that timed the engine, factorization and
-  precoder whole was removed in favour of the models, so those units have
-  no whole-unit figure of their current RTL.
-- Several blocks fail setup at their own ports, which only their parent's
-  timing against their models can clear, and that has not run:
-  `pra_chol_column` (-381.8 ps), `pra_chol_subst` (-228.1 ps),
-  `pra_llr_scale` (-145.1 ps), `pra_chol_pivot` (-34.2 ps) and
-  `pra_chol_rows_lane` (-4.4 ps), all runs of commit f681b1d or d4017dc
-  (`doc/synthesis.rst`). Their register-to-register paths pass. The
-  reduced `pra_gram` run (-10.3 ps) predates the registered RAM writes.
+- The whole-top timing uses the `pra_extend` model of commit d4017dc,
+  because the unit was not synthesized again after its two report flops
+  got a reset. No model of `pra_llr` was written (a model-only run was
+  stopped after 17 minutes), so `pra_engine` links its netlist instead.
+- The tops have 22 (inline), 16 (lookaside) and 13 (reduced) unconstrained
+  endpoints, each traced to a unit output tied low, not to an open path.
 - A timing model keeps one delay per arc, the longest, so hold from a unit
   output is timed with its longest clock-to-output path. Hold into
   `beat_i` of `pra_whiten` from the beat-route flop has only +1.4 ps,
   because the beat data goes straight to the buffer macros.
 - Hold fails by up to 30 ps at macro inputs before placement, where ports
-  or flops drive the macro pins directly. The flow's hold repair has run
-  only in the layouts of `make pnr`. `pra_ctx_store` has -11.8 ps hold in
-  its run of commit 53cac4c.
-- `make pnr` passes only for `pra_gram_lane`. `pra_ingress` and `pra_csr`
-  clear hold after the clock tree with the new port delays, but their
-  layouts were stopped in detailed routing. `pra_rob` stops in the clock
-  tree step, because 2,128 bank write-data pins take `wr_rec_i` straight
-  from the ports, and the hold repair reaches the flow's buffer limit
-  with -42.0 ps left (-114.1 ps before it). `pra_psk`, `pra_precode_lane`,
-  `pra_egress`, `pra_asort`, `pra_ctx_store`, `pra_whiten_lane`,
-  `pra_chol_scalars`, `pra_precode_form_lane`, `pra_dma` and
-  `pra_chol_subst_lane` were not run for lack of time, and `pra_llr_scale`,
-  `pra_chol_rows_lane`, `pra_chol_pivot` and `pra_llr_table` for memory
-  beside the other builds. The passing `pra_asort` layout is of older RTL
-  and constraints.
+  or flops drive the macro pins directly: -1.6 ps into the precoder symbol
+  store from `pra_beat_route` in the inline tops, -30.0 ps at the DMA read
+  buffer of the lookaside top, -1.9 ps at the `pra_rob` banks from its
+  write registers, -11.8 ps in `pra_ctx_store` (commit 53cac4c). The flow's
+  hold repair runs only in the layouts of `make pnr`.
+- `make pnr` passes for `pra_gram_lane` and for `pra_csr`, the latter on
+  the netlist of an older wrapper that left the unused ring and DMA inputs
+  open (13,528 cells against 13,510 now, `rtl/pra_csr.sv` unchanged).
+  The `pra_ingress` layout (second attempt, resumed in detailed routing)
+  and the second `pra_rob` attempt, on the RTL that writes its banks from
+  registers, had not finished when this was written (`doc/layout.rst`).
+  `pra_egress`, `pra_asort`, `pra_psk`, `pra_precode_lane`,
+  `pra_ctx_store`, `pra_whiten_lane`, `pra_chol_scalars`,
+  `pra_precode_form_lane`, `pra_dma` and `pra_chol_subst_lane` have not
+  been laid out for lack of time. `pra_llr_scale`, `pra_chol_rows_lane`,
+  `pra_chol_pivot` and `pra_llr_table` need 14 to 20 GB and can only run
+  alone here. Three of them fail their own 666 ps port budgets in
+  synthesis (pivot -34.2 ps, rows lane -4.4 ps, scaling -145.1 ps), though
+  the paths pass in their parents, so their layouts would fail setup until
+  the constraints take the parents' budgets.
 - These units cannot be routed flat on this machine, where 60,000 ASAP7
   cells take about 18 GB of its 23 GB, so they are misses of the
   requirements' `make pnr` build (own logic and flat cells): `pra_extend`
@@ -355,18 +370,19 @@ no hold buffers, but their layouts did not finish (known issues).
   `jobq_view_i`, so it carries both port budgets. It had 10.3 ps of setup
   slack after global routing.
 - No complete top netlist runs in a test. Units ran as netlists one at a
-  time in the harness, and `pra_llr`, `pra_extend`, the product lanes,
-  `pra_engine`, the tops' own logic and the factorization, whitening and
-  precoder units did not: their Verilator builds passed the 4 GB share of
-  a shared machine or did not finish, and the harness reads engine scopes
-  that a netlist does not keep (`doc/verification.rst`). The whole reduced
-  top (about 7.1 million cells) would need roughly 60 to 100 GB.
-- The netlists of `pra_chol` and its blocks other than the scalars,
-  `pra_whiten`, `pra_whiten_mac` and the precoder units have no reset check
-  from X, because no netlist of their current RTL was made in time.
-  `pra_extend`'s reset check failed on the netlist of commit d4017dc,
-  where `report_vid_o` stayed X while `report_valid_o` was low. The flops
-  now have a reset, and the check has not been run again.
+  time in the harness, and `pra_extend` (about 50 minutes and 5.5 GB
+  estimated), `pra_chol_column` (about 4.8 GB estimated), `pra_whiten`
+  (unpacked array ports need a wrapper), `pra_engine` (only netlists of
+  older sorter RTL) and the tops' own logic (the harness reads statistics
+  that the netlist keeps as single bits) did not. The whole reduced top
+  (about 7.1 million cells) would need roughly 60 to 100 GB.
+- The gate-level reset check fails for `pra_extend` (`report_vid_o`, fed
+  every cycle from a `pra_ps` flop without reset), `pra_whiten_mac` (the
+  write and z sideband), `pra_chol_pivot` (`root_scalar_o` for four cycles
+  after power-up), `pra_precode_form` (`w_bank_o`) and `pra_chol_matrix`
+  (X bits in `x_o`, cause not found). In the first four, flops without
+  reset feed outputs that are only read with their valid. `pra_chol_column`
+  has no reset check.
 - Area: `pra_extend` is 36,740 µm², 54.3 percent of its area before the
   area work, so the aim of halving it is missed after two rounds
   (`make synth UNIT=pra_extend`, "Engine area" in `doc/synthesis.rst`).
