@@ -29,7 +29,6 @@ module pra_chol_newton #(
     logic [31:0]       mant;
     logic [15:0]       seed;
     logic [YW-1:0]     y;
-    tag_t              tag;
   } side_t;
 
   // CONTROL
@@ -57,11 +56,28 @@ module pra_chol_newton #(
   logic [4:0][31:0] y_c_q;
 
   always_ff @(posedge clk_i) begin
-    side_q[0] <= '{shift: shift_i, mant: mant_i, seed: seed_i, y: '0, tag: tag_i};
+    side_q[0] <= '{shift: shift_i, mant: mant_i, seed: seed_i, y: '0};
     for (int unsigned stage = 1; stage < Stages; stage++) begin
       side_q[stage] <= side_q[stage-1];
     end
     side_q[4].y <= y1_q;
+  end
+
+  // The tag is read with valid_o only, but it is reset so that it is known
+  // after a reset shorter than the pipeline.
+  tag_t tag_q[Stages];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned stage = 0; stage < Stages; stage++) begin
+        tag_q[stage] <= '0;
+      end
+    end else begin
+      tag_q[0] <= tag_i;
+      for (int unsigned stage = 1; stage < Stages; stage++) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
   end
 
   function automatic logic [CorrW-1:0] corr_sum(logic [3:0][31:0] part);
@@ -116,6 +132,6 @@ module pra_chol_newton #(
   end
 
   assign shift_o = side_q[Stages-1].shift;
-  assign tag_o   = side_q[Stages-1].tag;
+  assign tag_o   = tag_q[Stages-1];
 
 endmodule

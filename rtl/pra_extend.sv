@@ -123,9 +123,11 @@ module pra_extend
       report_vid_o   <= '0;
     end else begin
       group_valid_q  <= block_report_pop;
-      group_vid_q    <= block_report_vid[0];
       report_valid_o <= group_valid_q;
       report_vid_o   <= group_vid_q;
+      if (block_report_pop) begin
+        group_vid_q <= block_report_vid[0];
+      end
     end
   end
 

@@ -228,12 +228,19 @@ module pra_precode_form #(
 
   assign done_o = (state_q == StWaitW) && pipe_empty;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q <= 1'b0;
+    end else if (start_valid_i && start_ready_o) begin
+      bank_q <= bank_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start_valid_i && start_ready_o) begin
       m_q <= m_i;
       last_col_q <= LayerIdxW'(n_layers_i - 1'b1);
       last_block_q <= last_block_i;
-      bank_q <= bank_i;
       shift_b_q <= ShiftW'(7'sd22 - 7'(exp_i >>> 1));
     end
   end

@@ -174,21 +174,18 @@ module pra_whiten_mac #(
     if (!rst_ni) begin
       for (int copy = 0; copy < WriteCopies; copy++) begin
         wr_valid_q[copy] <= 1'b0;
+        wr_bank_q[copy]  <= '0;
+        wr_depth_q[copy] <= '0;
+        wr_block_q[copy] <= '0;
       end
     end else begin
       for (int copy = 0; copy < WriteCopies; copy++) begin
         wr_valid_q[copy] <= acc_done_q;
-      end
-    end
-  end
-
-  (* keep *)
-  always_ff @(posedge clk_i) begin
-    if (acc_done_q) begin
-      for (int copy = 0; copy < WriteCopies; copy++) begin
-        wr_bank_q[copy]  <= acc_bank_q;
-        wr_depth_q[copy] <= acc_depth_q;
-        wr_block_q[copy] <= acc_block_q;
+        if (acc_done_q) begin
+          wr_bank_q[copy]  <= acc_bank_q;
+          wr_depth_q[copy] <= acc_depth_q;
+          wr_block_q[copy] <= acc_block_q;
+        end
       end
     end
   end
@@ -312,15 +309,19 @@ module pra_whiten_mac #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_valid_q <= 1'b0;
+      sum_depth_q <= '0;
+      sum_end_q   <= 1'b0;
     end else begin
       sum_valid_q <= block_valid_q && block_ctrl_q.last;
+      if (block_valid_q) begin
+        sum_depth_q <= block_ctrl_q.depth;
+        sum_end_q   <= block_ctrl_q.row_last;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (block_valid_q) begin
-      sum_depth_q <= block_ctrl_q.depth;
-      sum_end_q   <= block_ctrl_q.row_last;
       sum_shift_q <= block_ctrl_q.shift;
       sum_q.re    <= sum_base.re + block_q.re;
       sum_q.im    <= sum_base.im + block_q.im;
