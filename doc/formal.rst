@@ -25,8 +25,11 @@ tie the read unit, the pairing unit and the outstanding count together sit
 in ``pra_dma``, which holds all three. The table below pairs them.
 
 ``make formal`` runs every proof with ``sby`` and writes to ``build/formal/``.
-A proof passes only if sby reports PASS within ``FORMAL_TIMEOUT`` (900
-seconds), so a failed, undecided or broken run fails the target.
+A proof passes only if sby reports PASS within ``FORMAL_TIMEOUT`` (1,800
+seconds), so a failed, undecided or broken run fails the target. The limit
+was 900 seconds until the task ``slot2`` of the DMA read proof ran past it,
+undecided, in a ``.ci/run`` at a load average of about 35 on 8 cores, where
+the same task takes under three minutes on a lightly loaded machine.
 
 Sizes
 -----

@@ -12,9 +12,10 @@ FORMAL_PROOFS := pra_rob pra_rob_order pra_rob_cover pra_jobq pra_ctx_store pra_
 	pra_dma_read_cover pra_dma_write
 FORMAL_DIR := $(abspath $(BUILD))/formal
 SBY ?= sby
-# Wall-clock limit of one proof. The slowest takes about a minute on an idle
-# machine, and the limit leaves room for a loaded two-core one.
-FORMAL_TIMEOUT ?= 900
+# Wall-clock limit of one proof. The slowest DMA read task takes under three
+# minutes on a lightly loaded machine, and one took more than 900 s at a load
+# average of 35 on 8 cores, so the limit leaves room for a shared machine.
+FORMAL_TIMEOUT ?= 1800
 
 .PHONY: formal formal-clean
 formal: formal-clean
