@@ -3,7 +3,7 @@ LA_OBJ := $(BUILD)/lookaside
 LA_MAIN := dv/lookaside/lookaside.cpp
 LA_TEST := dv/lookaside/axi_memory_test.cpp
 LA_SRCS := $(filter-out $(LA_MAIN) $(LA_TEST),$(sort $(wildcard dv/lookaside/*.cpp))) \
-	dv/top/bus.cpp dv/top/apb.cpp dv/top/options.cpp dv/top/scoreboard.cpp dv/top/stimulus.cpp dv/top/bound.cpp \
+	dv/top/bus.cpp dv/top/apb.cpp dv/top/options.cpp dv/top/scoreboard.cpp dv/top/stimulus.cpp dv/top/bound.cpp dv/top/engine_probe.cpp \
 	dv/top/register_check.cpp \
 	model/pra_group_model.cpp model/pra_detect_model.cpp model/pra_qam.cpp model/pra_precode_model.cpp
 

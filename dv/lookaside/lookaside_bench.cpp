@@ -683,7 +683,7 @@ void Bench::step() {
   apb_.edge(apb);
   memory_.edge(request, response, dut_.cycle() - 1);
   if (apb_.completed() != apb_before && !setup_done_) progress_cycle_ = dut_.cycle();
-  if (dut_.has_engine_counts()) engine_end_ = dut_.engine_counts();
+  engine_end_ = dut_.engine_counts();
 
   if (dut_.context()->gotError()) {
     fail("assertion or $error in the RTL");
@@ -1177,13 +1177,11 @@ void Bench::report() {
   const long window = last_status_cycle_ > first_read_cycle_ ? last_status_cycle_ - first_read_cycle_ : 0;
   std::printf("\ncycles per vector per engine (window of %ld cycles from the first AR to the last status write)\n",
               window);
-  if (dut_.has_engine_counts()) {
-    std::printf("  engine  vectors  cycles per vector\n");
-    for (int engine = 0; engine < kEngines; ++engine) {
-      const uint64_t count = engine_end_[engine] - engine_start_[engine];
-      std::printf("  %6d  %7llu  %17.2f\n", engine, static_cast<unsigned long long>(count),
-                  count ? static_cast<double>(window) / count : 0.0);
-    }
+  std::printf("  engine  vectors  cycles per vector\n");
+  for (int engine = 0; engine < kEngines; ++engine) {
+    const uint64_t count = engine_end_[engine] - engine_start_[engine];
+    std::printf("  %6d  %7llu  %17.2f\n", engine, static_cast<unsigned long long>(count),
+                count ? static_cast<double>(window) / count : 0.0);
   }
   const double per_engine = vectors ? static_cast<double>(window) * kEngines / vectors : 0.0;
   std::printf("throughput: %.2f cycles per vector per engine over %ld vectors against the target of %.0f: %s\n",

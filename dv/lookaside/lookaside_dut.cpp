@@ -4,9 +4,6 @@
 #include <map>
 #include <string>
 
-#include "Vpra_lookaside__Syms.h"
-#include "verilated_syms.h"
-
 namespace lookaside {
 
 namespace {
@@ -52,14 +49,7 @@ Dut::Dut(VerilatedContext* context, uint64_t seed) : context_(context) {
   set_axi(AxiResponse{});
   model_->eval();
 
-  // Per-engine counts are optional, the run falls back to the average
-  const VerilatedScope* scope = context_->scopeFind("TOP.pra_lookaside");
-  if (scope != nullptr) {
-    const VerilatedVar* var = scope->varFind("engine_vectors");
-    if (var != nullptr && var->totalSize() >= static_cast<int>(kEngines * sizeof(uint32_t))) {
-      engine_vectors_ = static_cast<const uint32_t*>(var->datap());
-    }
-  }
+  for (int engine = 0; engine < kEngines; ++engine) engines_.emplace_back(context_, "pra_lookaside", engine);
 }
 
 Dut::~Dut() { model_->final(); }
@@ -137,26 +127,13 @@ bool Dut::irq() const { return model_->irq_o & 1; }
 
 std::array<uint64_t, kEngines> Dut::engine_counts() const {
   std::array<uint64_t, kEngines> counts{};
-  if (engine_vectors_ == nullptr) return counts;
-  for (int engine = 0; engine < kEngines; ++engine) counts[engine] = engine_vectors_[engine];
+  for (int engine = 0; engine < kEngines; ++engine) counts[engine] = engines_[engine].vectors();
   return counts;
 }
 
 std::array<top::EnginePorts, kEngines> Dut::engine_ports() const {
-  Vpra_lookaside__Syms* syms = model_->rootp->vlSymsp;
   std::array<top::EnginePorts, kEngines> ports;
-  auto read = [](const auto& engine, top::EnginePorts& port) {
-    port.vec_taken = engine.vec_valid_i && engine.vec_ready_o;
-    port.vec_ready = engine.vec_ready_o;
-    for (size_t word = 0; word < port.vec.size(); ++word) port.vec[word] = engine.vec_i[word];
-    port.llr_valid = engine.llr_valid_o;
-    port.llr_low = engine.llr_rec_o[0];
-    port.in_stages = engine.in_stages_o;
-  };
-  read(syms->TOP__pra_lookaside__DOT__u_core__DOT__g_engine__BRA__0__KET____DOT__u_engine, ports[0]);
-  read(syms->TOP__pra_lookaside__DOT__u_core__DOT__g_engine__BRA__1__KET____DOT__u_engine, ports[1]);
-  read(syms->TOP__pra_lookaside__DOT__u_core__DOT__g_engine__BRA__2__KET____DOT__u_engine, ports[2]);
-  read(syms->TOP__pra_lookaside__DOT__u_core__DOT__g_engine__BRA__3__KET____DOT__u_engine, ports[3]);
+  for (int engine = 0; engine < kEngines; ++engine) ports[engine] = engines_[engine].ports();
   return ports;
 }
 

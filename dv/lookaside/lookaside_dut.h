@@ -3,11 +3,13 @@
 #include <array>
 #include <cstdint>
 #include <memory>
+#include <vector>
 
 #include "Vpra_lookaside.h"
 #include "axi_memory.h"
 #include "bus.h"
 #include "engine_ports.h"
+#include "engine_probe.h"
 #include "verilated.h"
 
 namespace lookaside {
@@ -32,8 +34,7 @@ class Dut {
   AxiRequest axi() const;
   bool irq() const;
 
-  // Vectors completed per engine, when the top makes engine_vectors public
-  bool has_engine_counts() const { return engine_vectors_ != nullptr; }
+  // Vectors completed per engine, from the engine ports
   std::array<uint64_t, kEngines> engine_counts() const;
   std::array<top::EnginePorts, kEngines> engine_ports() const;
 
@@ -43,7 +44,7 @@ class Dut {
  private:
   VerilatedContext* context_;
   std::unique_ptr<Vpra_lookaside> model_;
-  const uint32_t* engine_vectors_ = nullptr;
+  std::vector<top::EngineProbe> engines_;
   long cycle_ = 0;
 };
 

@@ -463,8 +463,13 @@ void Bench::report(int phase) {
   std::printf("group size %d: %.2f cycles per vector\n", options_.group, overall);
   if (!met && options_.require_throughput) fail("throughput target missed");
 
-  std::printf("\nROB high-water mark: %u (ROB_HWM), largest dispatch-to-write latency %llu cycles\n", rob_hwm_,
-              static_cast<unsigned long long>(stats_.rob_max_latency));
+  if (stats_.has_rob_max_latency) {
+    std::printf("\nROB high-water mark: %u (ROB_HWM), largest dispatch-to-write latency %llu cycles\n", rob_hwm_,
+                static_cast<unsigned long long>(stats_.rob_max_latency));
+  } else {
+    std::printf("\nROB high-water mark: %u (ROB_HWM), largest dispatch-to-write latency not in this build\n",
+                rob_hwm_);
+  }
 
   // STAGES
   std::printf("\nper stage and vector    survivors         examined          occupancy\n");

@@ -1,8 +1,5 @@
 #include "dut.h"
 
-#include "Vpra_inline__Syms.h"
-#include "Vpra_inline___024root.h"
-
 namespace top {
 
 namespace {
@@ -37,6 +34,10 @@ Dut::Dut(VerilatedContext* context, uint64_t seed) : context_(context) {
   model_->llr_rsp_i = 0;
   model_->dl_rsp_i = 1;
   model_->eval();
+
+  // ENGINE SCOPES
+  for (int engine = 0; engine < kEngines; ++engine) engines_.emplace_back(context_, "pra_inline", engine);
+  rob_max_latency_ = find_top_word(context_, "pra_inline", "rob_max_latency");
 }
 
 Dut::~Dut() { model_->final(); }
@@ -111,45 +112,24 @@ DlBeat Dut::dl() const {
 bool Dut::irq() const { return model_->irq_o & 1; }
 
 EngineStats Dut::stats() const {
-  const Vpra_inline___024root* root = model_->rootp;
   EngineStats stats;
-  const uint32_t* vectors = root->pra_inline__DOT__engine_vectors.data();
-  const uint32_t* survivors = root->pra_inline__DOT__engine_survivors.data();
-  const uint32_t* examined = root->pra_inline__DOT__engine_examined.data();
-  const uint32_t* occupancy = root->pra_inline__DOT__engine_occupancy.data();
   for (int engine = 0; engine < kEngines; ++engine) {
-    stats.vectors[engine] = vectors[engine];
+    const EngineProbe& probe = engines_[engine];
+    stats.vectors[engine] = probe.vectors();
     for (int stage = 0; stage < kStages; ++stage) {
-      const int word = engine * kStages + stage;
-      stats.survivors[engine][stage] = survivors[word];
-      stats.examined[engine][stage] = examined[word];
-      stats.occupancy[engine][stage] = occupancy[word];
+      stats.survivors[engine][stage] = probe.survivors(stage);
+      stats.examined[engine][stage] = probe.examined(stage);
+      stats.occupancy[engine][stage] = probe.occupancy(stage);
     }
   }
-  stats.rob_max_latency = root->pra_inline__DOT__rob_max_latency;
+  stats.has_rob_max_latency = rob_max_latency_ != nullptr;
+  if (stats.has_rob_max_latency) stats.rob_max_latency = read_word(rob_max_latency_);
   return stats;
 }
 
 std::array<EnginePorts, kEngines> Dut::engine_ports() const {
-  Vpra_inline__Syms* syms = model_->rootp->vlSymsp;
   std::array<EnginePorts, kEngines> ports;
-  auto read = [](const auto& engine, EnginePorts& port) {
-    port.vec_taken = engine.vec_valid_i && engine.vec_ready_o;
-    port.vec_ready = engine.vec_ready_o;
-    for (size_t word = 0; word < port.vec.size(); ++word) port.vec[word] = engine.vec_i[word];
-    port.req_valid = engine.ctx_req_valid_o;
-    port.req_ready = engine.ctx_req_ready_i;
-    port.req = engine.ctx_req_o;
-    port.rsp_valid = engine.ctx_rsp_valid_i;
-    for (size_t word = 0; word < port.rsp.size(); ++word) port.rsp[word] = engine.ctx_rsp_i[word];
-    port.llr_valid = engine.llr_valid_o;
-    port.llr_low = engine.llr_rec_o[0];
-    port.in_stages = engine.in_stages_o;
-  };
-  read(syms->TOP__pra_inline__DOT__u_core__DOT__g_engine__BRA__0__KET____DOT__u_engine, ports[0]);
-  read(syms->TOP__pra_inline__DOT__u_core__DOT__g_engine__BRA__1__KET____DOT__u_engine, ports[1]);
-  read(syms->TOP__pra_inline__DOT__u_core__DOT__g_engine__BRA__2__KET____DOT__u_engine, ports[2]);
-  read(syms->TOP__pra_inline__DOT__u_core__DOT__g_engine__BRA__3__KET____DOT__u_engine, ports[3]);
+  for (int engine = 0; engine < kEngines; ++engine) ports[engine] = engines_[engine].ports();
   return ports;
 }
 

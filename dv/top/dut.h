@@ -3,10 +3,12 @@
 #include <array>
 #include <cstdint>
 #include <memory>
+#include <vector>
 
 #include "Vpra_inline.h"
 #include "bus.h"
 #include "engine_ports.h"
+#include "engine_probe.h"
 #include "stimulus.h"
 #include "verilated.h"
 
@@ -19,6 +21,7 @@ struct EngineStats {
   std::array<std::array<uint64_t, kStages>, kEngines> examined{};
   std::array<std::array<uint64_t, kStages>, kEngines> occupancy{};
   uint64_t rob_max_latency = 0;
+  bool has_rob_max_latency = false;  // not kept in a netlist of the top
 };
 
 // Drives pra_inline one clock at a time. Inputs are set, then settle() shows
@@ -51,6 +54,8 @@ class Dut {
  private:
   VerilatedContext* context_;
   std::unique_ptr<Vpra_inline> model_;
+  std::vector<EngineProbe> engines_;
+  const VerilatedVar* rob_max_latency_ = nullptr;
   long cycle_ = 0;
 };
 
