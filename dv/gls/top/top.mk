@@ -8,15 +8,17 @@
 # folder, for a run of a planted copy.
 GLS_TOP_SEED ?= 3
 
-# pra_dma runs in the lookaside harness, every other unit in the inline one
-GLS_TOP_HARNESS = $(if $(filter pra_dma,$(UNIT)),pra_lookaside,pra_inline)
-GLS_TOP_VARIANT = $(if $(filter pra_dma,$(UNIT)),lookaside,inline)
+# pra_dma and the lookaside top run in the lookaside harness, every other
+# unit in the inline one
+gls_top_lookaside = $(filter pra_dma pra_lookaside,$(UNIT))
+GLS_TOP_HARNESS = $(if $(gls_top_lookaside),pra_lookaside,pra_inline)
+GLS_TOP_VARIANT = $(if $(gls_top_lookaside),lookaside,inline)
 GLS_TOP_FILELIST = rtl/$(GLS_TOP_HARNESS).f
-GLS_TOP_VLT = $(if $(filter pra_dma,$(UNIT)),dv/lookaside/pra_sim_lookaside.vlt,dv/top/pra_sim.vlt)
-GLS_TOP_MAIN = $(if $(filter pra_dma,$(UNIT)),$(LA_MAIN),$(TOP_MAIN))
-GLS_TOP_SRCS = $(if $(filter pra_dma,$(UNIT)),$(LA_SRCS),$(TOP_SRCS))
-GLS_TOP_TESTS = $(if $(filter pra_dma,$(UNIT)),dv/lookaside/tests,dv/top/tests)
-GLS_TOP_TEST ?= $(if $(filter pra_dma,$(UNIT)),bus_errors_reset_mid,dl_reset_mid)
+GLS_TOP_VLT = $(if $(gls_top_lookaside),dv/lookaside/pra_sim_lookaside.vlt,dv/top/pra_sim.vlt)
+GLS_TOP_MAIN = $(if $(gls_top_lookaside),$(LA_MAIN),$(TOP_MAIN))
+GLS_TOP_SRCS = $(if $(gls_top_lookaside),$(LA_SRCS),$(TOP_SRCS))
+GLS_TOP_TESTS = $(if $(gls_top_lookaside),dv/lookaside/tests,dv/top/tests)
+GLS_TOP_TEST ?= $(if $(gls_top_lookaside),bus_errors_reset_mid,dl_reset_mid)
 GLS_TOP_SYNTH_pra_csr := pra_csr_inline
 GLS_TOP_MODULE = $(or $(GLS_TOP_SYNTH_$(UNIT)),$(UNIT))
 GLS_TOP_SHIM = $(wildcard dv/gls/top/$(UNIT).sv)
@@ -41,7 +43,31 @@ GLS_TOP_EDIT = $(strip $(GLS_TOP_PARTS) $(GLS_TOP_BOXES) $(GLS_TOP_RENAME))
 # Verilator preprocessor takes (40,000), so the copy breaks long lines after
 # each comma.
 GLS_TOP_SPLIT := -e '/^.\{20000\}/s/, /,\n/g'
-gls_top_rename = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)) $(GLS_TOP_BOXES),-e 's/^\( *\)\\$(part)\$$[^ ]* /\1$(part) /')
+gls_top_rename = $(foreach part,$(GLS_TOP_PARTS_$(UNIT)) $(GLS_TOP_BOXES),\
+	-e 's/^\( *\)\\$(part)\$$[^ ]* /\1$(call gls_top_placed,$(part)) $(GLS_TOP_BOX_PARAMS)/')
+
+# TOP NETLISTS
+# A top synthesized around its units (UNIT=pra_inline or pra_lookaside)
+# places them as RTL. pra_core passes the top's Cfg and no other parameter to
+# each of them, and pra_inline passes the precoder the default stream types,
+# so the copy gives every black box instance the Cfg of the top. A bind file
+# checks the Cfg of every instance of those modules at elaboration, because
+# the lookaside Cfg differs from the default in a field that changes no port
+# width.
+GLS_TOP_CFG_pra_inline := pra_pkg::FullCfg
+GLS_TOP_CFG_pra_lookaside := pra_pkg::FullLookasideCfg
+gls_top_is_top = $(filter $(SYNTH_TOPS),$(UNIT))
+gls_top_hash := \#
+GLS_TOP_BOX_PARAMS = $(if $(gls_top_is_top),$(gls_top_hash)(.Cfg($(GLS_TOP_CFG_$(UNIT)))) )
+GLS_TOP_CFG_BIND = $(if $(gls_top_is_top),dv/gls/top/pra_gls_cfg_check.sv $(GLS_TOP_DIR)/cfg_bind.sv)
+
+# The netlist connects the unpacked array ports of pra_whiten as flat
+# vectors, which Verilator does not take, so a top netlist places the shim
+# pra_whiten_flat around the RTL of the unit instead.
+GLS_TOP_FLAT_pra_whiten := pra_whiten_flat
+gls_top_placed = $(or $(if $(gls_top_is_top),$(GLS_TOP_FLAT_$(1))),$(1))
+GLS_TOP_FLAT_SHIMS = $(if $(gls_top_is_top),$(foreach box,$(GLS_TOP_BOXES),\
+	$(if $(GLS_TOP_FLAT_$(box)),dv/gls/top/$(GLS_TOP_FLAT_$(box)).sv)))
 GLS_TOP_DIR = $(BUILD)/gls_top/$(or $(GLS_TOP_NAME),$(UNIT))
 GLS_TOP_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) dv/gls/top/asap7_seq.v
 
@@ -58,7 +84,7 @@ GLS_TOP_LIB_DIR = $(GLS_TOP_DIR)/lib
 GLS_TOP_LIB_NAME = $(UNIT)_gls
 GLS_TOP_LIB = $(if $(gls_top_library),$(GLS_TOP_LIB_DIR)/lib$(GLS_TOP_LIB_NAME).a)
 GLS_TOP_SOURCES = $(if $(gls_top_library),$(abspath $(GLS_TOP_LIB_DIR))/$(UNIT).sv,\
-	$(GLS_TOP_READ) $(GLS_TOP_SHIM) $(GLS_TOP_DIR)/netlist.vlt $(GLS_TOP_CELLS) $(GLS_MACROS))
+	$(GLS_TOP_READ) $(GLS_TOP_SHIM) $(GLS_TOP_DIR)/netlist.vlt $(GLS_TOP_CELLS) $(GLS_MACROS) $(GLS_TOP_FLAT_SHIMS) $(GLS_TOP_CFG_BIND))
 
 # Modules below pra_stage live in the stage library, which is then built
 # again from the same file list
@@ -86,7 +112,8 @@ endif
 endif
 
 # FILE LIST
-$(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM) \
+$(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM) $(GLS_TOP_FLAT_SHIMS) \
+	$(if $(gls_top_is_top),dv/gls/top/pra_gls_cfg_check.sv) \
 	$(if $(gls_top_library),$(GLS_TOP_LIB_DIR)/$(UNIT).sv)
 	@mkdir -p $(@D)
 	@for file in $(GLS_TOP_NETLISTS); do \
@@ -99,6 +126,13 @@ $(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM) 
 	  grep -vxF -f <(sed 's|.*|rtl/&.sv|' $(@D)/modules.txt) > $(@D)/rtl.f
 	@{ echo '`verilator_config'; sed 's/.*/no_inline -module "&"/' $(@D)/modules.txt; } > $(@D)/netlist.vlt
 	@$(if $(GLS_TOP_EDIT),sed -e '' $(gls_top_rename) $(GLS_TOP_RENAME) $(GLS_TOP_SPLIT) $(GLS_TOP_NETLIST) > $(@D)/netlist.v)
+	@if [ -n "$(gls_top_is_top)" ]; then \
+	  for box in $(foreach box,$(GLS_TOP_BOXES),$(box):$(call gls_top_placed,$(box))); do \
+	    grep -q "^ *$${box#*:} #(.Cfg($(GLS_TOP_CFG_$(UNIT)))) " $(@D)/netlist.v || \
+	      { echo "gls-top $(UNIT): FAIL, no instance of $${box%:*} got the Cfg of the top"; exit 1; }; \
+	    echo "bind $${box%:*} pra_gls_cfg_check #(.Cfg(Cfg), .Expected($(GLS_TOP_CFG_$(UNIT)))) u_gls_cfg_check ();"; \
+	  done > $(@D)/cfg_bind.sv; \
+	fi
 	@{ cat $(@D)/rtl.f; printf "%s\n" $(GLS_TOP_SOURCES); } > $@
 	@echo "gls-top $(UNIT): $(GLS_TOP_NETLISTS), RTL of $$(grep -cxF -f $(@D)/modules.txt \
 	  <(sed -e 's/[[:space:]]*#.*//' -e 's|^rtl/||' -e 's|\.sv$$||' $(GLS_TOP_FILELIST))) files replaced"
