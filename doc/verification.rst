@@ -219,10 +219,10 @@ Each run prints the LLR mismatch count (the first mismatches as cases with
 group, RE, bit, expected and seen value), the hard-decision BER of the
 received LLRs next to the model's best-leaf BER, and the throughput. The
 window runs from the first input beat to the cycle in which the last vector
-of the batch is completed, as counted by ``engine_vectors``. For each engine
-we print the window divided by its vectors (its average cycles per vector),
-the longest interval between two of its completions and the share of the
-window in which its input queue was full (``vec_ready_o`` of ``pra_engine``
+of the batch is completed, as counted at ``vectors_o`` of the engines. For
+each engine we print the window divided by its vectors (its average cycles
+per vector), the longest interval between two of its completions and the
+share of the window in which its input queue was full (``vec_ready_o`` of ``pra_engine``
 low). The count of cycles in which the source had a beat refused shows
 whether the ingress waited. The average over
 the engines is compared with the target of 45 cycles per vector per engine
@@ -233,12 +233,19 @@ under 1 percent of a 4,096-vector run.
 The harness also prints the ROB high-water mark (``ROB_HWM``), the largest
 dispatch-to-write latency (``rob_max_latency``) and, per stage, the survivors
 and examined points per vector from the model and from the RTL
-(``engine_survivors``, ``engine_examined``) and the bank-cycles per vector
-(``engine_occupancy``) against the 90-cycle budget of a bank pair. Stage s
+(``survivors_o``, ``examined_o``) and the bank-cycles per vector
+(``occupancy_o``) against the 90-cycle budget of a bank pair. Stage s
 holds depth d of an n-layer vector with s = (d + 4 - n) mod 4 for n up to 4
 and s = (d + 8 - n) mod 4 above. For the latency bounds it prints the largest
 latency over B(v), and for E(v) the largest latency from admission, the
 largest latency over the bound and the most vectors ahead of one vector.
+
+The harness finds each engine by its instance path
+(``u_core.g_engine[e].u_engine``) at run time and reads the counts and the
+handshakes at its ports. A netlist of the top names the engine instances with
+the same path, so the same reads work there. ``rob_max_latency`` drives no
+port, so a netlist of the top does not keep it, and the harness then prints
+that the latency is not in the build.
 
 With ``--dump FILE`` the harness also records the context rows, group
 scalars and whitened vectors that each engine receives and writes them as
@@ -1239,8 +1246,9 @@ Each run prints the LLR mismatch count, the hard-decision BER against the
 model's, the descriptors written, refused and aborted, the read bursts in
 flight (harness mark and ``DMA_RD_HWM``), and the cycles per vector per
 engine. That figure is the window from the first AR to the last status write,
-times 4 engines, over the vectors of good jobs. When the top exposes
-``engine_vectors``, the harness also prints each engine's own count and rate.
+times 4 engines, over the vectors of good jobs. The harness also prints each
+engine's own count and rate, read at ``vectors_o`` of the engine as in the
+inline harness.
 
 The memory model and its checks are also tested on their own, without the
 RTL, by ``make lookaside-memory-test``. It covers in-order data under stalls,
@@ -2375,8 +2383,10 @@ macro                       netlists run (instances)
 ``fakeram_64x22``           ``pra_asort`` (8)
 ``fakeregfile_32x46``       ``pra_rob`` (48), ``pra_inline_reduced`` (24),
                             ``pra_ctx_store`` (9), ``pra_gram`` (48),
-                            ``pra_precode`` (142)
-``fakeregfile_128x64``      ``pra_dma`` (8), ``pra_whiten`` (16)
+                            ``pra_precode`` (142), ``pra_inline`` (48),
+                            ``pra_lookaside`` (48)
+``fakeregfile_128x64``      ``pra_dma`` (8), ``pra_whiten`` (16),
+                            ``pra_lookaside`` (8)
 ``fakeregfile_64x64``       ``pra_whiten`` (34), ``pra_precode`` (20)
 ==========================  ==========================================
 
@@ -2423,6 +2433,9 @@ unit                    known from the first cycle after reset          low in r
 ``pra_inline_reduced``  PREADY, PSLVERR, TREADY of ``s_axis_rx``,       PREADY, TREADY, both TVALID
                         TVALID and TLAST of ``m_axis_llr`` and
                         ``m_axis_dl``, ``irq_o``
+``pra_inline``          as ``pra_inline_reduced``                       as ``pra_inline_reduced``
+``pra_lookaside``       PREADY, PSLVERR, AWVALID, WVALID, WLAST,        PREADY, AWVALID, WVALID,
+                        BREADY, ARVALID, RREADY, ``irq_o``              BREADY, ARVALID, RREADY
 ``pra_egress``          ``rec_ready_o``, TVALID, TLAST                  ``rec_ready_o``, TVALID
 ``pra_csr_inline``      PREADY, PSLVERR, valid bits of                  PREADY, valid bits of
                         ``jobq_view_o``, ``irq_o``                      ``jobq_view_o``, ``irq_o``
@@ -2610,6 +2623,32 @@ egress and the routing between the units) is exercised:
   must drop it, and a read of the unmapped offset 0xFFC must return 0 with
   PSLVERR, set ``APB_ERROR`` and raise ``irq_o`` again.
 
+``pra_inline`` runs the same sequence on the own logic of the full inline
+top, with ``BUILD`` at 0x0040_8440 (64 antennas, 4 engines). Both testbenches
+include ``dv/gls/gls_inline.svh``.
+
+``pra_lookaside`` runs the register sequence of the lookaside top and then
+the descriptor test of ``pra_dma`` through its registers. Its engines,
+factorization, Gram and whitening units are tied off, so the own logic
+(registers, DMA, framer, beat routing, ROB and the glue of ``pra_core``) is
+exercised:
+
+* The ``ID`` read in the first cycle after reset, ``BUILD`` (0x0140_8440),
+  and ``STATUS``, ``QUEUE``, ``ROB_HWM``, ``DMA_RD_HWM`` and
+  ``CNT_REFUSED`` at 0, as above.
+* A push must be refused with ``NO_QUEUE`` (0xC00 with PSLVERR), and then
+  ``PUSH_CAUSE`` must read 12, ``CNT_REFUSED`` 1 and ``STATUS``
+  ``PUSH_REFUSED``. The interrupt sequence follows as above.
+* The ring of the ``pra_dma`` test is set up through ``RING_BASE_LO``,
+  ``RING_BASE_HI``, ``RING_SIZE``, ``RING_TAIL`` and ``RING_CTRL``, with
+  the same two descriptors, memory model and expected reads and status
+  words. ``RING_HEAD`` must then read 2, ``DMA_RD_OUT`` and ``DMA_WR_OUT``
+  0, and ``CNT_DESC_DONE`` and ``CNT_DESC_ERROR`` 2.
+* The tail then moves to 4, and reset falls after the first new descriptor
+  read is accepted, as in the ``pra_dma`` test. ``RING_CTRL`` and
+  ``CNT_DESC_DONE`` must read 0 after it, and the ring, set up again, must
+  give the same reads, status words and counts.
+
 ``pra_csr_inline`` runs the same register sequence on the register block
 alone, with idle event inputs, and expects ``BUILD`` to read 0x0040_8440
 (64 antennas, 4 engines).
@@ -2785,6 +2824,23 @@ read from the report queue of ``pra_ps`` (``report_vid_q``), which has no
 reset and holds X until the first report. Loading ``group_vid_q`` only with
 ``block_report_pop``, or a reset of the queue, would close it.
 
+The own logic of the two full tops was synthesized by ``make synth
+UNIT=pra_inline`` and ``make synth UNIT=pra_lookaside`` from the RTL of
+commit f0df057 in this tree, with the units of ``SYNTH_BLACKBOXES_<top>``
+tied off. The reduced top was synthesized again from the same RTL (``make
+synth UNIT=pra_inline CONFIG=reduced``) and run again, because its
+testbench now shares its sequence with that of the full inline top. The
+testbenches are those of commit bee8123. The runs were made at a load
+average of about 20 to 35 on 8 cores.
+
+======================  =======  ==========================================  ==================  ==================
+unit                    cells    result                                      compile             run
+======================  =======  ==========================================  ==================  ==================
+``pra_inline``          96,853   PASS, with register test                    89.2 s, 1.13 GB     54.3 s, 0.37 GB
+``pra_lookaside``       80,487   PASS, with register and descriptor test     126.1 s, 0.98 GB    269.9 s, 0.33 GB
+``pra_inline_reduced``  82,151   PASS, with register test                    14.6 s, 0.98 GB     17.9 s, 0.32 GB
+======================  =======  ==========================================  ==================  ==================
+
 Icarus loads the reduced top, with its black boxes tied off, in 8.4 s and
 under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and
 1.7 GB, so netlists of this size are no obstacle. The five cell
@@ -2889,6 +2945,26 @@ The build differs from ``make sim`` in these points:
   netlist in the design Verilator inlined it, and the harness reads the
   engine ports through their scopes.
 * The model is compiled at -O0, because the run is short.
+* ``UNIT=pra_inline`` and ``UNIT=pra_lookaside`` take the own logic of the
+  top from its netlist, and its units (``SYNTH_BLACKBOXES_<top>``) run as
+  RTL. ``pra_lookaside`` runs in the lookaside harness. A netlist module has
+  no parameters, so an RTL unit that it places would get its module
+  defaults. ``pra_core`` passes each unit the top's ``Cfg`` and nothing
+  else, and ``pra_inline`` passes the precoder the default stream types, so
+  the copy of the netlist gives every black box instance the ``Cfg`` of the
+  top (``pra_pkg::FullCfg`` or ``pra_pkg::FullLookasideCfg``). The build
+  fails if an instance did not get it, and a generated bind file places
+  ``pra_gls_cfg_check`` in every instance of those units, which stops the
+  elaboration when its ``Cfg`` differs from that of the top. The check is
+  needed because ``FullLookasideCfg`` differs from the default only in
+  ``variant``, which changes no port width. Type parameters that differed
+  would change a port width and fail the width check.
+* The netlist connects the unpacked array ports of ``pra_whiten``
+  (``vec_o``, ``ctx_req_i``) as flat vectors, which Verilator does not take.
+  A top netlist therefore places the shim ``dv/gls/top/pra_whiten_flat.sv``,
+  which unpacks them with element 0 at the top of the vector (the order that
+  the engine connections of the same netlist show) and places the RTL of
+  the unit.
 
 We ran ``make gls-top UNIT=<unit>`` once for each unit below, on the
 netlists of the Icarus runs. The figures are wall time and peak memory of
@@ -2972,6 +3048,52 @@ printed the same output as the RTL run of f2046b7 (``make sim``, then
 A library build rose from 0.30 GB for ``pra_gram_lane`` to 1.44 GB for
 ``pra_chol_matrix``, about 20 kB per cell at the top of that range.
 
+The own logic of the two full tops ran last (``make gls-top
+UNIT=pra_inline`` and ``make gls-top UNIT=pra_lookaside``, on the tree of
+commit bee8123, whose RTL is that of f0df057), from the netlists of the
+gate-level "Results" (``make synth UNIT=pra_inline`` and ``make synth
+UNIT=pra_lookaside`` on the RTL of commit f0df057). Each synthesis took about 26 to 28 minutes of wall time at a peak of
+1.6 GB, most of it in elaboration, at a load average of about 20 to 35 on 8
+cores. The units of ``SYNTH_BLACKBOXES_<top>`` ran as RTL at the ``Cfg`` of
+the top, with the bind check in place, and no port width differed. The C++
+build ran 2 compile jobs. The inline top ran ``top-dl_reset_mid`` and the
+lookaside top ``lookaside-bus_errors_reset_mid``.
+
+=================  =======  =======  ==================  ================  ==============  ===============
+top                cells    netlist  result              verilate          C++ build       run
+=================  =======  =======  ==================  ================  ==============  ===============
+``pra_inline``     96,853   f0df057  PASS, 3,487 cycles  1,714 s, 1.81 GB  247 s, 0.54 GB  20.5 s, 0.02 GB
+``pra_lookaside``  80,487   f0df057  PASS, 2,765 cycles  687 s, 1.57 GB    224 s, 0.54 GB  13.8 s, 0.02 GB
+=================  =======  =======  ==================  ================  ==============  ===============
+
+The whole ``make gls-top`` took 34 minutes for the inline top and 18 for
+the lookaside top, including the copy of the netlist. Every LLR and every
+precoded sample was checked against the models as in the RTL run, with 0
+LLR mismatches in 64 records and 0 sample mismatches in 72 REs (inline), and
+0 LLR mismatches in 73 records with the three injected bus errors
+(lookaside).
+
+* The lookaside run printed exactly the output of the RTL run
+  (``make sim-lookaside`` on the same tree), 49 lines.
+* The inline run printed the output of the RTL run (``make sim``) except in
+  one line. The RTL run gives ``ROB high-water mark: 12 (ROB_HWM), largest
+  dispatch-to-write latency 324 cycles``, and the netlist run prints
+  ``not in this build`` in place of the latency, because
+  ``rob_max_latency`` drives no port and synthesis removes it. Every other
+  statistic is read at the engine ports, which are RTL in this run.
+
+The harnesses used to read the statistics from nets of the top
+(``engine_vectors`` and the others), which the netlist keeps only as single
+bits, so both now read them at the engine ports by instance path (see
+"Figures"). The RTL runs of ``top-dl_reset_mid`` and
+``lookaside-bus_errors_reset_mid`` printed the same output, line for line,
+with the harness of commit f0df057 and with the new one.
+
+We also checked that the ``Cfg`` check fires. A copy of the lookaside
+netlist with the override taken off the four engine instances stops the
+elaboration (``verilator --lint-only`` on the file list of the run) with
+the message of ``pra_gls_cfg_check`` in ``g_engine[3]``.
+
 The units below did not run in the top-level test:
 
 * ``pra_extend`` (278,316 cells at 523e558, 16 instances, 1 in each stage).
@@ -2981,15 +3103,8 @@ The units below did not run in the top-level test:
   the rate of the ``pra_llr_table`` library (740 s for 66,508 cells) and 20
   kB per cell, the library steps alone would take about 50 minutes and 5.5
   GB, which did not fit beside the other runs.
-* ``pra_engine`` (164,181 cells of its own) and the own logic of
-  ``pra_inline`` (90,452 cells) and ``pra_lookaside`` (73,616 cells). The
-  engine netlists at hand are of RTL before the sorter walk changed, and
-  ``pra_inline`` keeps the statistics that the harness reads
-  (``engine_vectors`` and the others) only as single bits in its netlist.
-  Every unit of the top's own logic that has a netlist of its own
-  (``pra_csr``, ``pra_ingress``, ``pra_egress``, ``pra_rob``) ran instead.
-  What is left of the top's own logic ran as RTL only: the factor routing
-  register of ``pra_core``, the event vector and the wiring.
+* ``pra_engine`` (164,181 cells of its own). The engine netlists at hand
+  are of RTL before the sorter walk changed.
 * ``pra_chol_column`` (238,964 cells, 1 instance). At 20 kB per cell its
   library would take about 4.8 GB, which did not fit beside the layouts
   that shared the machine.
@@ -3007,8 +3122,10 @@ Not run
   synthesized around its engines and factorization and the reduced top
   around five units. The reduced top ran the reset and register test above
   with its black boxes tied off. Its ``m_axis_dl`` outputs come straight
-  from the tied-off precoder, so their check says nothing. The units ran
-  one at a time in the top-level test instead (see above).
+  from the tied-off precoder, so their check says nothing. The own logic
+  of the full inline and lookaside tops passed the same kind of reset
+  check, and one top-level test each with their units as RTL. The units
+  ran one at a time in the top-level test (see above).
 * A top stitched from the unit netlists would not fit this machine. With
   each block counted once per instance, the unit netlists that the reduced
   top needs, all synthesized at the full configuration, come to about 8.2

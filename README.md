@@ -271,8 +271,8 @@ all-X start with macro models that hold their read data
 `pra_llr_scale`, `pra_engine`, the reduced top's own logic, `pra_egress`,
 `pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`,
 `pra_chol_rows`, `pra_chol_subst`, `pra_whiten`, `pra_precode`,
-`pra_precode_apply`, `pra_psk` and six product lanes leave reset with every
-control output known. Five units fail this check (known issues).
+`pra_precode_apply`, `pra_psk`, six product lanes and the own logic of the
+full inline and lookaside tops leave reset with every control output known. Five units fail this check (known issues).
 `make gls-top` runs `top-dl_reset_mid` (uplink and downlink, backpressure,
 a reset in mid-traffic and an APB access in the first cycle after it) with
 every instance of one unit taken from its netlist. It printed exactly the
@@ -282,7 +282,12 @@ the six product lanes, `pra_llr_table`, `pra_llr_scale`, `pra_llr`,
 `pra_chol_pivot`, `pra_chol_matrix`, `pra_chol_rows`, `pra_chol_subst`,
 `pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_precode`, `pra_precode_form`
 and `pra_precode_apply` as netlists, and `pra_dma` passed
-`bus_errors_reset_mid` in the lookaside harness.
+`bus_errors_reset_mid` in the lookaside harness. The own logic of both full
+tops ran as netlists with their units as RTL (`make gls-top
+UNIT=pra_inline`, 96,853 cells, and `UNIT=pra_lookaside`, 80,487 cells, RTL
+of commit f0df057). The lookaside top printed the output of its RTL run of
+`bus_errors_reset_mid`, and the inline top that of `top-dl_reset_mid` except
+for the ROB latency, which its netlist does not keep.
 
 Place and route at 2.22 ns (`doc/layout.rst`): `pra_gram_lane` routes with
 every net routed and no DRC violation, +52.6 ps setup at the slow corner and
@@ -369,13 +374,14 @@ no hold buffers, but their layouts did not finish (known issues).
 - The `events_o` output of `pra_ingress` is combinational from
   `jobq_view_i`, so it carries both port budgets. It had 10.3 ps of setup
   slack after global routing.
-- No complete top netlist runs in a test. Units ran as netlists one at a
-  time in the harness, and `pra_extend` (about 50 minutes and 5.5 GB
-  estimated), `pra_chol_column` (about 4.8 GB estimated), `pra_whiten`
-  (unpacked array ports need a wrapper), `pra_engine` (only netlists of
-  older sorter RTL) and the tops' own logic (the harness reads statistics
-  that the netlist keeps as single bits) did not. The whole reduced top
-  (about 7.1 million cells) would need roughly 60 to 100 GB.
+- No complete top netlist runs in a test. Units and the own logic of the
+  two full tops ran as netlists one at a time in the harness, and
+  `pra_extend` (about 50 minutes and 5.5 GB estimated), `pra_chol_column`
+  (about 4.8 GB estimated), `pra_whiten` (unpacked array ports need a
+  wrapper) and `pra_engine` (only netlists of older sorter RTL) did not.
+  The whole reduced top (about 7.1 million cells) would need roughly 60 to
+  100 GB. A netlist of the inline top does not keep `rob_max_latency`, so
+  that run prints no dispatch-to-write latency.
 - The gate-level reset check fails for `pra_extend` (`report_vid_o`, fed
   every cycle from a `pra_ps` flop without reset), `pra_whiten_mac` (the
   write and z sideband), `pra_chol_pivot` (`root_scalar_o` for four cycles
