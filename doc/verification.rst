@@ -2894,10 +2894,11 @@ the first cycle after the reset. Every LLR and every precoded sample is
 checked against the models exactly as in the RTL run, which passes in 3,487
 cycles.
 
-``pra_dma`` runs in the lookaside harness instead, with
-``lookaside-bus_errors_reset_mid``: a ring of 16 with 10 descriptors, three
-bus errors on drawn descriptors, 20 percent stalls on every AXI4 channel and
-a reset in mid-job, with the ``ID`` read in the first cycle after it.
+``pra_dma`` and the own logic of ``pra_lookaside`` run in the lookaside
+harness instead, with ``lookaside-bus_errors_reset_mid``: a ring of 16 with
+10 descriptors, three bus errors on drawn descriptors, 20 percent stalls on
+every AXI4 channel and a reset in mid-job, with the ``ID`` read in the first
+cycle after it.
 
 The build differs from ``make sim`` in these points:
 
