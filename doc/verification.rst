@@ -3086,9 +3086,10 @@ LLR mismatches in 64 records and 0 sample mismatches in 72 REs (inline), and
 The harnesses used to read the statistics from nets of the top
 (``engine_vectors`` and the others), which the netlist keeps only as single
 bits, so both now read them at the engine ports by instance path (see
-"Figures"). The RTL runs of ``top-dl_reset_mid`` and
-``lookaside-bus_errors_reset_mid`` printed the same output, line for line,
-with the harness of commit f0df057 and with the new one.
+"Figures"). Every test of both top-level lists (57 inline and 42
+lookaside tests, seed 3, on the RTL) printed the same output, line for line,
+with the harness of commit f0df057 and with the new one, and every one
+passed.
 
 We also checked that the ``Cfg`` check fires. A copy of the lookaside
 netlist with the override taken off the four engine instances stops the
