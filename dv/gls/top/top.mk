@@ -129,7 +129,7 @@ $(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM) 
 	@if [ -n "$(gls_top_is_top)" ]; then \
 	  for box in $(foreach box,$(GLS_TOP_BOXES),$(box):$(call gls_top_placed,$(box))); do \
 	    grep -q "^ *$${box#*:} #(.Cfg($(GLS_TOP_CFG_$(UNIT)))) " $(@D)/netlist.v || \
-	      { echo "gls-top $(UNIT): FAIL, no instance of $${box%:*} got the Cfg of the top"; exit 1; }; \
+	      { echo "gls-top $(UNIT): FAIL, no instance of $${box%:*} got the Cfg of the top" >&2; exit 1; }; \
 	    echo "bind $${box%:*} pra_gls_cfg_check #(.Cfg(Cfg), .Expected($(GLS_TOP_CFG_$(UNIT)))) u_gls_cfg_check ();"; \
 	  done > $(@D)/cfg_bind.sv; \
 	fi
