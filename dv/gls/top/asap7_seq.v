@@ -1,12 +1,17 @@
 // Two-state models of the ASAP7 sequential cells for netlist runs in Verilator.
 // The UDP tables of the platform's SEQ library cannot be read there, so each
 // cell follows its function without the timing checks.
+//
+// Every flop and latch draws its first value from $urandom. Without it the
+// output reg of an inlined cell starts at 0 in a Verilator model, whatever
+// +verilator+rand+reset asks for.
 
 // FLOPS
 
 module DFFHQNx1_ASAP7_75t_R (QN, D, CLK);
   output reg QN;
   input D, CLK;
+  initial QN = 1'($urandom);
 
   always @(posedge CLK) QN <= ~D;
 endmodule
@@ -14,6 +19,7 @@ endmodule
 module DFFHQNx2_ASAP7_75t_R (QN, D, CLK);
   output reg QN;
   input D, CLK;
+  initial QN = 1'($urandom);
 
   always @(posedge CLK) QN <= ~D;
 endmodule
@@ -21,6 +27,7 @@ endmodule
 module DFFHQNx3_ASAP7_75t_R (QN, D, CLK);
   output reg QN;
   input D, CLK;
+  initial QN = 1'($urandom);
 
   always @(posedge CLK) QN <= ~D;
 endmodule
@@ -28,6 +35,7 @@ endmodule
 module DFFHQx4_ASAP7_75t_R (Q, D, CLK);
   output reg Q;
   input D, CLK;
+  initial Q = 1'($urandom);
 
   always @(posedge CLK) Q <= D;
 endmodule
@@ -35,6 +43,7 @@ endmodule
 module DFFLQNx1_ASAP7_75t_R (QN, D, CLK);
   output reg QN;
   input D, CLK;
+  initial QN = 1'($urandom);
 
   always @(negedge CLK) QN <= ~D;
 endmodule
@@ -42,6 +51,7 @@ endmodule
 module DFFLQNx2_ASAP7_75t_R (QN, D, CLK);
   output reg QN;
   input D, CLK;
+  initial QN = 1'($urandom);
 
   always @(negedge CLK) QN <= ~D;
 endmodule
@@ -49,6 +59,7 @@ endmodule
 module DFFLQNx3_ASAP7_75t_R (QN, D, CLK);
   output reg QN;
   input D, CLK;
+  initial QN = 1'($urandom);
 
   always @(negedge CLK) QN <= ~D;
 endmodule
@@ -56,6 +67,7 @@ endmodule
 module DFFLQx4_ASAP7_75t_R (Q, D, CLK);
   output reg Q;
   input D, CLK;
+  initial Q = 1'($urandom);
 
   always @(negedge CLK) Q <= D;
 endmodule
@@ -64,6 +76,7 @@ endmodule
 module DFFASRHQNx1_ASAP7_75t_R (QN, D, RESETN, SETN, CLK);
   output reg QN;
   input D, RESETN, SETN, CLK;
+  initial QN = 1'($urandom);
 
   always @(posedge CLK or negedge RESETN or negedge SETN) begin
     if (!SETN) QN <= 1'b0;
@@ -77,6 +90,7 @@ endmodule
 module SDFHx1_ASAP7_75t_R (QN, D, SE, SI, CLK);
   output reg QN;
   input D, SE, SI, CLK;
+  initial QN = 1'($urandom);
 
   always @(posedge CLK) QN <= ~(SE ? SI : D);
 endmodule
@@ -84,6 +98,7 @@ endmodule
 module SDFHx2_ASAP7_75t_R (QN, D, SE, SI, CLK);
   output reg QN;
   input D, SE, SI, CLK;
+  initial QN = 1'($urandom);
 
   always @(posedge CLK) QN <= ~(SE ? SI : D);
 endmodule
@@ -91,6 +106,7 @@ endmodule
 module SDFHx3_ASAP7_75t_R (QN, D, SE, SI, CLK);
   output reg QN;
   input D, SE, SI, CLK;
+  initial QN = 1'($urandom);
 
   always @(posedge CLK) QN <= ~(SE ? SI : D);
 endmodule
@@ -98,6 +114,7 @@ endmodule
 module SDFHx4_ASAP7_75t_R (QN, D, SE, SI, CLK);
   output reg QN;
   input D, SE, SI, CLK;
+  initial QN = 1'($urandom);
 
   always @(posedge CLK) QN <= ~(SE ? SI : D);
 endmodule
@@ -105,6 +122,7 @@ endmodule
 module SDFLx1_ASAP7_75t_R (QN, D, SE, SI, CLK);
   output reg QN;
   input D, SE, SI, CLK;
+  initial QN = 1'($urandom);
 
   always @(negedge CLK) QN <= ~(SE ? SI : D);
 endmodule
@@ -112,6 +130,7 @@ endmodule
 module SDFLx2_ASAP7_75t_R (QN, D, SE, SI, CLK);
   output reg QN;
   input D, SE, SI, CLK;
+  initial QN = 1'($urandom);
 
   always @(negedge CLK) QN <= ~(SE ? SI : D);
 endmodule
@@ -119,6 +138,7 @@ endmodule
 module SDFLx3_ASAP7_75t_R (QN, D, SE, SI, CLK);
   output reg QN;
   input D, SE, SI, CLK;
+  initial QN = 1'($urandom);
 
   always @(negedge CLK) QN <= ~(SE ? SI : D);
 endmodule
@@ -126,6 +146,7 @@ endmodule
 module SDFLx4_ASAP7_75t_R (QN, D, SE, SI, CLK);
   output reg QN;
   input D, SE, SI, CLK;
+  initial QN = 1'($urandom);
 
   always @(negedge CLK) QN <= ~(SE ? SI : D);
 endmodule
@@ -135,6 +156,7 @@ endmodule
 module DHLx1_ASAP7_75t_R (Q, D, CLK);
   output reg Q;
   input D, CLK;
+  initial Q = 1'($urandom);
 
   always_latch if (CLK) Q = D;
 endmodule
@@ -142,6 +164,7 @@ endmodule
 module DHLx2_ASAP7_75t_R (Q, D, CLK);
   output reg Q;
   input D, CLK;
+  initial Q = 1'($urandom);
 
   always_latch if (CLK) Q = D;
 endmodule
@@ -149,6 +172,7 @@ endmodule
 module DHLx3_ASAP7_75t_R (Q, D, CLK);
   output reg Q;
   input D, CLK;
+  initial Q = 1'($urandom);
 
   always_latch if (CLK) Q = D;
 endmodule
@@ -156,6 +180,7 @@ endmodule
 module DLLx1_ASAP7_75t_R (Q, D, CLK);
   output reg Q;
   input D, CLK;
+  initial Q = 1'($urandom);
 
   always_latch if (!CLK) Q = D;
 endmodule
@@ -163,6 +188,7 @@ endmodule
 module DLLx2_ASAP7_75t_R (Q, D, CLK);
   output reg Q;
   input D, CLK;
+  initial Q = 1'($urandom);
 
   always_latch if (!CLK) Q = D;
 endmodule
@@ -170,6 +196,7 @@ endmodule
 module DLLx3_ASAP7_75t_R (Q, D, CLK);
   output reg Q;
   input D, CLK;
+  initial Q = 1'($urandom);
 
   always_latch if (!CLK) Q = D;
 endmodule
