@@ -2440,6 +2440,10 @@ unit                    known from the first cycle after reset          low in r
                         ``event_o``                                     ``fact_valid_o``, ``event_o``
 ``pra_chol_pivot``      ``select_o``, ``index_o``, ``floored_o``,       ``select_o``, ``root_valid_o``
                         ``root_valid_o``, ``root_scalar_o``
+``pra_chol_column``     ``swept_valid_o``, ``swept_copy_o``,            ``swept_valid_o``,
+                        ``swept_transfer_o``, ``swept_pivot_o``,        ``subst_write_o``
+                        ``subst_write_o``, ``subst_row_o``,
+                        ``subst_mask_o``
 ``pra_chol_rows``       ``valid_o``, ``tag_o``                          ``valid_o``
 ``pra_whiten``          ``beat_ready_o``, ``fact_ready_o``,             ``beat_ready_o``,
                         ``vec_valid_o``, ``rob_alloc_o``,               ``fact_ready_o``,
@@ -2480,7 +2484,8 @@ inputs, as described under "Transaction tests".
 The ports of the factorization blocks, the whitening unit and its MAC array
 and the precoder blocks are in no note either, so their lists follow the
 same rule. The address of a read or write (column, block, bank, row, mask)
-counts as control, and so does the scalar flag of a root. ``start_ready_o`` of
+counts as control, and so do the copy, transfer and pivot flags of a swept
+column and the scalar flag of a root. ``start_ready_o`` of
 ``pra_precode_form`` is high in reset, because the former idles there, so it
 is only checked for known values.
 
@@ -2736,6 +2741,7 @@ unit                   cells    netlist                  result                 
 ``pra_extend``         278,316  523e558, this tree       FAIL, ``report_vid_o`` is X      127.1 s, 2.89 GB    122.5 s, 1.03 GB
 ``pra_psk``            9,019    ``pra_extend`` netlist   PASS                             12.4 s, 0.59 GB     1.9 s, 0.04 GB
 ``pra_llr``            40,983   f2046b7, this tree       PASS, blocks tied off            9.0 s, 0.45 GB      9.7 s, 0.16 GB
+``pra_chol_column``    238,964  f0df057, this tree       FAIL, swept sideband is X        45.8 s, 2.49 GB     33.2 s, 0.92 GB
 =====================  =======  =======================  ===============================  ==================  ==================
 
 The ``pra_gram`` and ``pra_whiten`` runs leave the lanes, the context store
@@ -2744,6 +2750,23 @@ passes on a netlist of the RTL of this tree. ``pra_whiten`` runs its 34
 ``fakeregfile_64x64`` and 16 ``fakeregfile_128x64`` macros on our models,
 and ``pra_precode`` its 142 ``fakeregfile_32x46`` and 20
 ``fakeregfile_64x64``.
+
+The ``pra_chol_column`` netlist comes from ``make synth
+UNIT=pra_chol_column SYNTH_CORES=2`` on commit f0df057, at a load average of
+about 30 to 40. Yosys took 39.5 minutes (1.12 GB peak, 31 minutes of it in
+ABC) and the timing 18 minutes (1.71 GB). The cells, the area, the worst
+setup slack (-381.8 ps at the ports) and the worst register-to-register
+slack (269.6 ps) are those of the run of commit f681b1d in the synthesis
+note, and hold at the fast corner is +21.6 ps.
+
+The Icarus run of this netlist was limited to 2.5 GB of address space
+(``ulimit -v 2500000``), because the machine was shared. With the full
+netlist the compile stopped at that limit after 50 s (``std::bad_alloc``).
+The run in the table took a copy without the 23,371 lines that hold only
+the ``src`` attribute of a flop (``sed '/^\s*(\*.*\*)\s*$/d'``, passed with
+``NETLIST=``), which compiled just under the limit. The attributes do not
+change the logic. With ``GLS_ARGS=+x_payload`` the run fails on the same
+three outputs and on no other.
 
 The failures, each after the reset sequence with idle inputs:
 
@@ -2776,6 +2799,14 @@ The failures, each after the reset sequence with idle inputs:
   the cause in the time. It may be a real path from a flop without reset or
   X pessimism of the cell models, and the Verilator run of the same netlist
   in the top-level test passes (see "Netlists in the top-level test").
+* ``pra_chol_column``: ``swept_copy_o``, ``swept_transfer_o`` and
+  ``swept_pivot_o`` are X in every cycle after reset while ``swept_valid_o``
+  is low, 303 errors in 101 checked cycles. Their flops have no reset and
+  load only when a swept column leaves the scale lanes. The matrix store
+  takes them only with ``swept_valid_o``, so no wrong result follows, but
+  the check fails until they get a reset. ``swept_valid_o`` and
+  ``subst_write_o`` are low in reset and in the cycle after it, and
+  ``subst_row_o`` and ``subst_mask_o`` are known throughout.
 
 ``pra_extend`` still fails on ``report_vid_o`` after commit 4b781a9 gave
 ``group_vid_q`` and ``report_vid_o`` a reset. The output is 0 in the first
@@ -2852,8 +2883,14 @@ The build differs from ``make sim`` in these points:
   two-state form, because Verilator does not read UDP tables. The macro
   models are those of ``make gls``, and their X values become random values
   in Verilator.
-* The netlist starts from random state, because the harness starts every
-  flop and memory of the model at a random value.
+* The netlist starts from random state. The harness starts every flop and
+  memory of the model at a random value, and ``asap7_seq.v`` draws the first
+  value of every flop and latch from ``$urandom``. Without that, Verilator
+  starts the output reg of an inlined cell at 0 whatever the random reset
+  asks for. We saw this in the ``pra_gram_lane`` library, whose outputs read
+  0 before the first edge with seeds 1 and 2 and differ between them with
+  the change, so the runs made before commit 9f296f6 most likely started
+  their netlist flops at 0.
 * The parameter overrides of the RTL instances are dropped, because a
   netlist module has no parameters. Width warnings on port connections are
   turned on, and the target fails on any, so a netlist synthesized at other
@@ -2991,8 +3028,10 @@ The units below did not run in the top-level test:
   What is left of the top's own logic ran as RTL only: the factor routing
   register of ``pra_core``, the event vector and the wiring.
 * ``pra_chol_column`` (238,964 cells, 1 instance). At 20 kB per cell its
-  library would take about 4.8 GB, which did not fit beside the layouts
-  that shared the machine.
+  library would take about 4.8 GB. The netlist of commit f0df057 is at hand
+  (see "Results" above), but the library step did not get a slot beside the
+  layouts and the other large runs on the shared machine in the time
+  available, so no part of the build was started.
 * ``pra_whiten`` (20,413 cells of its own). It has unpacked array ports,
   which would need a shim like that of ``pra_ctx_store``, and there was no
   time left to write one.
@@ -3023,12 +3062,7 @@ Not run
 * The engine ran its own logic only, with its sorters, extend units and
   LLR unit tied off, and the LLR unit without its table and scaling. The
   factorization, whitening and precoder units likewise ran their own logic
-  with their blocks tied off, and each block but ``pra_chol_column`` ran
-  alone.
-* The reset check of ``pra_chol_column`` (238,964 cells) did not run. At
-  the 10 kB per cell that Icarus took for ``pra_chol_matrix`` its compile
-  would need about 2.4 GB, and the matrix compile alone took 1,111 s, so it
-  did not fit beside the layouts that shared the machine.
+  with their blocks tied off, and each block ran alone.
 * The runs are zero-delay with no SDF, so no setup, hold, recovery or
   removal check is made. The cell models are UDPs, which can be more or less
   pessimistic about X than the silicon.
