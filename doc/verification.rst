@@ -2890,7 +2890,10 @@ The build differs from ``make sim`` in these points:
   asks for. We saw this in the ``pra_gram_lane`` library, whose outputs read
   0 before the first edge with seeds 1 and 2 and differ between them with
   the change, so the runs made before commit 9f296f6 most likely started
-  their netlist flops at 0.
+  their netlist flops at 0. With the change, ``make gls-top
+  UNIT=pra_gram_lane`` (netlist of commit f0df057) again printed the output
+  of the RTL run line for line, in 3,487 cycles. The other units have not
+  been run again from random state.
 * The parameter overrides of the RTL instances are dropped, because a
   netlist module has no parameters. Width warnings on port connections are
   turned on, and the target fails on any, so a netlist synthesized at other
