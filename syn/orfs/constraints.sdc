@@ -36,6 +36,36 @@ set_input_delay -clock clk_i {*}$port_reference -min $port_min_delay $data_input
 set_output_delay -clock clk_i {*}$port_reference -max $port_max_delay [all_outputs]
 set_output_delay -clock clk_i {*}$port_reference -min 0 [all_outputs]
 
+# BLOCK BUDGETS
+# These ports are driven or captured by a flop of the parent, which leaves
+# far less than 666 ps outside the block. Each gets the parent's own delay
+# outside the block, plus 150 ps for the wire to the parent's flop, about
+# the setup slack that pra_gram_lane and pra_ingress lost from synthesis to
+# layout. The delay outside is 666 ps plus the block's slack in its own run,
+# minus the slack of the same path in the parent:
+#   diag_i from x_q of pra_chol_matrix, 666 - 34.2 - 530.0 in pra_chol
+#   x_o into x_q of pra_chol_matrix, 666 - 4.4 - 384.6 in pra_chol
+#   diff_set_i from pra_llr_table, 666 - 145.1 - 415.2 in pra_engine
+# Only the maximum delay changes, so the minimum delays still count from
+# the reference pin.
+set port_wire_delay 150
+set block_budgets {
+  pra_chol_pivot     input  diag_i     102
+  pra_chol_rows_lane output x_o        277
+  pra_llr_scale      input  diff_set_i 106
+}
+foreach {block direction port outside} $block_budgets {
+  if {[current_design] ne $block} {
+    continue
+  }
+  set block_ports [get_ports -quiet $port]
+  if {![llength $block_ports]} {
+    error "$block has no port $port"
+  }
+  set_${direction}_delay -clock clk_i {*}$port_reference -max [expr {$outside + $port_wire_delay}] \
+    $block_ports
+}
+
 # RESET
 # rst_ni is driven by a reset synchronizer flop on clk_i, so its earliest
 # change is that flop's clock-to-output delay. 32 ps is the fast-corner
