@@ -38,14 +38,13 @@ set_output_delay -clock clk_i {*}$port_reference -min 0 [all_outputs]
 
 # BLOCK BUDGETS
 # These ports are driven or captured by a flop of the parent, which leaves
-# far less than 666 ps outside the block. Each gets the parent's own delay
+# far less than 666 ps outside the block. Each gets the parent's delay
 # outside the block, plus 150 ps for the wire to the parent's flop, about
 # the setup slack that pra_gram_lane and pra_ingress lost from synthesis to
-# layout. The delay outside is 666 ps plus the block's slack in its own run,
-# minus the slack of the same path in the parent:
-#   diag_i from x_q of pra_chol_matrix, 666 - 34.2 - 530.0 in pra_chol
-#   x_o into x_q of pra_chol_matrix, 666 - 4.4 - 384.6 in pra_chol
-#   diff_set_i from pra_llr_table, 666 - 145.1 - 415.2 in pra_engine
+# layout. For pra_llr_scale the delay outside is the latest arrival at the
+# pins of u_scale in pra_llr. For the factorization blocks it is 666 ps
+# plus the block's slack in its own run, minus the slack of the same path
+# in pra_chol (diag_i -34.2 and 530.0 ps, x_o -4.4 and 384.6 ps).
 # Only the maximum delay changes, so the minimum delays still count from
 # the reference pin.
 set port_wire_delay 150
@@ -53,6 +52,8 @@ set block_budgets {
   pra_chol_pivot     input  diag_i     102
   pra_chol_rows_lane output x_o        277
   pra_llr_scale      input  diff_set_i 106
+  pra_llr_scale      input  scale_i    110
+  pra_llr_scale      input  diff_i     110
 }
 foreach {block direction port outside} $block_budgets {
   if {[current_design] ne $block} {
