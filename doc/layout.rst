@@ -130,6 +130,19 @@ corner, and a path from a port into a flop is timed against the skew of
 the tree and not against its whole insertion delay. A unit without a
 ``DFF*`` cell keeps the ideal edge.
 
+Three blocks have smaller maximum delays at the ports that their parent
+drives or captures from a flop: ``diag_i`` of ``pra_chol_pivot``, ``x_o``
+of ``pra_chol_rows_lane``, and ``diff_set_i``, ``scale_i`` and ``diff_i``
+of ``pra_llr_scale``. Each is the parent's delay outside the block plus
+150 ps of wire, as given under "Block port budgets" in the synthesis note.
+The SDC picks them by the name of the design that the flow links, so they
+hold in every step of these three layouts and in no other run. Their
+minimum delays and reference pin are those of every other port. We read
+the SDC with OpenROAD on the netlist of ``make synth UNIT=pra_chol_pivot``
+on commit c84bd15 and wrote it back with ``write_sdc``, as the flow does
+after synthesis. All 384 bits of ``diag_i`` had the 252 ps maximum, the
+20 ps minimum and the reference pin of the other ports.
+
 Two other ways were considered and not used:
 
 * A source latency on ``clk_i`` is added to the port delays and to the
@@ -270,7 +283,7 @@ whose RTL has changed since its synthesis run.
      -
    * - ``pra_chol_pivot``
      - ``pra_chol``
-     - 65,173
+     - 65,780
      -
    * - ``pra_llr_table``
      - ``pra_llr``
@@ -468,26 +481,27 @@ the next in line. The netlists of ``pra_egress``, ``pra_asort``,
 ``pra_psk``, ``pra_precode_lane``, ``pra_ctx_store``, ``pra_whiten_lane``,
 ``pra_chol_scalars``, ``pra_precode_form_lane``, ``pra_dma`` and
 ``pra_chol_subst_lane`` were made with ``make pnr-synth`` on commit
-523e558, so their layouts can start with ``make pnr-layout``. In
-particular ``pra_asort`` has no layout of its current RTL and constraints,
-and ``pra_csr`` has none of its current wrapper.
+523e558, so their layouts can start with ``make pnr-layout``. The flow
+tracks the SDC, and ``constraints.sdc`` has changed since, so each of
+these layouts will synthesize its unit again first, although the
+constraints of these units are unchanged. In particular ``pra_asort`` has
+no layout of its current RTL and constraints, and ``pra_csr`` has none of
+its current wrapper.
 
 Four blocks need more memory than this machine has beside another layout.
-``pra_chol_pivot`` (65,173 cells) and ``pra_llr_table`` (66,508 cells)
+``pra_chol_pivot`` (65,780 cells) and ``pra_llr_table`` (66,508 cells)
 would need about 20 GB, and ``pra_llr_scale`` (47,358 cells) and
 ``pra_chol_rows_lane`` (50,052 cells) 14 to 15 GB, so each can only run
-alone on an idle machine. Three of them would also fail the setup check on
-their own ports, because they fail the 666 ps port budgets in synthesis:
+alone on an idle machine. None of them has been laid out.
 
-* ``pra_chol_pivot`` by 34.2 ps from ``diag_i`` to ``key_q``,
-* ``pra_chol_rows_lane`` by 4.4 ps from ``product_q`` to ``x_o``,
-* ``pra_llr_scale`` by 145.1 ps from ``diff_set_i`` to ``m1_low_q``.
-
-In the parent each of these ports is driven or captured by a flop, and the
-parent's timing in the synthesis note gives these paths 530.0 ps,
-384.6 ps and 415.2 ps. The layouts time them against the flat 666 ps
-budget, which leaves each block less time than its parent does. These three are misses of the
-layout sign-off until either the RTL or the budgets change.
+Three of them failed setup at their own ports in synthesis against the flat
+666 ps budget, although their parents give these paths a positive slack.
+With the budgets from their parents (see "Port constraints") every path of
+their synthesis runs passes, as given under "Blocks in their parents" in
+the synthesis note, with the make target and commit of each run under
+"Results". Whether the layouts meet setup at these ports after routing is
+not known until they are run. Each budget keeps 150 ps for the wire
+outside the block.
 
 Units not laid out
 ------------------

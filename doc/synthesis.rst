@@ -268,7 +268,8 @@ Constraints
 * One clock ``clk_i`` at 2220 ps. The period is set as ``clk_period``,
   which the flow also hands to ABC as its delay target.
 * Input and output delays of 666 ps (30 percent of the cycle) at the slow
-  corner on every port except ``clk_i``.
+  corner on every port except ``clk_i``, apart from five ports of three
+  blocks under "Block port budgets".
 * Minimum input delay of 20 ps on every input but ``rst_ni``, and minimum
   output delay of 0 ps, at the fast corner.
 * Minimum input delay of 32 ps on ``rst_ni``. The reset comes from a reset
@@ -288,6 +289,128 @@ bound. ``rst_ni`` is unbuffered at this stage and drives every flop of a unit,
 so setup and hold are given for the data pins, and the reset pins (recovery
 and removal) are listed apart. The path groups are described under "Timing
 models".
+
+Block port budgets
+~~~~~~~~~~~~~~~~~~
+
+Three blocks failed the 666 ps budget at ports that their parent drives or
+captures straight from a flop. These ports take the budget that the parent
+leaves them instead. The SDC selects them by the name of the linked design
+(``current_design``), which is the block in its own synthesis, timing and
+layout. In the parent the same ports are internal pins and have no
+budget. Only the maximum delay changes, so the minimum delays of these
+ports still count from the reference pin.
+
+The budget is the delay outside the block in the parent, rounded up to the
+next ps, plus 150 ps for the wire between the parent's flop and the block.
+The 150 ps is about what the worst setup slack lost between synthesis and
+the layouts made with these constraints: 142.0 ps in the routed
+``pra_gram_lane`` (194.6 to 52.6 ps) and 149.6 ps in ``pra_ingress``
+after placement (159.1 to 9.5 ps).
+
+The delay outside the block is taken from the parent's timing in one of
+two ways:
+
+* For ``pra_llr_scale`` it is the latest arrival at the pins of
+  ``u_scale`` in the timing of ``pra_llr``, which has the models of the
+  table and the scaling in place. Every one of these ports is driven by a
+  flop, ``set_scale_q`` in ``pra_llr`` or a registered output of
+  ``pra_llr_table``. We read the arrivals with OpenSTA on the netlist of
+  ``make synth UNIT=pra_llr SYNTH_CORES=2`` on commit c84bd15, after
+  ``make synth UNIT=pra_llr_table SYNTH_CORES=2`` and the first run of the
+  scaling on the same commit had written their models.
+* ``pra_chol`` is timed whole only with its large blocks linked, which took
+  38 minutes and 3.4 GB and was not repeated. Its report gives the slack
+  of the whole path and not the arrival at the block pin. The block's own
+  run times the block's cells from the port with 666 ps outside, and the
+  parent times the same cells from the real flop, so the delay outside is
+  666 ps plus the slack in the block's run minus the slack in the parent.
+  For ``diag_i`` this is the clock-to-output delay of the ``x_q`` flops of
+  ``pra_chol_matrix`` under their load. For ``x_o`` it is the write
+  multiplexers of ``pra_chol_matrix`` and the setup time of its ``x_q``
+  flops. The figures are those of "Blocks in their parents".
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - port
+     - driven or captured in the parent by
+     - delay outside
+     - budget
+   * - ``pra_chol_pivot``
+     - ``diag_i``
+     - ``x_q`` of ``pra_chol_matrix``
+     - 101.8 (666 - 34.2 - 530.0)
+     - 252
+   * - ``pra_chol_rows_lane``
+     - ``x_o``
+     - ``x_q`` of ``pra_chol_matrix``, through its write multiplexers
+     - 277.0 (666 - 4.4 - 384.6)
+     - 427
+   * - ``pra_llr_scale``
+     - ``diff_set_i``
+     - ``out_set_o`` of ``pra_llr_table``
+     - 106.0
+     - 256
+   * - ``pra_llr_scale``
+     - ``scale_i``
+     - ``set_scale_q`` of ``pra_llr``
+     - 109.7
+     - 260
+   * - ``pra_llr_scale``
+     - ``diff_i``
+     - ``diff_o`` of ``pra_llr_table``
+     - 109.4
+     - 260
+
+Delays are in ps at the slow corner. For ``diff_set_i`` the slack
+formula of the second way gives 105.7 ps (666 - 145.1 - 415.2), so the two
+ways agree within 0.3 ps.
+
+The budgets are consistent with the parents. Every budget is above the
+parent's delay outside the block, and in every case below the parent's
+slack is more than the 150 ps of wire, so the budget and the path inside
+the block fit the cycle in the parent as well. The parent's slacks of the
+scaling are from the run of ``pra_llr`` above, and those of the
+factorization blocks from the whole-unit timing of ``pra_chol``. The own
+slack is the worst path from or to the port in the block's run with its
+budgets (see "Results").
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - port
+     - slack in the parent
+     - own slack with the budget
+   * - ``pra_chol_pivot``
+     - ``diag_i``
+     - 530.0
+     - 453.5
+   * - ``pra_chol_rows_lane``
+     - ``x_o``
+     - 384.6
+     - 234.6
+   * - ``pra_llr_scale``
+     - ``diff_set_i``
+     - 415.2
+     - 264.9
+   * - ``pra_llr_scale``
+     - ``scale_i``
+     - 464.7
+     - 298.9
+   * - ``pra_llr_scale``
+     - ``diff_i``
+     - 539.2
+     - 376.4
+
+The own slack is the parent's slack less 150 ps for ``x_o`` and
+``diff_set_i``, and up to 16 ps below it for ``scale_i`` and ``diff_i``,
+whose latest arrival is not on the bit with the least slack. For
+``diag_i`` it is 73.5 ps above, because the pivot netlist of commit c84bd15
+is faster on this path than the one that ``pra_chol`` was timed with (see
+"Results").
 
 Results
 -------
@@ -348,13 +471,13 @@ the macros.
      - 53cac4c
      - ``make synth UNIT=pra_gram_lane``
    * - ``pra_chol_pivot``
-     - 65,173
-     - 7,707
-     - -34.2
-     - 535.7
+     - 65,780
+     - 7,770
+     - 250.6
+     - 564.5
      - 12.1
-     - 523e558
-     - ``make synth UNIT=pra_chol_pivot``
+     - c84bd15
+     - ``make synth UNIT=pra_chol_pivot SYNTH_CORES=2``
    * - ``pra_chol_column``
      - 238,964
      - 29,669
@@ -398,11 +521,11 @@ the macros.
    * - ``pra_chol_rows_lane``, one lane
      - 50,052
      - 6,140
-     - -4.4
+     - 50.5
      - 673.2
      - 12.1
-     - f681b1d
-     - ``make synth UNIT=pra_chol_rows_lane``
+     - c84bd15
+     - ``make synth UNIT=pra_chol_rows_lane SYNTH_CORES=2``
    * - ``pra_chol_rows``, without its lanes
      - 57
      - 13
@@ -520,11 +643,11 @@ the macros.
    * - ``pra_llr_scale``
      - 47,358
      - 5,714
-     - -145.1
+     - 264.9
      - 679.7
      - 10.0
-     - d4017dc
-     - ``make synth UNIT=pra_llr_scale``
+     - 3587dd6
+     - ``make synth UNIT=pra_llr_scale SYNTH_CORES=2``
    * - ``pra_ingress``
      - 22,767
      - 3,566
@@ -898,27 +1021,33 @@ Paths
 
 ``pra_chol_pivot``:
 
-* The only failing path (-34.2 ps) runs from the input ``diag_i`` to
-  ``key_q``, which weighs the diagonal by 1/c^2 with shifts and adds after
-  the 666 ps input budget. Inside ``pra_chol`` the diagonal comes straight
-  from the ``x_q`` flops of ``pra_chol_matrix``, so the path has about 600 ps
-  to spare there.
-* Every register-to-register path has at least 535.7 ps, the V-BLAST pivot
+* The run is of commit c84bd15, with the budget of 252 ps on ``diag_i``
+  (see "Block port budgets"). It has 65,780 cells against 65,173 before,
+  because the Newton steps now reset their tag. Every path passes.
+* The worst setup path (250.6 ps) runs from the input ``select_i`` through
+  the selection to the combinational output ``pivot_o``, with 666 ps on
+  both ports. ``diag_i`` into ``key_q``, which weighs the diagonal by 1/c^2
+  with shifts and adds, has 453.5 ps. We timed the ports with OpenSTA on
+  the run's netlist (``report_checks -from`` each input).
+* Inside the block that path now takes 1,507.1 ps, 73.7 ps less than in
+  the run of commit 523e558, so on this netlist it would also pass the flat
+  666 ps budget, by 39.5 ps. The RTL of the weighing is unchanged, and the
+  difference comes from the mapping. Inside ``pra_chol`` the diagonal
+  comes straight from the ``x_q`` flops of ``pra_chol_matrix``.
+* Every register-to-register path has at least 564.5 ps, the V-BLAST pivot
   choice (key comparison, selection and the multiplexers into the Newton
   steps) among them. The worst is inside the Newton steps, from
   ``newton_square_q`` to ``u_newton.b0_q``.
 * We tried two changes to the key and took both back, because each made the
   block's own run worse. Summing the terms of the key in two levels of adds
-  gave -177.2 ps on the same input path (65,303 cells). ABC does not see
-  the input delay and built the adds as a ripple of ``MAJx2`` cells. Those
-  runs also gave ABC no clock period, which the constraints now pass as
-  ``clk_period``. The block's rerun with it (commit f681b1d) gave the same
-  figures as the row's earlier run, and the input path is 530.0 ps when
-  ``pra_chol`` is timed whole (see "Whole-unit timing"). Registering the diagonal ahead of the weighing moved the adds behind a
-  flop but put them in front of the comparison, and the path from
-  ``diag_q`` to the combinational output ``pivot_o`` then failed by
-  370.7 ps against the output budget (75,302 cells, 154.8 ps register to
-  register). The row above is the earlier run of the unchanged RTL.
+  gave -177.2 ps on the same input path against the flat budget (65,303
+  cells). ABC does not see the input delay and built the adds as a ripple
+  of ``MAJx2`` cells. Those runs also gave ABC no clock period, which the
+  constraints now pass as ``clk_period``. Registering the diagonal ahead of
+  the weighing moved the adds behind a flop but put them in front of the
+  comparison, and the path from ``diag_q`` to the combinational output
+  ``pivot_o`` then failed by 370.7 ps against the output budget (75,302
+  cells, 154.8 ps register to register).
 
 ``pra_chol``, without its six blocks:
 
@@ -990,17 +1119,24 @@ Paths
 
 ``pra_chol_rows_lane``:
 
-* The only failing path (-4.4 ps) runs from ``product_q`` through the
-  subtraction, the shift and the saturation to the combinational output
-  ``x_o``, against the 666 ps output budget. Inside ``pra_chol`` the output
-  goes through the write multiplexers of ``pra_chol_matrix`` into ``x_q``,
-  and ``pra_chol`` timed with the netlists of its blocks linked gave that
-  path 384.6 ps.
+* The run is of commit c84bd15, with the budget of 427 ps on ``x_o`` (see
+  "Block port budgets"). It has the cells and area of the run of commit
+  f681b1d, and every path passes.
+* The worst setup path (50.5 ps) runs from the input ``b_i`` through a
+  partial product into ``rr_q``, after the 666 ps input budget. ``a_i``
+  has 56.0 ps on the same kind of path. Inside ``pra_chol`` these inputs
+  have at least 340.1 ps (see "Whole-unit timing").
+* ``x_o`` has 234.6 ps, on the path from ``product_q`` through the
+  subtraction, the shift and the saturation. Inside ``pra_chol`` the output
+  goes through the write multiplexers of ``pra_chol_matrix`` into ``x_q``.
+  We timed the ports with OpenSTA on the run's netlist (``report_checks
+  -to`` each output).
 * The worst register-to-register path (673.2 ps) runs from ``rr_q`` through
   the five-term sum into ``product_q``.
 * Combining the three products into one subtrahend per part in the product
-  stage took a subtraction off the output path but gave -24.2 ps in the
-  block's own run (52,936 cells), so the change was taken back.
+  stage took a subtraction off the output path but gave -24.2 ps against
+  the flat budget in the block's own run (52,936 cells), so the change was
+  taken back.
 
 ``pra_whiten``, without its context store and multipliers:
 
@@ -1206,15 +1342,23 @@ Paths
 
 ``pra_llr_scale``:
 
-* Setup fails on input paths only. The worst (-145.1 ps) runs from the
-  input ``diff_set_i``, through the choice of ``scale_i`` and the low
-  partial product of the noise scaling into ``m1_low_q``. Inside
-  ``pra_llr`` both inputs come from flops (``set_scale_q`` and the
-  registered outputs of ``pra_llr_table``). The run of ``pra_llr`` times
-  the path through the models of both blocks, from ``u_table`` into
-  ``diff_set_i`` of ``u_scale``, with 415.2 ps.
+* The run is of commit 3587dd6, with the budgets of "Block port budgets"
+  on ``diff_set_i``, ``scale_i`` and ``diff_i``. It has the cells and area
+  of the run of commit d4017dc, and every path passes.
+* The worst setup path (264.9 ps) runs from ``diff_set_i`` through the
+  choice of ``scale_i`` and the low partial product of the noise scaling
+  into ``m1_low_q``. ``scale_i`` into the same partial products has
+  298.9 ps and ``diff_i`` 376.4 ps. We timed the ports with OpenSTA on the
+  run's netlist (the worst path from each input).
+* A first run on commit c84bd15, with a budget on ``diff_set_i`` only,
+  still failed at the other two inputs of the partial products, by
+  107.1 ps from ``scale_i`` and by 29.6 ps from ``diff_i`` against the
+  666 ps budget (-3,618.9 ps in total). Inside ``pra_llr`` both come
+  straight from flops, so they took budgets from the parent as well.
 * The worst register-to-register path (679.7 ps) runs from ``m2_set_q``
   into the rounded value ``m3_rounded_q``.
+* ``best_bits_i`` has no timed path. Its flops feed only the sign
+  assertion, so synthesis removes them.
 
 ``pra_llr_table``:
 
@@ -1224,6 +1368,9 @@ Paths
   level of the fill tree (``m1_entry_q``).
 * The metric table is 4,864 flops (2 x 64 entries of 38 bits) and no memory
   cell.
+* ``make synth UNIT=pra_llr_table SYNTH_CORES=2`` on commit c84bd15 gave
+  the figures of the row above. Its model is the one that the timing of
+  ``pra_llr`` under "Block port budgets" used.
 
 Hold at the macro pins
 ----------------------
@@ -1959,27 +2106,34 @@ synth-timing UNIT=pra_chol SYNTH_MODEL_ONLY=1`` in 473 s (3.1 GB).
 Blocks in their parents
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Five blocks fail setup at their own ports against the 666 ps budget. Each
+Five blocks failed setup at their own ports against the 666 ps budget. Each
 is timed in its parent from the real start and end points, and passes there.
 The slack in the parent is the worst setup path through the block's inputs
 or, for ``pra_chol_rows_lane``, from its outputs, over every instance
-(``TIMING block ports`` in the parent's report).
+(``TIMING block ports`` in the parent's report). Three of the blocks now
+have budgets from their parents at these ports (see "Block port budgets"),
+and their own runs with these budgets pass.
 
-===========================  ===========  ================  =================
-block                        own run      in the parent     parent run
-===========================  ===========  ================  =================
-``pra_chol_column``             -381.8             140.8    ``pra_chol``
-``pra_chol_subst``              -228.1             171.8    ``pra_chol``
-``pra_llr_scale``               -145.1             415.2    ``pra_engine``
-``pra_chol_pivot``               -34.2             193.0    ``pra_chol``
-``pra_chol_rows_lane``            -4.4             385.1    ``pra_chol``
-===========================  ===========  ================  =================
+===========================  ==========  ============  =============  ===============
+block                        own run at  own run with  in the parent  parent run
+                             666 ps      its budgets
+===========================  ==========  ============  =============  ===============
+``pra_chol_column``              -381.8                        140.8  ``pra_chol``
+``pra_chol_subst``               -228.1                        171.8  ``pra_chol``
+``pra_llr_scale``                -145.1         264.9          415.2  ``pra_engine``
+``pra_chol_pivot``                -34.2         250.6          193.0  ``pra_chol``
+``pra_chol_rows_lane``             -4.4          50.5          385.1  ``pra_chol``
+===========================  ==========  ============  =============  ===============
 
-The own runs of the substitution, the pivot and the row lane were timed
-again on commit 523e558 and gave the figures above. The column was
-synthesized again with the same cells and area, and its figure is that of
-its run of commit f681b1d. That of the scaling is of commit d4017dc, whose
-RTL is the same.
+The own runs at 666 ps of the substitution, the pivot and the row lane were
+timed on commit 523e558. The column was synthesized again with the same
+cells and area, and its figure is that of its run of commit f681b1d. That
+of the scaling is of commit d4017dc, whose RTL is the same. The runs with
+budgets are those of "Results". The worst path of the pivot and of the row
+lane with budgets is no longer at the budgeted port but at an input with
+the flat budget (``select_i`` and ``b_i``). ``make synth UNIT=pra_llr
+SYNTH_CORES=2`` on commit c84bd15 gave ``pra_llr`` the figures of its row
+under "Results" and again 415.2 ps into ``u_scale``.
 
 Whole-top timing
 ----------------

@@ -250,12 +250,15 @@ The units timed whole with their blocks in place:
 | `pra_chol` | +140.8 ps | +24.9 ps | `synth UNIT=pra_chol` |
 | `pra_precode` | +296.4 ps | +25.3 ps, -30.0 ps at the macros | `synth-timing UNIT=pra_precode` |
 
-The five blocks that fail setup at their own 666 ps port budgets pass in
-their parents: `pra_chol_column` +140.8 ps (-381.8 ps alone),
-`pra_chol_subst` +171.8 ps (-228.1), `pra_chol_pivot` +193.0 ps (-34.2),
-`pra_chol_rows_lane` +385.1 ps (-4.4) and `pra_llr_scale` +415.2 ps
-(-145.1). Every unconstrained endpoint that was traced is fed by a unit
-output tied low. The `pra_beat_route` flop into `beat_i` of `pra_gram` has +1,557.7 ps setup
+Two blocks fail setup at their own 666 ps port budgets and pass in their
+parents: `pra_chol_column` with +140.8 ps (-381.8 ps alone) and
+`pra_chol_subst` with +171.8 ps (-228.1). Three others take their parents'
+budgets at the ports that a parent flop drives or captures ("Block port
+budgets" in `doc/synthesis.rst`), and then pass alone: `pra_chol_pivot`
+with +250.6 ps and `pra_chol_rows_lane` with +50.5 ps on commit c84bd15,
+and `pra_llr_scale` with +264.9 ps on commit 3587dd6
+(`synth UNIT=<block> SYNTH_CORES=2`). Every unconstrained endpoint that
+was traced is fed by a unit output tied low. The `pra_beat_route` flop into `beat_i` of `pra_gram` has +1,557.7 ps setup
 and +38.2 ps hold. Added over the runs of all their parts ("Top totals" in
 `doc/synthesis.rst`), the full-size inline top comes to 10.4 million cells
 and 1,424,509 µm², the reduced top to 7.1 million cells and 959,422 µm² with
@@ -351,10 +354,13 @@ no hold buffers, but their layouts did not finish (known issues).
   `pra_precode_form_lane`, `pra_dma` and `pra_chol_subst_lane` have not
   been laid out for lack of time. `pra_llr_scale`, `pra_chol_rows_lane`,
   `pra_chol_pivot` and `pra_llr_table` need 14 to 20 GB and can only run
-  alone here. Three of them fail their own 666 ps port budgets in
-  synthesis (pivot -34.2 ps, rows lane -4.4 ps, scaling -145.1 ps), though
-  the paths pass in their parents, so their layouts would fail setup until
-  the constraints take the parents' budgets.
+  alone here, and none of them has been laid out. Three of them failed
+  their own 666 ps port budgets in synthesis (pivot -34.2 ps, rows lane
+  -4.4 ps, scaling -145.1 ps) at ports that their parents drive or capture
+  from a flop. With budgets taken from the parents they pass in synthesis
+  (pivot +250.6 ps and rows lane +50.5 ps on commit c84bd15, scaling
+  +264.9 ps on commit 3587dd6, `synth UNIT=<block> SYNTH_CORES=2`). Their
+  layouts have not been run with these budgets.
 - These units cannot be routed flat on this machine, where 60,000 ASAP7
   cells take about 18 GB of its 23 GB, so they are misses of the
   requirements' `make pnr` build (own logic and flat cells): `pra_extend`
