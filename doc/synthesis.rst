@@ -328,7 +328,9 @@ two ways:
   For ``diag_i`` this is the clock-to-output delay of the ``x_q`` flops of
   ``pra_chol_matrix`` under their load. For ``x_o`` it is the write
   multiplexers of ``pra_chol_matrix`` and the setup time of its ``x_q``
-  flops. The figures are those of "Blocks in their parents".
+  flops. The slacks in the parent are those of the whole-unit timing of
+  ``pra_chol`` on these two paths (530.0 and 384.6 ps), and the own slacks
+  are those at 666 ps under "Blocks in their parents".
 
 .. list-table::
    :header-rows: 1
