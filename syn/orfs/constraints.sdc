@@ -36,6 +36,37 @@ set_input_delay -clock clk_i {*}$port_reference -min $port_min_delay $data_input
 set_output_delay -clock clk_i {*}$port_reference -max $port_max_delay [all_outputs]
 set_output_delay -clock clk_i {*}$port_reference -min 0 [all_outputs]
 
+# BLOCK BUDGETS
+# These ports are driven or captured by a flop of the parent, which leaves
+# far less than 666 ps outside the block. Each gets the parent's delay
+# outside the block, plus 150 ps for the wire to the parent's flop, about
+# the setup slack that pra_gram_lane and pra_ingress lost from synthesis to
+# layout. For pra_llr_scale the delay outside is the latest arrival at the
+# pins of u_scale in pra_llr. For the factorization blocks it is 666 ps
+# plus the block's slack in its own run, minus the slack of the same path
+# in pra_chol (diag_i -34.2 and 530.0 ps, x_o -4.4 and 384.6 ps).
+# Only the maximum delay changes, so the minimum delays still count from
+# the reference pin.
+set port_wire_delay 150
+set block_budgets {
+  pra_chol_pivot     input  diag_i     102
+  pra_chol_rows_lane output x_o        277
+  pra_llr_scale      input  diff_set_i 106
+  pra_llr_scale      input  scale_i    110
+  pra_llr_scale      input  diff_i     110
+}
+foreach {block direction port outside} $block_budgets {
+  if {[current_design] ne $block} {
+    continue
+  }
+  set block_ports [get_ports -quiet $port]
+  if {![llength $block_ports]} {
+    error "$block has no port $port"
+  }
+  set_${direction}_delay -clock clk_i {*}$port_reference -max [expr {$outside + $port_wire_delay}] \
+    $block_ports
+}
+
 # RESET
 # rst_ni is driven by a reset synchronizer flop on clk_i, so its earliest
 # change is that flop's clock-to-output delay. 32 ps is the fast-corner
