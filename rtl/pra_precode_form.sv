@@ -284,20 +284,27 @@ module pra_precode_form #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    lane_ctl_q[1].pass <= (state_q == StPassB) ? PassB : (state_q == StPassNorm) ? PassNorm : PassW;
-    lane_ctl_q[1].first <= pass_b ? (term_q == col_q) : (term_q == '0);
-    lane_ctl_q[1].last <= term_end;
-    lane_ctl_q[1].col <= col_q;
-    lane_ctl_q[1].block <= block_q;
-    for (int unsigned s = 2; s <= LaneSteps; s++) begin
-      lane_ctl_q[s].pass  <= lane_ctl_q[s-1].pass;
-      lane_ctl_q[s].first <= lane_ctl_q[s-1].first;
-      lane_ctl_q[s].last  <= lane_ctl_q[s-1].last;
-      lane_ctl_q[s].col   <= lane_ctl_q[s-1].col;
-      lane_ctl_q[s].block <= lane_ctl_q[s-1].block;
+  // Reset with the valids, because the last stage drives the weight write
+  // address, which must be known from the first cycle after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 1; s <= LaneSteps; s++) begin
+        lane_ctl_q[s] <= '{pass: PassB, first: 1'b0, last: 1'b0, col: '0, block: '0};
+      end
+    end else begin
+      lane_ctl_q[1].pass <= (state_q == StPassB) ? PassB :
+          (state_q == StPassNorm) ? PassNorm : PassW;
+      lane_ctl_q[1].first <= pass_b ? (term_q == col_q) : (term_q == '0);
+      lane_ctl_q[1].last <= term_end;
+      lane_ctl_q[1].col <= col_q;
+      lane_ctl_q[1].block <= block_q;
+      for (int unsigned s = 2; s <= LaneSteps; s++) begin
+        lane_ctl_q[s] <= lane_ctl_q[s-1];
+      end
     end
+  end
 
+  always_ff @(posedge clk_i) begin
     unique case (state_q)
       StPassB: operand_m_q <= m_q[term_q][col_q];
       StPassNorm: operand_m_q <= m_q[col_q][term_q];
