@@ -58,4 +58,18 @@ gls-macros:
 	@$(IVERILOG) -g2012 -s tb_gls_macros -o $(BUILD)/gls/macros.vvp dv/gls/tb_gls_macros.sv \
 	  $(GLS_MACROS) && $(VVP) -n $(BUILD)/gls/macros.vvp | tee $(BUILD)/gls/macros.log | grep "^GLS"
 	@grep -q "^GLS macros: PASS" $(BUILD)/gls/macros.log
+
+# make gls-reconverge runs the cone of one pra_chol_matrix store bit through
+# the cell models, to show the X that the reset check of that unit reports
+.PHONY: gls-reconverge
+gls-reconverge:
+	@[ $(words $(GLS_CELLS)) = 5 ] || \
+	  { echo "gls reconverge: FAIL, ASAP7 cell models not found under $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(BUILD)/gls
+	@$(IVERILOG) -g2012 -s tb_gls_reconverge -o $(BUILD)/gls/reconverge.vvp dv/gls/tb_gls_reconverge.sv \
+	  $(GLS_CELLS) > $(BUILD)/gls/reconverge_compile.log 2>&1 || \
+	  { grep -v "$(GLS_QUIET)" $(BUILD)/gls/reconverge_compile.log | head -20; exit 1; }
+	@$(VVP) -n $(BUILD)/gls/reconverge.vvp | tee $(BUILD)/gls/reconverge.log | grep -E "^(q=|ERROR|GLS)"
+	@grep -q "^GLS reconverge: PASS" $(BUILD)/gls/reconverge.log
+
 include dv/gls/top/top.mk
