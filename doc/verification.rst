@@ -2745,7 +2745,7 @@ passes on a netlist of the RTL of this tree. ``pra_whiten`` runs its 34
 and ``pra_precode`` its 142 ``fakeregfile_32x46`` and 20
 ``fakeregfile_64x64``.
 
-The failures, each after the reset sequence with idle inputs:
+The failures of these netlists, each after the reset sequence with idle inputs:
 
 * ``pra_whiten_mac``: ``a_wr_bank_o``, ``a_wr_depth_o``, ``a_wr_block_o``,
   ``z_depth_o`` and ``z_end_o`` are X in every cycle after reset while
@@ -2772,18 +2772,57 @@ The failures, each after the reset sequence with idle inputs:
 * ``pra_chol_matrix``: after the group load, ``x_o`` has X in a few bits of
   some entries of the first copy, mostly in the upper bits of imaginary
   parts, from the first checked cycle, and in 83 of the 400 checked cycles
-  in all. The inputs are known in every one of those cycles. We did not find
-  the cause in the time. It may be a real path from a flop without reset or
-  X pessimism of the cell models, and the Verilator run of the same netlist
-  in the top-level test passes (see "Netlists in the top-level test").
+  in all. The inputs are known in every one of those cycles. The cause is X
+  pessimism of the gate-level run (see "X pessimism in the matrix store"
+  below).
 
 ``pra_extend`` still fails on ``report_vid_o`` after commit 4b781a9 gave
 ``group_vid_q`` and ``report_vid_o`` a reset. The output is 0 in the first
 two cycles after reset and X from the third to the end of the run, because
 ``group_vid_q`` loads the vid of PS block 0 in every cycle, and that vid is
 read from the report queue of ``pra_ps`` (``report_vid_q``), which has no
-reset and holds X until the first report. Loading ``group_vid_q`` only with
-``block_report_pop``, or a reset of the queue, would close it.
+reset and holds X until the first report. Commit f0df057 loads
+``group_vid_q`` only with ``block_report_pop``. Its ``pra_extend`` netlist
+is not among the runs below.
+
+Commit f0df057 also gave a reset to the flops named in the other failures:
+``wr_bank_q``, ``wr_depth_q``, ``wr_block_q``, ``sum_depth_q`` and
+``sum_end_q`` of ``pra_whiten_mac``, the tag stages of ``pra_chol_newton``
+and ``bank_q`` of ``pra_precode_form``. Commit c87eb60 resets the lane
+control stages of ``pra_precode_form`` (``lane_ctl_q``), which give
+``w_col_o`` and ``w_block_o``. Each of these flops still loads only when it
+did before, so the reset changes no value that is read with a valid.
+``newton_scalar_q`` of ``pra_chol_pivot`` has no reset, but it loads
+``scalar_i`` at every edge, so it is known after the first edge in reset.
+
+We made these netlists again with ``make synth UNIT=<unit> SYNTH_CORES=2
+SYNTH_PARTIAL=1`` in this tree from the RTL of commit c87eb60, one at a
+time, and ran ``make gls`` on each. ``SYNTH_PARTIAL=1`` leaves the paths
+into the lanes of ``pra_whiten_mac`` and ``pra_precode_form`` untimed,
+because the lane runs were not repeated. It does not change the netlist.
+Synthesis gives the wall time of ``make synth`` and the peak resident
+memory of its process tree, sampled every 3 s. Compile and run are as
+``make gls`` prints them. The machine was at a load average of about 33 to
+43 on 8 cores.
+
+====================  =======  ================  ===============================  ================  =================
+unit                  cells    synthesis         result                           compile           run
+====================  =======  ================  ===============================  ================  =================
+``pra_whiten_mac``    36,204   456 s, 1.23 GB    PASS, lanes tied off             8.4 s, 0.43 GB    6.6 s, 0.16 GB
+``pra_chol_pivot``    65,780   675 s, 1.70 GB    PASS                             28.6 s, 0.70 GB   26.8 s, 0.25 GB
+``pra_chol_matrix``   73,015   487 s, 2.02 GB    FAIL, ``x_o`` has X bits         332.2 s, 0.75 GB  1,711.0 s, 0.26 GB
+====================  =======  ================  ===============================  ================  =================
+
+The ``pra_chol_matrix`` run fails in 83 of its 400 checked cycles, from the
+first (cycle 111), as on the netlist of commit 523e558. The runs of
+``pra_extend`` and ``pra_chol_column`` on the RTL of commit c87eb60 are not
+part of this table.
+
+The netlist of ``pra_precode_form`` was not made. Its synthesis passed
+2.4 GB of resident memory, above which runs on the shared machine wait for
+one another, and it did not get its turn in the time. The reset of commit
+c87eb60 is covered by ``make unit-pra_precode SEED=3`` only (PASS, 2,800
+beats checked), and the reset check of its netlist has not run.
 
 Icarus loads the reduced top, with its black boxes tied off, in 8.4 s and
 under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and
@@ -2823,6 +2862,63 @@ off is listed under "Deliberate test bugs". In the copy, the line
 ``.RESETN(rst_ni),`` of the instance ``\out_count_q[0]$_DFF_PN0_`` (a
 ``DFFASRHQNx1`` that drives ``out_valid_o`` through one NAND) reads
 ``.RESETN(1'b1),``. The check fails from the first reset cycle.
+
+X pessimism in the matrix store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The X bits of ``pra_chol_matrix`` come from the simulation, not from the
+design. In the run of the table, 16 flops of ``x_q`` in the first copy (15
+imaginary bits between 18 and 46 and one real bit 46) keep their power-up
+X through the load edge, and each keeps it until a later write replaces
+it. Every one of them is a bit whose D input the netlist forms from the
+flop's own output twice. For ``x_o[862]`` (row 1, column 0, imaginary bit 46) the cone
+in the load cycle is:
+
+* an ``OA211x2`` with the flop output on B, the OR of the lower bits of
+  the entry on A2 and 1 on A1 and C, then an ``INVx1``, which gives the
+  inverted output;
+* an ``AO21x1`` with the flop output on B, the same OR on A2 and 0 on A1,
+  which gives the direct output;
+* an ``AO221x1`` that ANDs the two on B1 and B2 and ORs in the loaded bit on
+  C, with 0 on A1 and A2. Its output is the D input.
+
+This is the hold and negate logic of the entry, which synthesis merged with
+the load. The AND of a signal and its inverse is 0, so D is the loaded bit
+for either value of the flop. With the flop at X, as it is from power-up,
+each cell model passes the X on, and D is X wherever the loaded bit is 0.
+
+We found this in three steps:
+
+* The RTL, read by Yosys (``read_slang``, ``proc``) and written as a
+  netlist of word-level operators, passes the same testbench in Icarus from
+  the same all-X start.
+* The RTL with ``Layers`` = 3, synthesized through a wrapper by the flow of
+  ``make synth``, fails the same way in one bit. A dump of every net and
+  cell pin of that run shows no cell whose inputs are known and whose output
+  is X. The X flop holds X, and its D input is X in the load cycle through
+  a cone of the form above.
+* For the netlist of the table, we dumped the nets of the module from just
+  before the load to the first checked cycle and evaluated the D cone of
+  each of the 16 flops in the load cycle, with the functions of its cells
+  from the Liberty files and the known nets at their dumped values. Every
+  cone is X in three-valued logic. With its X leaves (the flop and other
+  bits of its entry) drawn at random 64 times, every cone gives a single
+  value, and that value is the bit that the RTL loads (the real part of the
+  Gram entry, or the negated imaginary part).
+
+The scripts of the last two steps were written for this search and are not
+part of the project. ``make gls-reconverge`` runs the four cells of the
+``x_o[862]`` cone in Icarus with the platform's cell models, for the flop
+output and the lower-bit input at 0, 1 and X and the loaded bit at 0 and 1.
+D is the loaded bit whenever the flop output is known, and X when it is X
+and the loaded bit is 0. The run passes with exactly these values.
+
+The reset check of ``pra_chol_matrix`` stays as it is and fails. A reset of
+the store (6,912 flops) would make it pass without changing a value that
+the design reads, so we did not add one. The top-level run of this unit, in
+which every flop starts at a random two-state value, passes on the netlist
+of the table above as it did on that of commit 523e558 (see "Netlists in the
+top-level test").
 
 Netlists in the top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2972,6 +3068,25 @@ printed the same output as the RTL run of f2046b7 (``make sim``, then
 A library build rose from 0.30 GB for ``pra_gram_lane`` to 1.44 GB for
 ``pra_chol_matrix``, about 20 kB per cell at the top of that range.
 
+We ran ``make gls-top UNIT=<unit> JOBS=2`` again on the netlists of commit
+c87eb60 of the table in "Results", one at a time, for the units whose RTL
+changed in commits f0df057 and c87eb60, and for ``pra_chol_matrix``. The columns are as above, at a load
+average of about 33 to 43 on 8 cores. The ``pra_whiten_mac`` run also
+built the stage library, which is not in its figures.
+
+======================  =======  =========  ===========================  ================  ================  ===============
+unit                    cells    instances  result                       library build     harness build     run
+======================  =======  =========  ===========================  ================  ================  ===============
+``pra_whiten_mac``      36,204   1          PASS, 3,487 cycles                             401 s, 0.88 GB    26.4 s, 0.02 GB
+``pra_chol_pivot``      65,780   1          PASS, 3,487 cycles           242 s, 1.33 GB    172 s, 0.56 GB    14.7 s, 0.02 GB
+``pra_chol_matrix``     73,015   1          PASS, 3,487 cycles           251 s, 1.45 GB    90 s, 0.55 GB     13.8 s, 0.02 GB
+======================  =======  =========  ===========================  ================  ================  ===============
+
+Each printed ``pra_sim: PASS`` with 0 LLR and 0 sample mismatches in 3,487
+cycles, the cycle count of the RTL run above, and the runs printed the same
+output as each other, line for line. We did not compare them with a new RTL
+run.
+
 The units below did not run in the top-level test:
 
 * ``pra_extend`` (278,316 cells at 523e558, 16 instances, 1 in each stage).
@@ -3025,6 +3140,8 @@ Not run
   factorization, whitening and precoder units likewise ran their own logic
   with their blocks tied off, and each block but ``pra_chol_column`` ran
   alone.
+* The netlist of ``pra_precode_form`` at commit c87eb60 was not made, so
+  its reset check and its top-level run did not run (see "Results").
 * The reset check of ``pra_chol_column`` (238,964 cells) did not run. At
   the 10 kB per cell that Icarus took for ``pra_chol_matrix`` its compile
   would need about 2.4 GB, and the matrix compile alone took 1,111 s, so it
