@@ -265,11 +265,21 @@ module pra_chol_column #(
 
   // SCALE RESULTS
 
+  // The matrix store reads the swept flags with swept_valid_o only. They are
+  // reset anyway so that every control output is known after reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      swept_valid_o <= 1'b0;
+      swept_valid_o    <= 1'b0;
+      swept_copy_o     <= 1'b0;
+      swept_transfer_o <= 1'b0;
+      swept_pivot_o    <= '0;
     end else begin
       swept_valid_o <= scale_out_valid && (scale_out_tag.op == OpSwept);
+      if (scale_out_valid && (scale_out_tag.op == OpSwept)) begin
+        swept_copy_o     <= scale_out_tag.copy;
+        swept_transfer_o <= scale_out_tag.transfer;
+        swept_pivot_o    <= scale_out_tag.pivot;
+      end
     end
   end
 
@@ -291,9 +301,6 @@ module pra_chol_column #(
           end
         end
         OpSwept: begin
-          swept_copy_o <= scale_out_tag.copy;
-          swept_transfer_o <= scale_out_tag.transfer;
-          swept_pivot_o <= scale_out_tag.pivot;
           for (int unsigned lane = 0; lane < Layers; lane++) begin
             swept_o[lane] <= subst_value_o[lane];
           end
