@@ -22,6 +22,11 @@ GLS_TOP_MODULE = $(or $(GLS_TOP_SYNTH_$(UNIT)),$(UNIT))
 GLS_TOP_SHIM = $(wildcard dv/gls/top/$(UNIT).sv)
 GLS_TOP_NETLIST = $(or $(NETLIST),$(SYNTH_DIR)/results/asap7/$(GLS_TOP_MODULE)_full/base/1_2_yosys.v)
 
+# The context store of the whitening unit runs from its own netlist, because
+# the unit netlist connects its request array as one vector, which the RTL
+# array port does not take.
+GLS_TOP_PARTS_pra_whiten ?= pra_ctx_store
+
 # A unit's run leaves its large blocks as black boxes and names each after
 # its instance (pra_llr_table$pra_llr.u_table). A copy of the netlist in the
 # build folder names the module of the block instead, so the block runs as
