@@ -2745,6 +2745,10 @@ passes on a netlist of the RTL of this tree. ``pra_whiten`` runs its 34
 and ``pra_precode`` its 142 ``fakeregfile_32x46`` and 20
 ``fakeregfile_64x64``.
 
+The ``pra_whiten`` netlist of commit f0df057 (20,413 cells, made for the
+top-level test) passed again, with a compile of 20.4 s and 0.25 GB and a run
+of 18.6 s and 0.08 GB.
+
 The failures, each after the reset sequence with idle inputs:
 
 * ``pra_whiten_mac``: ``a_wr_bank_o``, ``a_wr_depth_o``, ``a_wr_block_o``,
@@ -2868,6 +2872,13 @@ The build differs from ``make sim`` in these points:
   The shim ``dv/gls/top/pra_ctx_store.sv`` packs the array with element 0
   at the top, the order of a bit-stream cast, and places the netlist, which
   the build renames to ``pra_ctx_store_netlist`` in its copy.
+* ``pra_whiten`` has two unpacked array ports (``vec_o`` and
+  ``ctx_req_i``). The shim ``dv/gls/top/pra_whiten.sv`` packs both in the
+  same order and places the netlist as ``pra_whiten_netlist``. The context
+  store inside the unit runs from its own netlist
+  (``GLS_TOP_PARTS_pra_whiten``), because the whitening netlist connects
+  the request array of the store as one vector, which the RTL port does not
+  take. The MAC array and its lanes run as RTL.
 * A block that the unit's run left as a black box runs as RTL. The build
   renames the black box instance in a copy of the netlist
   (``pra_chol_rows_lane$pra_chol_rows.gen_lane[0].u_lane`` becomes
@@ -2969,6 +2980,25 @@ printed the same output as the RTL run of f2046b7 (``make sim``, then
 ``top-dl_reset_mid``), line for line, in 3,487 cycles.
 
 
+The whitening unit ran later, on the tree of commit f0df057, with its
+netlist and that of its context store both synthesized in this tree from
+that commit (``make synth UNIT=pra_whiten`` and ``UNIT=pra_ctx_store``).
+The harness build ran 2 compile jobs at a load average of about 30 on 8
+cores. The run printed the same output as the RTL run of f0df057, line for
+line, in 3,487 cycles.
+
+==============  ======  =========================  =========  ======  ================  ===============
+unit            cells   netlists                   instances  result  harness build     run
+==============  ======  =========================  =========  ======  ================  ===============
+``pra_whiten``  20,413  ``pra_whiten``,            1          PASS    222 s, 0.74 GB    13.4 s, 0.02 GB
+                        ``pra_ctx_store`` (14,144)
+==============  ======  =========================  =========  ======  ================  ===============
+
+A copy of the shim that packs both arrays with element 0 at the bottom
+fails the same test after 289 cycles, when an assertion of ``pra_asort``
+in engine 1 sees a segment count of 22 in the first vector it gets. The
+packing order of the shim is therefore the one that the netlist uses.
+
 A library build rose from 0.30 GB for ``pra_gram_lane`` to 1.44 GB for
 ``pra_chol_matrix``, about 20 kB per cell at the top of that range.
 
@@ -2993,9 +3023,6 @@ The units below did not run in the top-level test:
 * ``pra_chol_column`` (238,964 cells, 1 instance). At 20 kB per cell its
   library would take about 4.8 GB, which did not fit beside the layouts
   that shared the machine.
-* ``pra_whiten`` (20,413 cells of its own). It has unpacked array ports,
-  which would need a shim like that of ``pra_ctx_store``, and there was no
-  time left to write one.
 * The whole reduced top, which adds up to about 7.1 million cells in the
   top totals of the synthesis note (see "Not run" below).
 
