@@ -2747,7 +2747,9 @@ and ``pra_precode`` its 142 ``fakeregfile_32x46`` and 20
 
 The ``pra_whiten`` netlist of commit f0df057 (20,413 cells, made for the
 top-level test) passed again, with a compile of 20.4 s and 0.25 GB and a run
-of 18.6 s and 0.08 GB.
+of 18.6 s and 0.08 GB. So did the ``pra_engine`` netlist of the same commit
+(164,181 cells, its 37 black boxes tied off), with a compile of 48.6 s and
+1.72 GB and a run of 35.8 s and 0.57 GB.
 
 The failures, each after the reset sequence with idle inputs:
 
@@ -2899,6 +2901,14 @@ The build differs from ``make sim`` in these points:
 * ``dv/gls/top/gls_top.vlt`` keeps ``pra_engine`` from being inlined. With a
   netlist in the design Verilator inlined it, and the harness reads the
   engine ports through their scopes.
+* ``pra_engine`` is a library unit too, with its sorters, extend units and
+  LLR unit inside the library as RTL (the netlist copy names their modules,
+  and the library reads the RTL file list of the build). The harness then
+  places the library wrapper under the name ``pra_engine`` in each engine
+  slot. The wrapper has the ports of the RTL engine with the same names and
+  widths, and ``gls_top.vlt`` keeps it from being inlined, so the scopes
+  that the harness reads still exist and ``public_flat_rd`` of
+  ``dv/top/pra_sim.vlt`` applies to its ports.
 * The model is compiled at -O0, because the run is short.
 
 We ran ``make gls-top UNIT=<unit>`` once for each unit below, on the
@@ -2982,7 +2992,8 @@ printed the same output as the RTL run of f2046b7 (``make sim``, then
 
 The whitening unit ran later, on the tree of commit f0df057, with its
 netlist and that of its context store both synthesized in this tree from
-that commit (``make synth UNIT=pra_whiten`` and ``UNIT=pra_ctx_store``).
+that commit (``make synth UNIT=pra_whiten`` and ``UNIT=pra_ctx_store``,
+59 s and 0.20 GB and 30 s and 0.18 GB of Yosys).
 The harness build ran 2 compile jobs at a load average of about 30 on 8
 cores. The run printed the same output as the RTL run of f0df057, line for
 line, in 3,487 cycles.
@@ -3011,10 +3022,15 @@ The units below did not run in the top-level test:
   the rate of the ``pra_llr_table`` library (740 s for 66,508 cells) and 20
   kB per cell, the library steps alone would take about 50 minutes and 5.5
   GB, which did not fit beside the other runs.
-* ``pra_engine`` (164,181 cells of its own) and the own logic of
-  ``pra_inline`` (90,452 cells) and ``pra_lookaside`` (73,616 cells). The
-  engine netlists at hand are of RTL before the sorter walk changed, and
-  ``pra_inline`` keeps the statistics that the harness reads
+* ``pra_engine`` (164,181 cells of its own). Its netlist is of commit
+  f0df057 (``make synth UNIT=pra_engine``, 18.2 minutes of Yosys at
+  0.63 GB), but its library did not get built. The verilation passed
+  2.9 GB in two attempts, which were stopped after 8 and 9 minutes (the
+  second with ``-fno-dfg``), so it has to run alone on the shared machine,
+  and no such slot came free in time. The scope reads described above are
+  therefore not yet shown to work with a netlist engine.
+* The own logic of ``pra_inline`` (90,452 cells) and ``pra_lookaside``
+  (73,616 cells). ``pra_inline`` keeps the statistics that the harness reads
   (``engine_vectors`` and the others) only as single bits in its netlist.
   Every unit of the top's own logic that has a netlist of its own
   (``pra_csr``, ``pra_ingress``, ``pra_egress``, ``pra_rob``) ran instead.

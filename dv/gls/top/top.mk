@@ -57,13 +57,18 @@ GLS_TOP_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) dv/gls/top/asa
 # unit's name, one small instance per RTL instance.
 GLS_TOP_LIBRARY_UNITS := pra_gram_lane pra_whiten_lane pra_precode_lane pra_precode_form_lane \
 	pra_chol_subst_lane pra_chol_rows_lane pra_llr_table pra_llr_scale pra_chol_pivot pra_chol_column \
-	pra_chol_matrix
+	pra_chol_matrix pra_engine
 gls_top_library = $(filter $(GLS_TOP_LIBRARY_UNITS),$(UNIT))
 GLS_TOP_LIB_DIR = $(GLS_TOP_DIR)/lib
 GLS_TOP_LIB_NAME = $(UNIT)_gls
 GLS_TOP_LIB = $(if $(gls_top_library),$(GLS_TOP_LIB_DIR)/lib$(GLS_TOP_LIB_NAME).a)
 GLS_TOP_SOURCES = $(if $(gls_top_library),$(abspath $(GLS_TOP_LIB_DIR))/$(UNIT).sv,\
 	$(GLS_TOP_READ) $(GLS_TOP_SHIM) $(GLS_TOP_DIR)/netlist.vlt $(GLS_TOP_CELLS) $(GLS_MACROS))
+
+# A library unit with black boxes takes the copy of its netlist and the RTL
+# of its blocks into the library, so the four engines share the RTL of their
+# sorters, extend units and LLR unit as they share the netlist.
+GLS_TOP_LIB_READ = $(GLS_TOP_READ) $(if $(GLS_TOP_BOXES),-f $(GLS_TOP_DIR)/rtl.f)
 
 # Modules below pra_stage live in the stage library, which is then built
 # again from the same file list
@@ -91,8 +96,7 @@ endif
 endif
 
 # FILE LIST
-$(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM) \
-	$(if $(gls_top_library),$(GLS_TOP_LIB_DIR)/$(UNIT).sv)
+$(GLS_TOP_DIR)/rtl.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST)
 	@mkdir -p $(@D)
 	@for file in $(GLS_TOP_NETLISTS); do \
 	  [ -f $$file ] || { echo "gls-top $(UNIT): FAIL, $$file is missing"; exit 1; }; \
@@ -101,20 +105,22 @@ $(GLS_TOP_DIR)/files.f: $(GLS_TOP_NETLISTS) $(GLS_TOP_FILELIST) $(GLS_TOP_SHIM) 
 	@grep -q "^module $(GLS_TOP_MODULE)\b" $(GLS_TOP_NETLIST) || \
 	  { echo "gls-top $(UNIT): FAIL, the netlist has no module $(GLS_TOP_MODULE)"; exit 1; }
 	@sed -e 's/[[:space:]]*#.*//' -e '/^$$/d' $(GLS_TOP_FILELIST) | \
-	  grep -vxF -f <(sed 's|.*|rtl/&.sv|' $(@D)/modules.txt) > $(@D)/rtl.f
+	  grep -vxF -f <(sed 's|.*|rtl/&.sv|' $(@D)/modules.txt) > $@
 	@{ echo '`verilator_config'; sed 's/.*/no_inline -module "&"/' $(@D)/modules.txt; } > $(@D)/netlist.vlt
 	@$(if $(GLS_TOP_EDIT),sed -e '' $(gls_top_rename) $(GLS_TOP_RENAME) $(GLS_TOP_SPLIT) $(GLS_TOP_NETLIST) > $(@D)/netlist.v)
+
+$(GLS_TOP_DIR)/files.f: $(GLS_TOP_DIR)/rtl.f $(GLS_TOP_SHIM) $(if $(gls_top_library),$(GLS_TOP_LIB_DIR)/$(UNIT).sv)
 	@{ cat $(@D)/rtl.f; printf "%s\n" $(GLS_TOP_SOURCES); } > $@
 	@echo "gls-top $(UNIT): $(GLS_TOP_NETLISTS), RTL of $$(grep -cxF -f $(@D)/modules.txt \
 	  <(sed -e 's/[[:space:]]*#.*//' -e 's|^rtl/||' -e 's|\.sv$$||' $(GLS_TOP_FILELIST))) files replaced"
 
-$(GLS_TOP_DIR)/files.f: SHELL := /bin/bash
+$(GLS_TOP_DIR)/rtl.f $(GLS_TOP_DIR)/files.f: SHELL := /bin/bash
 
 # NETLIST LIBRARY
-$(GLS_TOP_LIB_DIR)/V$(GLS_TOP_LIB_NAME).mk: $(GLS_TOP_NETLIST)
+$(GLS_TOP_LIB_DIR)/V$(GLS_TOP_LIB_NAME).mk: $(GLS_TOP_DIR)/rtl.f
 	@mkdir -p $(@D)
 	@$(GLS_TOP_TIME) -o $(@D)/verilate.time \
-	  $(VERILATOR) --cc --lib-create $(GLS_TOP_LIB_NAME) $(GLS_TOP_VFLAGS) $(abspath $(GLS_TOP_NETLIST)) \
+	  $(VERILATOR) --cc --lib-create $(GLS_TOP_LIB_NAME) $(GLS_TOP_VFLAGS) $(GLS_TOP_LIB_READ) \
 	  $(GLS_TOP_CELLS) $(GLS_MACROS) --top-module $(GLS_TOP_MODULE) --prefix V$(GLS_TOP_LIB_NAME) \
 	  -Mdir $(@D) > $(@D)/verilate.log 2>&1 || { tail -30 $(@D)/verilate.log; exit 1; }
 
