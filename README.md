@@ -372,7 +372,8 @@ no hold buffers, but their layouts did not finish (known issues).
 - No complete top netlist runs in a test. Units ran as netlists one at a
   time in the harness, and `pra_extend` (about 50 minutes and 5.5 GB
   estimated), `pra_chol_column` (about 4.8 GB estimated), `pra_engine`
-  (only netlists of older sorter RTL) and the tops' own logic (the harness reads statistics
+  (its library takes more than 2.9 GB to verilate and has not been built)
+  and the tops' own logic (the harness reads statistics
   that the netlist keeps as single bits) did not. The whole reduced top
   (about 7.1 million cells) would need roughly 60 to 100 GB.
 - The gate-level reset check fails for `pra_extend` (`report_vid_o`, fed
