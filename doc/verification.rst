@@ -3023,12 +3023,13 @@ The units below did not run in the top-level test:
   kB per cell, the library steps alone would take about 50 minutes and 5.5
   GB, which did not fit beside the other runs.
 * ``pra_engine`` (164,181 cells of its own). Its netlist is of commit
-  f0df057 (``make synth UNIT=pra_engine``, 18.2 minutes of Yosys at
-  0.63 GB), but its library did not get built. The verilation passed
-  2.9 GB in two attempts, which were stopped after 8 and 9 minutes (the
-  second with ``-fno-dfg``), so it has to run alone on the shared machine,
-  and no such slot came free in time. The scope reads described above are
-  therefore not yet shown to work with a netlist engine.
+  f0df057 (``make synth UNIT=pra_engine``, 18.2 minutes of Yosys at 0.63 GB,
+  with the timing step stopped when it passed 2.4 GB), but its library did
+  not get built. The verilation passed 2.9 GB in two attempts, which were
+  stopped after 8 and 9 minutes (the second with ``-fno-dfg``), so it has to
+  run alone on the shared machine, and no such slot came free in time. The
+  scope reads described above are therefore not yet shown to work with a
+  netlist engine.
 * The own logic of ``pra_inline`` (90,452 cells) and ``pra_lookaside``
   (73,616 cells). ``pra_inline`` keeps the statistics that the harness reads
   (``engine_vectors`` and the others) only as single bits in its netlist.
