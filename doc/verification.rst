@@ -2807,6 +2807,12 @@ the ``src`` attribute of a flop (``sed '/^\s*(\*.*\*)\s*$/d'``, passed with
 change the logic. With ``GLS_ARGS=+x_payload`` the run fails on the same
 three outputs and on no other.
 
+The ``pra_whiten`` netlist of commit f0df057 (20,413 cells, made for the
+top-level test) passed again, with a compile of 20.4 s and 0.25 GB and a run
+of 18.6 s and 0.08 GB. So did the ``pra_engine`` netlist of the same commit
+(164,181 cells, its 37 black boxes tied off), with a compile of 48.6 s and
+1.72 GB and a run of 35.8 s and 0.57 GB.
+
 The failures of these netlists, each after the reset sequence with idle inputs:
 
 * ``pra_whiten_mac``: ``a_wr_bank_o``, ``a_wr_depth_o``, ``a_wr_block_o``,
@@ -3061,6 +3067,13 @@ The build differs from ``make sim`` in these points:
   The shim ``dv/gls/top/pra_ctx_store.sv`` packs the array with element 0
   at the top, the order of a bit-stream cast, and places the netlist, which
   the build renames to ``pra_ctx_store_netlist`` in its copy.
+* ``pra_whiten`` has two unpacked array ports (``vec_o`` and
+  ``ctx_req_i``). The shim ``dv/gls/top/pra_whiten.sv`` packs both in the
+  same order and places the netlist as ``pra_whiten_netlist``. The context
+  store inside the unit runs from its own netlist
+  (``GLS_TOP_PARTS_pra_whiten``), because the whitening netlist connects
+  the request array of the store as one vector, which the RTL port does not
+  take. The MAC array and its lanes run as RTL.
 * A block that the unit's run left as a black box runs as RTL. The build
   renames the black box instance in a copy of the netlist
   (``pra_chol_rows_lane$pra_chol_rows.gen_lane[0].u_lane`` becomes
@@ -3081,6 +3094,14 @@ The build differs from ``make sim`` in these points:
 * ``dv/gls/top/gls_top.vlt`` keeps ``pra_engine`` from being inlined. With a
   netlist in the design Verilator inlined it, and the harness reads the
   engine ports through their scopes.
+* ``pra_engine`` is a library unit too, with its sorters, extend units and
+  LLR unit inside the library as RTL (the netlist copy names their modules,
+  and the library reads the RTL file list of the build). The harness then
+  places the library wrapper under the name ``pra_engine`` in each engine
+  slot. The wrapper has the ports of the RTL engine with the same names and
+  widths, and ``gls_top.vlt`` keeps it from being inlined, so the scopes
+  that the harness reads still exist and ``public_flat_rd`` of
+  ``dv/top/pra_sim.vlt`` applies to its ports.
 * The model is compiled at -O0, because the run is short.
 * ``UNIT=pra_inline`` and ``UNIT=pra_lookaside`` take the own logic of the
   top from its netlist, and its units (``SYNTH_BLACKBOXES_<top>``) run as
@@ -3182,6 +3203,26 @@ printed the same output as the RTL run of f2046b7 (``make sim``, then
 ``top-dl_reset_mid``), line for line, in 3,487 cycles.
 
 
+The whitening unit ran later, on the tree of commit f0df057, with its
+netlist and that of its context store both synthesized in this tree from
+that commit (``make synth UNIT=pra_whiten`` and ``UNIT=pra_ctx_store``,
+59 s and 0.20 GB and 30 s and 0.18 GB of Yosys).
+The harness build ran 2 compile jobs at a load average of about 30 on 8
+cores. The run printed the same output as the RTL run of f0df057, line for
+line, in 3,487 cycles.
+
+==============  ======  =========================  =========  ======  ================  ===============
+unit            cells   netlists                   instances  result  harness build     run
+==============  ======  =========================  =========  ======  ================  ===============
+``pra_whiten``  20,413  ``pra_whiten``,            1          PASS    222 s, 0.74 GB    13.4 s, 0.02 GB
+                        ``pra_ctx_store`` (14,144)
+==============  ======  =========================  =========  ======  ================  ===============
+
+A copy of the shim that packs both arrays with element 0 at the bottom
+fails the same test after 289 cycles, when an assertion of ``pra_asort``
+in engine 1 sees a segment count of 22 in the first vector it gets. The
+packing order of the shim is therefore the one that the netlist uses.
+
 A library build rose from 0.30 GB for ``pra_gram_lane`` to 1.44 GB for
 ``pra_chol_matrix``, about 20 kB per cell at the top of that range.
 
@@ -3196,7 +3237,7 @@ the top, with the bind check in place, and no port width differed. The C++
 build ran 2 compile jobs. The inline top ran ``top-dl_reset_mid`` and the
 lookaside top ``lookaside-bus_errors_reset_mid``.
 
-=================  =======  =======  ==================  ================  ==============  ========
+=================  =======  =======  ==================  ================  ==============  ===============
 top                cells    netlist  result              verilate          C++ build       run
 =================  =======  =======  ==================  ================  ==============  ===============
 ``pra_inline``     96,853   f0df057  PASS, 3,487 cycles  1,714 s, 1.81 GB  247 s, 0.54 GB  20.5 s, 0.02 GB
@@ -3231,7 +3272,7 @@ We also checked that the ``Cfg`` check fires. A copy of the lookaside
 netlist with the override taken off the four engine instances stops the
 elaboration (``verilator --lint-only`` on the file list of the run) with
 the message of ``pra_gls_cfg_check`` in ``g_engine[3]``.
-=======
+
 We ran ``make gls-top UNIT=<unit> JOBS=2`` again on the netlists of commit
 c87eb60 of the table in "Results", one at a time, for the units whose RTL
 changed in commits f0df057 and c87eb60, and for ``pra_chol_matrix``. The columns are as above, at a load
@@ -3260,16 +3301,19 @@ The units below did not run in the top-level test:
   the rate of the ``pra_llr_table`` library (740 s for 66,508 cells) and 20
   kB per cell, the library steps alone would take about 50 minutes and 5.5
   GB, which did not fit beside the other runs.
-* ``pra_engine`` (164,181 cells of its own). The engine netlists at hand
-  are of RTL before the sorter walk changed.
+* ``pra_engine`` (164,181 cells of its own). Its netlist is of commit
+  f0df057 (``make synth UNIT=pra_engine``, 18.2 minutes of Yosys at 0.63 GB,
+  with the timing step stopped when it passed 2.4 GB), but its library did
+  not get built. The verilation passed 2.9 GB in two attempts, which were
+  stopped after 8 and 9 minutes (the second with ``-fno-dfg``), so it has to
+  run alone on the shared machine, and no such slot came free in time. The
+  scope reads described above are therefore not yet shown to work with a
+  netlist engine.
 * ``pra_chol_column`` (238,964 cells, 1 instance). At 20 kB per cell its
   library would take about 4.8 GB. The netlist of commit f0df057 is at hand
   (see "Results" above), but the library step did not get a slot beside the
   layouts and the other large runs on the shared machine in the time
   available, so no part of the build was started.
-* ``pra_whiten`` (20,413 cells of its own). It has unpacked array ports,
-  which would need a shim like that of ``pra_ctx_store``, and there was no
-  time left to write one.
 * The whole reduced top, which adds up to about 7.1 million cells in the
   top totals of the synthesis note (see "Not run" below).
 
