@@ -3211,12 +3211,12 @@ The harness build ran 2 compile jobs at a load average of about 30 on 8
 cores. The run printed the same output as the RTL run of f0df057, line for
 line, in 3,487 cycles.
 
-==============  ======  =========================  =========  ======  ================  ===============
-unit            cells   netlists                   instances  result  harness build     run
-==============  ======  =========================  =========  ======  ================  ===============
-``pra_whiten``  20,413  ``pra_whiten``,            1          PASS    222 s, 0.74 GB    13.4 s, 0.02 GB
+==============  ======  ============================  =========  ======  ================  ===============
+unit            cells   netlists                      instances  result  harness build     run
+==============  ======  ============================  =========  ======  ================  ===============
+``pra_whiten``  20,413  ``pra_whiten``,               1          PASS    222 s, 0.74 GB    13.4 s, 0.02 GB
                         ``pra_ctx_store`` (14,144)
-==============  ======  =========================  =========  ======  ================  ===============
+==============  ======  ============================  =========  ======  ================  ===============
 
 A copy of the shim that packs both arrays with element 0 at the bottom
 fails the same test after 289 cycles, when an assertion of ``pra_asort``
