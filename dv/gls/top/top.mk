@@ -50,9 +50,14 @@ GLS_TOP_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) dv/gls/top/asa
 # grew past 4 GB that way. The units below are verilated once into a library
 # of their own, as the stage is, and the harness places its wrapper under the
 # unit's name, one small instance per RTL instance.
+#
+# pra_extend has one instance per stage library, so its library does not cut
+# the cells held. It keeps the netlist out of the stage library, whose build
+# then verilates the RTL of the stage and the wrapper, and lets the netlist
+# be verilated and compiled as one step of its own.
 GLS_TOP_LIBRARY_UNITS := pra_gram_lane pra_whiten_lane pra_precode_lane pra_precode_form_lane \
 	pra_chol_subst_lane pra_chol_rows_lane pra_llr_table pra_llr_scale pra_chol_pivot pra_chol_column \
-	pra_chol_matrix
+	pra_chol_matrix pra_extend
 gls_top_library = $(filter $(GLS_TOP_LIBRARY_UNITS),$(UNIT))
 GLS_TOP_LIB_DIR = $(GLS_TOP_DIR)/lib
 GLS_TOP_LIB_NAME = $(UNIT)_gls
@@ -109,7 +114,7 @@ $(GLS_TOP_DIR)/files.f: SHELL := /bin/bash
 $(GLS_TOP_LIB_DIR)/V$(GLS_TOP_LIB_NAME).mk: $(GLS_TOP_NETLIST)
 	@mkdir -p $(@D)
 	@$(GLS_TOP_TIME) -o $(@D)/verilate.time \
-	  $(VERILATOR) --cc --lib-create $(GLS_TOP_LIB_NAME) $(GLS_TOP_VFLAGS) $(abspath $(GLS_TOP_NETLIST)) \
+	  $(VERILATOR) --cc --lib-create $(GLS_TOP_LIB_NAME) --stats $(GLS_TOP_VFLAGS) $(abspath $(GLS_TOP_NETLIST)) \
 	  $(GLS_TOP_CELLS) $(GLS_MACROS) --top-module $(GLS_TOP_MODULE) --prefix V$(GLS_TOP_LIB_NAME) \
 	  -Mdir $(@D) > $(@D)/verilate.log 2>&1 || { tail -30 $(@D)/verilate.log; exit 1; }
 
