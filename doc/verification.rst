@@ -2735,6 +2735,8 @@ unit                   cells    netlist                  result                 
 ``pra_chol_subst``     130,537  523e558, synthesis runs  PASS, lanes tied off             36.4 s, 1.36 GB     346.9 s, 0.48 GB
 ``pra_extend``         278,316  523e558, this tree       FAIL, ``report_vid_o`` is X      127.1 s, 2.89 GB    122.5 s, 1.03 GB
 ``pra_psk``            9,019    ``pra_extend`` netlist   PASS                             12.4 s, 0.59 GB     1.9 s, 0.04 GB
+``pra_extend``         278,321  f0df057, this tree       PASS                             47.6 s, 2.89 GB     50.2 s, 1.03 GB
+``pra_psk``            9,019    f0df057, ``pra_extend``  PASS                             7.2 s, 0.59 GB      0.7 s, 0.04 GB
 ``pra_llr``            40,983   f2046b7, this tree       PASS, blocks tied off            9.0 s, 0.45 GB      9.7 s, 0.16 GB
 =====================  =======  =======================  ===============================  ==================  ==================
 
@@ -2777,13 +2779,21 @@ The failures, each after the reset sequence with idle inputs:
   X pessimism of the cell models, and the Verilator run of the same netlist
   in the top-level test passes (see "Netlists in the top-level test").
 
-``pra_extend`` still fails on ``report_vid_o`` after commit 4b781a9 gave
-``group_vid_q`` and ``report_vid_o`` a reset. The output is 0 in the first
-two cycles after reset and X from the third to the end of the run, because
-``group_vid_q`` loads the vid of PS block 0 in every cycle, and that vid is
-read from the report queue of ``pra_ps`` (``report_vid_q``), which has no
-reset and holds X until the first report. Loading ``group_vid_q`` only with
-``block_report_pop``, or a reset of the queue, would close it.
+The ``pra_extend`` netlist of commit 523e558 still failed on
+``report_vid_o`` after commit 4b781a9 gave ``group_vid_q`` and
+``report_vid_o`` a reset. The output is 0 in the first two cycles after
+reset and X from the third to the end of the run, because ``group_vid_q``
+loaded the vid of PS block 0 in every cycle, and that vid is read from the
+report queue of ``pra_ps`` (``report_vid_q``), which has no reset and holds X
+until the first report. Commit f0df057 loads ``group_vid_q`` only with
+``block_report_pop``, and its netlist passes, with every checked output
+known from the first cycle after reset to the end of the run. That netlist
+was made by
+``make synth UNIT=pra_extend`` in this tree at commit f0df057, in 30.7
+minutes with a peak of 1.73 GB (1.11 GB in Yosys, the rest in OpenSTA) on
+the shared machine. The ``pra_psk`` row below it is unit A of PS block 0 of
+the same netlist. The two f0df057 rows ran at a load average of about 8 to
+16 on 8 cores.
 
 Icarus loads the reduced top, with its black boxes tied off, in 8.4 s and
 under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and

@@ -271,8 +271,9 @@ all-X start with macro models that hold their read data
 `pra_llr_scale`, `pra_engine`, the reduced top's own logic, `pra_egress`,
 `pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`,
 `pra_chol_rows`, `pra_chol_subst`, `pra_whiten`, `pra_precode`,
-`pra_precode_apply`, `pra_psk` and six product lanes leave reset with every
-control output known. Five units fail this check (known issues).
+`pra_precode_apply`, `pra_extend`, `pra_psk` and six product lanes leave
+reset with every control output known. Four units fail this check (known
+issues).
 `make gls-top` runs `top-dl_reset_mid` (uplink and downlink, backpressure,
 a reset in mid-traffic and an APB access in the first cycle after it) with
 every instance of one unit taken from its netlist. It printed exactly the
@@ -376,11 +377,10 @@ no hold buffers, but their layouts did not finish (known issues).
   older sorter RTL) and the tops' own logic (the harness reads statistics
   that the netlist keeps as single bits) did not. The whole reduced top
   (about 7.1 million cells) would need roughly 60 to 100 GB.
-- The gate-level reset check fails for `pra_extend` (`report_vid_o`, fed
-  every cycle from a `pra_ps` flop without reset), `pra_whiten_mac` (the
+- The gate-level reset check fails for `pra_whiten_mac` (the
   write and z sideband), `pra_chol_pivot` (`root_scalar_o` for four cycles
   after power-up), `pra_precode_form` (`w_bank_o`) and `pra_chol_matrix`
-  (X bits in `x_o`, cause not found). In the first four, flops without
+  (X bits in `x_o`, cause not found). In the first three, flops without
   reset feed outputs that are only read with their valid. `pra_chol_column`
   has no reset check.
 - Area: `pra_extend` is 36,740 µm², 54.3 percent of its area before the
