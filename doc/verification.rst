@@ -2700,7 +2700,8 @@ and its 48 ``fakeregfile_32x46`` macros run on our model.
 ``pra_extend`` netlist. ``make gls UNIT=pra_psk`` takes that netlist
 (``GLS_FROM_pra_psk`` in ``dv/gls/gls.mk``).
 
-``pra_extend`` fails on ``report_vid_o`` alone. It is X in every cycle after
+The ``pra_extend`` netlist of this table fails on ``report_vid_o`` alone
+(see below for the netlists that followed). It is X in every cycle after
 reset while ``report_valid_o`` is low, because ``report_vid_o`` and the
 ``group_vid_q`` flop before it have no reset, and the vid of the first PS
 block that feeds them is X until the first report. Every other output
@@ -2788,12 +2789,11 @@ report queue of ``pra_ps`` (``report_vid_q``), which has no reset and holds X
 until the first report. Commit f0df057 loads ``group_vid_q`` only with
 ``block_report_pop``, and its netlist passes, with every checked output
 known from the first cycle after reset to the end of the run. That netlist
-was made by
-``make synth UNIT=pra_extend`` in this tree at commit f0df057, in 30.7
-minutes with a peak of 1.73 GB (1.11 GB in Yosys, the rest in OpenSTA) on
-the shared machine. The ``pra_psk`` row below it is unit A of PS block 0 of
-the same netlist. The two f0df057 rows ran at a load average of about 8 to
-16 on 8 cores.
+was made by ``make synth UNIT=pra_extend`` in this tree at commit f0df057,
+in 30.7 minutes with a peak of 1.73 GB (1.11 GB in Yosys, the rest in
+OpenSTA) on the shared machine. The ``pra_psk`` row below it is unit A of
+PS block 0 of the same netlist. The two f0df057 rows ran at a load average
+of about 8 to 16 on 8 cores.
 
 Icarus loads the reduced top, with its black boxes tied off, in 8.4 s and
 under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and
@@ -2895,6 +2895,18 @@ The build differs from ``make sim`` in these points:
   test top of eight ``pra_precode_lane`` netlists (9,048 cells each) took
   0.97 GB to verilate, about 13 kB per cell and instance, so the 64 lanes of
   the precoder would have needed about 8 GB.
+* ``pra_extend`` is verilated into a library of its own in the same way,
+  and the stage library of the run places its wrapper. With one instance
+  per stage library this holds no fewer cells, but the stage library is
+  then built from RTL and the wrapper only, and the netlist step runs and
+  is measured alone. We checked the placement with the RTL of the unit in
+  the library (``make gls-top UNIT=pra_extend NETLIST=<file>``, the file
+  being the unit's RTL files and packages joined, with ``SYNTHESIS``
+  defined to leave the assertions out). That run printed the output of the
+  RTL run line for line. With the assertions in, it stopped in cycle 7 on
+  assertions of the PC block, PS blocks and PSK units inside the library.
+  We did not look into this further, because the netlist has no
+  assertions.
 * ``dv/gls/top/gls_top.vlt`` keeps ``pra_engine`` from being inlined. With a
   netlist in the design Verilator inlined it, and the harness reads the
   engine ports through their scopes.
@@ -2982,15 +2994,48 @@ printed the same output as the RTL run of f2046b7 (``make sim``, then
 A library build rose from 0.30 GB for ``pra_gram_lane`` to 1.44 GB for
 ``pra_chol_matrix``, about 20 kB per cell at the top of that range.
 
+``pra_extend`` ran later, on the tree of commit ad6af96, whose RTL is that
+of f0df057, with the netlist of the Icarus run (278,321 cells, 16
+instances). Its library is placed in a stage library of the run, as
+described above. The steps below are those that ``make gls-top`` runs, at
+a load average of about 8 to 25 on 8 cores with 2 compile jobs.
+
+=====================  ===============  ============
+step                   wall time        peak memory
+=====================  ===============  ============
+library, verilation    2,617 s          5.24 GB
+library, C++ build     289 s            0.57 GB
+stage library          49 s             not recorded
+harness, verilation    20 s             0.32 GB
+harness, C++ build     11 s             0.21 GB
+run                    221 s            0.04 GB
+=====================  ===============  ============
+
+It passed and printed the same output as the RTL run of f0df057 (``make
+sim``, then ``build/pra_sim`` with the arguments that ``make test`` gives
+``top-dl_reset_mid``), line for line, with 0 LLR and 0 sample mismatches
+in 3,487 cycles. The whole target took 53 minutes with a peak of 5.24 GB.
+The stage library and the harness built in about a minute because their
+objects were in the compiler cache from the RTL run in the library
+described above. The stage library time is taken from its file times.
+
+The verilation spent 2,222 s of its 2,598 s in Verilator's inlining pass
+(``033_inline`` in the ``--stats`` report), which folds the cell models
+into the netlist modules. Its memory was 3.2 GB after that pass and rose
+to 5.24 GB in the passes after it. The time of that pass grows much faster
+than the cells. We verilated single blocks of the same netlist by hand,
+with the flags of the library and without a make target. PS block 0 with
+its two PSK units (21,448 cells) spent 2.8 s in the pass and the PC block
+with its CORDIC (91,860 cells) 138 s, and a profile of the PC block run
+showed the same loop as that of the whole unit. Keeping the PSK units as
+modules of their own (``no_inline``) did not change the time of PS block
+0, and ``-fno-inline`` moved the cost of the PC block into the scope and
+link passes, so that it took 599 s in all. We expect a unit of this size
+to verilate faster as several libraries, one per block, but did not try
+it.
+
 The units below did not run in the top-level test:
 
-* ``pra_extend`` (278,316 cells at 523e558, 16 instances, 1 in each stage).
-  Its netlist goes into the stage library, which holds it once, so a library
-  of its own gains nothing. The last attempt was still elaborating the stage
-  library after 56 minutes (27 minutes of CPU time) at a steady 2.6 GB. At
-  the rate of the ``pra_llr_table`` library (740 s for 66,508 cells) and 20
-  kB per cell, the library steps alone would take about 50 minutes and 5.5
-  GB, which did not fit beside the other runs.
 * ``pra_engine`` (164,181 cells of its own) and the own logic of
   ``pra_inline`` (90,452 cells) and ``pra_lookaside`` (73,616 cells). The
   engine netlists at hand are of RTL before the sorter walk changed, and
@@ -3026,10 +3071,9 @@ Not run
   1.27 million, precoder 1.54 million, whitening 0.63 million, Gram 0.33
   million). Icarus took 10 to 12 kB of compile memory per cell in the runs
   above, so that top would need roughly 80 to 100 GB against the 23 GB of
-  the machine. In the top-level runs Verilator took from about 8 kB per
-  netlist cell (the ``pra_extend`` stage library, not finished) to more than
-  40 kB (``pra_llr`` with its table and scaling), so it would not fit
-  either.
+  the machine. In the top-level runs Verilator took from about 19 kB per
+  netlist cell (the ``pra_extend`` library) to more than 40 kB (``pra_llr``
+  with its table and scaling), so it would not fit either.
 * The engine ran its own logic only, with its sorters, extend units and
   LLR unit tied off, and the LLR unit without its table and scaling. The
   factorization, whitening and precoder units likewise ran their own logic

@@ -281,8 +281,9 @@ output of the RTL run with `pra_rob`, `pra_ingress`, `pra_asort` (128
 instances), `pra_egress`, `pra_csr`, `pra_chol_scalars`, `pra_ctx_store`,
 the six product lanes, `pra_llr_table`, `pra_llr_scale`, `pra_llr`,
 `pra_chol_pivot`, `pra_chol_matrix`, `pra_chol_rows`, `pra_chol_subst`,
-`pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_precode`, `pra_precode_form`
-and `pra_precode_apply` as netlists, and `pra_dma` passed
+`pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_precode`, `pra_precode_form`,
+`pra_precode_apply` and `pra_extend` (16 instances, 278,321 cells each,
+commit f0df057) as netlists, and `pra_dma` passed
 `bus_errors_reset_mid` in the lookaside harness.
 
 Place and route at 2.22 ns (`doc/layout.rst`): `pra_gram_lane` routes with
@@ -371,8 +372,8 @@ no hold buffers, but their layouts did not finish (known issues).
   `jobq_view_i`, so it carries both port budgets. It had 10.3 ps of setup
   slack after global routing.
 - No complete top netlist runs in a test. Units ran as netlists one at a
-  time in the harness, and `pra_extend` (about 50 minutes and 5.5 GB
-  estimated), `pra_chol_column` (about 4.8 GB estimated), `pra_whiten`
+  time in the harness, and `pra_chol_column` (about 4.8 GB estimated),
+  `pra_whiten`
   (unpacked array ports need a wrapper), `pra_engine` (only netlists of
   older sorter RTL) and the tops' own logic (the harness reads statistics
   that the netlist keeps as single bits) did not. The whole reduced top
