@@ -3019,10 +3019,10 @@ The stage library and the harness built in about a minute because their
 objects were in the compiler cache from the RTL run in the library
 described above. The stage library time is taken from its file times.
 
-The verilation spent 2,222 s of its 2,598 s in Verilator's inlining pass
-(``033_inline`` in the ``--stats`` report), which folds the cell models
-into the netlist modules. Its memory was 3.2 GB after that pass and rose
-to 5.24 GB in the passes after it. The time of that pass grows much faster
+Of the 2,598 s that the ``--stats`` report of the verilation counts,
+2,222 s went to Verilator's inlining pass (``033_inline``), which folds the
+cell models into the netlist modules. Its memory was 3.2 GB after that pass
+and rose to 5.24 GB in the passes after it. The time of that pass grows much faster
 than the cells. We verilated single blocks of the same netlist by hand,
 with the flags of the library and without a make target. PS block 0 with
 its two PSK units (21,448 cells) spent 2.8 s in the pass and the PC block
