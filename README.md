@@ -274,11 +274,11 @@ all-X start with macro models that hold their read data
 `pra_llr_scale`, `pra_engine`, the reduced top's own logic, `pra_egress`,
 `pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`,
 `pra_chol_rows`, `pra_chol_subst`, `pra_whiten`, `pra_precode`,
-`pra_precode_apply`, `pra_psk`, `pra_whiten_mac`, `pra_chol_pivot`, six
-product lanes and the own logic of the full inline and lookaside tops leave
-reset with every control output known. `pra_chol_matrix` and
-`pra_chol_column` fail this check, and `pra_extend` and
-`pra_precode_form` have not been checked since their fixes (known issues).
+`pra_precode_apply`, `pra_extend`, `pra_psk`, `pra_whiten_mac`,
+`pra_chol_pivot`, six product lanes and the own logic of the full inline and
+lookaside tops leave reset with every control output known.
+`pra_chol_matrix` and `pra_chol_column` fail this check, and
+`pra_precode_form` has not been checked since its fix (known issues).
 `make gls-top` runs `top-dl_reset_mid` (uplink and downlink, backpressure,
 a reset in mid-traffic and an APB access in the first cycle after it) with
 every instance of one unit taken from its netlist. It printed exactly the
@@ -287,7 +287,8 @@ instances), `pra_egress`, `pra_csr`, `pra_chol_scalars`, `pra_ctx_store`,
 the six product lanes, `pra_llr_table`, `pra_llr_scale`, `pra_llr`,
 `pra_chol_pivot`, `pra_chol_matrix`, `pra_chol_rows`, `pra_chol_subst`,
 `pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_whiten`, `pra_precode`,
-`pra_precode_form` and `pra_precode_apply` as netlists, and `pra_dma` passed
+`pra_precode_form`, `pra_precode_apply` and `pra_extend` (16 instances,
+278,321 cells each, commit f0df057) as netlists, and `pra_dma` passed
 `bus_errors_reset_mid` in the lookaside harness. The own logic of both full
 tops ran as netlists with their units as RTL (`make gls-top
 UNIT=pra_inline`, 96,853 cells, and `UNIT=pra_lookaside`, 80,487 cells, RTL
@@ -385,9 +386,8 @@ no hold buffers, but their layouts did not finish (known issues).
   slack after global routing.
 - No complete top netlist runs in a test. Units and the own logic of the
   two full tops ran as netlists one at a time in the harness, and
-  `pra_extend` (about 50 minutes and 5.5 GB estimated), `pra_chol_column`
-  (about 4.8 GB estimated) and `pra_engine` (its library takes more than
-  2.9 GB to verilate and has not been built) did not.
+  `pra_chol_column` (about 4.8 GB estimated) and `pra_engine` (its library
+  takes more than 2.9 GB to verilate and has not been built) did not.
   The whole reduced top (about 7.1 million cells) would need roughly 60 to
   100 GB. A netlist of the inline top does not keep `rob_max_latency`, so
   that run prints no dispatch-to-write latency.
@@ -397,10 +397,9 @@ no hold buffers, but their layouts did not finish (known issues).
   inverted and direct, and the cell models give X for the AND of an X and
   its inverse (`make gls-reconverge`). In two-valued logic each of these
   bits loads its RTL value, and the top-level run of the netlist passes.
-  The check failed for `pra_extend` on `report_vid_o`, which commit f0df057
-  loads only with a report, and for `pra_precode_form` on `w_bank_o`,
-  `w_col_o` and `w_block_o`, which commits f0df057 and c87eb60 reset.
-  Neither netlist has been checked since.
+  The check failed for `pra_precode_form` on `w_bank_o`, `w_col_o` and
+  `w_block_o`, which commits f0df057 and c87eb60 reset, and its netlist has
+  not been checked since.
   `pra_chol_column` fails on the copy, transfer and pivot flags of a
   swept column, which have no reset and are read only with the valid. Its
   run (`make gls UNIT=pra_chol_column`, netlist of commit f0df057) used a
