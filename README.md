@@ -182,8 +182,9 @@ antennas, condition number 100.
 | cover points of the test plan hit | all | 66 of 66 | `make coverage` |
 
 The figures of `make throughput`, `make throughput-lookaside` and
-`make precode-sqnr` were measured on commit 7094385, whose RTL, harnesses
-and model are those of the tree as it stands. The factorization, whitening
+`make precode-sqnr` were measured on a clean clone of commit 785b76c, whose
+RTL, harnesses and model are those of the tree as it stands, and were the
+same as on the earlier commit 7094385. The factorization, whitening
 and NumPy figures were printed again by the tests of the CI run of commit
 3e0c39c, with the same RTL. The BER gap is from an earlier full run of
 `make ber` (`doc/verification.rst`); the short sweep of `make test` gave a
