@@ -2811,6 +2811,7 @@ unit                  cells    synthesis         result                         
 ``pra_whiten_mac``    36,204   456 s, 1.23 GB    PASS, lanes tied off             8.4 s, 0.43 GB    6.6 s, 0.16 GB
 ``pra_chol_pivot``    65,780   675 s, 1.70 GB    PASS                             28.6 s, 0.70 GB   26.8 s, 0.25 GB
 ``pra_chol_matrix``   73,015   487 s, 2.02 GB    FAIL, ``x_o`` has X bits         332.2 s, 0.75 GB  1,711.0 s, 0.26 GB
+``pra_precode_form``  112,866  852 s, 0.85 GB    PASS, lanes tied off             20.8 s, 1.21 GB   22.1 s, 0.43 GB
 ====================  =======  ================  ===============================  ================  =================
 
 The ``pra_chol_matrix`` run fails in 83 of its 400 checked cycles, from the
@@ -2818,11 +2819,11 @@ first (cycle 111), as on the netlist of commit 523e558. The runs of
 ``pra_extend`` and ``pra_chol_column`` on the RTL of commit c87eb60 are not
 part of this table.
 
-The netlist of ``pra_precode_form`` was not made. Its synthesis passed
-2.4 GB of resident memory, above which runs on the shared machine wait for
-one another, and it did not get its turn in the time. The reset of commit
-c87eb60 is covered by ``make unit-pra_precode SEED=3`` only (PASS, 2,800
-beats checked), and the reset check of its netlist has not run.
+The first ``pra_precode_form`` synthesis passed 2.4 GB of resident memory
+in its process tree, so we stopped it and ran it again under the machine's
+lock for large runs. Its memory in the table is that of its largest single
+process, as ``/usr/bin/time`` gives it, and not of the tree. Its 32 lanes
+are tied off. We did not repeat its top-level run on this netlist.
 
 Icarus loads the reduced top, with its black boxes tied off, in 8.4 s and
 under 1 GB, and the engine (163,860 cells and 37 black boxes) in 14 s and
@@ -3070,7 +3071,7 @@ A library build rose from 0.30 GB for ``pra_gram_lane`` to 1.44 GB for
 
 We ran ``make gls-top UNIT=<unit> JOBS=2`` again on the netlists of commit
 c87eb60 of the table in "Results", one at a time, for the units whose RTL
-changed in commits f0df057 and c87eb60, and for ``pra_chol_matrix``. The columns are as above, at a load
+changed in commits f0df057 and c87eb60 other than ``pra_precode_form``, and for ``pra_chol_matrix``. The columns are as above, at a load
 average of about 33 to 43 on 8 cores. The ``pra_whiten_mac`` run also
 built the stage library, which is not in its figures.
 
@@ -3140,8 +3141,8 @@ Not run
   factorization, whitening and precoder units likewise ran their own logic
   with their blocks tied off, and each block but ``pra_chol_column`` ran
   alone.
-* The netlist of ``pra_precode_form`` at commit c87eb60 was not made, so
-  its reset check and its top-level run did not run (see "Results").
+* The top-level run of the ``pra_precode_form`` netlist of commit c87eb60
+  did not run.
 * The reset check of ``pra_chol_column`` (238,964 cells) did not run. At
   the 10 kB per cell that Icarus took for ``pra_chol_matrix`` its compile
   would need about 2.4 GB, and the matrix compile alone took 1,111 s, so it

@@ -271,10 +271,10 @@ all-X start with macro models that hold their read data
 `pra_llr_scale`, `pra_engine`, the reduced top's own logic, `pra_egress`,
 `pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`,
 `pra_chol_rows`, `pra_chol_subst`, `pra_whiten`, `pra_precode`,
-`pra_precode_apply`, `pra_psk`, `pra_whiten_mac`, `pra_chol_pivot` and
-six product lanes leave reset with every control output known.
-`pra_chol_matrix` fails this check, and `pra_extend` and
-`pra_precode_form` have not been checked since their fixes (known issues).
+`pra_precode_apply`, `pra_psk`, `pra_whiten_mac`, `pra_chol_pivot`,
+`pra_precode_form` and six product lanes leave reset with every control
+output known. `pra_chol_matrix` fails this check, and `pra_extend` has not
+been checked since its fix (known issues).
 `make gls-top` runs `top-dl_reset_mid` (uplink and downlink, backpressure,
 a reset in mid-traffic and an APB access in the first cycle after it) with
 every instance of one unit taken from its netlist. It printed exactly the
@@ -385,10 +385,8 @@ no hold buffers, but their layouts did not finish (known issues).
   its inverse (`make gls-reconverge`). In two-valued logic each of these
   bits loads its RTL value, and the top-level run of the netlist passes.
   The check failed for `pra_extend` on `report_vid_o`, which commit f0df057
-  loads only with a report, and for `pra_precode_form` on `w_bank_o`,
-  `w_col_o` and `w_block_o`, which commits f0df057 and c87eb60 reset.
-  Neither netlist has been checked since. `pra_chol_column` has no reset
-  check.
+  loads only with a report. Its netlist has not been checked since.
+  `pra_chol_column` has no reset check.
 - Area: `pra_extend` is 36,740 µm², 54.3 percent of its area before the
   area work, so the aim of halving it is missed after two rounds
   (`make synth UNIT=pra_extend`, "Engine area" in `doc/synthesis.rst`).
