@@ -3070,10 +3070,11 @@ A library build rose from 0.30 GB for ``pra_gram_lane`` to 1.44 GB for
 ``pra_chol_matrix``, about 20 kB per cell at the top of that range.
 
 We ran ``make gls-top UNIT=<unit> JOBS=2`` again on the netlists of commit
-c87eb60 of the table in "Results", one at a time, for the units whose RTL
-changed in commits f0df057 and c87eb60 other than ``pra_precode_form``, and for ``pra_chol_matrix``. The columns are as above, at a load
-average of about 33 to 43 on 8 cores. The ``pra_whiten_mac`` run also
-built the stage library, which is not in its figures.
+c87eb60 of the table in "Results", one at a time, for ``pra_whiten_mac``
+and ``pra_chol_pivot``, whose RTL changed in commit f0df057, and for
+``pra_chol_matrix``. The columns are as above, at a load average of
+about 33 to 43 on 8 cores. The ``pra_whiten_mac`` run also built the stage
+library, which is not in its figures.
 
 ======================  =======  =========  ===========================  ================  ================  ===============
 unit                    cells    instances  result                       library build     harness build     run
