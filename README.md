@@ -276,10 +276,10 @@ all-X start with macro models that hold their read data
 `pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`,
 `pra_chol_rows`, `pra_chol_subst`, `pra_whiten`, `pra_precode`,
 `pra_precode_apply`, `pra_extend`, `pra_psk`, `pra_whiten_mac`,
-`pra_chol_pivot`, six product lanes and the own logic of the full inline and
-lookaside tops leave reset with every control output known.
-`pra_chol_matrix` and `pra_chol_column` fail this check, and
-`pra_precode_form` has not been checked since its fix (known issues).
+`pra_chol_pivot`, `pra_precode_form`, six product lanes and the own logic of
+the full inline and lookaside tops leave reset with every control output
+known. `pra_chol_matrix` and `pra_chol_column` fail this check (known
+issues).
 `make gls-top` runs `top-dl_reset_mid` (uplink and downlink, backpressure,
 a reset in mid-traffic and an APB access in the first cycle after it) with
 every instance of one unit taken from its netlist. It printed exactly the
@@ -398,9 +398,6 @@ no hold buffers, but their layouts did not finish (known issues).
   inverted and direct, and the cell models give X for the AND of an X and
   its inverse (`make gls-reconverge`). In two-valued logic each of these
   bits loads its RTL value, and the top-level run of the netlist passes.
-  The check failed for `pra_precode_form` on `w_bank_o`, `w_col_o` and
-  `w_block_o`, which commits f0df057 and c87eb60 reset, and its netlist has
-  not been checked since.
   `pra_chol_column` fails on the copy, transfer and pivot flags of a
   swept column, which have no reset and are read only with the valid. Its
   run (`make gls UNIT=pra_chol_column`, netlist of commit f0df057) used a
