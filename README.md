@@ -337,10 +337,12 @@ no hold buffers, but their layouts did not finish (known issues).
 - At eight layers the precoder forms one set of weights every 299 cycles,
   against the factorization's 291, so it sets the downlink rate there
   (`make unit-pra_precode`).
-- The whole-top timing uses the `pra_extend` model of commit d4017dc,
-  because the unit was not synthesized again after its two report flops
-  got a reset. No model of `pra_llr` was written (a model-only run was
-  stopped after 17 minutes), so `pra_engine` links its netlist instead.
+- The whole-top timing is of commit cd6a6ac and uses the `pra_extend`
+  model of commit d4017dc. It was not run again after the resets of
+  commits f0df057, c87eb60 and 1b930f9 or the block budgets, because the
+  netlists of every unit would have had to be made again. No model of
+  `pra_llr` was written (a model-only run was stopped after 17 minutes),
+  so `pra_engine` links its netlist instead.
 - The tops have 22 (inline), 16 (lookaside) and 13 (reduced) unconstrained
   endpoints, each traced to a unit output tied low, not to an open path.
 - A timing model keeps one delay per arc, the longest, so hold from a unit
@@ -403,6 +405,13 @@ no hold buffers, but their layouts did not finish (known issues).
   run (`make gls UNIT=pra_chol_column`, netlist of commit f0df057) used a
   copy of the netlist without its `src` attributes, because the full
   netlist did not compile within 2.5 GB.
+- Of the `make gls-top` runs, only `pra_gram_lane` started its netlist
+  flops from random values. The cell models started them at 0 in Verilator
+  until commit 9f296f6, and the other units have not been run again.
+- The `pra_extend` library of `make gls-top` was checked with the RTL in
+  place of the netlist only with the RTL assertions left out. With them,
+  assertions of the PC, PS and PSK blocks fire in cycle 7 inside the
+  library, and the cause was not found. The netlist has no assertions.
 - Area: `pra_extend` is 36,740 µm², 54.3 percent of its area before the
   area work, so the aim of halving it is missed after two rounds
   (`make synth UNIT=pra_extend`, "Engine area" in `doc/synthesis.rst`).
