@@ -314,7 +314,9 @@ square micrometres, and utilisation is the area of the cells and macros
 after routing, without fillers and tap cells, over the core area. Run time
 is the layout from floorplan to final report, without synthesis, and peak
 memory is the largest of the layout steps. The load average of the machine
-was 16 to 28 on 8 cores during these runs, because other builds shared it.
+was 16 to 28 on 8 cores during the first two runs and 5 to 45 during the
+other four, because other builds shared it. The run time of the last four
+is the sum of the step times in the flow's logs.
 
 .. list-table::
    :header-rows: 1
@@ -355,6 +357,54 @@ was 16 to 28 on 8 cores during these runs, because other builds shared it.
      - 5.1 GB
      - ``make pnr UNIT=pra_csr``, then ``make pnr-resume UNIT=pra_csr``
      - 5c7deaa
+   * - ``pra_egress``
+     - 3,553
+     - 1,003.0
+     - 46.1 %
+     - 749.7
+     - 27.1
+     - 36.1
+     - 0
+     - 28 min
+     - 2.1 GB
+     - ``make pnr UNIT=pra_egress``
+     - 0a0985c
+   * - ``pra_asort``
+     - 7,210
+     - 3,319.8
+     - 42.0 %
+     - 448.7
+     - 9.8
+     - 46.0
+     - 0
+     - 58 min
+     - 3.2 GB
+     - ``make pnr UNIT=pra_asort``
+     - 0a0985c
+   * - ``pra_psk``
+     - 9,660
+     - 2,901.4
+     - 41.6 %
+     - 157.8
+     - 23.4
+     - 25.1
+     - 0
+     - 35 min
+     - 6.3 GB
+     - ``make pnr UNIT=pra_psk``
+     - 0a0985c
+   * - ``pra_precode_lane``
+     - 9,555
+     - 2,732.3
+     - 40.5 %
+     - 45.9
+     - 47.6
+     - 81.4
+     - 0
+     - 31 min
+     - 3.2 GB
+     - ``make pnr UNIT=pra_precode_lane``
+     - 0a0985c
 
 ``pra_gram_lane`` passes every check (``PNR PASS``). Its checks were read
 again with ``make pnr-check UNIT=pra_gram_lane`` after the check of the
@@ -373,6 +423,15 @@ routing of the first attempt and the 138 minutes of the resumed run from
 detailed routing to the checks. Detailed routing took 136 minutes and
 five passes (3,678, 328, 200, 5 and 0 violations). The time of the first
 attempt's detailed routing, which was stopped, is not counted.
+
+``pra_egress``, ``pra_asort``, ``pra_psk`` and ``pra_precode_lane`` pass
+every check (``PNR PASS``) on the RTL and constraints of commit 0a0985c,
+each from ``make pnr`` with ``PNR_CORES=3``. None of their RTL has changed
+since. Neither hold repair found a violation in ``pra_egress``,
+``pra_psk`` or ``pra_precode_lane``. In ``pra_asort`` the repair after the
+clock tree inserted 176 hold buffers and the one after global routing 77,
+at the data pins of the bank macros. The ``pra_asort`` layout replaces
+that of commit f681b1d under "Earlier runs".
 
 The other layouts have not finished. Their progress is given under
 "Runs not finished", and the failing first attempt at ``pra_rob`` under
@@ -407,6 +466,24 @@ path near the limit. The reference pin of its port delays is
   98.2 ps at the fast corner.
 * The clock tree reaches the flops between 87.9 and 103.8 ps at the fast
   corner and between 156.7 and 180.4 ps at the slow corner.
+
+``pra_egress``, ``pra_asort``, ``pra_psk`` and ``pra_precode_lane``:
+
+* ``pra_egress`` has its worst setup path (749.7 ps) from ``axis_rsp_i``
+  to ``rec_ready_o`` and its worst register-to-register path (1,307.5 ps)
+  from ``n_bits_q`` through a 54-load select into ``llr_q``. Hold is
+  tightest from ``rec_i`` into ``llr_q`` (27.1 ps at the fast corner).
+* ``pra_asort`` has its worst setup path (448.7 ps) from ``cfg_i`` to
+  ``cfg_ready_o``, and its worst register-to-register path (478.4 ps) from
+  ``s2_bank`` into a bank macro. Its tightest hold path (9.8 ps at the fast
+  corner) runs from ``s2_q`` into the data pins of a ``fakeram_64x22``,
+  within the 10 ps margin of the hold repair.
+* ``pra_psk`` has its worst setup path (157.8 ps) from ``setup_i`` into
+  ``desc_q``, with both the 666 ps budget and the descriptor logic, and
+  its tightest hold path (23.4 ps) on the same ports.
+* ``pra_precode_lane`` has its worst setup path (45.9 ps) from the weight
+  input ``w_i`` through the multiplier into ``prod_q``. Its tightest hold
+  path (47.6 ps) runs from ``acc_first_i`` into ``acc_im_o``.
 
 Failed runs
 -----------
