@@ -31,7 +31,10 @@ test:
 
 run-tests: $(RUN_TARGETS)
 
-run-unit-%:
+# The testbench is a prerequisite, so that the test's time limit covers the
+# run only. A coverage build on a loaded machine can take longer than the
+# limit, which then stopped the build and failed the test.
+run-unit-%: $(BUILD)/unit/%/Vtb
 	@dv/run_one.sh unit-$* $(MAKE) --no-print-directory unit-$*
 
 run-py-%: model-tools
