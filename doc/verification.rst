@@ -2781,6 +2781,7 @@ unit                   cells    netlist                  result                 
 ``pra_psk``            9,019    ``pra_extend`` netlist   PASS                             12.4 s, 0.59 GB     1.9 s, 0.04 GB
 ``pra_llr``            40,983   f2046b7, this tree       PASS, blocks tied off            9.0 s, 0.45 GB      9.7 s, 0.16 GB
 ``pra_chol_column``    238,964  f0df057, this tree       FAIL, swept sideband is X        45.8 s, 2.49 GB     33.2 s, 0.92 GB
+``pra_chol_column``    239,830  1b930f9, this tree       PASS                             76.5 s, 2.50 GB     33.1 s, 0.93 GB
 =====================  =======  =======================  ===============================  ==================  ==================
 
 The ``pra_gram`` and ``pra_whiten`` runs leave the lanes, the context store
@@ -2790,22 +2791,41 @@ passes on a netlist of the RTL of this tree. ``pra_whiten`` runs its 34
 and ``pra_precode`` its 142 ``fakeregfile_32x46`` and 20
 ``fakeregfile_64x64``.
 
-The ``pra_chol_column`` netlist comes from ``make synth
-UNIT=pra_chol_column SYNTH_CORES=2`` on commit f0df057, at a load average of
-about 30 to 40. Yosys took 39.5 minutes (1.12 GB peak, 31 minutes of it in
-ABC) and the timing 18 minutes (1.71 GB). The cells, the area, the worst
-setup slack (-381.8 ps at the ports) and the worst register-to-register
-slack (269.6 ps) are those of the run of commit f681b1d in the synthesis
-note, and hold at the fast corner is +21.6 ps.
+The ``pra_chol_column`` netlists come from ``make synth UNIT=pra_chol_column
+SYNTH_CORES=2`` in this tree. For commit f0df057, at a load average of about
+30 to 40, Yosys took 39.5 minutes (1.12 GB peak, 31 minutes of it in ABC)
+and the timing 18 minutes (1.71 GB). The cells, the area, the worst setup
+slack (-381.8 ps at the ports) and the worst register-to-register slack
+(269.6 ps) are those of the run of commit f681b1d in the synthesis note, and
+hold at the fast corner is +21.6 ps.
 
-The Icarus run of this netlist was limited to 2.5 GB of address space
-(``ulimit -v 2500000``), because the machine was shared. With the full
-netlist the compile stopped at that limit after 50 s (``std::bad_alloc``).
-The run in the table took a copy without the 23,371 lines that hold only
-the ``src`` attribute of a flop (``sed '/^\s*(\*.*\*)\s*$/d'``, passed with
-``NETLIST=``), which compiled just under the limit. The attributes do not
-change the logic. With ``GLS_ARGS=+x_payload`` the run fails on the same
-three outputs and on no other.
+Commit 1b930f9 gives the copy, transfer and pivot flags of a swept column a
+reset. On that commit ``make unit-pra_chol SEED=3`` passed (601 checks) and
+``make lint`` was clean. At a load average of about 5 to 30, Yosys took 35.0
+minutes (1.12 GB peak, 32 minutes of it in ABC) and the timing 15.9 minutes
+(1.70 GB), 51.3 minutes for the whole target. The netlist has 239,830 cells
+and 29,707.3 µm². Its worst setup slack is -395.2 ps at the ports, on the
+path of the synthesis note (``subst_i`` into ``u_scale.part_q``), the worst
+register-to-register slack is 242.4 ps and hold at the fast corner is
++21.6 ps. These figures differ from those of the synthesis note, which have
+not been updated.
+
+The Icarus runs of both netlists took a copy without the lines that hold
+only the ``src`` attribute of a flop (``sed '/^\s*(\*.*\*)\s*$/d'``,
+passed with ``NETLIST=``). The attributes do not change the logic. The runs
+were limited in address space, because the machine was shared:
+
+* f0df057: with the full netlist the compile stopped at 2.5 GB (``ulimit -v
+  2500000``) after 50 s (``std::bad_alloc``). The copy without its 23,371
+  attribute lines compiled just under that limit.
+* 1b930f9: the copy without its 23,386 attribute lines stopped at 2.5 GB
+  after 71 s (``strdup() ran out of memory`` in the code generator of
+  Icarus). It was compiled again with a limit of 4 GB, while no other large
+  job ran, and peaked at 2.50 GB of resident memory. The load average was
+  about 28.
+
+With ``GLS_ARGS=+x_payload`` the f0df057 run fails on the same three
+outputs and on no other. This probe was not repeated on 1b930f9.
 
 The failures, each after the reset sequence with idle inputs:
 
@@ -2838,14 +2858,15 @@ The failures, each after the reset sequence with idle inputs:
   the cause in the time. It may be a real path from a flop without reset or
   X pessimism of the cell models, and the Verilator run of the same netlist
   in the top-level test passes (see "Netlists in the top-level test").
-* ``pra_chol_column``: ``swept_copy_o``, ``swept_transfer_o`` and
-  ``swept_pivot_o`` are X in every cycle after reset while ``swept_valid_o``
-  is low, 303 errors in 101 checked cycles. Their flops have no reset and
-  load only when a swept column leaves the scale lanes. The matrix store
-  takes them only with ``swept_valid_o``, so no wrong result follows, but
-  the check fails until they get a reset. ``swept_valid_o`` and
-  ``subst_write_o`` are low in reset and in the cycle after it, and
-  ``subst_row_o`` and ``subst_mask_o`` are known throughout.
+* ``pra_chol_column``: in the netlist of commit f0df057, ``swept_copy_o``,
+  ``swept_transfer_o`` and ``swept_pivot_o`` are X in every cycle after
+  reset while ``swept_valid_o`` is low, 303 errors in 101 checked cycles. Their flops had no reset and
+  loaded only when a swept column left the scale lanes. The matrix store
+  takes them only with ``swept_valid_o``, so no wrong result followed.
+  Commit 1b930f9 gives the three flops a reset, and its netlist passes
+  (107 cycles). ``swept_valid_o`` and ``subst_write_o`` are low in reset and
+  in the cycle after it, and ``subst_row_o`` and ``subst_mask_o`` are known
+  throughout.
 
 ``pra_extend`` still fails on ``report_vid_o`` after commit 4b781a9 gave
 ``group_vid_q`` and ``report_vid_o`` a reset. The output is 0 in the first

@@ -271,9 +271,9 @@ all-X start with macro models that hold their read data
 `pra_llr_scale`, `pra_engine`, the reduced top's own logic, `pra_egress`,
 `pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`,
 `pra_chol_rows`, `pra_chol_subst`, `pra_whiten`, `pra_precode`,
-`pra_precode_apply`, `pra_psk`, six product lanes and the own logic of the
-full inline and lookaside tops leave reset with every control output known.
-Six units fail this check (known issues).
+`pra_precode_apply`, `pra_psk`, `pra_chol_column`, six product lanes and
+the own logic of the full inline and lookaside tops leave reset with every
+control output known. Five units fail this check (known issues).
 `make gls-top` runs `top-dl_reset_mid` (uplink and downlink, backpressure,
 a reset in mid-traffic and an APB access in the first cycle after it) with
 every instance of one unit taken from its netlist. It printed exactly the
@@ -386,13 +386,15 @@ no hold buffers, but their layouts did not finish (known issues).
 - The gate-level reset check fails for `pra_extend` (`report_vid_o`, fed
   every cycle from a `pra_ps` flop without reset), `pra_whiten_mac` (the
   write and z sideband), `pra_chol_pivot` (`root_scalar_o` for four cycles
-  after power-up), `pra_precode_form` (`w_bank_o`), `pra_chol_column` (the
-  copy, transfer and pivot flags of a swept column) and `pra_chol_matrix`
-  (X bits in `x_o`, cause not found). In the first five, flops without
-  reset feed outputs that are only read with their valid. The
-  `pra_chol_column` run (`make gls UNIT=pra_chol_column`, netlist of commit
-  f0df057) used a copy of the netlist without its `src` attributes, because
-  the full netlist did not compile within 2.5 GB.
+  after power-up), `pra_precode_form` (`w_bank_o`) and `pra_chol_matrix`
+  (X bits in `x_o`, cause not found). In the first four, flops without
+  reset feed outputs that are only read with their valid.
+- The gate-level reset check of `pra_chol_column` (`make gls
+  UNIT=pra_chol_column`, netlist of commit 1b930f9, 239,830 cells) passed on
+  a copy of the netlist without its `src` attributes, which took 2.50 GB to
+  compile and did not compile within 2.5 GB of address space. The full
+  netlist of commit f0df057 did not compile within 2.5 GB, and that of
+  1b930f9 was not tried.
 - Area: `pra_extend` is 36,740 µm², 54.3 percent of its area before the
   area work, so the aim of halving it is missed after two rounds
   (`make synth UNIT=pra_extend`, "Engine area" in `doc/synthesis.rst`).
