@@ -3157,6 +3157,16 @@ netlist with the override taken off the four engine instances stops the
 elaboration (``verilator --lint-only`` on the file list of the run) with
 the message of ``pra_gls_cfg_check`` in ``g_engine[3]``.
 
+``make gls-top UNIT=pra_chol_column`` ran on the netlist of commit 1b930f9
+(239,830 cells, 1 instance), passed with ``NETLIST=`` as the copy without
+``src`` attributes of the Icarus run, alone among the large jobs at a load
+average of about 8 to 28. The library took 920 s and 4.89 GB to verilate and
+296 s and 0.56 GB to compile with 2 jobs, and the harness 21 s and 0.31 GB
+to verilate and 66 s and 0.55 GB to compile. The test passed in 3,487
+cycles (30.4 s, 0.04 GB) and printed line for line the output of the RTL
+run of ``top-dl_reset_mid`` made earlier in this tree on the RTL before
+commit 1b930f9.
+
 The units below did not run in the top-level test:
 
 * ``pra_extend`` (278,316 cells at 523e558, 16 instances, 1 in each stage).
@@ -3168,11 +3178,6 @@ The units below did not run in the top-level test:
   GB, which did not fit beside the other runs.
 * ``pra_engine`` (164,181 cells of its own). The engine netlists at hand
   are of RTL before the sorter walk changed.
-* ``pra_chol_column`` (238,964 cells, 1 instance). At 20 kB per cell its
-  library would take about 4.8 GB. The netlist of commit f0df057 is at hand
-  (see "Results" above), but the library step did not get a slot beside the
-  layouts and the other large runs on the shared machine in the time
-  available, so no part of the build was started.
 * ``pra_whiten`` (20,413 cells of its own). It has unpacked array ports,
   which would need a shim like that of ``pra_ctx_store``, and there was no
   time left to write one.

@@ -281,8 +281,9 @@ output of the RTL run with `pra_rob`, `pra_ingress`, `pra_asort` (128
 instances), `pra_egress`, `pra_csr`, `pra_chol_scalars`, `pra_ctx_store`,
 the six product lanes, `pra_llr_table`, `pra_llr_scale`, `pra_llr`,
 `pra_chol_pivot`, `pra_chol_matrix`, `pra_chol_rows`, `pra_chol_subst`,
-`pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_precode`, `pra_precode_form`
-and `pra_precode_apply` as netlists, and `pra_dma` passed
+`pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_precode`, `pra_precode_form`,
+`pra_precode_apply` and `pra_chol_column` (commit 1b930f9) as netlists,
+and `pra_dma` passed
 `bus_errors_reset_mid` in the lookaside harness. The own logic of both full
 tops ran as netlists with their units as RTL (`make gls-top
 UNIT=pra_inline`, 96,853 cells, and `UNIT=pra_lookaside`, 80,487 cells, RTL
@@ -377,9 +378,8 @@ no hold buffers, but their layouts did not finish (known issues).
   slack after global routing.
 - No complete top netlist runs in a test. Units and the own logic of the
   two full tops ran as netlists one at a time in the harness, and
-  `pra_extend` (about 50 minutes and 5.5 GB estimated), `pra_chol_column`
-  (about 4.8 GB estimated), `pra_whiten` (unpacked array ports need a
-  wrapper) and `pra_engine` (only netlists of older sorter RTL) did not.
+  `pra_extend` (about 50 minutes and 5.5 GB estimated), `pra_whiten`
+  (unpacked array ports need a wrapper) and `pra_engine` (only netlists of older sorter RTL) did not.
   The whole reduced top (about 7.1 million cells) would need roughly 60 to
   100 GB. A netlist of the inline top does not keep `rob_max_latency`, so
   that run prints no dispatch-to-write latency.
