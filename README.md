@@ -276,9 +276,9 @@ all-X start with macro models that hold their read data
 `pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`,
 `pra_chol_rows`, `pra_chol_subst`, `pra_whiten`, `pra_precode`,
 `pra_precode_apply`, `pra_extend`, `pra_psk`, `pra_whiten_mac`,
-`pra_chol_pivot`, `pra_precode_form`, six product lanes and the own logic of
-the full inline and lookaside tops leave reset with every control output
-known. `pra_chol_matrix` and `pra_chol_column` fail this check (known
+`pra_chol_pivot`, `pra_precode_form`, `pra_chol_column`, six product lanes
+and the own logic of the full inline and lookaside tops leave reset with
+every control output known. `pra_chol_matrix` fails this check (known
 issues).
 `make gls-top` runs `top-dl_reset_mid` (uplink and downlink, backpressure,
 a reset in mid-traffic and an APB access in the first cycle after it) with
@@ -288,8 +288,9 @@ instances), `pra_egress`, `pra_csr`, `pra_chol_scalars`, `pra_ctx_store`,
 the six product lanes, `pra_llr_table`, `pra_llr_scale`, `pra_llr`,
 `pra_chol_pivot`, `pra_chol_matrix`, `pra_chol_rows`, `pra_chol_subst`,
 `pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_whiten`, `pra_precode`,
-`pra_precode_form`, `pra_precode_apply` and `pra_extend` (16 instances,
-278,321 cells each, commit f0df057) as netlists, and `pra_dma` passed
+`pra_precode_form`, `pra_precode_apply`, `pra_chol_column` (commit
+1b930f9) and `pra_extend` (16 instances, 278,321 cells each, commit
+f0df057) as netlists, and `pra_dma` passed
 `bus_errors_reset_mid` in the lookaside harness. The own logic of both full
 tops ran as netlists with their units as RTL (`make gls-top
 UNIT=pra_inline`, 96,853 cells, and `UNIT=pra_lookaside`, 80,487 cells, RTL
@@ -389,22 +390,22 @@ no hold buffers, but their layouts did not finish (known issues).
   slack after global routing.
 - No complete top netlist runs in a test. Units and the own logic of the
   two full tops ran as netlists one at a time in the harness, and
-  `pra_chol_column` (about 4.8 GB estimated) and `pra_engine` (its library
-  takes more than 2.9 GB to verilate and has not been built) did not.
-  The whole reduced top (about 7.1 million cells) would need roughly 60 to
-  100 GB. A netlist of the inline top does not keep `rob_max_latency`, so
-  that run prints no dispatch-to-write latency.
+  `pra_engine` (its library takes more than 2.9 GB to verilate and has not
+  been built) did not. The whole reduced top (about 7.1 million cells)
+  would need roughly 60 to 100 GB. A netlist of the inline top does not keep
+  `rob_max_latency`, so that run prints no dispatch-to-write latency.
 - The gate-level reset check fails for `pra_chol_matrix` (netlist of
   commit c87eb60). After the group load 16 bits of `x_o` stay X, because
   the netlist forms their next state from the flop's own output both
   inverted and direct, and the cell models give X for the AND of an X and
   its inverse (`make gls-reconverge`). In two-valued logic each of these
   bits loads its RTL value, and the top-level run of the netlist passes.
-  `pra_chol_column` fails on the copy, transfer and pivot flags of a
-  swept column, which have no reset and are read only with the valid. Its
-  run (`make gls UNIT=pra_chol_column`, netlist of commit f0df057) used a
-  copy of the netlist without its `src` attributes, because the full
-  netlist did not compile within 2.5 GB.
+- The gate-level reset check of `pra_chol_column` (`make gls
+  UNIT=pra_chol_column`, netlist of commit 1b930f9, 239,830 cells) passed on
+  a copy of the netlist without its `src` attributes, which took 2.50 GB to
+  compile and did not compile within 2.5 GB of address space. The full
+  netlist of commit f0df057 did not compile within 2.5 GB, and that of
+  1b930f9 was not tried.
 - Of the `make gls-top` runs, only `pra_gram_lane` started its netlist
   flops from random values. The cell models started them at 0 in Verilator
   until commit 9f296f6, and the other units have not been run again.
