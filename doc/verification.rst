@@ -3355,13 +3355,24 @@ it.
 
 The units below did not run in the top-level test:
 
-* ``pra_engine`` (164,181 cells of its own). Its netlist is of commit
-  f0df057 (``make synth UNIT=pra_engine``, 18.2 minutes of Yosys at 0.63 GB,
-  with the timing step stopped when it passed 2.4 GB), but its library did
-  not get built. The verilation passed 2.9 GB in two attempts, which were
-  stopped after 8 and 9 minutes (the second with ``-fno-dfg``), so it has to
-  run alone on the shared machine, and no such slot came free in time. The
-  scope reads described above are therefore not yet shown to work with a
+* ``pra_engine`` (164,181 cells of its own, 37 black boxes). Its netlist is
+  of commit f0df057 (``make synth UNIT=pra_engine SYNTH_PARTIAL=1``, 18.2
+  minutes of Yosys at 0.63 GB, with the timing step stopped when it passed
+  2.4 GB), but its library did not get built. Two early attempts of the
+  verilation were stopped after 8 and 9 minutes when they passed 2.9 GB
+  (the second with ``-fno-dfg``). A third had the turn of large runs on the
+  shared machine to itself, beside the two layouts (``make UNIT=pra_engine
+  build/gls_top/pra_engine/lib/Vpra_engine_gls.mk``, on the tree of commit
+  ffb79e7, whose engine and black box RTL is that of f0df057) at a load
+  average of about 17 to 26 on 8 cores. It was stopped after 20.3 minutes
+  of wall time and 1,200 s of CPU, still in Verilator, because the rest of
+  the target could not finish in the time left. Its memory stayed at
+  1.67 GB from the first minute on, and its log held only the 61
+  ``TIMESCALEMOD`` warnings of the cell libraries. The earlier attempts
+  were measured as the memory of their whole process tree. The
+  ``pra_extend`` library (278,321 cells) took about 44 minutes to
+  verilate, and this step needs a turn of at least that length. The scope
+  reads described above are therefore not yet shown to work with a
   netlist engine.
 * ``pra_chol_column`` (238,964 cells, 1 instance). At 20 kB per cell its
   library would take about 4.8 GB. The netlist of commit f0df057 is at hand

@@ -386,8 +386,9 @@ no hold buffers, but their layouts did not finish (known issues).
   slack after global routing.
 - No complete top netlist runs in a test. Units and the own logic of the
   two full tops ran as netlists one at a time in the harness, and
-  `pra_chol_column` (about 4.8 GB estimated) and `pra_engine` (its library
-  takes more than 2.9 GB to verilate and has not been built) did not.
+  `pra_chol_column` (about 4.8 GB estimated) and `pra_engine` (netlist of
+  commit f0df057, whose library verilation was stopped unfinished after
+  20 minutes at 1.67 GB) did not.
   The whole reduced top (about 7.1 million cells) would need roughly 60 to
   100 GB. A netlist of the inline top does not keep `rob_max_latency`, so
   that run prints no dispatch-to-write latency.
