@@ -514,56 +514,75 @@ on this netlist was started at 10:44 UTC (see "Runs not finished").
 Runs not finished
 -----------------
 
-``pra_ingress`` resumes detailed routing from the global routes of its
-earlier attempt, as ``make pnr-resume UNIT=pra_ingress PNR_CORES=3`` does,
-and was started at 08:25 UTC. The steps up to global routing ran with
-``PNR_CORES=2`` on commit cebadf3, and the RTL of ``pra_ingress`` is
-unchanged in this tree. Its figures before detailed routing:
+The resumed ``pra_ingress`` layout (detailed routing from the global
+routes of its second attempt, started at 08:25 UTC) and the second attempt
+at ``pra_rob`` (in detailed placement) stopped when the machine was shut
+down, and their build folders were lost. Their figures up to that point:
 
-* 27,904 cells after detailed placement, in a core of 8,889.5 square
-  micrometres at 43.8 percent.
-* After the clock tree the repair found no hold violation and inserted no
-  hold buffer, where 3,190 endpoints had failed with the delays from the
-  ideal edge. The worst slacks on placement parasitics were 9.5 ps setup
-  and 10.7 ps hold.
-* After global routing the repair again found no hold violation (16.5 ps).
-  Seven endpoints of ``events_o`` failed setup by up to 23.9 ps, and the
-  repair resized two cells and inserted one buffer to reach 10.3 ps.
-* The router's pin access took 39 minutes. The first pass ran from about
-  09:05 to 10:40 UTC and left 7,119 violations. At 11:01 UTC the second
-  pass was 80 percent done with 2,352 violations, and the router had
-  9.5 GB resident.
+* ``pra_ingress`` had 27,904 cells after detailed placement, in a core of
+  8,889.5 square micrometres at 43.8 percent. After the clock tree the
+  repair found no hold violation, where 3,190 endpoints had failed with the
+  delays from the ideal edge, and the worst slacks on placement parasitics
+  were 9.5 ps setup and 10.7 ps hold. After global routing the repair found
+  no hold violation (16.5 ps), and seven endpoints of ``events_o`` that
+  failed setup by up to 23.9 ps were repaired to 10.3 ps. The router's pin
+  access took 39 minutes, and its first pass about 95 minutes, leaving
+  7,119 violations. The second pass was 80 percent done with 2,352
+  violations at 9.5 GB when we last looked.
+* The setup margin of ``pra_ingress`` is thin on one path. ``events_o`` is
+  combinational from ``jobq_view_i`` through the job match, so the path
+  carries both port budgets and has 888 ps for its logic. It had 159.1 ps
+  in synthesis, and it is the path most likely to fail after detailed
+  routing.
 
-The setup margin of ``pra_ingress`` is thin on one path. ``events_o`` is
-combinational from ``jobq_view_i`` through the job match, so the path
-carries both port budgets and has 888 ps for its logic. It had 159.1 ps in
-synthesis, and it is the path most likely to fail after detailed routing.
+``pra_ingress`` has not been started again, because its routing alone took
+more than two hours.
 
-The second attempt at ``pra_rob`` (``make pnr-layout UNIT=pra_rob
-PNR_CORES=3``, on the netlist of ``make pnr-synth UNIT=pra_rob`` on commit
-1641216) was started at 10:44 UTC and was in detailed placement at
-11:01 UTC.
-Each write data pin of a macro now takes a flop, whose clock-to-output
-delay at the fast corner (about 32 ps for ``DFFHQNx1``) is still below the
-50 ps hold time of the pin. We therefore expect the hold repair to buffer
-most of the 2,128 pins again, where the first attempt needed more than
-three buffers per pin.
+The second attempt at ``pra_rob`` was started again with ``make pnr
+UNIT=pra_rob PNR_CORES=3`` on commit 0a0985c, whose ``pra_rob`` RTL is
+that of commit 1641216. Each write data pin of a macro now takes a
+``write_rec_q`` flop.
+
+* The core is 25,239.0 square micrometres with the 48 macros, against
+  21,844.2 in the first attempt, and the design was at 41 percent after
+  placement and 44 percent after the clock tree.
+* After the clock tree, 3,166 endpoints failed hold, the worst by 66.8 ps
+  at ``wdata_in`` pins of the bank macros. The repair inserted 7,578 hold
+  buffers and met hold with the 10 ps margin, below the flow's limit on
+  inserted buffers that stopped the first attempt.
+* Global routing took 11 minutes. On its parasitics, 34 endpoints of the
+  latency statistics (``max_latency_o``, ``latency_q``) failed setup by up
+  to 75.4 ps, and the repair brought them to +1.2 ps. Then 192 endpoints
+  failed hold, the worst by 106.6 ps at ``wdata_in`` pins of the bank
+  macros. The repair inserted 123 hold buffers and stopped with -76.6 ps
+  left (RSZ-0064, unable to repair all hold checks within the margin).
+* The incremental global routing after that repair had been running for
+  two hours, since 13:14 UTC, when this was written.
+
+The hold left after global routing makes ``pra_rob`` fail its hold check
+unless detailed routing and the extraction give back more than 76.6 ps,
+so we count the second attempt as a miss of the layout sign-off, with
+-76.6 ps of hold, as the repair reported it, as its best figure. We have not traced
+why pins that met hold after the clock tree failed again on the global
+route parasitics, or why the second repair stopped short.
+
+``pra_csr`` was laid out again on the netlist of its current wrapper
+(``make pnr UNIT=pra_csr PNR_CORES=3`` on commit 0a0985c, 13,510 cells in
+synthesis). It reached detailed routing in 25 minutes, was stopped there by
+mistake at 14:43 UTC and resumed with ``make pnr-resume UNIT=pra_csr
+PNR_CORES=3``. Its first detailed routing pass was 70 percent done with
+1,739 violations at 15:12 UTC, when this was written.
 
 Not run
 -------
 
-No other block of ``PNR_UNITS`` was laid out, because only two layouts
-can run at a time and the runs above held both places. ``pra_egress`` is
-the next in line. The netlists of ``pra_egress``, ``pra_asort``,
-``pra_psk``, ``pra_precode_lane``, ``pra_ctx_store``, ``pra_whiten_lane``,
+Of the list, ``pra_ctx_store``, ``pra_whiten_lane``,
 ``pra_chol_scalars``, ``pra_precode_form_lane``, ``pra_dma`` and
-``pra_chol_subst_lane`` were made with ``make pnr-synth`` on commit
-523e558, so their layouts can start with ``make pnr-layout``. The flow
-tracks the SDC, and ``constraints.sdc`` has changed since, so each of
-these layouts will synthesize its unit again first, although the
-constraints of these units are unchanged. In particular ``pra_asort`` has
-no layout of its current RTL and constraints, and ``pra_csr`` has none of
-its current wrapper.
+``pra_chol_subst_lane`` have not been laid out for lack of time, because
+only two layouts can run at a time. The flow tracks the SDC, and
+``constraints.sdc`` has changed since commit 0a0985c, so the next layout of
+every unit will synthesize it again first, although the constraints of
+these units are unchanged.
 
 Four blocks need more memory than this machine has beside another layout.
 ``pra_chol_pivot`` (65,780 cells) and ``pra_llr_table`` (66,508 cells)

@@ -176,7 +176,7 @@ antennas, condition number 100.
 | precoder weights against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 6.9e-4 | `make test` (`test_precode_weights`) |
 | requests of an aborted job after the error response in cycle t | none after t + 1 | none after t + 1 | `make test VARIANT=lookaside` (`abort_reaction_reads`, `abort_reaction_writes`) |
 | `irq_o` after an error response in cycle t | in cycle t + 2 | t + 2 in every case | `make test VARIANT=lookaside` (`bus_errors_interrupt`) |
-| mutant rows killed, proved equivalent, waived, open (48 rows, 24 control, 24 data) | all killed or proved, at most 2 waived | 40, 3, 2, 3 | `make mutants` |
+| mutant rows killed, proved equivalent, waived, open (48 rows, 24 control, 24 data) | all killed or proved, at most 2 waived | 41, 5, 2, 0 | `make mutants` |
 | RTL line coverage, both builds, seed 3 | 90 % | 98.7 % | `make coverage` |
 | RTL branch coverage, same run | 90 % | 97.7 % | `make coverage` |
 | cover points of the test plan hit | all | 66 of 66 | `make coverage` |
@@ -298,13 +298,18 @@ of commit f0df057). The lookaside top printed the output of its RTL run of
 `bus_errors_reset_mid`, and the inline top that of `top-dl_reset_mid` except
 for the ROB latency, which its netlist does not keep.
 
-Place and route at 2.22 ns (`doc/layout.rst`): `pra_gram_lane` routes with
-every net routed and no DRC violation, +52.6 ps setup at the slow corner and
-+36.7 ps hold at the fast corner (+66.2 ps at the slow one), 7,573 cells in
-a 2,141.6 µm² core at 40.9 percent (`make pnr UNIT=pra_gram_lane`, commit
-cebadf3). The port delays now count from the clock pin of a flop of the
-unit, so `pra_ingress` and `pra_csr` clear hold after the clock tree with
-no hold buffers, but their layouts did not finish (known issues).
+Place and route at 2.22 ns (`make pnr UNIT=<unit>`, `doc/layout.rst`):
+these blocks route with every net routed, no DRC violation and no negative
+slack at either corner, on the extracted parasitics.
+
+| block | cells after placement | setup, slow corner | hold, fast corner | hold, slow corner | commit |
+|---|---|---|---|---|---|
+| `pra_egress` | 3,553 | +749.7 ps | +27.1 ps | +36.1 ps | 0a0985c |
+| `pra_asort` | 7,210 | +448.7 ps | +9.8 ps | +46.0 ps | 0a0985c |
+| `pra_gram_lane` | 7,573 | +52.6 ps | +36.7 ps | +66.2 ps | cebadf3 |
+| `pra_precode_lane` | 9,555 | +45.9 ps | +47.6 ps | +81.4 ps | 0a0985c |
+| `pra_psk` | 9,660 | +157.8 ps | +23.4 ps | +25.1 ps | 0a0985c |
+| `pra_csr` (older wrapper netlist) | 15,235 | +167.2 ps | +10.2 ps | +8.5 ps | 5c7deaa |
 
 ## Known issues
 
@@ -356,24 +361,25 @@ no hold buffers, but their layouts did not finish (known issues).
   buffer of the lookaside top, -1.9 ps at the `pra_rob` banks from its
   write registers, -11.8 ps in `pra_ctx_store` (commit 53cac4c). The flow's
   hold repair runs only in the layouts of `make pnr`.
-- `make pnr` passes for `pra_gram_lane` and for `pra_csr`, the latter on
-  the netlist of an older wrapper that left the unused ring and DMA inputs
-  open (13,528 cells against 13,510 now, `rtl/pra_csr.sv` unchanged).
-  The `pra_ingress` layout (second attempt, resumed in detailed routing)
-  and the second `pra_rob` attempt, on the RTL that writes its banks from
-  registers, had not finished when this was written (`doc/layout.rst`).
-  `pra_egress`, `pra_asort`, `pra_psk`, `pra_precode_lane`,
-  `pra_ctx_store`, `pra_whiten_lane`, `pra_chol_scalars`,
-  `pra_precode_form_lane`, `pra_dma` and `pra_chol_subst_lane` have not
-  been laid out for lack of time. `pra_llr_scale`, `pra_chol_rows_lane`,
-  `pra_chol_pivot` and `pra_llr_table` need 14 to 20 GB and can only run
-  alone here, and none of them has been laid out. Three of them failed
-  their own 666 ps port budgets in synthesis (pivot -34.2 ps, rows lane
-  -4.4 ps, scaling -145.1 ps) at ports that their parents drive or capture
-  from a flop. With budgets taken from the parents they pass in synthesis
-  (pivot +250.6 ps and rows lane +50.5 ps on commit c84bd15, scaling
-  +264.9 ps on commit 3587dd6, `synth UNIT=<block> SYNTH_CORES=2`). Their
-  layouts have not been run with these budgets.
+- `make pnr` misses for `pra_rob`: its second attempt left -76.6 ps of
+  hold at the write data pins of its bank macros after the repair on the
+  global route parasitics (`doc/layout.rst`, "Runs not finished").
+  `pra_csr` passes on the netlist of an older wrapper that left the unused
+  ring and DMA inputs open (13,528 cells against 13,510 now,
+  `rtl/pra_csr.sv` unchanged), and the layout of the current wrapper was
+  in detailed routing when this was written.
+  The resumed `pra_ingress` layout was lost when the machine was shut down
+  in detailed routing and has not been run again. `pra_ctx_store`,
+  `pra_whiten_lane`, `pra_chol_scalars`, `pra_precode_form_lane`,
+  `pra_dma` and `pra_chol_subst_lane` have not been laid out for lack of
+  time. `pra_llr_scale`, `pra_chol_rows_lane`, `pra_chol_pivot` and
+  `pra_llr_table` need 14 to 20 GB and can only run alone here, and none of
+  them has been laid out. Three of them failed their own 666 ps port
+  budgets in synthesis (pivot -34.2 ps, rows lane -4.4 ps, scaling
+  -145.1 ps) at ports that their parents drive or capture from a flop.
+  With budgets taken from the parents they pass in synthesis (pivot
+  +250.6 ps and rows lane +50.5 ps on commit c84bd15, scaling +264.9 ps on
+  commit 3587dd6, `make synth UNIT=<block> SYNTH_CORES=2`).
 - These units cannot be routed flat on this machine, where 60,000 ASAP7
   cells take about 18 GB of its 23 GB, so they are misses of the
   requirements' `make pnr` build (own logic and flat cells): `pra_extend`
