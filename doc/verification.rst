@@ -1800,7 +1800,8 @@ We timed ``.ci/run`` on clean clones with ``CI=true``, an empty ``HOME``
 and no standard input. The first three runs were on an earlier tree, before
 the engine fixes and the block splits of the synthesis work were merged,
 and the fourth before the register copies, the stitched timing and the
-gate-level simulation. The last run is on the tree as it stands. Other
+gate-level simulation. The run of 3e0c39c followed the verification
+closure, and the run of e7dc330 is on the tree as it stands. Other
 builds and syntheses shared the machine during the first four runs (load
 average 13 to 35 in the first, 5 to 25 in the second and third, 3 to 8 in
 the fourth), so the times are longer than on a machine of its own. During
@@ -1810,7 +1811,7 @@ from ``build-times.log``, and the checks overlap as described above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
+   :widths: 28 10 10 10 10 10 10 10
 
    * - Check
      - First run
@@ -1819,6 +1820,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - Fourth run
      - Fifth run
      - Run of 3e0c39c
+     - Run of e7dc330
    * - ``make lint``
      - 10.3 min
      - 5.0 min
@@ -1826,6 +1828,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 1.7 min
      - 2.1 min
      - 4.7 min
+     - 10.8 min
    * - ``make elab VARIANT=inline``
      - 20.3 min
      - 7.6 min
@@ -1833,6 +1836,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 2.9 min
      - 3.7 min
      - 7.8 min
+     - 17.0 min
    * - ``make elab VARIANT=lookaside``, after the inline one
      - 5.3 min
      - 2.8 min
@@ -1840,6 +1844,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 1.9 min
      - 2.0 min
      - 3.8 min
+     - 4.3 min
    * - ``make formal``
      - 4.4 min
      - 2.2 min
@@ -1847,6 +1852,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 0.7 min
      - 0.8 min
      - 8.1 min
+     - 9.8 min
    * - ``make test-build``
      - 10.0 min
      - 4.9 min
@@ -1854,6 +1860,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 1.7 min
      - 1.9 min
      - 5.9 min
+     - 13.1 min
    * - ``make test VARIANT=inline SEED=3``
      - 8.7 min
      - 2.1 min
@@ -1861,6 +1868,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 1.0 min
      - 1.2 min
      - 2.3 min
+     - 4.5 min
    * - ``make test VARIANT=lookaside SEED=3``
      - 0.9 min
      - 0.4 min
@@ -1868,6 +1876,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 0.2 min
      - 0.2 min
      - 0.5 min
+     - 1.3 min
    * - ``make mutants``
      - 11.2 min, failed
      - 9.6 min
@@ -1875,6 +1884,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 3.3 min
      - 3.8 min
      - 15.3 min
+     - 33.1 min
    * - ``make coverage``
      - 15.1 min
      - 11.6 min
@@ -1882,6 +1892,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 4.8 min
      - 5.7 min
      - 13.9 min
+     - 31.7 min
    * - ``.ci/run`` in all
      - 25.7 min, failed
      - 16.5 min, passed
@@ -1889,6 +1900,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 6.6 min, passed
      - 7.6 min, passed
      - 21.2 min, passed
+     - 46.2 min, passed
 
 The first run failed in ``make mutants`` alone. M08 and M27 had lost their
 lines when the whitening unit got three group banks and the stage sequencer
@@ -1911,6 +1923,21 @@ passed, 40 mutants were killed, 3 proved equivalent, 2 waived and 3 open,
 and coverage was 98.7 % of lines, 97.7 % of branches and 66 of 66 cover
 points. The mutants took longest, mostly in the equivalence proofs. Two
 throughput runs shared the machine during its first 10 minutes.
+
+The run of commit e7dc330 passed in 46.2 minutes: 78 inline and 64
+lookaside tests passed with no known failure, both elaborations and the 33
+proofs passed, 41 mutants were killed, 5 proved equivalent, 2 waived and
+none open, and coverage was 98.7 % of lines, 97.7 % of branches and 66 of
+66 cover points. Two layouts, a netlist library verilation and other
+builds shared the machine throughout (load average about 17 to 28), so
+every check took two to three times as long as in the run of 3e0c39c. Two
+earlier runs on the same machine failed in ``make coverage``, because each
+unit testbench was built inside the 900 s limit of its test. The limit
+stopped 12 of the 14 unit builds in a run of commit 0a0985c at a load
+average of about 35, and the ``pra_engine`` build in a run of commit
+785b76c. Since commit e7dc330 the testbench is built before the limit
+starts. The first of the two runs also failed in ``make formal``, where the
+``slot2`` task of the DMA read proof ran past its limit, then 900 s.
 
 The CPU time of the CI runs was not measured. The CPU minutes of the
 Measurements table come from separate runs on the loaded machine, so they

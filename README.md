@@ -128,12 +128,12 @@ CI runs `.ci/run` on a clean clone. It runs `make lint`, `make elab` for
 both builds, `make test VARIANT=inline SEED=3`, the same for the lookaside
 build, `make formal`, `make mutants` and `make coverage`, side by side where
 they do not share build folders, and fails if any of them fails. The last
-timed run, on a clean clone of commit 3e0c39c with `CI=true` and an empty
-`HOME`, passed in 21.2 minutes on the 8-core machine: 74 inline and 56
-lookaside tests, both elaborations, 12 proofs, the mutants (15.3 minutes,
-the longest check) and coverage. The throughput runs of the results
-above shared the machine for its first 10 minutes (`doc/verification.rst`,
-CI time).
+timed run, on a clean clone of commit e7dc330 with `CI=true` and an empty
+`HOME`, passed in 46.2 minutes on the 8-core machine while two layouts and
+other builds shared it: 78 inline and 64 lookaside tests, both
+elaborations, 33 proofs, the mutants (33.1 minutes, the longest check) and
+coverage (`doc/verification.rst`, CI time). The run of commit 3e0c39c,
+with less other work on the machine, took 21.2 minutes.
 
 The harness takes the options of the requirements, for example:
 
@@ -184,9 +184,9 @@ antennas, condition number 100.
 The figures of `make throughput`, `make throughput-lookaside` and
 `make precode-sqnr` were measured on a clean clone of commit 785b76c, whose
 RTL, harnesses and model are those of the tree as it stands, and were the
-same as on the earlier commit 7094385. The factorization, whitening
-and NumPy figures were printed again by the tests of the CI run of commit
-3e0c39c, with the same RTL. The BER gap is from an earlier full run of
+same as on the earlier commit 7094385. The factorization, whitening,
+NumPy, mutant and coverage figures were printed by the CI run of commit
+e7dc330. The BER gap is from an earlier full run of
 `make ber` (`doc/verification.rst`); the short sweep of `make test` gave a
 gap of 0.000 dB in the same CI run.
 
