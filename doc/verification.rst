@@ -3413,27 +3413,24 @@ cycles (30.4 s, 0.04 GB) and printed line for line the output of the RTL
 run of ``top-dl_reset_mid`` made earlier in this tree on the RTL before
 commit 1b930f9.
 
+``pra_engine`` ran last, on the tree of commit 9060fed, whose engine and
+black box RTL is that of f0df057, with the netlist of ``make synth
+UNIT=pra_engine SYNTH_PARTIAL=1`` on commit f0df057 (164,181 cells of its
+own, 37 black boxes, 4 instances). The four engines share one library with
+the netlist and the RTL of the 32 sorters, 4 extend units and the LLR unit
+that it leaves as black boxes. The library took 1,493 s and 3.13 GB to
+verilate and 120 s and 0.54 GB to compile with 2 jobs, and the harness 8 s
+to verilate and 36 s to compile, at a load average of about 17 to 28 on 8
+cores. Three earlier attempts at the verilation were stopped, two when
+they passed 2.9 GB of their whole process tree (after 8 and 9 minutes, the
+second with ``-fno-dfg``) and one for time after 20 minutes. The test
+passed in 3,487 cycles (24.7 s) and printed the output of the RTL run of
+``top-dl_reset_mid`` made on commit ffb79e7, whose RTL and harness are
+the same, line for line, statistics included, so the harness reads the engine ports of the library wrapper by
+their scope names as it does in the RTL.
+
 The units below did not run in the top-level test:
 
-* ``pra_engine`` (164,181 cells of its own, 37 black boxes). Its netlist is
-  of commit f0df057 (``make synth UNIT=pra_engine SYNTH_PARTIAL=1``, 18.2
-  minutes of Yosys at 0.63 GB, with the timing step stopped when it passed
-  2.4 GB), but its library did not get built. Two early attempts of the
-  verilation were stopped after 8 and 9 minutes when they passed 2.9 GB
-  (the second with ``-fno-dfg``). A third had the turn of large runs on the
-  shared machine to itself, beside the two layouts (``make UNIT=pra_engine
-  build/gls_top/pra_engine/lib/Vpra_engine_gls.mk``, on the tree of commit
-  ffb79e7, whose engine and black box RTL is that of f0df057) at a load
-  average of about 17 to 26 on 8 cores. It was stopped after 20.3 minutes
-  of wall time and 1,200 s of CPU, still in Verilator, because the rest of
-  the target could not finish in the time left. Its memory stayed at
-  1.67 GB from the first minute on, and its log held only the 61
-  ``TIMESCALEMOD`` warnings of the cell libraries. The earlier attempts
-  were measured as the memory of their whole process tree. The
-  ``pra_extend`` library (278,321 cells) took about 44 minutes to
-  verilate, and this step needs a turn of at least that length. The scope
-  reads described above are therefore not yet shown to work with a
-  netlist engine.
 * The whole reduced top, which adds up to about 7.1 million cells in the
   top totals of the synthesis note (see "Not run" below).
 

@@ -289,8 +289,9 @@ the six product lanes, `pra_llr_table`, `pra_llr_scale`, `pra_llr`,
 `pra_chol_pivot`, `pra_chol_matrix`, `pra_chol_rows`, `pra_chol_subst`,
 `pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_whiten`, `pra_precode`,
 `pra_precode_form`, `pra_precode_apply`, `pra_chol_column` (commit
-1b930f9) and `pra_extend` (16 instances, 278,321 cells each, commit
-f0df057) as netlists, and `pra_dma` passed
+1b930f9), `pra_extend` (16 instances, 278,321 cells each, commit
+f0df057) and `pra_engine` (4 instances, 164,181 cells of its own each,
+commit f0df057) as netlists, and `pra_dma` passed
 `bus_errors_reset_mid` in the lookaside harness. The own logic of both full
 tops ran as netlists with their units as RTL (`make gls-top
 UNIT=pra_inline`, 96,853 cells, and `UNIT=pra_lookaside`, 80,487 cells, RTL
@@ -394,10 +395,8 @@ slack at either corner, on the extracted parasitics.
 - The `events_o` output of `pra_ingress` is combinational from
   `jobq_view_i`, so it carries both port budgets. It had 10.3 ps of setup
   slack after global routing.
-- No complete top netlist runs in a test. Units and the own logic of the
-  two full tops ran as netlists one at a time in the harness, and
-  `pra_engine` (netlist of commit f0df057, whose library verilation was
-  stopped unfinished after 20 minutes at 1.67 GB) did not. The whole
+- No complete top netlist runs in a test. Every unit and the own logic of
+  the two full tops ran as netlists one at a time in the harness. The whole
   reduced top (about 7.1 million cells) would need roughly 60 to 100 GB. A
   netlist of the inline top does not keep `rob_max_latency`, so that run
   prints no dispatch-to-write latency.
