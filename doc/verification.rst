@@ -2674,7 +2674,7 @@ exercised:
 * The ring of the ``pra_dma`` test is set up through ``RING_BASE_LO``,
   ``RING_BASE_HI``, ``RING_SIZE``, ``RING_TAIL`` and ``RING_CTRL``, with
   the same two descriptors, memory model and expected reads and status
-  words. ``RING_HEAD`` must then read 2, ``DMA_RD_OUT`` and ``DMA_WR_OUT``
+  words, which both testbenches include from ``dv/gls/gls_ring_memory.svh``. ``RING_HEAD`` must then read 2, ``DMA_RD_OUT`` and ``DMA_WR_OUT``
   0, and ``CNT_DESC_DONE`` and ``CNT_DESC_ERROR`` 2.
 * The tail then moves to 4, and reset falls after the first new descriptor
   read is accepted, as in the ``pra_dma`` test. ``RING_CTRL`` and
