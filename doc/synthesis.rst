@@ -481,13 +481,13 @@ the macros.
      - c84bd15
      - ``make synth UNIT=pra_chol_pivot SYNTH_CORES=2``
    * - ``pra_chol_column``
-     - 238,964
-     - 29,669
-     - -381.8
-     - 269.6
+     - 239,830
+     - 29,707
+     - -395.2
+     - 242.4
      - 21.6
-     - f681b1d
-     - ``make synth UNIT=pra_chol_column``
+     - 1b930f9
+     - ``make synth UNIT=pra_chol_column SYNTH_CORES=2``
    * - ``pra_chol``, without its six blocks
      - 83,386
      - 11,211
@@ -747,6 +747,15 @@ contexts from the configuration. The factorization blocks of commit
 f681b1d gave the same figures as their earlier runs without the delay
 target, and so did the whitening lane, the context store and the
 precoder's former and lanes.
+
+Two rows are of runs made after the resets of the gate-level check. The
+``pra_chol_column`` row is of commit 1b930f9, which resets the copy,
+transfer and pivot flags of a swept column. Its worst setup path is at the
+ports (``subst_i`` into ``u_scale.part_q``) and is judged in the parent
+(see "Blocks in their parents"). The ``pra_extend`` row is still of commit
+d4017dc. The run of commit f0df057, which loads ``group_vid_q`` only with
+a report, gave 278,321 cells, and its area and slack were not recorded.
+The totals under "Top totals" and "Engine area" keep the earlier runs.
 
 Every run above passes the removal check at the reset pins at the fast
 corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
@@ -2128,8 +2137,9 @@ block                        own run at  own run with  in the parent  parent run
 ===========================  ==========  ============  =============  ===============
 
 The own runs at 666 ps of the substitution, the pivot and the row lane were
-timed on commit 523e558. The column was synthesized again with the same
-cells and area, and its figure is that of its run of commit f681b1d. That
+timed on commit 523e558. The column figure is that of its run of commit
+f681b1d. Its run of commit 1b930f9 (see "Results") has -395.2 ps at the
+same port, and the parent was not timed again with it. That
 of the scaling is of commit d4017dc, whose RTL is the same. The runs with
 budgets are those of "Results". The worst path of the pivot and of the row
 lane with budgets is no longer at the budgeted port but at an input with
