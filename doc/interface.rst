@@ -61,7 +61,11 @@ Ports
      - AXI4 master, 512-bit data
 
 Struct fields follow the AMBA signal names (``tvalid``, ``tdata``, ``tuser``,
-``tlast``, ``tkeep``, ``tready``, ``psel``, ``penable`` and so on).
+``tlast``, ``tkeep``, ``tready``, ``psel``, ``penable`` and so on). The
+streams have no TSTRB, TID or TDEST, and ``m_axis_dl`` has no TKEEP. The AXI4
+structs carry only the ID, address, length, size, burst, data, strobe, last,
+response and handshake fields. AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION and
+the user signals are not ports of the block.
 
 Receive stream
 --------------
@@ -118,9 +122,10 @@ bit numbering of 3GPP TS 38.211, section 5.1.
 A record starts on a beat boundary and takes ceil(bits / 32) beats. LLR n of
 the record is byte n mod 32 of beat n / 32. ``tkeep`` has one bit per byte and
 is all ones except on the last beat of a record, where it marks the bytes that
-hold LLRs. ``tlast`` is set on the last beat of the record of the last
-complete RE of a group. Records leave in the order of their REs, and groups in
-the order of their jobs.
+hold LLRs, starting at byte 0. Bytes without their ``tkeep`` bit are zero.
+``tlast`` is set on the last beat of the record of the last complete RE of a
+group. Records leave in the order of their REs, and groups in the order of
+their jobs.
 
 Jobs
 ----
@@ -175,43 +180,73 @@ numbers are outstanding and a number can always be matched unambiguously.
      - inline build only
 
 A push with a field outside its range, or into a full queue, is refused with
-PSLVERR and counted, and the queue is unchanged. Every job leaves the queue
-when the framer meets its start marker or skips it.
+PSLVERR and counted, and the queue is unchanged. The lookaside build has no
+job queue and refuses every push. The queue holds a copy of the staged
+fields, so a write to a staging register never changes a job that is queued
+or running. A pushed job is visible to the framer from the cycle after the
+access phase of its push. Every job leaves the queue when the framer meets
+its start marker or skips it.
 
-The registers and their fields are specified in :doc:`registers`.
+The registers and their fields are specified in the register note.
 
 Framing and errors
 ------------------
 
-The framer pops the job whose number matches a start marker. The cases below
-each set the framing error status bit, count one framing error and record the
-job's sequence number.
+The framer pops the job whose number matches a start marker. A start marker
+is compared with every job in the queue at once, and beats that do not
+belong to a group are discarded. Each case below that names a framing error
+sets ``STATUS.FRAMING_ERROR``, adds one to ``CNT_FRAMING`` per error and
+writes ``FRAMING_SEQ`` with the number given.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 45 25
 
    * - Case
      - Outcome
+     - Framing errors
    * - start marker matches the head job
      - normal group
-   * - start marker matches a later queued job
-     - the jobs ahead of it are popped, flagged and counted, and the group
-       runs with the matching job
-   * - start marker matches no queued job
-     - the group is discarded up to the next start marker and the queue is
-       unchanged
+     - none
+   * - start marker matches queued job i (i > 0)
+     - jobs 0 to i are popped in one cycle, and the group runs with job i
+     - one per skipped job, each with its own number, so ``FRAMING_SEQ``
+       ends with job i - 1
+   * - start marker matches no job, queue not empty
+     - the beat and every beat after it up to the next start marker are
+       discarded, and the queue is unchanged
+     - one, with the number of the start marker
    * - start marker with an empty queue
      - the framer waits until a job is pushed, then matches, and ``tready``
        falls once the two-beat buffer is full
+     - none while it waits
    * - no ``tlast`` on the last beat of a complete group
-     - error flagged, the group is complete and runs
-   * - early ``tlast`` or early start marker in the channel part
+     - the group is complete and runs
+     - one, the group's job
+   * - early ``tlast`` in the channel part
      - the group is dropped whole, no context is loaded, and no LLR leaves
-   * - early ``tlast`` or early start marker in the sample part
+     - one, the group's job
+   * - early ``tlast`` in the sample part
      - the complete REs run, and the last of them carries ``tlast`` on the
-       LLR stream; a group with no complete RE produces nothing
-   * - beats without a start marker after a group has ended
-     - discarded up to the next start marker, one error
+       LLR stream. A group with no complete RE produces nothing
+     - one, the group's job
+   * - early start marker
+     - the group is closed as for an early ``tlast`` in the same part, and
+       the start beat is then matched as a new group
+     - one, the group's job
+   * - beats without a start marker between groups
+     - discarded up to the next start marker
+     - one for the run, with the number of the last group that started (0
+       after reset). A run after an unmatched start marker raises none
+
+Because the end of every group starts a new run, a group cut by an early
+``tlast`` and followed by the rest of its beats raises two framing errors,
+one for the cut and one for the stray beats. The comparison uses the queue
+as it stands in the cycle the start beat reaches the framer. A start beat
+that arrives before the push of its job therefore waits when the queue is
+empty and is discarded as unmatched when other jobs are queued, so firmware
+pushes a job before its group is sent. In the lookaside build the DMA frames
+every group from its descriptor, so none of these cases arises there.
 
 A group's context is loaded, and its vectors are dispatched, only after the
 framer has closed the group, so a group cut after a long pause releases its
@@ -259,27 +294,60 @@ The lookaside build takes its jobs from a descriptor ring in memory instead
 of the job queue. Firmware writes descriptors at ``RING_BASE`` + 64 i for
 i = 0 to ``RING_SIZE`` - 1, then writes ``RING_TAIL`` with the index after
 the last new descriptor and sets ``RING_CTRL.ENABLE``. The DMA fetches the
-descriptor at its fetch index while that index differs from the tail and the
-ring is enabled, and it publishes in ``RING_HEAD`` the index after the last
-descriptor whose status word has been written. Indices wrap from
-``RING_SIZE`` - 1 to 0. The ring is empty when ``RING_HEAD`` equals
-``RING_TAIL``, so firmware keeps at most ``RING_SIZE`` - 1 descriptors
-outstanding. Firmware can advance the tail at any time. Clearing ``ENABLE``
-stops further fetches, and descriptors already fetched still finish.
-``RING_BASE`` and ``RING_SIZE`` may be changed only while the ring is
-disabled and empty. While the ring is enabled, ``RING_SIZE`` must be at least
-2 and ``RING_TAIL`` below ``RING_SIZE``, and the DMA behaviour is not
-specified otherwise. The head is cleared by reset only. A descriptor's job
-gets the sequence number of its ring index modulo 16.
+descriptor at its fetch index while that index differs from the tail, the
+ring is enabled and fewer than 8 descriptors are in flight. It publishes in
+``RING_HEAD`` the index after the last descriptor that has retired. Indices
+wrap from ``RING_SIZE`` - 1 to 0. The ring is empty when ``RING_HEAD``
+equals ``RING_TAIL``, so firmware keeps at most ``RING_SIZE`` - 1
+descriptors outstanding. A descriptor's job gets the sequence number of its
+ring index modulo 16.
 
-The DMA fetches descriptors ahead of the job that is running. At most 8
-descriptors are held between the read of a descriptor and the write of its
-status word, so their sequence numbers are distinct. Status words are
-written, and ``RING_HEAD`` advances, in ring order. The LLR writes of a
-descriptor can be issued before the status write of the one ahead of it.
+The DMA fetches descriptors ahead of the job that is running. A descriptor
+is in flight from the cycle its fetch starts until it retires, which is when
+its status write has its B response, or for a descriptor skipped after a
+read error, when every descriptor ahead of it has retired. At most 8 are in
+flight, so their sequence numbers are distinct. Descriptors retire, and
+``RING_HEAD`` advances, in ring order. The LLR writes of a descriptor can be
+issued before the status write of the one ahead of it.
 
-A descriptor is 64 bytes, little-endian, and ``RING_BASE`` is 64-byte
-aligned:
+The ring registers are read by the DMA in every cycle, and a write takes
+effect in the cycle after its access phase. The rules are these:
+
+* Firmware can advance the tail at any time. The DMA compares its fetch
+  index with the tail for equality only.
+* Clearing ``ENABLE`` stops further fetches. Descriptors whose fetch started
+  in or before the access phase of that write still run to their
+  retirement, and ``RING_HEAD`` follows them. Setting ``ENABLE`` again
+  resumes at the fetch index.
+* ``RING_BASE`` and ``RING_SIZE`` may be changed only while the ring is
+  disabled and empty. The fetch index and ``RING_HEAD`` are kept (only reset
+  clears them), so a new ``RING_SIZE`` must be above ``RING_HEAD``.
+* While the ring is enabled, ``RING_SIZE`` must be at least 2, ``RING_TAIL``
+  below ``RING_SIZE`` and ``RING_BASE`` bits 5:0 zero.
+
+When firmware breaks these rules the DMA does the following, which is not
+a supported mode:
+
+* With the tail at or above ``RING_SIZE`` the fetch index never meets the
+  tail, and the DMA runs the descriptors of the ring again and again.
+* With the fetch index at or above ``RING_SIZE`` (a size lowered below the
+  head) the index counts up to 0xFFFF before it wraps to 0, so the DMA
+  fetches and runs descriptors beyond the end of the ring.
+* A ``RING_SIZE`` of 1 keeps the fetch index at 0, and 0 acts as a ring of
+  65,536 descriptors.
+* A tail moved back behind the fetch index is reached only after the index
+  wraps round, so the DMA runs stale descriptors. A tail set equal to
+  ``RING_HEAD`` with ``RING_SIZE`` descriptors written makes the ring look
+  empty, and the DMA runs all of them when its fetch index had passed the
+  head and none when it had not.
+* A change of ``RING_BASE`` applies to the next fetch, and a change of
+  ``RING_SIZE`` applies at once to the wrap of the fetch index and of
+  ``RING_HEAD``.
+* ``RING_BASE`` bits 5:0 are added to every descriptor address unmasked, so
+  the descriptor reads are unaligned.
+
+A descriptor is 64 bytes and little-endian. Reserved bits of the job words
+are ignored, as in the staging registers:
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +357,7 @@ aligned:
      - Encoding
    * - 0 to 3
      - job dimensions
-     - as ``JOB_DIM``; ``DOWNLINK`` must be 0
+     - as ``JOB_DIM``, with ``DOWNLINK`` at 0
    * - 4 to 7
      - search
      - as ``JOB_SEARCH``
@@ -333,7 +401,8 @@ Every fetched descriptor passes the field check of a pushed job (causes 1 to
 9 of the register note, so a downlink descriptor is refused with cause 9)
 and an alignment check of its four addresses (cause 11). A descriptor that
 fails is not run: no data read is issued and only its status word is
-written. A K of 0 or a group size of 0 can therefore never reach an engine
+written. When a field and an address both fail, the field cause is
+reported. A K of 0 or a group size of 0 can therefore never reach an engine
 or a context.
 
 The DMA reads with INCR bursts of at most 256 bytes (AWSIZE and ARSIZE of 64
@@ -343,8 +412,18 @@ RREADY and BREADY high outside reset, so R and B are never stalled. A
 descriptor is read as one burst of length 1 on the same channel. A job's
 channel part is read before its sample part, each in increasing address
 order, and the data reads of a job are issued after those of the job ahead
-of it. At most ``Cfg.axi_max_bursts`` (32) data bursts and 8 descriptor reads
-are outstanding at once, so ``DMA_RD_OUT`` never exceeds 40.
+of it. A descriptor read that is due goes out on AR ahead of a data read. At
+most ``Cfg.axi_max_bursts`` (32) data bursts and 8 descriptor reads are
+outstanding at once, so ``DMA_RD_OUT`` never exceeds 40.
+
+Every write is a single beat with AWLEN 0 and WLAST 1. AWVALID and WVALID of
+a write rise in the same cycle and are handed over independently, so W can
+be taken before AW. A status write that is due goes out ahead of an LLR
+write. At most 32 writes wait for their B response, so ``DMA_WR_OUT`` never
+exceeds 32. RID and BID are ignored, and RLAST alone ends a read burst, so
+the memory must return R and B in request order with RLAST on beat
+ARLEN + 1. Bit 1 of RRESP and BRESP marks an error, and EXOKAY is taken as
+OKAY.
 
 The LLR record of RE r is written as one 64-byte beat (a burst of length 1)
 at ``LLR_ADDR`` + 64 r, with LLR n of the record in byte n and WSTRB set on
@@ -367,13 +446,15 @@ record of a job has its B response, the DMA writes the 32-bit status word at
      - the job was aborted by an error response
    * - 12:8
      - ``RECORDS``
-     - LLR records written with an OKAY response, 0 to 16
+     - LLR writes of the job with an OKAY or EXOKAY response, 0 to 16
    * - 19:16
      - ``SEQ``
      - the job's sequence number
    * - 31
      - ``DONE``
      - always 1
+
+The other bits of the word, and bytes 4 to 63 of the beat, are zero.
 
 A reset abandons every descriptor in flight and clears ``RING_HEAD`` with the
 ring registers, so firmware rebuilds the ring after it. The memory system
@@ -424,8 +505,8 @@ Cycles below are counted from cycle t, in which the error response is taken
        ``CNT_DESC_DONE`` counts as after an OKAY response.
      - none, the job has no request left
 
-A burst of the job whose valid rises in cycle t + 1 can still be issued, and
-it completes as usual, including the W beat of an LLR write. Its read data is
+A burst of the job whose valid rises in cycle t + 1, or one already waiting
+for its ready, can still be issued, and it completes as usual, including the W beat of an LLR write. Its read data is
 dropped, and such an LLR write counts in ``RECORDS`` when its response is
 OKAY. Every error response that counts sets ``STATUS.BUS_ERROR`` and
 increments ``CNT_BUS_ERROR`` at the clock edge that ends cycle t + 1. With
@@ -452,10 +533,15 @@ The outcome of an error depends only on where it falls in the job's data:
   job still counts once in ``CNT_DESC_ERROR`` and once in ``CNT_DESC_DONE``.
 * An abort never counts as a framing error.
 
-``CNT_DESC_DONE`` and ``STATUS.DESC_DONE`` count a status write when its B
-response arrives, whatever the response, in the same cycle as ``RING_HEAD``
-advances. A skipped descriptor counts in ``CNT_DESC_ERROR`` but not in
-``CNT_DESC_DONE``.
+A descriptor is counted when it retires. For a status write this is the
+cycle r in which its B response is taken, whatever the response. ``RING_HEAD``
+reads the new index from cycle r + 1. ``CNT_DESC_DONE`` and
+``STATUS.DESC_DONE``, and for a refused or aborted job ``CNT_DESC_ERROR`` and
+``STATUS.DESC_ERROR``, are updated at the clock edge that ends cycle r + 1,
+one cycle after ``RING_HEAD``. A skipped descriptor retires in the cycle r
+after the last descriptor ahead of it, with the same timing, and counts in
+``CNT_DESC_ERROR`` but not in ``CNT_DESC_DONE``. Its ``CNT_BUS_ERROR`` count
+has the timing of its error response.
 
 Reset
 -----
@@ -464,16 +550,26 @@ There is one clock domain, so reset is one event. Reset clears every control
 state and valid bit but not RAM contents. While ``rst_ni`` is low and in the
 first cycle after it rises, ``tready`` of ``s_axis_rx``, ``pready`` of the
 APB port and the AXI4 master's ``rready`` and ``bready`` are low, and
-``tvalid`` of the output streams and every AXI4 ``valid`` output are low. The first
-transfer on any port is taken in the second cycle after reset ends. Jobs,
-contexts, vectors in flight and counters are lost, and the sequence numbers
-start again at 0.
+``tvalid`` of the output streams, every AXI4 ``valid`` output and ``irq_o``
+are low. The first transfer on any port can be taken in the second cycle
+after reset ends, and an APB access whose access phase falls in the first
+cycle is extended by one cycle. Jobs, contexts, vectors in flight and
+counters are lost, every register takes the reset value of the register
+map, and the sequence numbers start again at 0.
+
+Payload outputs that carry no control are not reset. ``tdata`` and ``tkeep``
+of ``m_axis_llr``, ``tdata`` of ``m_axis_dl`` and WDATA are undefined while
+their valid is low, until the first transfer after reset. ``tlast`` of both
+output streams and the AXI4 address, length, size, burst and strobe fields
+are known from reset.
 
 Combinational paths
 -------------------
 
-Every output of ``pra_inline`` is driven from flops except the APB response
-fields below. Nothing else depends on an input in the same cycle.
+Every output of ``pra_inline`` and ``pra_lookaside`` is driven from flops
+except the APB response fields below. Nothing else depends on an input in
+the same cycle, and ``pready`` is high in every cycle outside reset and the
+first cycle after it, whatever ``psel``.
 
 .. list-table::
    :header-rows: 1
@@ -492,19 +588,58 @@ fields below. Nothing else depends on an input in the same cycle.
 Concurrent requests
 -------------------
 
+Requests that meet on one register, queue or bus have the outcomes below.
+Register timing is given in the register note (Event timing).
+
 .. list-table::
    :header-rows: 1
+   :widths: 40 60
 
    * - Requests that meet
      - Outcome
    * - APB write-one-to-clear and a hardware set of one status bit
      - the bit stays set
    * - APB counter clear and an increment
-     - the counter reads the increment after the clear
+     - the counter holds the increment of the access cycle after the clear
+   * - APB write to ``DMA_RD_HWM`` and a change of ``DMA_RD_OUT``
+     - the mark restarts from the ``DMA_RD_OUT`` of the access cycle
+   * - APB write to ``IRQ_ENABLE`` and a status set in one cycle
+     - both take effect, and ``irq_o`` follows from the next cycle
    * - push and a framer pop in one cycle
      - both take effect, and the push is judged against the queue level
-       before the pop, so a push into a full queue is refused even when a
-       pop happens in the same cycle
+       before the pop, so a push into a full queue is refused with cause 10
+       even when a pop happens in the same cycle. A ``QUEUE`` read in that
+       cycle returns the level before the pop
+   * - push and the start beat of its group
+     - the framer sees the job from the cycle after the push, as given in
+       the framing section
+   * - staging register write while jobs are queued or running
+     - the queued and running jobs are unchanged
+   * - ``RING_TAIL`` or ``RING_CTRL`` write while the DMA runs
+     - the new value is used from the cycle after the access phase, with
+       the outcomes of the lookaside descriptor section
+   * - events of several units (engines, the factorization, the DMA units)
+       in one cycle
+     - every event counts, the counters add them in one cycle and the status
+       bit is set once
+   * - several skipped jobs at one start marker
+     - each counts a framing error, and ``FRAMING_SEQ`` keeps the number of
+       the last job skipped
+   * - several vectors past their latency bound in one cycle
+     - ``STATUS.ROB_LATENCY`` is set once, and nothing is counted
+   * - error responses of two jobs in one cycle (an R and a B response)
+     - each counts one in ``CNT_BUS_ERROR``
+   * - an error response on a job already aborted
+     - no count and no status set, except on its status write
+   * - descriptor read and data read due in one cycle
+     - the descriptor read goes out on AR first
+   * - status write and LLR write due in one cycle
+     - the status write goes out on AW first
+   * - bus error while bursts of the job are in flight
+     - the bursts complete on the bus and their data is dropped, as given in
+       the bus error section
+   * - reset while bursts or writes are in flight
+     - they are abandoned, and the memory system must be reset with the block
    * - several LLR units writing the reorder buffer
      - each writes its own bank, none waits
    * - several LLR units releasing context references

@@ -14,11 +14,13 @@ Bus behaviour
 An access completes in its access phase, with PREADY high, so every transfer
 takes two cycles. PREADY is low while ``rst_ni`` is asserted and in the first
 cycle after it is released, so an access that reaches its access phase in that
-cycle is extended by one cycle. PPROT is ignored.
+cycle is extended by one cycle. Outside those cycles PREADY is high whatever
+PSEL. PPROT is ignored, and so is PSTRB on a read.
 
-* A write updates only the bytes whose PSTRB bit is set. The two exceptions
-  are the counters, which are cleared by any write, and the status register,
-  where a set bit of PWDATA in a strobed byte clears the bit.
+* A write updates only the bytes whose PSTRB bit is set. The exceptions are
+  the counters and ``DMA_RD_HWM``, which any write clears whatever its PSTRB
+  and PWDATA, and the status register, where a set bit of PWDATA in a strobed
+  byte clears the bit.
 * Unused bits read as zero and ignore writes.
 * A write to a read-only register is ignored and completes without error.
   This includes ``JOB_PUSH``, which pushes only on a read.
@@ -75,25 +77,40 @@ offset    name                 access   reset          fields
 ========  ===================  =======  =============  ============================================
 
 RC means that a read has a side effect, and RO/WC that a write of any value
-clears the register. ``BUILD`` reads the configuration of the build, so the
-full inline build reads 0x0040_8440 and the full lookaside build 0x0140_8440
-(``VARIANT`` is 0 for inline and 1 for lookaside). ``ROB_HWM`` and
-``RING_HEAD`` show their input ports directly. The reorder buffer and the
-DMA reset the counts behind ``ROB_HWM``, ``RING_HEAD``, ``DMA_RD_OUT`` and
-``DMA_WR_OUT``, so these registers read 0 after reset.
+clears the register. ``JOB_PUSH`` holds no value of its own. Every read of it,
+the first after reset included, makes a push and returns its outcome, so
+with the staging registers at reset it returns ``CAUSE`` 1 (0x0000_0100)
+with PSLVERR in the inline build and ``CAUSE`` 12 (0x0000_0C00) in the
+lookaside build. A debugger that reads it pushes a job as well.
+
+``BUILD`` reads the configuration of the build, so the full inline build reads
+0x0040_8440 and the full lookaside build 0x0140_8440 (``VARIANT`` is 0 for
+inline and 1 for lookaside). The reduced build of 16 antennas and two engines
+reads 0x0040_8210. ``ROB_HWM`` and ``RING_HEAD`` show their input ports
+directly. The reorder buffer and the DMA reset the counts behind ``ROB_HWM``,
+``RING_HEAD``, ``DMA_RD_OUT`` and ``DMA_WR_OUT``, so these registers read 0
+after reset. ``ROB_HWM`` holds the largest number of vectors that the reorder
+buffer has held at once since reset, at most 64 in the full build, and no
+write clears it. ``RING_HEAD`` reads the index of the DMA, which a reset alone
+clears. ``RING_BASE_LO`` stores all 32 bits, and bits 5:0 must be written as
+zero because the DMA does not mask them.
 
 The descriptor ring and DMA registers are present in both builds. The inline
 build leaves the ring outputs unconnected and reads zero from the DMA inputs.
 ``DMA_RD_OUT`` gives the read bursts issued on AR whose last R beat has not
-arrived, and ``DMA_WR_OUT`` the write bursts issued on AW whose B response
-has not arrived. ``DMA_RD_HWM`` keeps the largest ``DMA_RD_OUT`` seen since
-reset or since the last write to it, which clears it. ``DMA_RD_OUT`` counts
-descriptor reads as well as data reads.
+arrived, and ``DMA_WR_OUT`` the write bursts issued on AW whose B response has
+not arrived, at most 40 and 32 in the lookaside build. Each counts from the
+handshake on AR or AW. ``DMA_RD_HWM`` keeps the largest ``DMA_RD_OUT`` seen
+since reset or since the last write to it, and a write restarts it from the
+``DMA_RD_OUT`` of the access cycle. ``DMA_RD_OUT`` counts descriptor reads as
+well as data reads. In the inline build all three read 0.
 
 ``CNT_PRECODED`` counts the REs whose last ``m_axis_dl`` beat has been taken.
-``CNT_DESC_DONE`` counts descriptors whose status word has been written, and
-``CNT_DESC_ERROR`` those among them with a nonzero ``CAUSE`` or with
-``BUS_ERROR`` set, as well as descriptors skipped after a read error.
+``CNT_DESC_DONE`` counts descriptors whose status write has had its B
+response, whatever the response, and ``CNT_DESC_ERROR`` those among them with
+a nonzero ``CAUSE`` or with ``BUS_ERROR`` set, as well as descriptors skipped
+after a read error. Both count when the descriptor retires, as given in the
+interface note (Lookaside bus errors).
 
 Jobs
 ----
@@ -129,7 +146,10 @@ pushes only. When it is refused, the queue and the sequence number do not
 change, the read returns ``ACCEPTED`` = 0, ``SEQ`` = 0 and the cause, and the
 access ends with PSLVERR. A refusal also writes the cause into
 ``PUSH_CAUSE``, sets ``STATUS.PUSH_REFUSED`` and increments ``CNT_REFUSED``.
-When several causes apply, the lowest code is reported.
+An accepted push leaves ``PUSH_CAUSE`` unchanged. When several field causes
+apply, the lowest code is reported. A full queue is reported only for a job
+that passes the field check, and the lookaside build reports code 12 before
+any other.
 
 =====  ==================  ====================================================
 code   name                refused when
@@ -156,9 +176,10 @@ has none, so it refuses downlink descriptors with code 9. It takes jobs from
 the descriptor ring only, and refuses every push with code 12 whatever the
 staged fields hold.
 
-The queue holds 8 jobs. ``QUEUE.LEVEL`` gives the jobs waiting, and
-``QUEUE.NEXT_SEQ`` the number that the next accepted push will get. The
-ingress framer pops jobs as their groups start (see the ingress note).
+The queue holds 8 jobs. ``QUEUE.LEVEL`` gives the jobs waiting at the start
+of the access cycle, and ``QUEUE.NEXT_SEQ`` the number that the next accepted
+push will get. The ingress framer pops jobs as their groups start (see the
+ingress note). In the lookaside build both fields read 0.
 
 Status and interrupt
 --------------------
@@ -175,13 +196,15 @@ bit    name                 set by
 6      ``BUS_ERROR``        an AXI error response seen by the DMA
 7      ``APB_ERROR``        an access to an unmapped offset
 8      ``ROB_LATENCY``      a vector exceeding its ROB latency bound
-9      ``DESC_DONE``        a descriptor status word written
+9      ``DESC_DONE``        a status write that had its B response
 10     ``DESC_ERROR``       a descriptor refused, aborted or skipped
 =====  ===================  ==============================================
 
 Status bits are sticky and cleared by writing one. ``irq_o`` is a level,
 high while any bit is set in both ``STATUS`` and ``IRQ_ENABLE``. Enabling an
-already set bit raises ``irq_o`` in the next cycle.
+already set bit raises ``irq_o`` in the cycle after the access phase, and
+clearing the bit or its enable drops it in the same way. ``ROB_LATENCY`` has
+no counter, and several late vectors in one cycle set it once.
 
 ``FRAMING_SEQ`` holds the job sequence number of the most recent framing
 error. When the ingress reports several framing errors in one cycle, the one
@@ -200,10 +223,18 @@ Event timing
 
 We register the event inputs (``events_i`` and ``rob_late_i``) once, to keep
 the adder tree over the events and the 32-bit counter increment in separate
-cycles. An event therefore updates its status bit, counter and
-``FRAMING_SEQ`` one cycle after it is presented. A read in that cycle still returns the old value. APB-side
-events (refused push, unmapped access) update in the access cycle, so a read
-in the next access sees them.
+cycles. An event presented in cycle t is summed at the clock edge that ends
+cycle t and reaches its status bit, counter and ``FRAMING_SEQ`` at the edge
+that ends cycle t + 1. A read whose access phase is in cycle t + 1 still
+returns the old value, and ``irq_o`` can rise in cycle t + 2. APB-side events
+(refused push, unmapped access) update ``STATUS``, ``CNT_REFUSED`` and
+``PUSH_CAUSE`` at the edge that ends their access phase, so ``irq_o`` can
+rise in the next cycle and the next access sees them.
+
+Registers that show an input (``ROB_HWM``, ``RING_HEAD``, ``DMA_RD_OUT`` and
+``DMA_WR_OUT``) have no such delay and read the value of the access cycle.
+A descriptor retirement therefore shows in ``RING_HEAD`` one cycle before it
+shows in ``CNT_DESC_DONE``.
 
 Requests that meet
 ------------------
@@ -211,7 +242,10 @@ Requests that meet
 * A hardware set and a write-one-to-clear of the same status bit in one cycle
   leave the bit set, so no event is lost.
 * A counter increment and a clearing write in one cycle leave the counter at
-  that cycle's increment, so no event is lost.
+  that cycle's increment, so no event is lost. The increment of the access
+  cycle is that of the events presented in the cycle before it. Events
+  between a read of a counter and its clearing write are cleared with it,
+  so firmware that needs an exact total reads and never clears.
 * A push and a pop of the queue in one cycle are both done. The push is
   judged against the level at the start of the cycle, so a push into a full
   queue is refused even when the framer pops in the same cycle. We chose this
@@ -222,6 +256,9 @@ Requests that meet
   access.
 * APB accesses are one at a time, so a refused push or an unmapped access
   never meets a write of the same status bit or counter.
+* A counter at 0xFFFF_FFFF stays there until a write clears it.
+* A write to a staging register changes only later pushes, because the
+  queue holds a copy of each pushed job.
 
 Ports
 -----
@@ -234,7 +271,7 @@ port                 direction  use
 ``apb_req_i``        in         APB4 request (``pra_apb_req_t``)
 ``apb_rsp_o``        out        APB4 response (``pra_apb_rsp_t``)
 ``events_i``         in         ``NumEvents`` event structs (``pra_event_t``)
-``rob_late_i``       in         ROB latency bound exceeded, one cycle per vector
+``rob_late_i``       in         ROB latency bound exceeded by a vector this cycle
 ``rob_hwm_i``        in         ROB high-water mark, 8 bits
 ``jobq_view_o``      out        job queue, head at index 0 (``pra_jobq_view_t``)
 ``jobq_pop_i``       in         jobs popped from the head this cycle, 0 to 8
