@@ -960,6 +960,20 @@ that matches nothing in the notes. Registers of one 32-bit field (the
 counters and ``RING_BASE_LO`` and ``RING_BASE_HI``) need no field macro, and
 the ring pointer and DMA burst masks serve every register that uses them.
 
+The same test reads the RTL that fixes what software sees. From ``pra_csr``
+it takes each register's offset, its access (from the write case, the
+clearing writes and the push read), its writable bits, the bits that the read
+mux returns, its reset value (zero when every flop behind the read is cleared
+by reset, or an input), the status bit and counter indices, the ``BUILD``
+concatenation and the slices that place the job fields in the staging
+registers. It takes the cause codes from ``pra_job_check``, ``pra_csr`` and
+``pra_dma_pkg``, the descriptor words and job fields from ``pra_dma_fetch``,
+the status word from ``pra_dma_write`` and the configurations behind the two
+``BUILD`` values from ``pra_pkg``, and compares all of them with the notes. A
+pattern that it cannot find fails the test. The reset value of ``JOB_PUSH``
+is not compared, because the register holds no value and every read makes a
+push, and the test prints that it skipped it.
+
 ``dv/py/regmap.py --write`` writes what it parsed to
 ``dv/tests/cases/register_map.tsv``, one line per register with its offset,
 access and reset value and one line per field. The test fails when the

@@ -10,6 +10,7 @@ DOC = os.path.join(REPO, "doc", "registers.rst")
 INTERFACE = os.path.join(REPO, "doc", "interface.rst")
 HEADER = os.path.join(REPO, "include", "pra_regs.h")
 TABLE = os.path.join(REPO, "dv", "tests", "cases", "register_map.tsv")
+RTL = os.path.join(REPO, "rtl")
 
 ACCESS_TYPES = ("RO", "RW", "RC", "W1C", "RO/WC")
 FORMAT_NOTES = ("descriptors", "3 bits per layer")
@@ -287,6 +288,314 @@ def parse_descriptor_doc(path, problems):
     return offsets, status
 
 
+# RTL
+# Names in the RTL that differ from the notes
+RTL_ALIASES = {
+    "CNT_RANK_DEFICIENT": "CNT_RANK_DEF",
+    "ST_FRAMING": "FRAMING_ERROR",
+    "ST_DROPPED": "PATHS_DROPPED",
+    "CAUSE_RX": "N_RX",
+    "CAUSE_LAYERS": "N_LAYERS",
+}
+
+# Sources of the read mux that live outside pra_csr, as module and flop
+OUTSIDE_FLOPS = {"next_seq": ("pra_jobq.sv", "next_seq_q"), "queue_level": ("pra_jobq.sv", "level_q")}
+
+
+def snake(name):
+    return re.sub(r"(?<=[a-z0-9])(?=[A-Z])", "_", name).upper()
+
+
+def rtl_text(name):
+    return open(os.path.join(RTL, name)).read()
+
+
+def clog2(value):
+    return max(0, (int(value) - 1).bit_length())
+
+
+def sv_eval(text, env):
+    """Value of a constant SystemVerilog expression of integers and parameters"""
+    expr = text.replace("pra_pkg::", "").replace("pra_dma_pkg::", "").replace("$clog2", "clog2")
+    expr = re.sub(r"\d*'[hH]([0-9a-fA-F_]+)", lambda m: "0x" + m.group(1).replace("_", ""), expr)
+    expr = re.sub(r"\d*'[dD](\d+)", r"\1", expr)
+    expr = re.sub(r"\d*'[bB]([01_]+)", lambda m: "0b" + m.group(1).replace("_", ""), expr)
+    expr = re.sub(r"'1\b", str((1 << 32) - 1), expr)
+    expr = re.sub(r"\b\w+'\(", "(", expr)
+    if not re.fullmatch(r"[\w\s()+\-*<>/]*", expr):
+        raise ValueError(text)
+    return int(eval(expr, {"__builtins__": {}, "clog2": clog2}, env))
+
+
+def sv_params(text, env):
+    for match in re.finditer(r"(?:parameter|localparam)\s+(?:int unsigned|int|bit)\s+(\w+)\s*=\s*([^,;\n]+)", text):
+        try:
+            env[match.group(1)] = sv_eval(match.group(2), env)
+        except (ValueError, NameError, SyntaxError, TypeError, AttributeError):
+            pass
+    return env
+
+
+def sv_range(text, env):
+    """(lsb, width) of [hi:lo], [bit] or [lo+:width]"""
+    match = re.fullmatch(r"(.+)\+:(.+)", text)
+    if match:
+        return sv_eval(match.group(1), env), sv_eval(match.group(2), env)
+    parts = text.split(":")
+    hi = sv_eval(parts[0], env)
+    lo = sv_eval(parts[1], env) if len(parts) > 1 else hi
+    return lo, hi - lo + 1
+
+
+def sv_block(text, start, end_pattern=r"\bendcase\b"):
+    begin = text.index(start)
+    return text[begin:begin + re.search(end_pattern, text[begin:]).start()]
+
+
+def reset_flops(text):
+    """Flops cleared to zero in the reset branches of a module"""
+    flops = set()
+    for block in re.findall(r"if \(!rst_ni\) begin(.*?)end else", text, re.S):
+        flops.update(re.findall(r"(\w+) <= '0;", block))
+    return flops
+
+
+def slice_fields(assignments, env, names, problems, where):
+    """Fields of the form target.name = [cast'(]source[range][)] as {name: (source, lsb, width)}"""
+    fields = {}
+    for name, source, bits in assignments:
+        try:
+            lsb, width = sv_range(bits, env) if bits else (0, env[names[source]])
+        except (ValueError, NameError, KeyError, SyntaxError):
+            problems.append(f"{where}: unparsed range of {name}")
+            continue
+        fields[name.upper()] = (source, lsb, width)
+    return fields
+
+
+def parse_rtl(problems):
+    pkg = rtl_text("pra_pkg.sv")
+    csr = rtl_text("pra_csr.sv")
+    env = sv_params(pkg, {})
+    env = sv_params(rtl_text("pra_dma_pkg.sv"), env)
+    env = sv_params(csr, dict(env))
+    env["DataW"] = env["ApbDataW"]
+    rtl = {"registers": {}, "status": {}, "causes": {}, "staged": {}, "build": {}, "data_width": env["DataW"]}
+
+    # Offsets, counters and status bits
+    for name, offset in re.findall(r"localparam logic \[WordW-1:0\] Reg(\w+) = WordW'\('h([0-9A-Fa-f]+) >> 2\);", csr):
+        rtl["registers"][snake(name)] = {"offset": int(offset, 16), "access": "RO"}
+    base = rtl["registers"].pop("CNT_BASE", None)
+    counters = re.findall(r"localparam int unsigned Cnt(\w+) = (\d+);", csr)
+    if base is None or len(counters) != env.get("NumCounters"):
+        problems.append("pra_csr: counter base or counter indices not found")
+    else:
+        for name, index in counters:
+            full = "CNT_" + snake(name)
+            rtl["registers"][RTL_ALIASES.get(full, full)] = {"offset": base["offset"] + 4 * int(index),
+                                                             "access": "RO/WC", "sources": ["count_q"]}
+    for name, bit in re.findall(r"localparam int unsigned St(\w+) = (\d+);", csr):
+        full = "ST_" + snake(name)
+        rtl["status"][RTL_ALIASES.get(full, snake(name))] = int(bit)
+    if len(rtl["status"]) != env.get("NumStatus"):
+        problems.append("pra_csr: status bit indices do not match NumStatus")
+
+    # Write masks and access
+    masks = {}
+    for name, value in re.findall(r"localparam logic \[DataW-1:0\] (\w+Mask) = ([^;]+);", csr):
+        masks[name] = sv_eval(value, env)
+    block = sv_block(csr, "end else if (write_access) begin")
+    written = {}
+    for name, flop, mask in re.findall(r"Reg(\w+):\s*(\w+) <= strobed\(\w+, apb_req_i\.pwdata, apb_req_i\.pstrb,"
+                                        r"\s*([^;]+)\);", block):
+        value = masks[mask] if mask in masks else sv_eval(mask, env)
+        written[flop] = snake(name)
+        rtl["registers"][snake(name)].update(access="RW", mask=value, flop=flop)
+    for name in re.findall(r"write_access && \(word == Reg(\w+)\)", csr):
+        rtl["registers"][snake(name)]["access"] = "W1C" if name == "Status" else "RO/WC"
+    for name in re.findall(r"read_access && \(word == Reg(\w+)\)", csr):
+        rtl["registers"][snake(name)]["access"] = "RC"
+
+    # Read mux
+    block = sv_block(csr, "// READ MUX", r"\bdefault:")
+    items = re.split(r"\n\s*Reg(\w+):", block)
+    for name, body in zip(items[1::2], items[2::2]):
+        register = rtl["registers"][snake(name)]
+        register["slices"] = []
+        register.setdefault("sources", [])
+        for bits, source in re.findall(r"read_data(?:\[([^\]]+)\])?\s*=\s*([^;]+);", body):
+            register["sources"] += re.findall(r"\b(\w+_[qi]|IdValue|BuildValue|next_seq|queue_level|push_cause)\b",
+                                              source)
+            if bits:
+                register["slices"].append(sv_range(bits, env))
+            elif source.strip() in written:
+                register["read_flop"] = source.strip()
+            elif source.strip() not in ("IdValue", "BuildValue"):
+                problems.append(f"pra_csr: read of {name} from '{source.strip()}' not understood")
+
+    # Reset values
+    flops = reset_flops(csr)
+    for name, register in rtl["registers"].items():
+        sources = register.get("sources", [])
+        if "IdValue" in sources:
+            register["reset"] = sv_eval(re.search(r"IdValue = ([^;]+);", csr).group(1), env)
+        elif "BuildValue" in sources:
+            register["reset"] = "build"
+        elif sources and all(source.endswith("_i") for source in sources):
+            register["reset"] = "input"
+        elif register["access"] == "RC":
+            register["reset"] = None  # no storage, a read makes a push
+        else:
+            cleared = []
+            for source in sources:
+                module, flop = OUTSIDE_FLOPS.get(source, (None, source))
+                cleared.append(flop in (reset_flops(rtl_text(module)) if module else flops))
+            register["reset"] = 0 if sources and all(cleared) else "unknown"
+
+    # BUILD layout from its concatenation, MSB first
+    concat = re.search(r"BuildValue = \{(.*?)\};", csr, re.S).group(1)
+    lsb = 32
+    for part in [item.strip() for item in concat.split(",")]:
+        match = re.fullmatch(r"(\d+)'(?:d0|\((?:Cfg\.(\w+))\))|Cfg\.(variant)", part)
+        if not match:
+            problems.append(f"pra_csr: BUILD part '{part}' not understood")
+            continue
+        width = int(match.group(1)) if match.group(1) else 1
+        lsb -= width
+        field = match.group(2) or match.group(3)
+        if field:
+            rtl["build"][field] = (lsb, width)
+
+    # Cause codes
+    for path in ("pra_job_check.sv", "pra_csr.sv", "pra_dma_pkg.sv"):
+        for name, code in re.findall(r"localparam logic \[CauseW-1:0\] Cause(\w+) = 4'd(\d+);", rtl_text(path)):
+            full = "CAUSE_" + snake(name)
+            rtl["causes"][RTL_ALIASES.get(full, snake(name))] = int(code)
+
+    # Job fields of the staging registers and of the descriptor words
+    staged = re.findall(r"staged_job\.(\w+) = (?:\w+'\()?(\w+_q)(?:\[([^\]]+)\])?\)?;", csr)
+    rtl["staged"] = slice_fields(staged, env, {"alpha_q": "AlphaW", "n0_q": "N0W", "gain_q": "GainW"}, problems,
+                                 "pra_csr")
+    qam = re.search(r"qam_code\[j\] = qam_q\[(\w+)\*j\+:(\w+)\];", csr)
+    rtl["qam"] = (sv_eval(qam.group(1), env), sv_eval(qam.group(2), env)) if qam else None
+    fetch = rtl_text("pra_dma_fetch.sv")
+    words = re.findall(r"assign (\w+) = word32\(desc_beat_i, (\d+)\);", fetch)
+    rtl["desc_fields"] = slice_fields(re.findall(r"desc\.job\.(\w+) = (?:\w+'\()?(dim|search)\[([^\]]+)\]\)?;",
+                                                 fetch), env, {}, problems, "pra_dma_fetch")
+    rtl["desc_words"] = {name: int(offset) for name, offset in words}
+    for name, offset in re.findall(r"desc\.(?:job\.)?(\w+) = (?:\w+'\()?word(?:32|64)\(desc_beat_i, (\d+)\)", fetch):
+        rtl["desc_words"][name] = int(offset)
+
+    # Descriptor status word
+    write = rtl_text("pra_dma_write.sv")
+    env = sv_params(write, dict(env))
+    word_fields = {"cause": "CAUSE", "status_bus_error": "BUS_ERROR", "ok_count_q": "RECORDS", "seq": "SEQ",
+                   "1'b1": "DONE"}
+    rtl["status_word"] = {}
+    for bits, source in re.findall(r"status_word\[([^\]]+)\] = ([^;]+);", write):
+        key = next((name for name in word_fields if re.search(r"(^|\.)" + re.escape(name) + r"(\[|$)", source)), None)
+        if key is None:
+            problems.append(f"pra_dma_write: status word source '{source}' not understood")
+            continue
+        rtl["status_word"][word_fields[key]] = sv_range(bits, env)
+
+    # Configurations behind the BUILD values
+    full = dict(re.findall(r"(\w+): (\w+)", re.search(r"FullCfg = '\{(.*?)\};", pkg, re.S).group(1)))
+    variants = {"VariantInline": 0, "VariantLookaside": 1}
+    rtl["configs"] = {}
+    for name, variant, max_rx, engines in (("inline", "VariantInline", None, None),) + tuple(
+            re.findall(r"(\w+)Cfg = derive_cfg\(FullCfg, (\w+), (\d+), (\d+)\);", pkg)):
+        config = {key: variants.get(value, value) for key, value in full.items()}
+        config.update(variant=variants[variant])
+        if max_rx:
+            config.update(max_rx=max_rx, num_engines=engines)
+        rtl["configs"][{"FullLookaside": "lookaside"}.get(name, name)] = {key: int(value) for key, value in
+                                                                        config.items()}
+    return rtl
+
+
+def compare_rtl(registers, extra, descriptor, rtl, problems):
+    by_name = {register.name: register for register in registers}
+    status = {name: lsb for name, lsb, _ in by_name["STATUS"].fields} if "STATUS" in by_name else {}
+    for name in sorted(set(by_name) ^ set(rtl["registers"])):
+        problems.append(f"{name}: in the {'note' if name in by_name else 'RTL'} only")
+    for name, register in by_name.items():
+        hardware = rtl["registers"].get(name)
+        if not hardware:
+            continue
+        if hardware["offset"] != register.offset:
+            problems.append(f"{name}: offset {register.offset:#05x} in the note, {hardware['offset']:#05x} in pra_csr")
+        if hardware["access"] != register.access:
+            problems.append(f"{name}: access {register.access} in the note, {hardware['access']} in pra_csr")
+        if hardware["reset"] is not None and hardware["reset"] != register.reset:
+            problems.append(f"{name}: reset {register.reset} in the note, {hardware['reset']} in pra_csr")
+        if "mask" in hardware:
+            if hardware["mask"] != register.mask():
+                problems.append(f"{name}: fields {register.mask():#010x} in the note, writable bits "
+                                f"{hardware['mask']:#010x} in pra_csr")
+            if hardware.get("read_flop") != hardware["flop"]:
+                problems.append(f"{name}: pra_csr reads {hardware.get('read_flop')} and writes {hardware['flop']}")
+        elif hardware.get("slices"):
+            # One slice can carry several fields of the note (the status bits)
+            rtl_bits = sorted(hardware["slices"])
+            note_bits = sorted((lsb, width) for _, lsb, width in register.fields)
+            rtl_mask = sum(((1 << width) - 1) << lsb for lsb, width in rtl_bits)
+            if rtl_mask != register.mask() or (len(rtl_bits) > 1 and rtl_bits != note_bits):
+                problems.append(f"{name}: fields at {note_bits} in the note, read at {rtl_bits} in pra_csr")
+        elif name == "BUILD":
+            fields = {field_name.lower(): (lsb, width) for field_name, lsb, width in register.fields}
+            hardware_fields = {{"num_engines": "engines"}.get(key, key): value for key, value in rtl["build"].items()}
+            if fields != hardware_fields:
+                problems.append(f"BUILD: fields {fields} in the note, {hardware_fields} in pra_csr")
+            for variant, value in extra["build"].items():
+                config = rtl["configs"].get(variant)
+                if config is None:
+                    problems.append(f"BUILD: no {variant} configuration in pra_pkg")
+                    continue
+                built = sum(config[key] << lsb for key, (lsb, _) in rtl["build"].items())
+                if built != value:
+                    problems.append(f"BUILD: {value:#010x} in the note for the {variant} build, {built:#010x} from "
+                                    "pra_pkg")
+        elif not hardware.get("sources"):
+            problems.append(f"{name}: no read of it found in pra_csr")
+        elif hardware["sources"] == ["count_q"]:
+            if [(lsb, width) for _, lsb, width in register.fields] != [(0, rtl["data_width"])]:
+                problems.append(f"{name}: counter fields {register.fields} in the note, a full word in pra_csr")
+        elif name != "ID":
+            problems.append(f"{name}: read of {hardware['sources']} in pra_csr not compared")
+    if status != rtl["status"]:
+        problems.append(f"STATUS: bits {status} in the note, {rtl['status']} in pra_csr")
+    if extra["causes"] != rtl["causes"]:
+        problems.append(f"cause codes {extra['causes']} in the note, {rtl['causes']} in the RTL")
+
+    # Job fields as the staging registers and the descriptor words place them
+    job_fields = {}
+    for register_name, flop in (("JOB_DIM", "dim_q"), ("JOB_SEARCH", "search_q"), ("JOB_ALPHA", "alpha_q"),
+                                ("JOB_N0", "n0_q"), ("JOB_GAIN", "gain_q")):
+        for field_name, lsb, width in by_name.get(register_name, Register(0, "", "", 0)).fields:
+            job_fields[field_name] = (flop, lsb, width)
+    if rtl["staged"] != job_fields:
+        problems.append(f"job fields {job_fields} in the note, {rtl['staged']} in pra_csr")
+    qam = by_name["JOB_QAM"].fields if "JOB_QAM" in by_name else []
+    if len(qam) < 2 or rtl["qam"] != (qam[1][1] - qam[0][1], qam[0][2]):
+        problems.append(f"JOB_QAM: step and width {rtl['qam']} in pra_csr differ from the note")
+    flops = {"dim": "dim_q", "search": "search_q"}
+    desc_fields = {name: (flops[source], lsb, width) for name, (source, lsb, width) in rtl["desc_fields"].items()}
+    expected = {name: value for name, value in job_fields.items() if value[0] in flops.values()}
+    if desc_fields != expected:
+        problems.append(f"descriptor job words {desc_fields} in pra_dma_fetch, {expected} in the note")
+    offsets, status_word = descriptor
+    words = {"JOB_DIM": "dim", "JOB_SEARCH": "search", "JOB_QAM": "qam", "JOB_ALPHA": "alpha", "JOB_N0": "n0",
+             "JOB_GAIN": "gain", "H_ADDR": "h_addr", "Y_ADDR": "y_addr", "LLR_ADDR": "llr_addr",
+             "STATUS_ADDR": "status_addr"}
+    for field, offset in offsets.items():
+        if rtl["desc_words"].get(words.get(field)) != offset:
+            problems.append(f"descriptor {field}: byte {offset} in the interface note, "
+                            f"{rtl['desc_words'].get(words.get(field))} in pra_dma_fetch")
+    if status_word != rtl["status_word"]:
+        problems.append(f"status word {status_word} in the interface note, {rtl['status_word']} in pra_dma_write")
+
+
 # HEADER
 def parse_header(path, problems):
     macros = {}
@@ -430,7 +739,14 @@ def load(problems, doc=DOC, header=HEADER, interface=INTERFACE):
     macros = parse_header(header, problems)
     descriptor = parse_descriptor_doc(interface, problems)
     compare(registers, extra, macros, descriptor, problems)
-    return registers, extra, macros
+    try:
+        rtl = parse_rtl(problems)
+    except (AttributeError, KeyError, ValueError, IndexError) as error:
+        problems.append(f"RTL not understood: {error!r}")
+        rtl = None
+    if rtl and registers:
+        compare_rtl(registers, extra, descriptor, rtl, problems)
+    return registers, extra, macros, rtl
 
 
 def main():
@@ -438,7 +754,7 @@ def main():
     parser.add_argument("--write", action="store_true", help=f"write {os.path.relpath(TABLE, REPO)}")
     args = parser.parse_args()
     problems = []
-    registers, extra, _ = load(problems)
+    registers, extra, _, _ = load(problems)
     for problem in problems:
         print(f"FAIL: {problem}")
     if problems:
