@@ -18,9 +18,9 @@ cycle is extended by one cycle. Outside those cycles PREADY is high whatever
 PSEL. PPROT is ignored, and so is PSTRB on a read.
 
 * A write updates only the bytes whose PSTRB bit is set. The exceptions are
-  the counters and ``DMA_RD_HWM``, which any write clears whatever its PSTRB
-  and PWDATA, and the status register, where a set bit of PWDATA in a strobed
-  byte clears the bit.
+  the counters, which any write clears, ``DMA_RD_HWM``, which any write
+  restarts, whatever PSTRB and PWDATA hold, and the status register, where a
+  set bit of PWDATA in a strobed byte clears the bit.
 * Unused bits read as zero and ignore writes.
 * A write to a read-only register is ignored and completes without error.
   This includes ``JOB_PUSH``, which pushes only on a read.
@@ -286,7 +286,9 @@ port                 direction  use
 ===================  =========  ========================================================
 
 The parameter ``HasPrecoder`` (default 0) selects whether downlink jobs are
-accepted.
+accepted. ``NumEvents`` sets the length of ``events_i``, and ``RobHwmW``,
+``RingPtrW`` and ``DmaOutW`` (8, 16 and 8 by default) the widths of the ROB,
+ring and DMA ports.
 
 Job check and queue
 -------------------
