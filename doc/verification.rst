@@ -290,6 +290,11 @@ option                          meaning
 ``--agree``                     35 dB and K = 2 unless given
 ``--noise-free``                no noise, and any bit error fails the run
 ``--slow-group``                the first five groups are slow groups
+``--full-queue``                rounds that fill the job queue and time a push
+                                against the pop of a start marker, see "Full
+                                queue rounds"
+``--scribble-staging``          random values in every staging register after
+                                each accepted push
 ``--require-throughput``        a throughput miss fails the run
 ``--require-full N``            fewer than N times an engine at its loop limit
                                 (7 vectors in the stages with one of more than
@@ -325,6 +330,33 @@ option                          meaning
 
 The framing cases are placed on every third group from the second on, and
 the last two groups of a run are always good.
+
+Full queue rounds
+~~~~~~~~~~~~~~~~~
+
+The harness keeps the job queue below its depth, so on its own it never sees
+a push into a full queue. With ``--full-queue`` it runs ten rounds of nine
+jobs. Each round waits until every earlier group has been decoded, pushes
+eight jobs with the stream held, checks that ``QUEUE`` reads ``LEVEL`` 8,
+and stages the ninth job. It then offers the start marker of the first group
+from cycle s on, with TREADY of ``m_axis_llr`` always high.
+
+* A calibration round reads ``QUEUE`` back to back from cycle s or s + 1.
+  The first read that shows ``LEVEL`` 7 places the pop between two offsets,
+  and the rounds of both parities together give the first offset P at which
+  the pop has been done, so the pop itself falls in cycle s + P - 1. The
+  rounds must agree, and the last two rounds repeat the first two.
+* A push round reads ``JOB_PUSH`` with its access phase at s + P - 2,
+  s + P - 1, s + P or s + P + 1. The registers note judges a push against
+  the level at the start of its cycle, so the first two must be refused with
+  PSLVERR and cause 10 and the last two accepted with the next sequence
+  number. ``QUEUE`` is read right after (``LEVEL`` 7 or 8, ``NEXT_SEQ``
+  unchanged or advanced), and a refusal must leave cause 10 in
+  ``PUSH_CAUSE``. A refused job is pushed again once the queue has room.
+
+Two of the push rounds fall in the cycle of the pop. ``CNT_REFUSED`` and
+``STATUS.PUSH_REFUSED`` at the end of the run then count the refusals, and
+every group must still decode exactly.
 
 Test plan
 ---------
@@ -553,6 +585,16 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
    * - ``rob_full``
      - 192 vectors with ``m_axis_llr`` TREADY low in 95 percent of cycles
      - every ROB slot reserved (``ROB_HWM`` 64), dispatch held by the ROB
+   * - ``queue_full_pop``
+     - ``--full-queue`` with 90 groups of one RE
+     - a push into a full queue refused, also in the cycle of a framer pop,
+       and accepted from the next cycle on, with the queue and counters
+       unchanged by a refusal
+   * - ``staging_rewrite``
+     - groups of 8 with 4, 8 and 2 layers and K of 32 and 8 by turns,
+       random staging values after every push, 20 percent backpressure
+     - staging writes while earlier jobs are queued or running leave those
+       jobs as they were pushed
 
 ``dv/py/test_top_factor.py`` runs ``pra_sim`` three times with ``--dump``
 (mixed orders at 64 antennas, eight layers with loading at 32 antennas, and

@@ -82,11 +82,11 @@ JobWords job_words(const pra::Job& job) {
   return words;
 }
 
-void Firmware::push(const pra::Job& job, int expected_seq, std::function<void()> accepted) {
+void Firmware::stage(const pra::Job& job) {
   const JobWords next = job_words(job);
 
   // STAGING
-  auto stage = [&](uint32_t address, uint32_t value, uint32_t old, bool known) {
+  auto write = [&](uint32_t address, uint32_t value, uint32_t old, bool known) {
     if (known && value == old) return;
     apb_.write(address, value, [this, address](const ApbResponse& response) {
       if (response.error) fail("PSLVERR on a staging write to offset " + std::to_string(address));
@@ -94,13 +94,17 @@ void Firmware::push(const pra::Job& job, int expected_seq, std::function<void()>
   };
   const bool known = staged_.has_value();
   const JobWords old = known ? *staged_ : JobWords{};
-  stage(PRA_REG_JOB_DIM, next.dim, old.dim, known);
-  stage(PRA_REG_JOB_SEARCH, next.search, old.search, known);
-  stage(PRA_REG_JOB_QAM, next.qam, old.qam, known);
-  stage(PRA_REG_JOB_ALPHA, next.alpha, old.alpha, known);
-  stage(PRA_REG_JOB_N0, next.n0, old.n0, known);
-  stage(PRA_REG_JOB_GAIN, next.gain, old.gain, known);
+  write(PRA_REG_JOB_DIM, next.dim, old.dim, known);
+  write(PRA_REG_JOB_SEARCH, next.search, old.search, known);
+  write(PRA_REG_JOB_QAM, next.qam, old.qam, known);
+  write(PRA_REG_JOB_ALPHA, next.alpha, old.alpha, known);
+  write(PRA_REG_JOB_N0, next.n0, old.n0, known);
+  write(PRA_REG_JOB_GAIN, next.gain, old.gain, known);
   staged_ = next;
+}
+
+void Firmware::push(const pra::Job& job, int expected_seq, std::function<void()> accepted) {
+  stage(job);
 
   // PUSH
   apb_.read(PRA_REG_JOB_PUSH, [this, expected_seq, accepted](const ApbResponse& response) {

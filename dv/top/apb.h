@@ -35,6 +35,10 @@ JobWords job_words(const pra::Job& job);
 class ApbMaster {
  public:
   void queue(ApbOp op) { ops_.push_back(std::move(op)); }
+
+  // Goes ahead of the queue. Called between transfers and before drive(), it
+  // puts the setup phase in the current cycle and the access in the next.
+  void queue_front(ApbOp op) { ops_.push_front(std::move(op)); }
   void read(uint32_t address, std::function<void(const ApbResponse&)> done);
   void write(uint32_t address, uint32_t data, std::function<void(const ApbResponse&)> done = nullptr);
 
@@ -44,6 +48,7 @@ class ApbMaster {
 
   bool idle() const { return ops_.empty(); }
   bool in_access() const { return phase_ == Phase::kAccess; }
+  bool between_transfers() const { return phase_ == Phase::kIdle; }
   long completed() const { return completed_; }
   long waits() const { return waits_; }
 
@@ -62,6 +67,9 @@ class Firmware {
 
   // Writes only the staging registers that differ from the last push
   void push(const pra::Job& job, int expected_seq, std::function<void()> accepted);
+
+  // The staging writes of push() alone, for a push read timed by the caller
+  void stage(const pra::Job& job);
   void forget_staging() { staged_.reset(); }
 
   long errors() const { return errors_; }

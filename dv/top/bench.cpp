@@ -17,6 +17,20 @@ constexpr int kDrainCycles = 200;
 constexpr double kTargetCycles = 45.0;
 constexpr double kOccupancyBudget = 90.0;
 
+// Rounds of --full-queue: a calibration with QUEUE reads at even or odd
+// offsets from the start, or a push at the offset of the pop plus a delta.
+// A delta of -1 puts the push in the cycle of the pop.
+struct RoundKind {
+  bool calibrate;
+  int value;
+};
+constexpr RoundKind kRounds[] = {{true, 0},   {true, 1},   {false, -2}, {false, -1}, {false, 0},
+                                 {false, 1},  {false, -1}, {false, 0},  {true, 0},   {true, 1}};
+constexpr int kRoundCount = sizeof kRounds / sizeof kRounds[0];
+constexpr int kRoundJobs = 9;
+constexpr int kQueueReads = 24;
+constexpr int kRoundGap = 100;
+
 std::string hex(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08x", value);
@@ -49,6 +63,10 @@ const RxBeat* Bench::stream_beat() {
     ++stream_plan_;
   }
   if (stream_plan_ >= phase_plans_.size()) return nullptr;
+  if (options_.full_queue && round_state_ != RoundState::kDone && stream_plan_ >= round_first_ &&
+      (round_start_ < 0 || dut_.cycle() < round_start_)) {
+    return nullptr;
+  }
   const GroupPlan& plan = stimulus_.plans()[phase_plans_[stream_plan_]];
   if (stream_beat_ == 0 && pushes_done_ < plan.wait_pushes) return nullptr;
   if (idle_ > 0) {
@@ -85,6 +103,10 @@ void Bench::stream_taken() {
 }
 
 void Bench::push_jobs() {
+  if (options_.full_queue && round_state_ != RoundState::kDone) {
+    queue_rounds();
+    return;
+  }
   if (pushing_ || next_push_ >= push_plans_.size()) return;
   if (static_cast<int>(next_push_) - popped_ >= kQueueLimit) return;
   const GroupPlan& plan = stimulus_.plans()[push_plans_[next_push_]];
@@ -94,7 +116,228 @@ void Bench::push_jobs() {
     pushing_ = false;
     ++pushes_done_;
     progress_cycle_ = dut_.cycle();
+    if (options_.scribble_staging) scribble_staging();
   });
+}
+
+// Random values in every staging register while the job just pushed waits in
+// the queue or runs, so the next push must write them all again
+void Bench::scribble_staging() {
+  const uint32_t registers[] = {PRA_REG_JOB_DIM, PRA_REG_JOB_SEARCH, PRA_REG_JOB_QAM,
+                                PRA_REG_JOB_ALPHA, PRA_REG_JOB_N0, PRA_REG_JOB_GAIN};
+  for (uint32_t address : registers) apb_.write(address, static_cast<uint32_t>(rng_()));
+  firmware_.forget_staging();
+  ++scribbles_;
+}
+
+// FULL QUEUE ROUNDS
+long Bench::records_before(size_t position) const {
+  long records = 0;
+  for (size_t index = 0; index < position && index < phase_plans_.size(); ++index) {
+    records += stimulus_.plans()[phase_plans_[index]].re_count;
+  }
+  return records;
+}
+
+void Bench::queue_rounds() {
+  const long cycle = dut_.cycle();
+  const size_t fill_end = round_first_ + kRoundJobs - 1;
+  auto push_next = [this]() {
+    const GroupPlan& plan = stimulus_.plans()[push_plans_[next_push_]];
+    pushing_ = true;
+    ++next_push_;
+    firmware_.push(plan.job, plan.job.seq, [this]() {
+      pushing_ = false;
+      ++pushes_done_;
+      progress_cycle_ = dut_.cycle();
+    });
+  };
+
+  switch (round_state_) {
+    // Every group before the round has been sent and decoded
+    case RoundState::kDrain:
+      if (round_ >= kRoundCount || round_first_ + kRoundJobs > push_plans_.size()) {
+        round_state_ = RoundState::kDone;
+        return;
+      }
+      if (stream_plan_ < round_first_ || scoreboard_.records() < records_before(round_first_) || pushing_ ||
+          !apb_.idle()) {
+        round_wait_ = -1;
+        return;
+      }
+      if (round_wait_ < 0) round_wait_ = cycle + kRoundGap;
+      if (cycle < round_wait_) return;
+      round_state_ = RoundState::kFill;
+      return;
+
+    // Eight jobs, then the staging registers of the ninth, and the queue full
+    case RoundState::kFill: {
+      if (pushing_) return;
+      if (next_push_ < fill_end) {
+        push_next();
+        return;
+      }
+      const GroupPlan& ninth = stimulus_.plans()[push_plans_[fill_end]];
+      firmware_.stage(ninth.job);
+      const uint32_t expected = PRA_QUEUE_DEPTH | (static_cast<uint32_t>(ninth.job.seq) << PRA_QUEUE_NEXT_SEQ_SHIFT);
+      apb_.read(PRA_REG_QUEUE, [this, expected](const ApbResponse& read) {
+        if (read.data != expected || read.error) {
+          fail("QUEUE read " + hex(read.data) + " with 8 jobs pushed and no start marker sent, expected " + hex(expected));
+        }
+      });
+      round_state_ = RoundState::kArm;
+      return;
+    }
+
+    case RoundState::kArm:
+      if (!apb_.idle()) return;
+      round_start_ = cycle + 4;
+      time_round();
+      round_state_ = RoundState::kTimed;
+      return;
+
+    case RoundState::kTimed:
+      if (cycle == timed_setup_) {
+        if (!apb_.idle()) fail("APB busy in the setup cycle of a timed access");
+        const RoundKind kind = kRounds[round_];
+        if (kind.calibrate) {
+          queue_reads_.clear();
+          for (int read = 0; read < kQueueReads; ++read) {
+            apb_.read(PRA_REG_QUEUE, [this, read](const ApbResponse& response) {
+              queue_reads_.emplace_back(static_cast<int>(dut_.cycle() - 1 - round_start_),
+                                        static_cast<int>(response.data & PRA_QUEUE_LEVEL_MASK));
+              if (read == kQueueReads - 1) timed_done_ = true;
+            });
+          }
+        } else {
+          push_timed(kind.value);
+        }
+      }
+      if (!timed_done_) return;
+      timed_done_ = false;
+      if (kRounds[round_].calibrate && !calibrate(round_)) {
+        round_state_ = RoundState::kDone;
+        return;
+      }
+      round_state_ = RoundState::kRest;
+      return;
+
+    // The ninth job, unless its timed push was taken
+    case RoundState::kRest:
+      if (pushing_) return;
+      if (next_push_ < round_first_ + kRoundJobs) {
+        push_next();
+        return;
+      }
+      round_first_ += kRoundJobs;
+      ++round_;
+      round_start_ = -1;
+      round_state_ = RoundState::kDrain;
+      return;
+
+    case RoundState::kDone:
+      return;
+  }
+}
+
+// Sets the setup cycle of the round's first timed access
+void Bench::time_round() {
+  const RoundKind kind = kRounds[round_];
+  const int offset = kind.calibrate ? kind.value : pop_offset_ + kind.value;
+  timed_setup_ = round_start_ + offset - 1;
+}
+
+// A push whose access phase is offset delta from the first cycle with the
+// pop done. The queue is full before that cycle, so the push is refused up
+// to the cycle of the pop itself, and QUEUE then shows whether it entered.
+void Bench::push_timed(int delta) {
+  const size_t position = round_first_ + kRoundJobs - 1;
+  const GroupPlan& plan = stimulus_.plans()[push_plans_[position]];
+  const int seq = plan.job.seq;
+  const bool refuse = delta < 0;
+  apb_.read(PRA_REG_JOB_PUSH, [this, delta, seq, refuse](const ApbResponse& read) {
+    const int offset = static_cast<int>(dut_.cycle() - 1 - round_start_);
+    const bool accepted = (read.data >> PRA_JOB_PUSH_ACCEPTED_SHIFT) & PRA_JOB_PUSH_ACCEPTED_MASK;
+    const uint32_t cause = (read.data >> PRA_JOB_PUSH_CAUSE_SHIFT) & PRA_JOB_PUSH_CAUSE_MASK;
+    const uint32_t returned = (read.data >> PRA_JOB_PUSH_SEQ_SHIFT) & PRA_JOB_PUSH_SEQ_MASK;
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "round %d: push at offset %d, pop seen from offset %d: JOB_PUSH read 0x%08x%s, expected %s", round_,
+                  offset, pop_offset_, read.data, read.error ? " with PSLVERR" : "",
+                  refuse ? "a refusal with cause 10" : "acceptance");
+    round_results_.push_back(text);
+    const bool good = refuse ? !accepted && read.error && cause == PRA_CAUSE_QUEUE_FULL && returned == 0
+                             : accepted && !read.error && cause == 0 && static_cast<int>(returned) == seq;
+    if (!good) fail(text);
+    refused_pushes_ += !accepted;
+    collisions_ += good && delta == -1;
+    if (accepted) {
+      ++next_push_;
+      ++pushes_done_;
+      progress_cycle_ = dut_.cycle();
+    } else {
+      apb_.queue_front({false, PRA_REG_PUSH_CAUSE, 0, 0, [this](const ApbResponse& cause_read) {
+                          if (cause_read.data != PRA_CAUSE_QUEUE_FULL) {
+                            fail("PUSH_CAUSE read " + hex(cause_read.data) + " after a refused push");
+                          }
+                        }});
+    }
+
+    // Read next, ahead of the cause
+    const uint32_t level = PRA_QUEUE_DEPTH - 1 + (accepted ? 1 : 0);
+    const uint32_t next = (seq + (accepted ? 1 : 0)) % 16;
+    const uint32_t expected = level | (next << PRA_QUEUE_NEXT_SEQ_SHIFT);
+    apb_.queue_front({false, PRA_REG_QUEUE, 0, 0, [this, expected](const ApbResponse& queue) {
+                        if (queue.data != expected) {
+                          fail("QUEUE read " + hex(queue.data) + " after the timed push, expected " + hex(expected));
+                        }
+                        timed_done_ = true;
+                      }});
+  });
+}
+
+// The reads of one parity place the pop between two offsets. The first two
+// calibrations together fix it, and the last two must agree with them.
+bool Bench::calibrate(int round) {
+  const int parity = kRounds[round].value;
+  int first = -1;
+  for (const auto& [offset, level] : queue_reads_) {
+    if (level == static_cast<int>(PRA_QUEUE_DEPTH)) continue;
+    if (level != static_cast<int>(PRA_QUEUE_DEPTH) - 1) {
+      fail("round " + std::to_string(round) + ": QUEUE.LEVEL read " + std::to_string(level) + " at offset " +
+           std::to_string(offset) + ", expected 8 or 7");
+      return false;
+    }
+    first = offset;
+    break;
+  }
+  if (first < 0) {
+    fail("round " + std::to_string(round) + ": no pop within " + std::to_string(2 * kQueueReads) +
+         " cycles of the start marker");
+    return false;
+  }
+  const int low = first == parity ? 1 : first - 1;
+  round_results_.push_back("round " + std::to_string(round) + ": QUEUE reads at offsets of parity " +
+                           std::to_string(parity) + " show the pop first at offset " + std::to_string(first));
+  if (parity == 0) {
+    pop_low_ = low;
+    pop_high_ = first;
+    return true;
+  }
+  const int range_low = std::max(pop_low_, low);
+  const int range_high = std::min(pop_high_, first);
+  if (range_low != range_high) {
+    fail("round " + std::to_string(round) + ": the pop offsets of two calibration rounds disagree, so the push cannot "
+         "be timed against it");
+    return false;
+  }
+  if (pop_offset_ >= 0 && pop_offset_ != range_low) {
+    fail("pop seen from offset " + std::to_string(range_low) + " in the last calibration, from " +
+         std::to_string(pop_offset_) + " in the first");
+    return false;
+  }
+  pop_offset_ = range_low;
+  return true;
 }
 
 void Bench::sample_engines() {
@@ -386,7 +629,7 @@ void Bench::check_registers(int phase) {
   expect_count(PRA_REG_CNT_RETRY, "CNT_RETRY", totals.retries);
   expect_count(PRA_REG_CNT_FALLBACK, "CNT_FALLBACK", totals.fallbacks);
   expect_count(PRA_REG_CNT_DROPPED, "CNT_DROPPED", totals.dropped);
-  expect_count(PRA_REG_CNT_REFUSED, "CNT_REFUSED", 0);
+  expect_count(PRA_REG_CNT_REFUSED, "CNT_REFUSED", refused_pushes_);
   expect_count(PRA_REG_CNT_BUS_ERROR, "CNT_BUS_ERROR", 0);
   if (options_.check_precoded) {
     expect_count(PRA_REG_CNT_PRECODED, "CNT_PRECODED", totals.precoded);
@@ -407,6 +650,7 @@ void Bench::check_registers(int phase) {
   if (totals.dropped > 0) status |= PRA_ST_PATHS_DROPPED;
   if (totals.retries > 0) status |= PRA_ST_RETRY;
   if (totals.fallbacks > 0) status |= PRA_ST_FALLBACK;
+  if (refused_pushes_ > 0) status |= PRA_ST_PUSH_REFUSED;
   apb_.read(PRA_REG_STATUS, [this, status](const ApbResponse& read) {
     registers_.push_back("STATUS " + hex(read.data) + " (expected " + hex(status) + ")");
     if (read.data != status) fail("STATUS read " + hex(read.data) + ", expected " + hex(status));
@@ -592,6 +836,10 @@ int Bench::run_register_check() {
 int Bench::run() {
   if (!options_.register_map.empty()) return run_register_check();
   const int phases = options_.reset_mid ? 2 : 1;
+  if (options_.full_queue && stimulus_.plans().size() < static_cast<size_t>(kRoundCount * kRoundJobs)) {
+    fail("--full-queue needs " + std::to_string(kRoundCount * kRoundJobs) + " groups");
+    stopped_ = true;
+  }
   for (int phase = 0; phase < phases && !stopped_; ++phase) {
     reset();
     start_phase(phase);
@@ -651,6 +899,19 @@ int Bench::run() {
 
   for (const std::string& problem : bound_.problems()) fail("latency bound: " + problem);
   if (scoreboard_.records() > 0 && bound_.checked() == 0) fail("latency bound: no ROB write was seen");
+  if (options_.scribble_staging) {
+    std::printf("\nstaging registers overwritten with random values after %d pushes\n", scribbles_);
+    if (scribbles_ == 0) fail("no staging register was overwritten");
+  }
+  if (options_.full_queue) {
+    std::printf("\nfull queue rounds:\n");
+    for (const std::string& line : round_results_) std::printf("  %s\n", line.c_str());
+    std::printf("rounds run %d of %d, pushes refused %d, %d of them in the cycle of the pop\n", round_, kRoundCount,
+                refused_pushes_, collisions_);
+    if (!stopped_ && (round_ < kRoundCount || collisions_ < 2)) {
+      fail("full queue rounds unfinished or fewer than two pushes in the cycle of the pop");
+    }
+  }
   if (bound_.overlaps() < options_.require_overlap) {
     fail("groups started with older vectors on every engine " + std::to_string(bound_.overlaps()) +
          " times, fewer than " + std::to_string(options_.require_overlap));

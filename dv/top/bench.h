@@ -27,7 +27,15 @@ class Bench {
   const RxBeat* stream_beat();
   void stream_taken();
   void push_jobs();
+  void scribble_staging();
   void sample_engines();
+
+  // FULL QUEUE ROUNDS
+  void queue_rounds();
+  void time_round();
+  void push_timed(int delta);
+  bool calibrate(int round);
+  long records_before(size_t position) const;
 
   // PHASES
   void reset(bool setup = true);
@@ -96,6 +104,27 @@ class Bench {
   std::array<long, kEngines> worst_interval_{};
   EngineStats stats_;
   bool stopped_ = false;
+
+  // Full queue rounds. Each round fills the queue with 8 jobs while the
+  // stream waits, offers the start marker of the first in cycle start, and
+  // then either reads QUEUE back to back to find the cycle of the pop, or
+  // times the push of a ninth job against it.
+  enum class RoundState { kDrain, kFill, kArm, kTimed, kRest, kDone };
+  RoundState round_state_ = RoundState::kDrain;
+  int round_ = 0;
+  size_t round_first_ = 0;     // push position of the first job of the round
+  long round_wait_ = -1;
+  long round_start_ = -1;      // cycle in which the start marker is first offered
+  long timed_setup_ = -1;
+  bool timed_done_ = false;
+  int pop_offset_ = -1;        // first offset from the start at which QUEUE reads 7
+  int pop_low_ = 0;            // range of the pop offset after an even calibration
+  int pop_high_ = 0;
+  std::vector<std::pair<int, int>> queue_reads_;  // offset and LEVEL of a calibration round
+  std::vector<std::string> round_results_;
+  int scribbles_ = 0;
+  int refused_pushes_ = 0;
+  int collisions_ = 0;         // pushes refused in the cycle of the pop
 
   // Register read-back
   uint32_t rob_hwm_ = 0;

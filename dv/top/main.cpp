@@ -63,6 +63,8 @@ int main(int argc, char** argv) {
   if (!options.first_write.empty()) std::printf(", IRQ_ENABLE written in the first cycle after reset");
   if (options.rank_deficient) std::printf(", rank-deficient groups");
   if (options.slow_group) std::printf(", slow groups");
+  if (options.full_queue) std::printf(", pushes timed against the pop of a full queue");
+  if (options.scribble_staging) std::printf(", staging registers overwritten after every push");
   std::printf("\n");
   if (options.dl || options.mix) {
     char cond[48] = "i.i.d. channels";

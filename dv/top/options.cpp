@@ -15,7 +15,7 @@ namespace top {
                "               [--mmse] [--fill clamped|worst] [--backpressure P] [--gap N] [--gain G]\n"
                "               [--drop-tlast] [--spurious-tlast channel|sample] [--seq-gap] [--stale-group]\n"
                "               [--reset-mid] [--rank-deficient] [--all-fail] [--agree] [--noise-free]\n"
-               "               [--slow-group] [--require-throughput] [--require-full N] [--watchdog N]\n"
+               "               [--slow-group] [--full-queue] [--scribble-staging] [--require-throughput] [--require-full N] [--watchdog N]\n"
                "               [--require-stage-full N] [--require-overlap N]\n"
                "               [--dump FILE] [--first-write irq-enable] [--register-map FILE]\n"
                "               [--dl | --mix] [--tx N] [--cond C] [--dl-backpressure P] [--unit-symbols]\n"
@@ -176,6 +176,10 @@ bool parse_flag(Options& options, const std::string& flag, const std::function<s
     options.noise_free = true;
   } else if (flag == "--slow-group") {
     options.slow_group = true;
+  } else if (flag == "--full-queue") {
+    options.full_queue = true;
+  } else if (flag == "--scribble-staging") {
+    options.scribble_staging = true;
   } else if (flag == "--require-throughput") {
     options.require_throughput = true;
   } else if (flag == "--require-full") {
@@ -251,6 +255,9 @@ void check_options(Options& options) {
   if (options.watchdog < 1) usage("--watchdog must be positive");
   if (options.gain <= 0.0 || options.gain >= 16.0) usage("--gain must lie in (0, 16)");
   if (options.slow_group && options.group < 7) usage("--slow-group needs a group size of at least 7");
+  if (options.full_queue && (!options.scenarios.empty() || options.reset_mid || options.dl || options.mix)) {
+    usage("--full-queue takes uplink groups without framing cases or resets");
+  }
   const bool lookaside = options.variant == "lookaside";
   if (!options.first_write.empty() && options.first_write != "irq-enable" &&
       !(lookaside && options.first_write == "ring-base")) {

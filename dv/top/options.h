@@ -53,6 +53,8 @@ struct Options {
   bool agree = false;
   bool noise_free = false;
   bool slow_group = false;
+  bool scribble_staging = false;  // random staging values after every accepted push
+  bool full_queue = false;  // rounds that fill the queue and time a push against the pop of a start marker
 
   // Downlink
   bool dl = false;          // every group is a downlink group
