@@ -1331,7 +1331,41 @@ option                            meaning
                                   read
 ``--register-map FILE``           the register check of FILE from reset, with no AXI
                                   traffic
+``--collide REG``                 ``status`` or ``counter``, a clear of
+                                  ``STATUS.BUS_ERROR`` or ``CNT_BUS_ERROR`` timed
+                                  one or two cycles after each error response, with
+                                  ``--irq-bus-error``
+``--disable-mid N``               clear ``RING_CTRL.ENABLE`` N times in mid-traffic
+``--doorbell-full``               rewrite ``RING_TAIL`` with its own value whenever
+                                  firmware finds the ring full
 ================================  ===================================================
+
+With ``--collide`` the harness keeps ``STATUS.BUS_ERROR`` and
+``CNT_BUS_ERROR`` as the interface note gives them. The edge that ends cycle
+t + 1 sets the bit and counts each error response of cycle t, a set wins
+over a write-one-to-clear in the same cycle, and a counter cleared in that
+cycle keeps the increment. Firmware's own clears after each interrupt enter
+the same model. ``irq_o`` must equal the bit in every cycle, and every read
+of ``CNT_BUS_ERROR`` must return the model's count. The harness sees an
+error response in the cycle it is shown, because RREADY and BREADY are
+always high, and puts the setup phase of the clear in that cycle or the
+next, so its access phase falls in cycle t + 1 or t + 2 by turns. A clear
+that would have to wait for an APB transfer under way is skipped and
+counted, and a run with fewer than two clears at either offset fails. Each
+clear is followed by a read of what it cleared.
+
+With ``--disable-mid`` firmware clears ``ENABLE`` once a descriptor has
+finished and at least two that it has handed over are still unread, and
+again after every three more have finished. After every other clear it sets
+the bit again at once. The others wait for a descriptor read in flight, and
+after them firmware waits until every descriptor
+already read has its status write and the bus has been idle for 300
+cycles. At least one descriptor handed over must still be unread then, and
+``RING_HEAD`` must read the slot after the last descriptor read. It then
+sets ``ENABLE`` again, and the batch must finish as usual. The interface
+note gives no latency for the stop, so the harness prints the descriptor
+reads taken after the clearing write, and the latest rise of their ARVALID,
+without judging them.
 
 Test plan
 ~~~~~~~~~
@@ -1509,6 +1543,25 @@ of 16 and a memory latency of 20 cycles.
    * - ``register_map``
      - the register check, see "Register map"
      - every register from reset in the lookaside build, no AXI request
+   * - ``collide_status_clear``
+     - 24 descriptors of 4 REs, 12 drawn bus errors, interrupt on bus
+       errors only, ``--collide status``, 20 percent stalls
+     - a write-one-to-clear of ``STATUS.BUS_ERROR`` in the cycle that sets
+       it leaves it set, one a cycle later clears it, and ``irq_o`` follows
+       the bit in every cycle
+   * - ``collide_counter_clear``
+     - the same with ``--collide counter``
+     - a clear of ``CNT_BUS_ERROR`` in the cycle of its increment leaves the
+       increment, one a cycle later leaves 0
+   * - ``ring_disable_mid``
+     - 40 descriptors of 4 REs in a ring of 16, memory latency 100,
+       ``ENABLE`` cleared four times, 20 percent stalls
+     - descriptors already read finish, the rest stay unread while the ring
+       is disabled, and the batch finishes after it is enabled again
+   * - ``doorbell_full``
+     - 24 descriptors of 4 REs in a ring of 8, memory latency 100, tail
+       rewritten while the ring is full, 20 percent stalls
+     - a doorbell that hands over nothing starts no descriptor read
 
 The throughput case of the requirements runs through the DMA as ``make
 throughput-lookaside``: 4,096 vectors in 256 descriptors of 16 REs at 20 dB,

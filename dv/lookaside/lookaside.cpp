@@ -41,6 +41,11 @@ int main(int argc, char** argv) {
   if (!point.first_write.empty()) std::printf(", %s written in the first cycle after reset", point.first_write.c_str());
   if (options.irq_bus_error) std::printf(", interrupt on bus errors only");
   if (options.status_error_after_abort) std::printf(", status write errors after aborts");
+  if (options.collide != lookaside::Collide::kNone) {
+    std::printf(", %s after error responses", lookaside::collide_name(options.collide));
+  }
+  if (options.disable_mid > 0) std::printf(", ENABLE cleared %d times in mid-traffic", options.disable_mid);
+  if (options.doorbell_full) std::printf(", doorbells on a full ring");
   std::printf("\n");
 
   top::Stimulus stimulus(point);

@@ -344,6 +344,7 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
     Descriptor& fetched = descriptors_[slot_owner_[slot]];
     fetched.fetched = true;
     fetched.fetch_cycle = dut_.cycle() - 1;
+    fetched.fetch_rise = first_valid;
     if (fetched.plan >= 0) bound_.start_group(fetched.seq, fetched.plan);
     int held = 0;
     for (int index : phase_descriptors_) held += descriptors_[index].fetched && !descriptors_[index].status_done;
@@ -619,6 +620,10 @@ void Bench::check_interrupt() {
   if (!options_.irq_bus_error) return;
   const long cycle = dut_.cycle();
   const bool irq = dut_.irq();
+  if (options_.collide != Collide::kNone && irq != bus_error_bit_) {
+    fail(std::string("irq_o ") + (irq ? "high" : "low") + " with STATUS.BUS_ERROR " +
+         (bus_error_bit_ ? "set" : "clear") + " by the error responses and clearing writes so far");
+  }
   for (long error : error_cycles_) {
     if (error + kIrqCycles != cycle) continue;
     ++irq_timed_;
@@ -640,13 +645,16 @@ void Bench::check_interrupt() {
                                          : std::to_string(cycle - last) + " cycles after the last error response";
       fail("irq_o rose " + since + ", expected " + std::to_string(kIrqCycles));
     }
-    apb_.write(PRA_REG_STATUS, PRA_ST_BUS_ERROR);
+    apb_.write(PRA_REG_STATUS, PRA_ST_BUS_ERROR,
+               [this](const top::ApbResponse&) { status_clear_cycle_ = dut_.cycle() - 1; });
 
-    // The callback runs at the edge that ends the access cycle
+    // The callback runs at the edge that ends the access cycle. Timed
+    // clears of the counter leave it at the model's value.
     apb_.read(PRA_REG_CNT_BUS_ERROR, [this](const top::ApbResponse& read) {
       const long access = dut_.cycle() - 1;
       long counted = 0;
       for (long error : error_cycles_) counted += error + kIrqCycles <= access;
+      if (options_.collide == Collide::kCounter) counted = bus_error_count_;
       ++count_reads_;
       if (read.data != counted) {
         fail("CNT_BUS_ERROR read " + std::to_string(read.data) + " in cycle " + std::to_string(access) + ", expected " +
@@ -657,13 +665,187 @@ void Bench::check_interrupt() {
   irq_last_ = irq;
 }
 
+// REQUESTS THAT MEET
+// A clear of STATUS.BUS_ERROR or CNT_BUS_ERROR whose access phase falls one
+// cycle after an error response, in the cycle whose closing edge sets the
+// bit and counts, or two cycles after it, once the edge has passed. The two
+// offsets take turns over the error responses, and each clear is followed by
+// a read of what it cleared.
+void Bench::time_collision(const AxiResponse& response) {
+  const long cycle = dut_.cycle();
+  const bool error = (response.r_valid && response.r_resp != kOkay) || (response.b_valid && response.b_resp != kOkay);
+  if (error) {
+    collide_offset_ = 1 + collide_errors_ % 2;
+    collide_error_ = cycle;
+    collide_setup_ = cycle + collide_offset_ - 1;
+    ++collide_errors_;
+  }
+  if (collide_setup_ != cycle) return;
+  collide_setup_ = -1;
+  if (!apb_.between_transfers()) {
+    ++collide_missed_;
+    return;
+  }
+
+  const bool status = options_.collide == Collide::kStatus;
+  const int offset = collide_offset_;
+  const long access = cycle + 1;
+  const long error_cycle = collide_error_;
+  top::ApbOp clear;
+  clear.write = true;
+  clear.address = status ? PRA_REG_STATUS : PRA_REG_CNT_BUS_ERROR;
+  clear.data = status ? PRA_ST_BUS_ERROR : static_cast<uint32_t>(rng_());
+  clear.done = [this, status, access, offset, error_cycle](const top::ApbResponse& write) {
+    const long done = dut_.cycle() - 1;
+    if (write.error) fail("PSLVERR on the clear timed against an error response");
+    if (done != access) {
+      fail("clear timed for cycle " + std::to_string(access) + " took its access in cycle " + std::to_string(done));
+    }
+    if (status) {
+      status_clear_cycle_ = done;
+    } else {
+      counter_clear_cycle_ = done;
+    }
+    ++collide_hits_[offset];
+    std::printf("clear of %s in cycle %ld, %d after the error response in cycle %ld\n",
+                status ? "STATUS.BUS_ERROR" : "CNT_BUS_ERROR", done, offset, error_cycle);
+  };
+  top::ApbOp check;
+  check.address = clear.address;
+  check.done = [this, status, offset](const top::ApbResponse& read) {
+    const long access = dut_.cycle() - 1;
+    if (status) {
+      const bool set = read.data & PRA_ST_BUS_ERROR;
+      collide_kept_[offset] += set;
+      if (set != bus_error_bit_) {
+        fail(std::string("STATUS.BUS_ERROR read ") + (set ? "set" : "clear") + " in cycle " + std::to_string(access) +
+             " after a clear " + std::to_string(offset) + " cycles after an error response, expected " +
+             (bus_error_bit_ ? "set" : "clear"));
+      }
+    } else {
+      collide_kept_[offset] += read.data != 0;
+      if (read.data != bus_error_count_) {
+        fail("CNT_BUS_ERROR read " + std::to_string(read.data) + " in cycle " + std::to_string(access) +
+             " after a clear " + std::to_string(offset) + " cycles after an error response, expected " +
+             std::to_string(bus_error_count_));
+      }
+    }
+  };
+  apb_.queue_front(std::move(check));
+  apb_.queue_front(std::move(clear));
+}
+
+// The edge that ends cycle t + 1 sets the bit and counts each error response
+// of cycle t. The set wins over a clear in the same cycle, and the counter
+// keeps that cycle's increment.
+void Bench::update_bus_error_model() {
+  const long ended = dut_.cycle() - 1;
+  long increments = 0;
+  for (long error : error_cycles_) increments += error + 1 == ended;
+  bus_error_bit_ = (bus_error_bit_ && status_clear_cycle_ != ended) || increments > 0;
+  bus_error_count_ = (counter_clear_cycle_ == ended ? 0 : bus_error_count_) + increments;
+}
+
+// Firmware clears RING_CTRL.ENABLE while descriptors it has handed over are
+// still unread. Every other time it sets the bit again at once. Otherwise it
+// clears it with a descriptor read in flight, waits until the descriptors
+// already read have finished and the bus has been idle for a while, checks
+// that the rest stayed unread, and then sets it.
+bool Bench::toggle_enable() {
+  if (options_.disable_mid == 0 || toggles_ >= options_.disable_mid) return false;
+  int finished = 0;
+  int fetched = 0;
+  for (int index : phase_descriptors_) {
+    finished += descriptors_[index].status_done;
+    fetched += descriptors_[index].fetched;
+  }
+
+  switch (toggle_) {
+    case Toggle::kRun: {
+      if (finished < 1 + 3 * toggles_ || handed_ - fetched < 2) return false;
+
+      // A clear that waits for idle comes while a descriptor read is in flight
+      const bool wait = toggles_ % 2 == 0;
+      if (wait && descriptor_reads_ == 0) return false;
+      disable_cycle_ = -1;
+      apb_.write(PRA_REG_RING_CTRL, 0, [this](const top::ApbResponse& write) {
+        if (write.error) fail("PSLVERR on the RING_CTRL write");
+        disable_cycle_ = dut_.cycle() - 1;
+        fetched_at_disable_ = 0;
+        for (int index : phase_descriptors_) fetched_at_disable_ += descriptors_[index].fetched;
+        reads_at_disable_ = descriptor_reads_;
+        std::printf("RING_CTRL.ENABLE cleared in cycle %ld: %d of %d descriptors handed over were read, %d reads in "
+                    "flight\n",
+                    disable_cycle_, fetched_at_disable_, handed_, reads_at_disable_);
+      });
+      toggle_ = wait ? Toggle::kDisabled : Toggle::kShort;
+      return true;
+    }
+    case Toggle::kShort:
+      apb_.write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE);
+      toggle_ = Toggle::kRun;
+      ++toggles_;
+      return true;
+    case Toggle::kDisabled: {
+      bool drained = true;
+      for (int index : phase_descriptors_) {
+        const Descriptor& descriptor = descriptors_[index];
+        drained = drained && (!descriptor.fetched || descriptor.status_done);
+      }
+      if (!drained || dut_.cycle() - last_busy_cycle_ < kDrainCycles) return false;
+      check_disabled();
+      apb_.write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE);
+      toggle_ = Toggle::kRun;
+      ++toggles_;
+      ++long_disables_;
+      return true;
+    }
+  }
+  return false;
+}
+
+// With the ring disabled and idle, every descriptor read has finished and
+// RING_HEAD has passed exactly those, and some handed over stayed unread
+void Bench::check_disabled() {
+  int fetched = 0;
+  for (int index : phase_descriptors_) {
+    const Descriptor& descriptor = descriptors_[index];
+    if (!descriptor.fetched) continue;
+    ++fetched;
+    if (descriptor.fetch_cycle > disable_cycle_) {
+      ++fetched_after_disable_;
+      latest_fetch_after_ = std::max(latest_fetch_after_, descriptor.fetch_rise - disable_cycle_);
+      std::printf("descriptor %d read after the clearing write: ARVALID rose %+ld cycles from it, taken %+ld\n",
+                  index, descriptor.fetch_rise - disable_cycle_, descriptor.fetch_cycle - disable_cycle_);
+    }
+  }
+  std::printf("ring idle with ENABLE clear in cycle %ld: %d of %d descriptors handed over were read, %d after the "
+              "write\n",
+              dut_.cycle(), fetched, handed_, fetched - fetched_at_disable_);
+  if (fetched >= handed_) {
+    fail("every descriptor handed over was read after RING_CTRL.ENABLE was cleared in cycle " +
+         std::to_string(disable_cycle_));
+  }
+  const int expected = fetched % options_.ring;
+  apb_.read(PRA_REG_RING_HEAD, [this, expected](const top::ApbResponse& read) {
+    if (read.data != static_cast<uint32_t>(expected)) {
+      fail("RING_HEAD read " + std::to_string(read.data) + " with the ring disabled and idle, expected " +
+           std::to_string(expected) + ", the slot after the last descriptor read");
+    }
+    poll_head(read.data);
+  });
+}
+
 // CYCLE
 void Bench::step() {
   firmware();
 
   // INPUTS
-  dut_.set_apb(apb_.drive());
+  // The memory goes first, so that a clear can be timed against the error
+  // response it shows in this cycle.
   const AxiResponse response = memory_.drive(dut_.cycle());
+  if (options_.collide != Collide::kNone) time_collision(response);
+  dut_.set_apb(apb_.drive());
   dut_.set_axi(response);
   dut_.settle();
   bound_.observe(dut_.engine_ports(), dut_.cycle());
@@ -672,6 +854,10 @@ void Bench::step() {
   const top::ApbResponse apb = dut_.apb();
   const AxiRequest request = dut_.axi();
   check_interrupt();
+  if (request.ar_valid || request.aw_valid || request.w_valid || memory_.reads_in_flight() > 0 ||
+      memory_.writes_in_flight() > 0) {
+    last_busy_cycle_ = dut_.cycle();
+  }
   if (drain_ && (request.ar_valid || request.aw_valid || request.w_valid)) {
     fail("AXI request after the ring went idle");
     drain_ = false;
@@ -682,6 +868,7 @@ void Bench::step() {
   dut_.tick();
   apb_.edge(apb);
   memory_.edge(request, response, dut_.cycle() - 1);
+  update_bus_error_model();
   if (apb_.completed() != apb_before && !setup_done_) progress_cycle_ = dut_.cycle();
   engine_end_ = dut_.engine_counts();
 
@@ -697,6 +884,7 @@ void Bench::step() {
 // idle before each refill.
 void Bench::firmware() {
   if (!setup_done_ || !apb_.idle()) return;
+  if (toggle_enable()) return;
   const long cycle = dut_.cycle();
   const int outstanding = (tail_ - head_ + options_.ring) % options_.ring;
 
@@ -729,6 +917,7 @@ void Bench::firmware() {
       for (int count = 0; count < added; ++count) {
         slot_owner_[(first + count) % options_.ring] = phase_descriptors_[handed - added + count];
       }
+      handed_ += added;
     });
     if (options_.starve > 0) starving_ = true;
     next_poll_ = cycle + kPollGap;
@@ -736,6 +925,13 @@ void Bench::firmware() {
   }
 
   if (cycle >= next_poll_ && outstanding > 0) {
+    // A doorbell that hands over nothing, while every slot but one is out
+    if (options_.doorbell_full && room == 0) {
+      apb_.write(PRA_REG_RING_TAIL, static_cast<uint32_t>(tail_), [this](const top::ApbResponse& write) {
+        if (write.error) fail("PSLVERR on the RING_TAIL write to a full ring");
+      });
+      ++doorbells_;
+    }
     apb_.read(PRA_REG_RING_HEAD, [this](const top::ApbResponse& read) { poll_head(read.data); });
     next_poll_ = cycle + kPollGap;
   }
@@ -874,6 +1070,11 @@ void Bench::reset() {
   descriptor_reads_ = 0;
   error_cycles_.clear();
   irq_last_ = false;
+  bus_error_bit_ = false;
+  bus_error_count_ = 0;
+  status_clear_cycle_ = -1;
+  counter_clear_cycle_ = -1;
+  collide_setup_ = -1;
   memory_.set_reset(true);
   dut_.set_reset(true);
 
@@ -942,6 +1143,8 @@ void Bench::start_phase(int phase) {
   tail_ = 0;
   head_ = 0;
   slot_owner_.assign(options_.ring, -1);
+  handed_ = 0;
+  toggle_ = Toggle::kRun;
   setup_done_ = false;
   starving_ = false;
   refill_cycle_ = 0;
@@ -1049,7 +1252,7 @@ void Bench::check_registers() {
   expect_value(PRA_REG_CNT_RANK_DEF, "CNT_RANK_DEF", expected.rank_deficient);
   expect_value(PRA_REG_CNT_FRAMING, "CNT_FRAMING", 0);
   expect_value(PRA_REG_CNT_REFUSED, "CNT_REFUSED", 1);
-  expect_value(PRA_REG_CNT_BUS_ERROR, "CNT_BUS_ERROR", errors);
+  expect_value(PRA_REG_CNT_BUS_ERROR, "CNT_BUS_ERROR", options_.collide == Collide::kCounter ? bus_error_count_ : errors);
   expect_value(PRA_REG_CNT_DESC_DONE, "CNT_DESC_DONE", descriptors - skipped);
   expect_value(PRA_REG_CNT_DESC_ERROR, "CNT_DESC_ERROR", refused + desc_errors);
   expect_value(PRA_REG_PUSH_CAUSE, "PUSH_CAUSE", PRA_CAUSE_NO_QUEUE);
@@ -1171,6 +1374,30 @@ void Bench::report() {
   if (options_.irq_bus_error) {
     std::printf("irq_o: %d rises, %d error responses timed at +%ld, CNT_BUS_ERROR read %d times after a rise\n",
                 irq_rises_, irq_timed_, kIrqCycles, count_reads_);
+  }
+
+  // REQUESTS THAT MEET
+  if (options_.collide != Collide::kNone) {
+    const char* what = options_.collide == Collide::kStatus ? "STATUS.BUS_ERROR set" : "CNT_BUS_ERROR nonzero";
+    std::printf("timed clears (%s): %d one cycle after an error response, %d of them read back %s, %d two cycles "
+                "after, %d read back %s, %d not timed because an APB transfer was under way\n",
+                collide_name(options_.collide), collide_hits_[1], collide_kept_[1], what, collide_hits_[2],
+                collide_kept_[2], what, collide_missed_);
+    if (collide_hits_[1] < 2 || collide_hits_[2] < 2) {
+      fail("fewer than two timed clears at each offset after the error responses");
+    }
+  }
+  if (options_.disable_mid > 0) {
+    std::printf("RING_CTRL.ENABLE cleared %d times, %d with a wait until idle; descriptor reads taken after the "
+                "clearing write: %d, the latest ARVALID rise %s cycles after it\n",
+                toggles_, long_disables_, fetched_after_disable_,
+                latest_fetch_after_ < 0 ? "-" : std::to_string(latest_fetch_after_).c_str());
+    if (toggles_ < options_.disable_mid) fail("ENABLE was cleared " + std::to_string(toggles_) + " times, fewer than " +
+                                              std::to_string(options_.disable_mid));
+  }
+  if (options_.doorbell_full) {
+    std::printf("RING_TAIL rewritten with its own value while the ring was full: %d times\n", doorbells_);
+    if (doorbells_ == 0) fail("the ring was never full when firmware polled");
   }
 
   // THROUGHPUT

@@ -47,6 +47,7 @@ struct Descriptor {
 
   bool fetched = false;
   long fetch_cycle = -1;  // AR handshake of the descriptor read
+  long fetch_rise = -1;   // cycle in which its ARVALID rose
   bool fetch_answered = false;
   bool dead = false;  // lost to a reset
   bool injected = false;
@@ -121,6 +122,12 @@ class Bench : public MemoryObserver {
   void check_reaction(const Descriptor& descriptor, long first_valid, bool write);
   void check_interrupt();
 
+  // REQUESTS THAT MEET
+  void time_collision(const AxiResponse& response);
+  void update_bus_error_model();
+  bool toggle_enable();
+  void check_disabled();
+
   // RESULTS
   void fail(const std::string& text);
   void report();
@@ -177,6 +184,34 @@ class Bench : public MemoryObserver {
   int irq_rises_ = 0;
   int irq_timed_ = 0;
   int count_reads_ = 0;
+
+  // STATUS.BUS_ERROR and CNT_BUS_ERROR as the interface note times them, and
+  // the clears timed against error responses
+  bool bus_error_bit_ = false;
+  long bus_error_count_ = 0;
+  long status_clear_cycle_ = -1;   // access cycle of the last clearing write
+  long counter_clear_cycle_ = -1;
+  long collide_setup_ = -1;        // setup cycle of the next timed clear
+  long collide_error_ = -1;        // error response it is timed against
+  int collide_offset_ = 0;         // cycles from that response to the access
+  int collide_errors_ = 0;
+  int collide_missed_ = 0;
+  std::array<int, 3> collide_hits_{};  // timed clears by offset
+  std::array<int, 3> collide_kept_{};  // of them, read back set or nonzero
+
+  // RING_CTRL.ENABLE cleared in mid-traffic
+  enum class Toggle { kRun, kShort, kDisabled };
+  Toggle toggle_ = Toggle::kRun;
+  int toggles_ = 0;
+  int handed_ = 0;
+  long disable_cycle_ = -1;       // access cycle of the clearing write, -1 before it completes
+  int fetched_at_disable_ = 0;
+  int reads_at_disable_ = 0;      // descriptor reads in flight then
+  int fetched_after_disable_ = 0;
+  long latest_fetch_after_ = -1;  // cycles from the write to the latest ARVALID rise of such a read
+  long last_busy_cycle_ = 0;
+  int long_disables_ = 0;
+  int doorbells_ = 0;
 
   std::vector<std::string> registers_;
   std::vector<std::string> failures_;

@@ -16,7 +16,8 @@ namespace {
                "               [--batch N] [--starve N] [--near-4k] [--min-in-flight N] [--reset-mid]\n"
                "               [--reset-at descriptor|columns|samples|llr|status|abort] [--irq-bus-error]\n"
                "               [--first-write irq-enable|ring-base] [--status-error-after-abort]\n"
-               "               [--register-map FILE]\n"
+               "               [--register-map FILE] [--collide status|counter] [--disable-mid N]\n"
+               "               [--doorbell-full]\n"
                "               [--rx N] [--layers N] [--qam q0,q1,..] [--k K] [--segments L] [--alpha A]\n"
                "               [--esn0 dB] [--group G] [--seed S] [--mmse] [--fill clamped|worst] [--gain G]\n"
                "               [--watchdog N]\n");
@@ -55,6 +56,15 @@ const char* reset_point_name(ResetPoint point) {
     case ResetPoint::kLlr: return "LLR writes";
     case ResetPoint::kStatus: return "status write";
     case ResetPoint::kAbort: return "abort after a read error";
+  }
+  return "?";
+}
+
+const char* collide_name(Collide collide) {
+  switch (collide) {
+    case Collide::kNone: return "none";
+    case Collide::kStatus: return "STATUS.BUS_ERROR cleared";
+    case Collide::kCounter: return "CNT_BUS_ERROR cleared";
   }
   return "?";
 }
@@ -135,6 +145,19 @@ Options parse_options(int argc, char** argv) {
       options.irq_bus_error = true;
     } else if (flag == "--status-error-after-abort") {
       options.status_error_after_abort = true;
+    } else if (flag == "--collide") {
+      const std::string target = value();
+      if (target == "status") {
+        options.collide = Collide::kStatus;
+      } else if (target == "counter") {
+        options.collide = Collide::kCounter;
+      } else {
+        usage("--collide takes status or counter");
+      }
+    } else if (flag == "--disable-mid") {
+      options.disable_mid = std::atoi(value().c_str());
+    } else if (flag == "--doorbell-full") {
+      options.doorbell_full = true;
     } else if (flag == "--vectors") {
       usage("--vectors follows from --jobs and --group in the lookaside build");
     } else if (!top::parse_flag(options.stimulus, flag, value)) {
@@ -149,6 +172,11 @@ Options parse_options(int argc, char** argv) {
   if (options.ring < 2 || options.ring > 65535) usage("--ring must be 2 to 65535");
   if (options.mem_latency < 1 || options.mem_latency > 5000) usage("--mem-latency must be 1 to 5000");
   if (options.batch < 0 || options.starve < 0) usage("--batch and --starve must not be negative");
+  if (options.collide != Collide::kNone && !options.irq_bus_error) usage("--collide needs --irq-bus-error");
+  if (options.disable_mid < 0) usage("--disable-mid must not be negative");
+  if ((options.disable_mid > 0 || options.doorbell_full) && (options.starve > 0 || options.stimulus.reset_mid)) {
+    usage("--disable-mid and --doorbell-full exclude --starve and resets");
+  }
 
   // One bus error per run unless told otherwise, its kind drawn from the seed.
   // With --bus-errors the bench draws a kind per error unless one is named.

@@ -10,6 +10,7 @@ namespace lookaside {
 enum class BusError { kNone, kColumns, kSamples, kWrite, kDescriptor, kStatus };
 enum class BadDescriptor { kField, kAlign, kDownlink };
 enum class ResetPoint { kNone, kDescriptor, kColumns, kSamples, kLlr, kStatus, kAbort };
+enum class Collide { kNone, kStatus, kCounter };
 
 struct Options {
   top::Options stimulus;  // operating point, seed, --backpressure as AXI stall percent
@@ -27,6 +28,9 @@ struct Options {
   ResetPoint reset_at = ResetPoint::kNone;  // phase of a drawn job of the first batch
   bool irq_bus_error = false;  // IRQ_ENABLE holds BUS_ERROR only, cleared after each rise
   bool status_error_after_abort = false;  // aborted jobs also take an error on their status write
+  Collide collide = Collide::kNone;  // APB clear timed one or two cycles after each error response
+  int disable_mid = 0;     // times RING_CTRL.ENABLE is cleared in mid-traffic and set again
+  bool doorbell_full = false;  // RING_TAIL rewritten with its own value while the ring is full
 };
 
 Options parse_options(int argc, char** argv);
@@ -34,5 +38,6 @@ Options parse_options(int argc, char** argv);
 const char* bus_error_name(BusError error);
 const char* bad_descriptor_name(BadDescriptor bad);
 const char* reset_point_name(ResetPoint point);
+const char* collide_name(Collide collide);
 
 }  // namespace lookaside
