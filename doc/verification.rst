@@ -290,6 +290,11 @@ option                          meaning
 ``--agree``                     35 dB and K = 2 unless given
 ``--noise-free``                no noise, and any bit error fails the run
 ``--slow-group``                the first five groups are slow groups
+``--full-queue``                rounds that fill the job queue and time a push
+                                against the pop of a start marker, see "Full
+                                queue rounds"
+``--scribble-staging``          random values in every staging register after
+                                each accepted push
 ``--require-throughput``        a throughput miss fails the run
 ``--require-full N``            fewer than N times an engine at its loop limit
                                 (7 vectors in the stages with one of more than
@@ -325,6 +330,33 @@ option                          meaning
 
 The framing cases are placed on every third group from the second on, and
 the last two groups of a run are always good.
+
+Full queue rounds
+~~~~~~~~~~~~~~~~~
+
+The harness keeps the job queue below its depth, so on its own it never sees
+a push into a full queue. With ``--full-queue`` it runs ten rounds of nine
+jobs. Each round waits until every earlier group has been decoded, pushes
+eight jobs with the stream held, checks that ``QUEUE`` reads ``LEVEL`` 8,
+and stages the ninth job. It then offers the start marker of the first group
+from cycle s on, with TREADY of ``m_axis_llr`` always high.
+
+* A calibration round reads ``QUEUE`` back to back from cycle s or s + 1.
+  The first read that shows ``LEVEL`` 7 places the pop between two offsets,
+  and the rounds of both parities together give the first offset P at which
+  the pop has been done, so the pop itself falls in cycle s + P - 1. The
+  rounds must agree, and the last two rounds repeat the first two.
+* A push round reads ``JOB_PUSH`` with its access phase at s + P - 2,
+  s + P - 1, s + P or s + P + 1. The registers note judges a push against
+  the level at the start of its cycle, so the first two must be refused with
+  PSLVERR and cause 10 and the last two accepted with the next sequence
+  number. ``QUEUE`` is read right after (``LEVEL`` 7 or 8, ``NEXT_SEQ``
+  unchanged or advanced), and a refusal must leave cause 10 in
+  ``PUSH_CAUSE``. A refused job is pushed again once the queue has room.
+
+Two of the push rounds fall in the cycle of the pop. ``CNT_REFUSED`` and
+``STATUS.PUSH_REFUSED`` at the end of the run then count the refusals, and
+every group must still decode exactly.
 
 Test plan
 ---------
@@ -553,6 +585,16 @@ antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25 and 20 dB.
    * - ``rob_full``
      - 192 vectors with ``m_axis_llr`` TREADY low in 95 percent of cycles
      - every ROB slot reserved (``ROB_HWM`` 64), dispatch held by the ROB
+   * - ``queue_full_pop``
+     - ``--full-queue`` with 90 groups of one RE
+     - a push into a full queue refused, also in the cycle of a framer pop,
+       and accepted from the next cycle on, with the queue and counters
+       unchanged by a refusal
+   * - ``staging_rewrite``
+     - groups of 8 with 4, 8 and 2 layers and K of 32 and 8 by turns,
+       random staging values after every push, 20 percent backpressure
+     - staging writes while earlier jobs are queued or running leave those
+       jobs as they were pushed
 
 ``dv/py/test_top_factor.py`` runs ``pra_sim`` three times with ``--dump``
 (mixed orders at 64 antennas, eight layers with loading at 32 antennas, and
@@ -1303,7 +1345,41 @@ option                            meaning
                                   read
 ``--register-map FILE``           the register check of FILE from reset, with no AXI
                                   traffic
+``--collide REG``                 ``status`` or ``counter``, a clear of
+                                  ``STATUS.BUS_ERROR`` or ``CNT_BUS_ERROR`` timed
+                                  one or two cycles after each error response, with
+                                  ``--irq-bus-error``
+``--disable-mid N``               clear ``RING_CTRL.ENABLE`` N times in mid-traffic
+``--doorbell-full``               rewrite ``RING_TAIL`` with its own value whenever
+                                  firmware finds the ring full
 ================================  ===================================================
+
+With ``--collide`` the harness keeps ``STATUS.BUS_ERROR`` and
+``CNT_BUS_ERROR`` as the interface note gives them. The edge that ends cycle
+t + 1 sets the bit and counts each error response of cycle t, a set wins
+over a write-one-to-clear in the same cycle, and a counter cleared in that
+cycle keeps the increment. Firmware's own clears after each interrupt enter
+the same model. ``irq_o`` must equal the bit in every cycle, and every read
+of ``CNT_BUS_ERROR`` must return the model's count. The harness sees an
+error response in the cycle it is shown, because RREADY and BREADY are
+always high, and puts the setup phase of the clear in that cycle or the
+next, so its access phase falls in cycle t + 1 or t + 2 by turns. A clear
+that would have to wait for an APB transfer under way is skipped and
+counted, and a run with fewer than two clears at either offset fails. Each
+clear is followed by a read of what it cleared.
+
+With ``--disable-mid`` firmware clears ``ENABLE`` once a descriptor has
+finished and at least two that it has handed over are still unread, and
+again after every three more have finished. After every other clear it sets
+the bit again at once. The others wait for a descriptor read in flight, and
+after them firmware waits until every descriptor
+already read has its status write and the bus has been idle for 300
+cycles. At least one descriptor handed over must still be unread then, and
+``RING_HEAD`` must read the slot after the last descriptor read. It then
+sets ``ENABLE`` again, and the batch must finish as usual. The interface
+note gives no latency for the stop, so the harness prints the descriptor
+reads taken after the clearing write, and the latest rise of their ARVALID,
+without judging them.
 
 Test plan
 ~~~~~~~~~
@@ -1481,6 +1557,25 @@ of 16 and a memory latency of 20 cycles.
    * - ``register_map``
      - the register check, see "Register map"
      - every register from reset in the lookaside build, no AXI request
+   * - ``collide_status_clear``
+     - 24 descriptors of 4 REs, 12 drawn bus errors, interrupt on bus
+       errors only, ``--collide status``, 20 percent stalls
+     - a write-one-to-clear of ``STATUS.BUS_ERROR`` in the cycle that sets
+       it leaves it set, one a cycle later clears it, and ``irq_o`` follows
+       the bit in every cycle
+   * - ``collide_counter_clear``
+     - the same with ``--collide counter``
+     - a clear of ``CNT_BUS_ERROR`` in the cycle of its increment leaves the
+       increment, one a cycle later leaves 0
+   * - ``ring_disable_mid``
+     - 40 descriptors of 4 REs in a ring of 16, memory latency 100,
+       ``ENABLE`` cleared four times, 20 percent stalls
+     - descriptors already read finish, the rest stay unread while the ring
+       is disabled, and the batch finishes after it is enabled again
+   * - ``doorbell_full``
+     - 24 descriptors of 4 REs in a ring of 8, memory latency 100, tail
+       rewritten while the ring is full, 20 percent stalls
+     - a doorbell that hands over nothing starts no descriptor read
 
 The throughput case of the requirements runs through the DMA as ``make
 throughput-lookaside``: 4,096 vectors in 256 descriptors of 16 REs at 20 dB,
