@@ -353,6 +353,7 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
 
   // DATA READS
   ++data_reads_;
+  data_read_high_water_ = std::max(data_read_high_water_, data_reads_);
   if (data_reads_ > 32) fail(std::to_string(data_reads_) + " data read bursts in flight");
   for (int beat = 0; beat < beats; ++beat) {
     const uint64_t word = address + 64ull * beat;
@@ -871,6 +872,7 @@ void Bench::reset() {
   bound_.clear();
   memory_.reset();
   data_reads_ = 0;
+  data_read_high_water_ = 0;
   descriptor_reads_ = 0;
   error_cycles_.clear();
   irq_last_ = false;
@@ -1189,6 +1191,7 @@ void Bench::report() {
 
   std::printf("\nread bursts in flight: high-water mark %d in the harness, DMA_RD_HWM %u\n",
               memory_.read_high_water(), rd_hwm_register_);
+  std::printf("data read bursts in flight, descriptor reads left out: high-water mark %d\n", data_read_high_water_);
   std::printf("bursts: %ld reads, %ld writes, memory latency %d cycles, stalls %d%%\n", memory_.read_bursts(),
               memory_.write_bursts(), options_.mem_latency, options_.stimulus.backpressure);
   if (options_.min_in_flight > 0 && memory_.read_high_water() < options_.min_in_flight) {

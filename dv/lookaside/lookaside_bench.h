@@ -160,7 +160,8 @@ class Bench : public MemoryObserver {
   std::array<uint64_t, kEngines> engine_start_{};
   std::array<uint64_t, kEngines> engine_end_{};
   uint32_t rd_hwm_register_ = 0;
-  int data_reads_ = 0;  // data and descriptor bursts in flight
+  int data_reads_ = 0;  // data bursts in flight, descriptor reads apart
+  int data_read_high_water_ = 0;
   int descriptor_reads_ = 0;
   int last_data_descriptor_ = -1;
   // Reset point of the first batch
