@@ -311,7 +311,7 @@ Merged engine review
 --------------------
 
 The engine as built departs from the reviewed redesign (see the engine
-note's "Not built yet" section), and the extend area work cut the survivor
+note's "Simpler forms as built" section), and the extend area work cut the survivor
 slots of a PS block to three with no queue in front of them. The merged
 design was reviewed again in the same way, against the notes and the RTL,
 without simulation. The rows below are its findings.

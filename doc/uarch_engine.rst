@@ -781,25 +781,26 @@ Each rule below is checked by a concurrent assertion in the unit named.
 * Payloads are stable while valid is high and ready is low, on the token
   ports, the stage vector, the ROB output and the stream.
 
-Not built yet
--------------
+Simpler forms as built
+----------------------
 
-These parts of the engine redesign are not built. The stage uses the
-simpler forms described above, which need no change to the context store
-or to the interface between the stage and ``pra_extend``, and the merged
-design meets the throughput target without them.
+The stage is built in simpler forms than the reviewed redesign in the four
+points below. None of them changes the context store or the interface
+between the stage and ``pra_extend``, and the design meets the throughput
+target as built.
 
-* Per-stage row memories. Each stage reads its row through the shared
-  context port, with 20 requesters over four engines, and takes no new
-  token while one of its reads is outstanding. The memories would take the
-  context read (3 to 22 cycles) and the intake wait out of the time a
-  vector keeps a bank.
-* The attempt word. The stage vector is sent with every attempt, so a retry
+* Rows through the shared port. A stage has no row memory of its own. It
+  reads its row through the shared context port, with 20 requesters over
+  four engines, and takes no new token while one of its reads is
+  outstanding. Row memories in the stages
+  would take the context read (3 to 22 cycles) and the intake wait out of
+  the time a vector keeps a bank.
+* No attempt word. The stage vector is sent with every attempt, so a retry
   sets up the tables again (about 10 cycles). Without the stage vector
   cycle the sorter configuration keeps a margin of one cycle (output banks
   section).
-* The pass at the compare. A pass is taken when a child of the attempt is
+* Pass after the compare. A pass is taken when a child of the attempt is
   at a PS block output, about five cycles after the compare.
-* The owner in the token. Context c always writes bank c mod 2, and the
+* No owner in the token. Context c always writes bank c mod 2, and the
   sorters learn the owner from the configuration, so the token carries no
   owner field.
