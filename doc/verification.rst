@@ -615,7 +615,9 @@ the first and at the last depth in both fill modes (DR-03 and DR-18), a ring
 inside a large radius (DR-14), retries and best-survivor fallbacks (DR-15),
 eight-layer vectors at full rate up to the 7-vector limit, every layer count
 sharing the engine, K = 1 and l = 1, and resets under traffic with an offer
-in the first cycle after each reset.
+in the first cycle after each reset. ``pra_llr`` and ``pra_fetch`` have no
+testbench of their own and are checked through the engine testbench and the
+top-level tests.
 
 Results
 -------
@@ -2837,8 +2839,7 @@ minutes (1.12 GB peak, 32 minutes of it in ABC) and the timing 15.9 minutes
 and 29,707.3 µm². Its worst setup slack is -395.2 ps at the ports, on the
 path of the synthesis note (``subst_i`` into ``u_scale.part_q``), the worst
 register-to-register slack is 242.4 ps and hold at the fast corner is
-+21.6 ps. These figures differ from those of the synthesis note, which have
-not been updated.
++21.6 ps. The "Results" table of the synthesis note gives this run.
 
 The Icarus runs of both netlists took a copy without the lines that hold
 only the ``src`` attribute of a flop (``sed '/^\s*(\*.*\*)\s*$/d'``,
@@ -3109,8 +3110,10 @@ The build differs from ``make sim`` in these points:
   the change, so the runs made before commit 9f296f6 most likely started
   their netlist flops at 0. With the change, ``make gls-top
   UNIT=pra_gram_lane`` (netlist of commit f0df057) again printed the output
-  of the RTL run line for line, in 3,487 cycles. The other units have not
-  been run again from random state.
+  of the RTL run line for line, in 3,487 cycles. The runs of
+  ``pra_chol_column`` and ``pra_engine`` below were made on trees that hold
+  that commit, so they start from random state too. The other units have
+  not been run again.
 * The parameter overrides of the RTL instances are dropped, because a
   netlist module has no parameters. Width warnings on port connections are
   turned on, and the target fails on any, so a netlist synthesized at other
