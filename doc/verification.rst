@@ -735,6 +735,52 @@ layers     group size  cycles per group  cycles per RE
 8          16          304.2             19.01
 =========  ==========  ================  ==============
 
+Accuracy results
+~~~~~~~~~~~~~~~~
+
+The factors of the RTL meet the preprocessing limit of 2^-10 (9.77e-4) by
+a wide margin. The three checks below ran with seed 3 on commit be5194c.
+Each gives the worst relative Frobenius error.
+
+======================  ==================================================  ==================
+check                   compared                                            worst error
+======================  ==================================================  ==================
+``make unit-pra_chol``  L and M of ``pra_chol`` against a double-precision  L 4.11e-6,
+                        factor of the same quantized Gram matrix in the     M 3.01e-6
+                        same order, random channels at condition numbers
+                        1 to 100 (601 checks)
+``test_factor_rtl``     L and A of the ``pra_group`` testbench against      L 6.23e-6,
+                        NumPy, 50 contexts with random channels at          A 3.19e-6
+                        condition numbers 1 to 100 and the directed cases.
+                        A is not at a port, so it is formed as
+                        M^H P^T H_s^H from the dumped M and H
+``test_top_factor``     L and the whitened samples z = A y of the 11        L 2.86e-6,
+                        contexts that the engines of ``pra_inline``         A y 1.9e-5
+                        receive, against NumPy, i.i.d. channels
+======================  ==================================================  ==================
+
+The detection accuracy target is checked with ``model/pra_ber``, which
+runs the bit-exact detection model and a double-precision strict-sort
+K-best with the same K and radius on the same channels, symbols and noise,
+and interpolates each BER curve at 1e-3. The sweep of ``make ber-quick``,
+which ``make test`` runs (``--esn0 20:24:1 --vectors 20000 --seed 1``, K =
+32, four 64-QAM layers on 64 antennas), gave the figures below on commit
+be5194c.
+
+=======  ==========  ==========
+Es/N0    BER model   BER double
+(dB)                 precision
+=======  ==========  ==========
+20       9.802e-3    9.804e-3
+21       4.708e-3    4.706e-3
+22       2.013e-3    2.010e-3
+23       7.500e-4    7.500e-4
+24       2.104e-4    2.104e-4
+=======  ==========  ==========
+
+BER 1e-3 is reached at 22.709 dB by the model and at 22.708 dB by the
+reference, a gap of 0.000 dB as printed, against the target of 0.3 dB.
+
 Engine stress and saturation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
