@@ -670,7 +670,7 @@ test.
 
 The precoder SQNR run of the requirements (``make precode-sqnr``, 2,048 REs
 of eight layers on 64 antennas at condition number 100, seed 1) gives these
-figures.
+figures on commit be5194c.
 
 ======================================  ===========================
 figure                                  value
@@ -916,8 +916,8 @@ and 4,400 cycles with 8 to 10 vectors ahead, so a hold shorter than about
 the bug, so the bound is the only check that sees it.
 
 The throughput run (``make throughput``, 4,096 vectors, seed 11) gives these
-figures on the design of this commit, with four vector contexts per stage and
-three group banks in ``pra_whiten``. The run took 2.2 minutes of wall time.
+figures on commit be5194c, with four vector contexts per stage and three
+group banks in ``pra_whiten``. The run took 1.4 minutes of wall time.
 
 ======================================  ===========================
 figure                                  value
@@ -926,7 +926,7 @@ LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
 cycles per vector per engine, average   39.02 against 45 (PASS)
 cycles per vector per engine, worst     39.02
-cycles per vector, all engines          9.75
+cycles per vector, all engines          9.76
 input beats refused (TREADY low)        28,844 cycles for 10,240 beats
 engine input queue full                 0 percent of the window
 stage limit reached                     2,255 times over the engines
@@ -961,14 +961,14 @@ stage       survivors (model,   examined (model,    estimate    bank-cycles per
 At smaller groups the factorization sets the rate, as the group-pipeline
 note predicts. We measured it with 256 vectors at seed 11 and the other
 options of ``make throughput`` (``build/pra_sim ... --vectors 256 --group
-N``) on the design of this commit.
+N``) on commit be5194c.
 
 ==========  ======================  ===============================
 group size  cycles per vector       cycles per vector per engine
 ==========  ======================  ===============================
 1           148.54                  594.17
 4           38.52                   154.08
-16          11.64                   46.58
+16          11.66                   46.64
 ==========  ======================  ===============================
 
 A run of eight 256-QAM layers at K = 64 and alpha 2 shows how far a long
@@ -1541,8 +1541,8 @@ latency of 20 cycles as well as at 400, and ``DMA_RD_HWM`` agreed with the
 harness each time.
 
 The throughput case (the command of ``make throughput-lookaside``, 4,096
-vectors, seed 11, memory latency 100 cycles) gave these figures on the design
-of this commit.
+vectors, seed 11, memory latency 100 cycles) gave these figures on commit
+be5194c.
 
 ======================================  ===========================
 figure                                  value
@@ -1553,12 +1553,14 @@ cycles per vector per engine            39.26 against 45 (PASS)
 vectors per engine                      1,024 each
 window, first AR to last status write   40,202 cycles
 read bursts in flight, high-water mark  33 (``DMA_RD_HWM`` 33)
+high-water mark of data reads alone     32
 largest latency over B(v) and E(v)      0.213 and 0.301
 ======================================  ===========================
 
 The rate is within 1 percent of the 39.02 of the inline build, so the DMA
-adds little. The high-water mark counts descriptor reads as well, and the
-harness checks that data reads alone never exceed 32.
+adds little. The first high-water mark counts descriptor reads as well. Data
+reads alone reached the 32 that the DMA allows, and the harness fails a run
+in which they exceed it.
 
 The seven bus error tests (``bus_error_descriptor``, ``bus_error_status`` and
 the five ``bus_errors_`` tests) passed with ``make run-top-<name>
