@@ -697,8 +697,8 @@ test                     channel                       SQNR (dB)
 ``dl_example_channel``   h = [1, j]                    82.69
 =======================  ============================  ==========
 
-In ``test_precode_weights`` (seed 3) the worst distance of H^T W from a
-scaled identity was 1.95e-4, the worst phase 1.5e-5 rad and the worst power
+In ``test_precode_weights`` (seed 3, commit be5194c) the worst distance of
+H^T W from a scaled identity was 1.95e-4, the worst phase 1.5e-5 rad and the worst power
 or gain error 1.4e-3, all against limits of 10^-2. The worst relative
 Frobenius error of W against NumPy's weights in each run was as follows,
 against the limit of 2^-10 (9.77e-4).
@@ -1604,7 +1604,8 @@ test                       aborts with         runs with a request   ``irq_o`` t
 ``bus_errors_interrupt``   6 on LLR writes     1 of 5                30 of 30
 =========================  ==================  ====================  ===============
 
-``CNT_BUS_ERROR`` matched in all 78 reads after a rise of ``irq_o``.
+``CNT_BUS_ERROR`` matched in all 78 reads after a rise of ``irq_o``. The
+same 15 runs gave the same counts again on commit be5194c.
 
 In the older bus error tests the job had almost always issued all its reads
 before the error response arrived, so their reaction check rarely had a
