@@ -8,36 +8,53 @@ one 450 MHz clock, and it precodes up to 8 downlink layers onto 64 antenna
 streams. Jobs are programmed over APB4. Two builds come from one
 configuration struct:
 
-- the inline build (`pra_inline`) takes samples on a 1024-bit AXI4-Stream,
+- The inline build (`pra_inline`) takes samples on a 1024-bit AXI4-Stream,
   emits LLRs on a 256-bit AXI4-Stream and precoded samples on a 1024-bit
-  AXI4-Stream;
-- the lookaside build (`pra_lookaside`) does detection only and reads its
+  AXI4-Stream.
+- The lookaside build (`pra_lookaside`) does detection only and reads its
   jobs from a descriptor ring over a 512-bit AXI4 master (`pra_dma`).
 
-Both tops place the same detection core (`pra_core`: Gram, factorization,
-whitening, engines and reorder buffer) behind their own front end.
+Both tops place the same detection core (`pra_core`) behind their own front
+end.
 
 ```
-            APB4 --> pra_csr (job queue, descriptor ring, status, counters, irq_o)
-                        |
- s_axis_rx --> pra_ingress --+--> pra_gram --> pra_chol --+--> pra_precode --> m_axis_dl (1024 bit)
- (1024 bit)    (framer)      |    (H^H H)     (L, M)      |    (inline only)
- or AXI4 <--> pra_dma        +--------------------------> pra_whiten (A, z, contexts, dispatch)
- (lookaside)                                              |
-                      +-----------------------------------+
-                      v
-               pra_engine x4 (4 depth stages: pra_fetch, pra_extend, 8 x pra_asort; pra_llr)
-                      |
-                      v
-                   pra_rob --> pra_egress --> m_axis_llr (256 bit)
-                           \-> pra_dma LLR and status writes (lookaside)
+             APB4 <--> pra_csr (registers, job queue, descriptor ring, status, counters, irq_o)
+                          |
+ pra_inline               v jobs
+ s_axis_rx --------> pra_ingress (skid buffer, pra_framer, pra_beat_route)
+ (1024 bit)            | channel      | channel, samples         | downlink channel, symbols
+        +--------------|--------------|-------------+            |
+        | pra_core     v              |             |            v
+        |          pra_gram           |             |       pra_precode --> m_axis_dl (1024 bit)
+        |          (H^H H)            |             |            ^
+        |              v              v             |            |
+        |          pra_chol ---> pra_whiten         |            |
+        |          (L, M)  |     (A, z, contexts,   |            |
+        |                  |      dispatch)         |            |
+        |                  +------------------------|------------+ downlink factor
+        |                             v             |
+        |                   pra_engine x4           |
+        |                   (4 x pra_stage, pra_llr)|
+        |                             v             |
+        |                          pra_rob          |
+        +-----------------------------|-------------+
+                                      v
+                                 pra_egress --> m_axis_llr (256 bit)
+
+ pra_lookaside (detection only, the same pra_core without the downlink factor)
+ AXI4 (512 bit) <--> pra_dma --> pra_framer --> pra_beat_route --> pra_gram, pra_whiten
+                        ^   ring registers from pra_csr
+                        +--- LLR records from pra_rob, written with the job status
+
+ pra_stage: pra_stage_ctrl, pra_fetch, pra_extend (PC block, 8 PS blocks), 8 x pra_asort
 ```
 
 ## Features
 
-- One configuration struct (`pra_pkg::pra_cfg_t`) for the full inline and
-  lookaside builds (64 antennas, 4 engines) and the reduced build (16
-  antennas, 2 engines).
+- One configuration struct (`pra_pkg::pra_cfg_t`) for the inline and
+  lookaside builds (64 antennas, 4 engines). A reduced configuration (16
+  antennas, 2 engines) is synthesized through wrappers in `syn/wrappers`
+  (see the known issues).
 - AXI4-Stream framer with start markers and 4-bit group sequence numbers,
   recovery from missing or early TLAST and from sequence gaps, a registered
   TREADY, and one job per channel group.
