@@ -98,9 +98,9 @@ end.
 ## Use
 
 Tools: Verilator 5, slang, Yosys with the slang frontend, SymbiYosys, g++
-and Python 3 with NumPy and SciPy. `.ci/run` installs SciPy with pip and
-ccache with apt when they are missing, and builds without ccache if it
-cannot be installed. The test commands are:
+and Python 3 with NumPy and SciPy. `.ci/run` installs NumPy and SciPy with
+pip and g++, make and ccache with apt when they are missing, and builds
+without ccache if it cannot be installed. The test commands are:
 
 ```
 make test VARIANT=inline SEED=3
@@ -127,30 +127,24 @@ separately and do not fail the run (the list is empty now).
 | `make throughput-lookaside` | the same case through the DMA, memory latency 100 cycles |
 | `make precode-sqnr` | the precoder SQNR run, 2,048 REs at condition number 100 |
 | `make ber` | the full accuracy sweep of `model/pra_ber` |
+| `make ber-quick` | the short accuracy sweep that `make test` runs |
 | `make synth UNIT=...` | ASAP7 synthesis and timing of one unit, against the timing models of its black boxes, and the unit's own timing models |
-| `make synth-timing UNIT=... [SYNTH_PARTIAL=1]` | the timing of a finished run again; a partial run leaves black boxes without a model open |
+| `make synth-timing UNIT=... [SYNTH_PARTIAL=1]` | the timing of a finished run again, or of a partial run that leaves black boxes without a model open |
 | `make gls UNIT=...` | gate-level simulation of a unit's netlist in Icarus from an all-X start |
 | `make gls-top UNIT=...` | one top-level test with every instance of a unit taken from its netlist, in Verilator |
 | `make pnr UNIT=...` | place and route of a flat unit with the stock flow, and the routed checks (`doc/layout.rst`) |
 
-`make elab` reads each top at the full configuration with Yosys and checks
-it flat, with the engines emptied. The engine (with its stages emptied) and
-one stage are checked by runs of their own, because the four engines and the
-four stages of each are identical instances. The runs also rule out a
-combinational loop through an emptied unit (`doc/verification.rst`, CI
-time). The harness builds verilate `pra_stage` once as a library and link it
-into every stage instance (`dv/stage_lib.mk`).
+`make elab` checks each top flat with its engines emptied, and the engine
+and one stage by runs of their own, because the engines and stages are
+identical instances (`doc/verification.rst`, "Elaboration"). The harnesses
+link `pra_stage` as a library verilated once (`dv/stage_lib.mk`).
 
-CI runs `.ci/run` on a clean clone. It runs `make lint`, `make elab` for
-both builds, `make test VARIANT=inline SEED=3`, the same for the lookaside
-build, `make formal`, `make mutants` and `make coverage`, side by side where
-they do not share build folders, and fails if any of them fails. The last
-timed run, on a clean clone of commit e7dc330 with `CI=true` and an empty
-`HOME`, passed in 46.2 minutes on the 8-core machine while two layouts and
-other builds shared it: 78 inline and 64 lookaside tests, both
-elaborations, 33 proofs, the mutants (33.1 minutes, the longest check) and
-coverage (`doc/verification.rst`, CI time). The run of commit 3e0c39c,
-with less other work on the machine, took 21.2 minutes.
+CI runs `.ci/run` on a clean clone: `make lint`, `make elab` for both
+builds, both `make test` commands above, `make formal`, `make mutants` and
+`make coverage`, and it fails if any of them fails. The last timed run, on
+commit e7dc330, passed in 46.2 minutes on a loaded machine, with the mutants
+(33.1 minutes) as the longest check. The run of commit 3e0c39c took 21.2
+minutes (`doc/verification.rst`, "CI runs").
 
 The harness takes the options of the requirements, for example:
 
