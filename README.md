@@ -163,7 +163,10 @@ model/pra_ber --k 32 --qam 64 --esn0 14:24:0.5 --vectors 200000
 
 Uplink: four 64-QAM layers, 64 antennas, K = 32, 16 segments, alpha 0.25,
 group size 16, i.i.d. Rayleigh channels. Downlink: eight layers, 64
-antennas, condition number 100.
+antennas, condition number 100. Every figure below except the mutant and
+coverage rows was measured on commit be5194c (`doc/verification.rst`,
+"Results" and "Accuracy results"). The mutant and coverage rows are of the
+CI run of commit e7dc330 (`doc/verification.rst`, "CI runs").
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -171,12 +174,15 @@ antennas, condition number 100.
 | cycles per vector per engine, average | at most 45 | 39.02 | `make throughput` |
 | LLR mismatches through the DMA, same case | 0 | 0 | `make throughput-lookaside` |
 | cycles per vector per engine through the DMA | at most 45 | 39.26 | `make throughput-lookaside` |
-| read bursts in flight (`DMA_RD_HWM`, descriptor reads included) | at least 32 | 33 | `make throughput-lookaside` |
-| gap to double-precision strict-sort K-best at BER 1e-3 | at most 0.3 dB | 0.000 dB | `make ber` |
-| L against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 4.1e-6 | `make unit-pra_chol` |
-| A against NumPy, contexts of the top | 2^-10 | 1.9e-5 | `make test` (`test_top_factor`) |
+| data read bursts of 256 bytes in flight, high-water mark | at least 32 | 32 | `make throughput-lookaside` |
+| read bursts in flight with descriptor reads (`DMA_RD_HWM`) | reported | 33 | `make throughput-lookaside` |
+| gap to double-precision strict-sort K-best at BER 1e-3, short sweep (20 to 24 dB, 20,000 vectors a point) | at most 0.3 dB | 0.000 dB | `make ber-quick` |
+| L and A against NumPy, condition 1 to 100, RTL of the group pipeline | 2^-10 | L 6.23e-6, A 3.19e-6 | `make test` (`test_factor_rtl`) |
+| L and whitened samples A y against NumPy, contexts of the top, i.i.d. | 2^-10 | L 2.86e-6, A y 1.9e-5 | `make test` (`test_top_factor`) |
+| L and M against a double-precision factor of the same Gram matrix, condition 1 to 100 | 2^-10 | L 4.11e-6, M 3.01e-6 | `make unit-pra_chol` |
 | precoder SQNR against double precision, 2,048 REs | at least 45 dB | 75.26 dB | `make precode-sqnr` |
 | precoder sample mismatches against the model, same run | 0 | 0 | `make precode-sqnr` |
+| precoder weights against NumPy, eight runs from i.i.d. to condition 100, worst | 2^-10 | 6.9e-4 | `make test` (`test_precode_weights`) |
 | factorization cycles, four layers | at most 150 | 147 | `make unit-pra_chol` |
 | factorization cycles, eight layers | stated | 291 | `make unit-pra_chol` |
 | whitening cycles per four-layer 64-antenna group | 180 | 148 | `make unit-pra_whiten` |
@@ -184,39 +190,28 @@ antennas, condition number 100.
 | largest latency over its bound B(v) | at most 1 | 0.213 | `make throughput` |
 | largest latency over the stage bound E(v), from admission | at most 1 | 0.301 | `make throughput` |
 | bank-pair occupancy per vector, stages 0 to 3 | at most 90 cycles each | 74.13, 72.83, 72.83, 56.40 | `make throughput` |
-| precoder weights against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 6.9e-4 | `make test` (`test_precode_weights`) |
-| requests of an aborted job after the error response in cycle t | none after t + 1 | none after t + 1 | `make test VARIANT=lookaside` (`abort_reaction_reads`, `abort_reaction_writes`) |
-| `irq_o` after an error response in cycle t | in cycle t + 2 | t + 2 in every case | `make test VARIANT=lookaside` (`bus_errors_interrupt`) |
+| requests of an aborted job after the error response in cycle t, seeds 1 to 5 | none after t + 1 | none after t + 1 | `make test VARIANT=lookaside` (`abort_reaction_reads`, `abort_reaction_writes`) |
+| `irq_o` after an error response in cycle t, seeds 1 to 5 | in cycle t + 2 | t + 2 in every case | `make test VARIANT=lookaside` (`bus_errors_interrupt`) |
 | mutant rows killed, proved equivalent, waived, open (48 rows, 24 control, 24 data) | all killed or proved, at most 2 waived | 41, 5, 2, 0 | `make mutants` |
 | RTL line coverage, both builds, seed 3 | 90 % | 98.7 % | `make coverage` |
 | RTL branch coverage, same run | 90 % | 97.7 % | `make coverage` |
 | cover points of the test plan hit | all | 66 of 66 | `make coverage` |
 
-The figures of `make throughput`, `make throughput-lookaside` and
-`make precode-sqnr` were measured on a clean clone of commit 785b76c, whose
-RTL, harnesses and model are those of the tree as it stands, and were the
-same as on the earlier commit 7094385. The factorization, whitening,
-NumPy, mutant and coverage figures were printed by the CI run of commit
-e7dc330. The BER gap is from an earlier full run of
-`make ber` (`doc/verification.rst`); the short sweep of `make test` gave a
-gap of 0.000 dB in the same CI run.
-
-Uplink rate by group size (DR-08), 256 vectors at seed 11, from
-`build/pra_sim --variant inline --rx 64 --layers 4 --qam 64,64,64,64 --k 32
---segments 16 --esn0 20 --vectors 256 --seed 11 --group N`:
+Uplink rate by group size, 256 vectors at seed 11, from `build/pra_sim
+--variant inline --rx 64 --layers 4 --qam 64,64,64,64 --k 32 --segments 16
+--esn0 20 --vectors 256 --seed 11 --group N` on commit be5194c:
 
 | group size | cycles per vector | cycles per vector per engine |
 |---|---|---|
 | 1 | 148.54 | 594.17 |
 | 4 | 38.52 | 154.08 |
-| 16 | 11.64 | 46.58 |
+| 16 | 11.66 | 46.64 |
 
 The factorization sets the rate at the small sizes. At group size 16 the
 short run includes the fill of the first group, which the 4,096 vectors of
-`make throughput` spread out. The downlink rate from the
-`make precode-sqnr` run is 304.2 cycles per group of 16 REs, 19.0 per RE, and
-`doc/verification.rst` tables it by layers and group size. Survivors,
-examinations and bank occupancy per stage are tabled there too.
+`make throughput` spread out. The downlink rate of the `make precode-sqnr`
+run is 304.2 cycles per group of 16 REs (19.0 per RE), and
+`doc/verification.rst` tables it by layers and group size.
 
 Synthesis before placement at 2.22 ns, setup at the slow corner and hold at
 the fast corner on data pins (`doc/synthesis.rst`). RAMs above 4,096 bits
