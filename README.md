@@ -213,20 +213,21 @@ short run includes the fill of the first group, which the 4,096 vectors of
 run is 304.2 cycles per group of 16 REs (19.0 per RE), and
 `doc/verification.rst` tables it by layers and group size.
 
-Synthesis before placement at 2.22 ns, setup at the slow corner and hold at
-the fast corner on data pins (`doc/synthesis.rst`). RAMs above 4,096 bits
-are macros, and nothing is mocked. Large units are synthesized block by
-block. Every run of a block writes an OpenSTA timing model of it at both
-corners, and its parent is timed against those models, so the paths between
-units are timed without linking their netlists. Each row below is one run,
-of its unit without the blocks that have runs of their own, with the commit
-of the run. Hold at the macro pins (a flat 50 ps hold time) is repaired in
-the layouts and is given apart.
+## Implementation results
+
+Synthesis before placement at 2.22 ns on ASAP7 (`make synth UNIT=<unit>`),
+with setup at the slow corner and hold at the fast corner on data pins.
+RAMs above 4,096 bits are macros. Large units are synthesized block by
+block, and a parent is timed against the timing models of its blocks. Each
+row is one run of its unit without the blocks that have runs of their own,
+and "Results" in `doc/synthesis.rst` names the rows whose RTL has changed
+since their commit. Hold at the macro pins (a flat 50 ps hold time) is
+repaired only in the layouts.
 
 | unit | cells | area (µm²) | setup slack (register to register) | hold slack | commit | make target |
 |---|---|---|---|---|---|---|
 | `pra_extend` | 278,208 | 36,740 | +160.8 ps (+160.8 ps) | +30.8 ps | d4017dc | `synth UNIT=pra_extend` |
-| `pra_asort` (8 macros) | 6,397 | 1,279 | +534.5 ps (+819.4 ps) | +1.1 ps | 53cac4c | `synth UNIT=pra_asort` |
+| `pra_asort` (8 macros) | 6,389 | 1,279 | +534.5 ps (+819.4 ps) | +1.1 ps | 523e558 | `synth UNIT=pra_asort` |
 | `pra_llr`, against its table and scaling models | 40,983 | 4,977 | +172.1 ps (+332.1 ps) | +21.0 ps | 53cac4c | `synth UNIT=pra_llr` |
 | `pra_engine`, own logic | 163,860 | 20,256 | +967.8 ps (+967.8 ps) | +36.2 ps | f681b1d | `synth UNIT=pra_engine` |
 | `pra_chol`, own logic | 83,386 | 11,211 | +793.7 ps (+793.7 ps) | +24.9 ps | 02f5db0 | `synth UNIT=pra_chol` |
@@ -234,22 +235,21 @@ the layouts and is given apart.
 | `pra_whiten`, own logic | 20,413 | 14,477 | +359.8 ps (+1,021.4 ps) | -30.0 ps at the macros | 53cac4c | `synth UNIT=pra_whiten` |
 | `pra_precode`, with former and apply, without lanes | 170,204 | 41,017 | +282.3 ps (+282.3 ps) | -30.0 ps at the macros | 86b33bb | `synth UNIT=pra_precode CONFIG=boundary` (`doc/synthesis.rst`) |
 | `pra_ingress` | 22,767 | 3,566 | +159.1 ps (+1,258.2 ps) | +26.7 ps | f681b1d | `synth UNIT=pra_ingress` |
-| `pra_rob` (48 macros) | 35,897 | 9,172 | +127.7 ps (+471.8 ps) | +10.0 ps, -1.9 ps at the macros | b0cf8c8 | `synth UNIT=pra_rob` |
+| `pra_rob` (48 macros) | 29,083 | 7,811 | +185.9 ps (+527.6 ps) | -30.0 ps at the macros | f681b1d | `synth UNIT=pra_rob` |
 | `pra_dma` (8 macros) | 33,315 | 6,978 | +699.0 ps (+976.4 ps) | -30.0 ps at the macros | f681b1d | `synth UNIT=pra_dma` |
 
-Each top is timed whole, setup at the slow corner and hold at the fast
-corner, against the models of its units. The engine and the factorization
-are models written from runs with their blocks linked as netlists, and the
-precoder is linked with its former and apply blocks (`SYNTH_LINKED`,
-"Whole-top timing" in `doc/synthesis.rst`):
+Each top is timed whole against the models of its units, and the engine,
+factorization and precoder are also timed with their blocks in place on
+commit 0bc39f6 ("Whole-top timing" and "Whole-unit timing" in
+`doc/synthesis.rst`). The unconstrained
+endpoints are fed by unit outputs that the netlists tie low, and each kind
+was traced to its tie cell.
 
 | top | cells of own logic | setup slack | hold slack | hold at macro pins | unconstrained endpoints | commit | make target |
 |---|---|---|---|---|---|---|---|
 | `pra_inline` | 90,452 | +296.4 ps | +1.4 ps | -1.6 ps | 22 (tied outputs) | cd6a6ac | `synth-timing UNIT=pra_inline` |
 | `pra_lookaside` | 73,616 | +423.1 ps | +1.4 ps | -30.0 ps | 16 (tied outputs) | cd6a6ac | `synth-timing UNIT=pra_lookaside` |
 | `pra_inline` reduced | 78,293 | +307.2 ps | +1.4 ps | -1.6 ps | 13 (tied outputs) | cd6a6ac | `synth-timing UNIT=pra_inline CONFIG=reduced` |
-
-The units timed whole with their blocks in place:
 
 | unit | setup slack | hold slack | make target |
 |---|---|---|---|
@@ -258,56 +258,27 @@ The units timed whole with their blocks in place:
 | `pra_precode` | +296.4 ps | +25.3 ps, -30.0 ps at the macros | `synth-timing UNIT=pra_precode` |
 
 Two blocks fail setup at their own 666 ps port budgets and pass in their
-parents: `pra_chol_column` with +140.8 ps (-381.8 ps alone) and
-`pra_chol_subst` with +171.8 ps (-228.1). Three others take their parents'
-budgets at the ports that a parent flop drives or captures ("Block port
-budgets" in `doc/synthesis.rst`), and then pass alone: `pra_chol_pivot`
-with +250.6 ps and `pra_chol_rows_lane` with +50.5 ps on commit c84bd15,
-and `pra_llr_scale` with +264.9 ps on commit 3587dd6
-(`synth UNIT=<block> SYNTH_CORES=2`). Every unconstrained endpoint that
-was traced is fed by a unit output tied low. The `pra_beat_route` flop into `beat_i` of `pra_gram` has +1,557.7 ps setup
-and +38.2 ps hold. Added over the runs of all their parts ("Top totals" in
-`doc/synthesis.rst`), the full-size inline top comes to 10.4 million cells
-and 1,424,509 µm², the reduced top to 7.1 million cells and 959,422 µm² with
-the earlier full-size precoder runs, and the lookaside top to 8.8 million
-cells and 1,216,739 µm². With the 16-antenna precoder runs the reduced top
-comes to about 6.2 million cells and 845,308 µm² (added by hand in
-`doc/uarch_precode.rst`, not in the totals table).
+parent, `pra_chol_column` (-395.2 ps alone at 1b930f9, +140.8 ps in
+`pra_chol` with its earlier netlist) and `pra_chol_subst` (-228.1 ps alone,
++171.8 ps in `pra_chol`). Summed over the runs of all their parts ("Top
+totals" in `doc/synthesis.rst`), the inline top comes to 10.4 million cells
+and 1,424,509 µm², the lookaside top to 8.8 million cells and 1,216,739 µm²,
+and the reduced top to 7.1 million cells and 959,422 µm² with the full-size
+precoder. With the 16-antenna precoder runs of "Reduced configuration" in
+place of the full-size ones, the reduced top comes to about 6.2 million
+cells and 845,308 µm².
 
-`make gls UNIT=...` simulates a synthesized netlist in Icarus from an
-all-X start with macro models that hold their read data
-(`doc/verification.rst`, "Gate-level simulation"). The netlists of
-`pra_ingress`, `pra_rob`, `pra_asort`, `pra_dma`, `pra_llr`, `pra_llr_table`,
-`pra_llr_scale`, `pra_engine`, the reduced top's own logic, `pra_egress`,
-`pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`,
-`pra_chol_rows`, `pra_chol_subst`, `pra_whiten`, `pra_precode`,
-`pra_precode_apply`, `pra_extend`, `pra_psk`, `pra_whiten_mac`,
-`pra_chol_pivot`, `pra_precode_form`, `pra_chol_column`, six product lanes
-and the own logic of the full inline and lookaside tops leave reset with
-every control output known. `pra_chol_matrix` fails this check (known
-issues).
-`make gls-top` runs `top-dl_reset_mid` (uplink and downlink, backpressure,
-a reset in mid-traffic and an APB access in the first cycle after it) with
-every instance of one unit taken from its netlist. It printed exactly the
-output of the RTL run with `pra_rob`, `pra_ingress`, `pra_asort` (128
-instances), `pra_egress`, `pra_csr`, `pra_chol_scalars`, `pra_ctx_store`,
-the six product lanes, `pra_llr_table`, `pra_llr_scale`, `pra_llr`,
-`pra_chol_pivot`, `pra_chol_matrix`, `pra_chol_rows`, `pra_chol_subst`,
-`pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_whiten`, `pra_precode`,
-`pra_precode_form`, `pra_precode_apply`, `pra_chol_column` (commit
-1b930f9), `pra_extend` (16 instances, 278,321 cells each, commit
-f0df057) and `pra_engine` (4 instances, 164,181 cells of its own each,
-commit f0df057) as netlists, and `pra_dma` passed
-`bus_errors_reset_mid` in the lookaside harness. The own logic of both full
-tops ran as netlists with their units as RTL (`make gls-top
-UNIT=pra_inline`, 96,853 cells, and `UNIT=pra_lookaside`, 80,487 cells, RTL
-of commit f0df057). The lookaside top printed the output of its RTL run of
-`bus_errors_reset_mid`, and the inline top that of `top-dl_reset_mid` except
-for the ROB latency, which its netlist does not keep.
+Gate-level simulation (`doc/verification.rst`, "Gate-level simulation"):
 
-Place and route at 2.22 ns (`make pnr UNIT=<unit>`, `doc/layout.rst`):
-these blocks route with every net routed, no DRC violation and no negative
-slack at either corner, on the extracted parasitics.
+| check | netlists that passed | failed |
+|---|---|---|
+| `make gls UNIT=...`, Icarus from an all-X start, every control output known after reset | `pra_ingress`, `pra_rob`, `pra_asort`, `pra_dma`, `pra_llr`, `pra_llr_table`, `pra_llr_scale`, `pra_engine`, `pra_egress`, `pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`, `pra_chol_rows`, `pra_chol_subst`, `pra_chol_pivot`, `pra_chol_column`, `pra_whiten`, `pra_whiten_mac`, `pra_precode`, `pra_precode_form`, `pra_precode_apply`, `pra_extend`, `pra_psk`, six product lanes, and the own logic of the three tops | `pra_chol_matrix` (known issues) |
+| `make gls-top UNIT=...`, `top-dl_reset_mid` with every instance of the unit from its netlist, output equal to the RTL run | `pra_rob`, `pra_ingress`, `pra_asort` (128 instances), `pra_egress`, `pra_csr`, `pra_ctx_store`, six product lanes, `pra_llr_table`, `pra_llr_scale`, `pra_llr`, `pra_chol_scalars`, `pra_chol_pivot`, `pra_chol_matrix`, `pra_chol_rows`, `pra_chol_subst`, `pra_chol_column` (1b930f9), `pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_whiten`, `pra_precode`, `pra_precode_form`, `pra_precode_apply`, `pra_extend` (16 instances, f0df057), `pra_engine` (4 instances, f0df057), and the own logic of `pra_inline` (f0df057, all but the ROB latency, which the netlist does not keep). `pra_dma` and the own logic of `pra_lookaside` passed `bus_errors_reset_mid` in the lookaside harness | none |
+
+Place and route at 2.22 ns (`make pnr UNIT=<unit>`, `doc/layout.rst`). The
+blocks below pass with every net routed, no DRC violation and no negative
+slack at either corner, on the extracted parasitics. The other blocks and
+units are listed under the known issues.
 
 | block | cells after placement | setup, slow corner | hold, fast corner | hold, slow corner | commit |
 |---|---|---|---|---|---|
