@@ -291,156 +291,96 @@ units are listed under the known issues.
 
 ## Known issues
 
-- While a vector with K above 43 and a vector of more than four layers are
-  in an engine's stages, the engine admits at most three vectors, because
-  the three survivor slots per PS block and the PC block hold only 43
-  survivors of an attempt that waits for its bank (engine note). Groups
-  of five to eight layers at such K therefore run at a lower rate than at
-  the loop limit of 7. The throughput target (K = 32) is not affected.
-- The per-stage row memories of the engine redesign are not built.
-- The group pipeline, not the engines, sets the uplink rate: in the
-  `make throughput` run `pra_whiten` waited 15,297 cycles for a free
-  context slot (read from a copy of the design that printed
-  `stall_cycles_o`), about 156 cycles per group against 148 of multiplier
-  time. A faster rate needs more context slots or shorter slot holds.
-- The top-level tests use a fixed watchdog of 20,000 cycles without
-  progress. Eight 256-QAM layers at K = 64 and alpha 2 went 7,922 cycles
-  without progress (`build/pra_sim --variant inline --seed 3 --layers 8
-  --qam 256 --k 64 --alpha 2 --vectors 128`). A run that does not give
-  `--watchdog` derives it from the jobs instead (11 or 7 vectors times the
-  largest T(v)), which comes to about 1.3 million cycles for that job, so
-  there the run's cycle limit is what stops a hang.
-- Both harnesses check the bound B(v) and the stage bound E(v), counted
-  from the vector's admission into its engine, for every vector. At full
-  load E(v) is about 3,300 to 4,400 cycles for four 64-QAM layers, so the
-  deliberate test bug that holds one token 5,000 cycles fails
-  `make throughput`, but a hold shorter than about 4,000 cycles can still
-  pass. E(v) is argued in the engine note, not proved. The ROB's own late
-  flag still catches only a hang. The case of review finding ER-01 was met
-  in `top-overtake_five_layers` without any vector breaking the bounds.
-- At eight layers the precoder forms one set of weights every 299 cycles,
-  against the factorization's 291, so it sets the downlink rate there
-  (`make unit-pra_precode`).
-- The whole-top timing is of commit cd6a6ac and uses the `pra_extend`
-  model of commit d4017dc. It was not run again after the resets of
-  commits f0df057, c87eb60 and 1b930f9 or the block budgets, because the
-  netlists of every unit would have had to be made again. No model of
-  `pra_llr` was written (a model-only run was stopped after 17 minutes),
-  so `pra_engine` links its netlist instead.
-- The tops have 22 (inline), 16 (lookaside) and 13 (reduced) unconstrained
-  endpoints, each traced to a unit output tied low, not to an open path.
-- A timing model keeps one delay per arc, the longest, so hold from a unit
-  output is timed with its longest clock-to-output path. Hold into
-  `beat_i` of `pra_whiten` from the beat-route flop has only +1.4 ps,
-  because the beat data goes straight to the buffer macros.
-- Hold fails by up to 30 ps at macro inputs before placement, where ports
-  or flops drive the macro pins directly: -1.6 ps into the precoder symbol
-  store from `pra_beat_route` in the inline tops, -30.0 ps at the DMA read
-  buffer of the lookaside top, -1.9 ps at the `pra_rob` banks from its
-  write registers, -11.8 ps in `pra_ctx_store` (commit 53cac4c). The flow's
-  hold repair runs only in the layouts of `make pnr`.
-- `make pnr` misses for `pra_rob`: its second attempt left -76.6 ps of
-  hold at the write data pins of its bank macros after the repair on the
-  global route parasitics (`doc/layout.rst`, "Runs not finished").
-  `pra_csr` passes on the netlist of an older wrapper that left the unused
-  ring and DMA inputs open (13,528 cells against 13,510 now,
-  `rtl/pra_csr.sv` unchanged), and the layout of the current wrapper was
-  in detailed routing when this was written.
-  The resumed `pra_ingress` layout was lost when the machine was shut down
-  in detailed routing and has not been run again. `pra_ctx_store`,
-  `pra_whiten_lane`, `pra_chol_scalars`, `pra_precode_form_lane`,
-  `pra_dma` and `pra_chol_subst_lane` have not been laid out for lack of
-  time. `pra_llr_scale`, `pra_chol_rows_lane`, `pra_chol_pivot` and
-  `pra_llr_table` need 14 to 20 GB and can only run alone here, and none of
-  them has been laid out. Three of them failed their own 666 ps port
-  budgets in synthesis (pivot -34.2 ps, rows lane -4.4 ps, scaling
-  -145.1 ps) at ports that their parents drive or capture from a flop.
-  With budgets taken from the parents they pass in synthesis (pivot
-  +250.6 ps and rows lane +50.5 ps on commit c84bd15, scaling +264.9 ps on
-  commit 3587dd6, `make synth UNIT=<block> SYNTH_CORES=2`).
-- These units cannot be routed flat on this machine, where 60,000 ASAP7
-  cells take about 18 GB of its 23 GB, so they are misses of the
-  requirements' `make pnr` build (own logic and flat cells): `pra_extend`
-  (278,208), `pra_chol_column` (238,964), `pra_chol_matrix` (73,015),
-  `pra_chol_subst` (130,537 and 387,878), `pra_precode_form` (113,094 and
-  908,934), `pra_gram` (104,522 and 332,522), `pra_llr` (40,983 and
-  154,760), `pra_whiten_mac` (37,486 and 592,462), `pra_precode_apply`
-  (50,460 and 629,532), `pra_whiten` (20,421 and 626,993), `pra_chol`
-  (83,386 and 1,270,411), `pra_precode` (2,078 and 1,540,446),
-  `pra_engine` (163,860 and 1,636,119) and the 16-antenna two-engine build
-  (78,293 and about 7.1 million). No RTL was split for layout.
-- The `events_o` output of `pra_ingress` is combinational from
-  `jobq_view_i`, so it carries both port budgets. It had 10.3 ps of setup
-  slack after global routing.
-- No complete top netlist runs in a test. Every unit and the own logic of
-  the two full tops ran as netlists one at a time in the harness. The whole
-  reduced top (about 7.1 million cells) would need roughly 60 to 100 GB. A
-  netlist of the inline top does not keep `rob_max_latency`, so that run
-  prints no dispatch-to-write latency.
-- The gate-level reset check fails for `pra_chol_matrix` (netlist of
-  commit c87eb60). After the group load 16 bits of `x_o` stay X, because
-  the netlist forms their next state from the flop's own output both
-  inverted and direct, and the cell models give X for the AND of an X and
-  its inverse (`make gls-reconverge`). In two-valued logic each of these
-  bits loads its RTL value, and the top-level run of the netlist passes.
-- The gate-level reset check of `pra_chol_column` (`make gls
-  UNIT=pra_chol_column`, netlist of commit 1b930f9, 239,830 cells) passed on
-  a copy of the netlist without its `src` attributes, which took 2.50 GB to
-  compile and did not compile within 2.5 GB of address space. The full
-  netlist of commit f0df057 did not compile within 2.5 GB, and that of
-  1b930f9 was not tried.
-- Of the `make gls-top` runs, only `pra_gram_lane` started its netlist
-  flops from random values. The cell models started them at 0 in Verilator
-  until commit 9f296f6, and the other units have not been run again.
-- The `pra_extend` library of `make gls-top` was checked with the RTL in
-  place of the netlist only with the RTL assertions left out. With them,
-  assertions of the PC, PS and PSK blocks fire in cycle 7 inside the
-  library, and the cause was not found. The netlist has no assertions.
-- Area: `pra_extend` is 36,740 µm², 54.3 percent of its area before the
-  area work, so the aim of halving it is missed after two rounds
-  (`make synth UNIT=pra_extend`, "Engine area" in `doc/synthesis.rst`).
-  `pra_asort` is at 43.3 percent and meets it.
-- The 16-antenna precoder is simulated only by its own unit test
-  (`make unit-pra_precode_reduced`), because the harness builds the
-  full-size top only. The reduced build still sends one 1024-bit beat per
-  RE, with lanes 16 to 31 zero.
-- A nearest-point child holds stage S1 of sorter 0 for 19 cycles while its
-  step is formed, so beats dealt to PS block 0 behind it wait (review
-  finding SR-02). The throughput run has no fallback and is not affected.
+- The full accuracy sweep of the requirements (`make ber`) has no recorded
+  result, because it takes hours on a loaded machine. The short sweep of
+  `make ber-quick` gives a gap of 0.000 dB at BER 1e-3.
+- CI misses its half-hour aim. The run of commit e7dc330 took 46.2 minutes
+  on a loaded machine, and that of 3e0c39c 21.2 minutes.
+- `make pnr` fails as a whole, because it refuses `pra_whiten_mac` and
+  `pra_precode_apply`, whose lanes are black boxes (`doc/layout.rst`,
+  "Units"). Their lanes are laid out as blocks of their own.
+- The `pra_rob` layout misses hold. After global routing the repair stopped
+  with -76.6 ps at the write data pins of its bank macros (best figure).
+- The `pra_ingress` layout has not finished. Its best figures, after global
+  routing, are +16.5 ps of hold and +10.3 ps of setup at `events_o`, which
+  is combinational from `jobq_view_i` and so carries both port budgets.
+- `pra_csr` passes place and route only on the netlist of an older wrapper
+  that left the ring and DMA inputs open (13,528 cells). The layout of the
+  current wrapper (13,510 cells) has not finished.
+- Ten blocks of the `make pnr` list have no layout. `pra_ctx_store`,
+  `pra_whiten_lane`, `pra_chol_scalars`, `pra_precode_form_lane`, `pra_dma`
+  and `pra_chol_subst_lane` were not run, and `pra_llr_scale`,
+  `pra_chol_rows_lane`, `pra_chol_pivot` and `pra_llr_table` need 14 to
+  20 GB each.
+- The larger units cannot be routed flat, because 60,000 ASAP7 cells need
+  about 18 GB, and none was split: `pra_extend`, `pra_chol_column`,
+  `pra_chol_matrix`, `pra_chol_subst`, `pra_precode_form`, `pra_gram`,
+  `pra_llr`, `pra_whiten_mac`, `pra_precode_apply`, `pra_whiten`,
+  `pra_chol`, `pra_precode`, `pra_engine` and the three tops. The
+  requirements' `make pnr` build, the reduced top, is one of them.
+- Before placement, hold fails by up to 30 ps at macro pins driven straight
+  from a port or flop (-30.0 ps at the DMA read buffer). Only the flow's
+  hold repair clears this, and it runs only in the layouts.
+- The whole-top timing is of commit cd6a6ac, with the `pra_extend` model of
+  d4017dc. It was not run again after b0cf8c8 (ROB bank-write registers),
+  the resets of f2046b7, f0df057, c87eb60 and 1b930f9 or the block port
+  budgets of c84bd15 and 3587dd6, because every unit must be synthesized
+  again first.
+- `pra_llr` has no timing model, because a model-only run was stopped
+  unfinished after 17 minutes, so `pra_engine` links its netlist instead.
+- Whole-top hold from a unit output is timed with that output's longest
+  clock-to-output delay, so a shorter path is not seen. The thinnest margin
+  found is +1.4 ps into `beat_i` of `pra_whiten`.
+- No complete top netlist runs in a test, because the unit netlists of the
+  reduced top come to about 8.2 million cells and would need roughly 80 to
+  100 GB. Every unit and the own logic of the two full tops ran one at a time.
+- The gate-level reset check of `pra_chol_matrix` fails on X pessimism of the
+  cell models, where a bit is ANDed with its own inverse (`make
+  gls-reconverge`). The RTL loads the same value, and `make gls-top` passes.
+- The gate-level runs of `pra_rob` alone are of its netlist from before
+  b0cf8c8. Its current RTL ran only inside the own logic of the two full
+  tops, where the reset check sees the outputs of the top.
+- The top-level run of `pra_precode_form` is of its f2046b7 netlist. Its RTL
+  changed in f0df057 and c87eb60, and the c87eb60 netlist passed only the
+  reset check.
+- Of the `make gls-top` runs, only those of `pra_gram_lane`,
+  `pra_chol_column` and `pra_engine` started their netlist flops from random
+  values. The earlier runs predate commit 9f296f6 and most likely started
+  them at 0.
+- With the RTL assertions in, the `pra_extend` library of `make gls-top`
+  fires assertions of the PC, PS and PSK blocks in cycle 7, and the cause is
+  not known. The RTL run passes with them, and the netlist has none.
+- The reduced build (16 antennas, two engines) is only synthesized. No
+  lint, elaboration or top-level test runs it. Its precoder has a unit test
+  (`make unit-pra_precode_reduced`).
+- The latency checks are loose. At full load E(v) is 3,300 to 4,400 cycles
+  against latencies near 500, so a stall shorter than about 4,000 cycles can
+  pass `make throughput`. B(v) and E(v) are argued in the engine note, not
+  proved, and the ROB's own late flag catches only a hang.
+- While an engine holds a vector with K above 43 and one of more than four
+  layers, it admits at most three vectors, to avoid a survivor-slot
+  deadlock (engine note, "Deadlock"), so such groups run slower. K = 32 is
+  not affected.
 - `make gls` uses macro models that hold their read data. The platform's
   fakeram model changes its read data in a write cycle, and nothing here
   shows which the real macro does. The RAM wrappers assume it holds. With
   payload inputs driven X while their valid is low, `cfg_ready_o` of
   `pra_asort` goes X, because it depends on the context in `cfg_i`.
 - Mutants M25 and M42 are proved equivalent only under conditions that the
-  assertions `sort_cfg_ready_a` and `slot_only_on_load_a` check in every
-  run (`doc/verification.rst`, "Mutants"). `slot_only_on_load_a` compares
-  values, so it would not see `pra_whiten` rewrite a slot with the value
-  that the bank already holds. M02 and M13 are waived with reasons
-  (`dv/mutants/waivers.tsv`).
-- `pra_llr` and `pra_fetch` have no unit testbench of their own. They are
-  checked through the engine testbench (`unit-pra_engine`) and the tops.
-- The ingress testbench watches the framer input inside the DUT since the
-  receive port got its skid buffer.
-- The DMA's reaction figures in the interface note (no request of an
-  aborted job after cycle t + 1, `irq_o` in cycle t + 2) were set from the
-  register stages and the ports of this design, and are checked exactly.
-  In the lookaside resets of the LLR-write and status-write phases usually
-  no read burst is in flight, because the DMA reads later jobs far ahead.
-  Further error responses on the reads and LLR writes of a job that is
-  already aborted are not injected, because the lookaside harness places
-  one data error per job.
-- The register check reads the registers that show an input as 0 after
-  reset with no traffic. A counter write with PSTRB 0, which clears the
-  counter as any write does, is not tested.
-- The NumPy check compares the precoder weights with NumPy's within 2^-10
-  up to condition number 100. Its scaled-identity, phase and gain checks
-  run only up to condition number 3, because the loading moves H^T W away
-  from the identity above that. Saturation at full scale is checked
-  against the bit-exact model (`top-dl_saturation`, `top-dl_full_scale`),
-  not against NumPy.
-- Some ports of `pra_stage`, `pra_fetch`, `pra_llr` and `pra_engine` are
-  sized by the package constants `MaxSegments` and `BankDepth`, which
-  match `Cfg` only at the sizes of the shipped builds. `pra_psk`, `pra_pc`,
-  `pra_ps` and `pra_extend` size their contexts by `StageCtxW`, which
-  `pra_stage_ctrl` checks against `Cfg.stage_contexts` at elaboration.
+  assertions `sort_cfg_ready_a` and `slot_only_on_load_a` check. The latter
+  compares values, so it would not see a slot rewritten with its own value.
+- The ingress testbench feeds its model from the skid buffer output inside
+  the DUT, so only the top-level tests check the skid buffer.
+- Lookaside resets in the LLR-write and status-write phases seldom have a
+  read burst in flight, because the DMA reads later jobs far ahead. No
+  second error response is injected on the reads or LLR writes of a job that
+  is already aborted, because the harness places one data error per job.
+- Registers that show an input are checked only for 0, because the register
+  check runs from reset with no traffic. A counter write with PSTRB 0, which
+  clears the counter, is not tested.
+- The scaled-identity, phase and gain checks of the precoder weights run
+  only up to condition number 3, because the loading moves H^T W away from
+  the identity above that. Saturation is checked against the model only.
+- A `Cfg` with other segment counts or bank depths than the shipped builds
+  is not supported. Some ports are sized by the package constants
+  `MaxSegments` and `BankDepth`, and no elaboration check ties them to `Cfg`.
