@@ -34,8 +34,8 @@ verification note.
        groups hold slots; top-level throughput run.
      - passed: ``unit-pra_whiten`` (fifth group waits for a slot) and
        ``unit-pra_group``. ``make throughput`` meets the rate target, but
-       the whitening unit still waits for a free slot (ER-07, a known
-       issue)
+       the whitening unit still waits for a free slot (ER-07, and "Cycle
+       budget and occupancy" in the engine note)
    * - DR-02
      - The metric ignored the constellation scale, so a noise-free 64-QAM
        corner point was decided as an inner point, and QPSK and 256-QAM
@@ -113,10 +113,11 @@ verification note.
      - The configuration also scales PS blocks, MAC lanes, K and layer
        maxima, and the large units are laid out one by one.
      - ``make pnr`` and ``make synth`` reports.
-     - passed: ``make pnr UNIT=pra_asort``, as the layout note records it,
-       not run again here because of its run time. The layouts of
-       ``pra_ingress`` and ``pra_rob`` stop in the clock tree step, and no
-       other unit has a layout (known issues)
+     - passed for six blocks: ``pra_egress``, ``pra_asort``,
+       ``pra_gram_lane``, ``pra_precode_lane``, ``pra_psk`` and ``pra_csr``
+       (older wrapper netlist) route clean (layout note, "Results"). ``pra_rob`` misses hold,
+       ``pra_ingress`` has not finished, and the other blocks and units have
+       no layout (README known issues)
    * - DR-11
      - One ROB RAM takes writes from four LLR units at once, so a write can
        wait.
