@@ -177,7 +177,7 @@ CI run of commit e7dc330 (`doc/verification.rst`, "CI runs").
 | data read bursts of 256 bytes in flight, high-water mark | at least 32 | 32 | `make throughput-lookaside` |
 | read bursts in flight with descriptor reads (`DMA_RD_HWM`) | reported | 33 | `make throughput-lookaside` |
 | gap to double-precision strict-sort K-best at BER 1e-3, short sweep (20 to 24 dB, 20,000 vectors a point) | at most 0.3 dB | 0.000 dB | `make ber-quick` |
-| L and A against NumPy, condition 1 to 100, RTL of the group pipeline | 2^-10 | L 6.23e-6, A 3.19e-6 | `make test` (`test_factor_rtl`) |
+| L, and A formed from M, against NumPy, condition 1 to 100, RTL of the group pipeline | 2^-10 | L 6.23e-6, A 3.19e-6 | `make test` (`test_factor_rtl`) |
 | L and whitened samples A y against NumPy, contexts of the top, i.i.d. | 2^-10 | L 2.86e-6, A y 1.9e-5 | `make test` (`test_top_factor`) |
 | L and M against a double-precision factor of the same Gram matrix, condition 1 to 100 | 2^-10 | L 4.11e-6, M 3.01e-6 | `make unit-pra_chol` |
 | precoder SQNR against double precision, 2,048 REs | at least 45 dB | 75.26 dB | `make precode-sqnr` |
