@@ -781,6 +781,13 @@ Es/N0    BER model   BER double
 BER 1e-3 is reached at 22.709 dB by the model and at 22.708 dB by the
 reference, a gap of 0.000 dB as printed, against the target of 0.3 dB.
 
+With the 200,000 vectors a point of the requirements, a sweep from 22 to
+23.5 dB in steps of 0.5 dB (``model/pra_ber --k 32 --qam 64 --esn0
+22:23.5:0.5 --vectors 200000``, seed 1, on commit be5194c) puts both curves
+at BER 1e-3 at 22.718 dB, again a gap of 0.000 dB. Its BERs at 22.5 and 23
+dB are 1.270e-3 and 7.344e-4 for the model and 1.271e-3 and 7.329e-4 for
+the reference.
+
 Engine stress and saturation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
