@@ -219,10 +219,11 @@ Synthesis before placement at 2.22 ns on ASAP7 (`make synth UNIT=<unit>`),
 with setup at the slow corner and hold at the fast corner on data pins.
 RAMs above 4,096 bits are macros. Large units are synthesized block by
 block, and a parent is timed against the timing models of its blocks. Each
-row is one run of its unit without the blocks that have runs of their own,
-and "Results" in `doc/synthesis.rst` names the rows whose RTL has changed
-since their commit. Hold at the macro pins (a flat 50 ps hold time) is
-repaired only in the layouts.
+row is one run of its unit without the blocks that have runs of their own.
+Several rows are of commits whose RTL has changed since, among them
+`pra_rob` (bank-write registers of b0cf8c8) and `pra_extend` (resets of
+f0df057). Hold at the macro pins (a flat 50 ps hold time) is repaired
+only in the layouts.
 
 | unit | cells | area (µm²) | setup slack (register to register) | hold slack | commit | make target |
 |---|---|---|---|---|---|---|
