@@ -762,31 +762,35 @@ check                   compared                                            wors
 The detection accuracy target is checked with ``model/pra_ber``, which
 runs the bit-exact detection model and a double-precision strict-sort
 K-best with the same K and radius on the same channels, symbols and noise,
-and interpolates each BER curve at 1e-3. The sweep of ``make ber-quick``,
-which ``make test`` runs (``--esn0 20:24:1 --vectors 20000 --seed 1``, K =
-32, four 64-QAM layers on 64 antennas), gave the figures below on commit
-be5194c.
+and interpolates each BER curve at 1e-3. The full sweep of the requirements
+(``make ber``: K = 32, four 64-QAM layers on 64 antennas, 14 to 24 dB in
+steps of 0.5 dB, 200,000 vectors a point, seed 1) ran on commit 1dbd5b8,
+whose model is that of be5194c. It took 48 minutes at the lowest priority
+on the shared machine. The points around the crossing are below.
 
 =======  ==========  ==========
 Es/N0    BER model   BER double
 (dB)                 precision
 =======  ==========  ==========
-20       9.802e-3    9.804e-3
-21       4.708e-3    4.706e-3
-22       2.013e-3    2.010e-3
-23       7.500e-4    7.500e-4
-24       2.104e-4    2.104e-4
+21.0     4.807e-3    4.807e-3
+21.5     3.213e-3    3.209e-3
+22.0     2.072e-3    2.068e-3
+22.5     1.293e-3    1.293e-3
+23.0     7.352e-4    7.346e-4
+23.5     4.135e-4    4.125e-4
+24.0     2.075e-4    2.065e-4
 =======  ==========  ==========
 
-BER 1e-3 is reached at 22.709 dB by the model and at 22.708 dB by the
-reference, a gap of 0.000 dB as printed, against the target of 0.3 dB.
+BER 1e-3 is reached at 22.728 dB by the model and at 22.727 dB by the
+reference, a gap of 0.000 dB as printed, against the target of 0.3 dB. At
+every point from 14 dB up the two BERs differ by at most 0.5 percent.
+The model made at most 12 retries and no fallback a point, and dropped
+paths only at 22 dB and below.
 
-With the 200,000 vectors a point of the requirements, a sweep from 22 to
-23.5 dB in steps of 0.5 dB (``model/pra_ber --k 32 --qam 64 --esn0
-22:23.5:0.5 --vectors 200000``, seed 1, on commit be5194c) puts both curves
-at BER 1e-3 at 22.718 dB, again a gap of 0.000 dB. Its BERs at 22.5 and 23
-dB are 1.270e-3 and 7.344e-4 for the model and 1.271e-3 and 7.329e-4 for
-the reference.
+The short sweep of ``make ber-quick``, which ``make test`` runs (20 to 24 dB
+in steps of 1 dB, 20,000 vectors a point), gave model and reference
+crossings of 22.709 and 22.708 dB on commit be5194c, again a gap of 0.000
+dB.
 
 Engine stress and saturation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
