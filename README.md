@@ -163,10 +163,11 @@ model/pra_ber --k 32 --qam 64 --esn0 14:24:0.5 --vectors 200000
 
 Uplink: four 64-QAM layers, 64 antennas, K = 32, 16 segments, alpha 0.25,
 group size 16, i.i.d. Rayleigh channels. Downlink: eight layers, 64
-antennas, condition number 100. Every figure below except the mutant and
-coverage rows was measured on commit be5194c (`doc/verification.rst`,
-"Results" and "Accuracy results"). The mutant and coverage rows are of the
-CI run of commit e7dc330 (`doc/verification.rst`, "CI runs").
+antennas, condition number 100. The figures were measured on commit
+be5194c (`doc/verification.rst`, "Results" and "Accuracy results"). The
+full accuracy sweep ran on commit 1dbd5b8 with the same model, and the
+mutant and coverage rows are of the CI run of commit e7dc330
+(`doc/verification.rst`, "CI runs").
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -176,7 +177,8 @@ CI run of commit e7dc330 (`doc/verification.rst`, "CI runs").
 | cycles per vector per engine through the DMA | at most 45 | 39.26 | `make throughput-lookaside` |
 | data read bursts of 256 bytes in flight, high-water mark | at least 32 | 32 | `make throughput-lookaside` |
 | read bursts in flight with descriptor reads (`DMA_RD_HWM`) | reported | 33 | `make throughput-lookaside` |
-| gap to double-precision strict-sort K-best at BER 1e-3, short sweep (20 to 24 dB, 20,000 vectors a point) | at most 0.3 dB | 0.000 dB | `make ber-quick` |
+| gap to double-precision strict-sort K-best at BER 1e-3, 14 to 24 dB, 200,000 vectors a point | at most 0.3 dB | 0.000 dB (22.728 against 22.727 dB) | `make ber` |
+| the same gap, short sweep of CI (20 to 24 dB, 20,000 vectors a point) | at most 0.3 dB | 0.000 dB | `make ber-quick` |
 | L, and A formed from M, against NumPy, condition 1 to 100, RTL of the group pipeline | 2^-10 | L 6.23e-6, A 3.19e-6 | `make test` (`test_factor_rtl`) |
 | L and whitened samples A y against NumPy, contexts of the top, i.i.d. | 2^-10 | L 2.86e-6, A y 1.9e-5 | `make test` (`test_top_factor`) |
 | L and M against a double-precision factor of the same Gram matrix, condition 1 to 100 | 2^-10 | L 4.11e-6, M 3.01e-6 | `make unit-pra_chol` |
@@ -292,9 +294,6 @@ units are listed under the known issues.
 
 ## Known issues
 
-- The full accuracy sweep of the requirements (`make ber`) has no recorded
-  result, because it takes hours on a loaded machine. The short sweep of
-  `make ber-quick` gives a gap of 0.000 dB at BER 1e-3.
 - CI misses its half-hour aim. The run of commit e7dc330 took 46.2 minutes
   on a loaded machine, and that of 3e0c39c 21.2 minutes.
 - `make pnr` fails as a whole, because it refuses `pra_whiten_mac` and
