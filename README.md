@@ -275,8 +275,8 @@ Gate-level simulation (`doc/verification.rst`, "Gate-level simulation"):
 
 | check | netlists that passed | failed |
 |---|---|---|
-| `make gls UNIT=...`, Icarus from an all-X start, every control output known after reset | `pra_ingress`, `pra_rob`, `pra_asort`, `pra_dma`, `pra_llr`, `pra_llr_table`, `pra_llr_scale`, `pra_engine`, `pra_egress`, `pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`, `pra_chol_rows`, `pra_chol_subst`, `pra_chol_pivot`, `pra_chol_column`, `pra_whiten`, `pra_whiten_mac`, `pra_precode`, `pra_precode_form`, `pra_precode_apply`, `pra_extend`, `pra_psk`, six product lanes, and the own logic of the three tops | `pra_chol_matrix` (known issues) |
-| `make gls-top UNIT=...`, `top-dl_reset_mid` with every instance of the unit from its netlist, output equal to the RTL run | `pra_rob`, `pra_ingress`, `pra_asort` (128 instances), `pra_egress`, `pra_csr`, `pra_ctx_store`, six product lanes, `pra_llr_table`, `pra_llr_scale`, `pra_llr`, `pra_chol_scalars`, `pra_chol_pivot`, `pra_chol_matrix`, `pra_chol_rows`, `pra_chol_subst`, `pra_chol_column` (1b930f9), `pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_whiten`, `pra_precode`, `pra_precode_form`, `pra_precode_apply`, `pra_extend` (16 instances, f0df057), `pra_engine` (4 instances, f0df057), and the own logic of `pra_inline` (f0df057, all but the ROB latency, which the netlist does not keep). `pra_dma` and the own logic of `pra_lookaside` passed `bus_errors_reset_mid` in the lookaside harness | none |
+| `make gls UNIT=...`, Icarus from an all-X start, every control output known after reset | `pra_ingress`, `pra_rob` (before b0cf8c8), `pra_asort`, `pra_dma`, `pra_llr`, `pra_llr_table`, `pra_llr_scale`, `pra_engine`, `pra_egress`, `pra_csr`, `pra_gram`, `pra_ctx_store`, `pra_chol`, `pra_chol_scalars`, `pra_chol_rows`, `pra_chol_subst`, `pra_chol_pivot`, `pra_chol_column`, `pra_whiten`, `pra_whiten_mac`, `pra_precode`, `pra_precode_form`, `pra_precode_apply`, `pra_extend`, `pra_psk`, six product lanes, and the own logic of the three tops | `pra_chol_matrix` (known issues) |
+| `make gls-top UNIT=...`, `top-dl_reset_mid` with every instance of the unit from its netlist, output equal to the RTL run | `pra_rob` (before b0cf8c8), `pra_ingress`, `pra_asort` (128 instances), `pra_egress`, `pra_csr`, `pra_ctx_store`, six product lanes, `pra_llr_table`, `pra_llr_scale`, `pra_llr`, `pra_chol_scalars`, `pra_chol_pivot`, `pra_chol_matrix`, `pra_chol_rows`, `pra_chol_subst`, `pra_chol_column` (1b930f9), `pra_chol`, `pra_gram`, `pra_whiten_mac`, `pra_whiten`, `pra_precode`, `pra_precode_form` (f2046b7), `pra_precode_apply`, `pra_extend` (16 instances, f0df057), `pra_engine` (4 instances, f0df057), and the own logic of `pra_inline` (f0df057, all but the ROB latency, which the netlist does not keep). `pra_dma` and the own logic of `pra_lookaside` passed `bus_errors_reset_mid` in the lookaside harness | none |
 
 Place and route at 2.22 ns (`make pnr UNIT=<unit>`, `doc/layout.rst`). The
 blocks below pass with every net routed, no DRC violation and no negative
