@@ -657,7 +657,9 @@ the first and at the last depth in both fill modes (DR-03 and DR-18), a ring
 inside a large radius (DR-14), retries and best-survivor fallbacks (DR-15),
 eight-layer vectors at full rate up to the 7-vector limit, every layer count
 sharing the engine, K = 1 and l = 1, and resets under traffic with an offer
-in the first cycle after each reset.
+in the first cycle after each reset. ``pra_llr`` and ``pra_fetch`` have no
+testbench of their own and are checked through the engine testbench and the
+top-level tests.
 
 Results
 -------
@@ -710,7 +712,7 @@ test.
 
 The precoder SQNR run of the requirements (``make precode-sqnr``, 2,048 REs
 of eight layers on 64 antennas at condition number 100, seed 1) gives these
-figures.
+figures on commit be5194c.
 
 ======================================  ===========================
 figure                                  value
@@ -737,8 +739,8 @@ test                     channel                       SQNR (dB)
 ``dl_example_channel``   h = [1, j]                    82.69
 =======================  ============================  ==========
 
-In ``test_precode_weights`` (seed 3) the worst distance of H^T W from a
-scaled identity was 1.95e-4, the worst phase 1.5e-5 rad and the worst power
+In ``test_precode_weights`` (seed 3, commit be5194c) the worst distance of
+H^T W from a scaled identity was 1.95e-4, the worst phase 1.5e-5 rad and the worst power
 or gain error 1.4e-3, all against limits of 10^-2. The worst relative
 Frobenius error of W against NumPy's weights in each run was as follows,
 against the limit of 2^-10 (9.77e-4).
@@ -774,6 +776,63 @@ layers     group size  cycles per group  cycles per RE
 8          1           312.7             312.7
 8          16          304.2             19.01
 =========  ==========  ================  ==============
+
+Accuracy results
+~~~~~~~~~~~~~~~~
+
+The factors of the RTL meet the preprocessing limit of 2^-10 (9.77e-4) by
+a wide margin. The three checks below ran with seed 3 on commit be5194c.
+Each gives the worst relative Frobenius error.
+
+======================  ==================================================  ==================
+check                   compared                                            worst error
+======================  ==================================================  ==================
+``make unit-pra_chol``  L and M of ``pra_chol`` against a double-precision  L 4.11e-6,
+                        factor of the same quantized Gram matrix in the     M 3.01e-6
+                        same order, random channels at condition numbers
+                        1 to 100 (601 checks)
+``test_factor_rtl``     L and A of the ``pra_group`` testbench against      L 6.23e-6,
+                        NumPy, 50 contexts with random channels at          A 3.19e-6
+                        condition numbers 1 to 100 and the directed cases.
+                        A is not at a port, so it is formed as
+                        M^H P^T H_s^H from the dumped M and H
+``test_top_factor``     L and the whitened samples z = A y of the 11        L 2.86e-6,
+                        contexts that the engines of ``pra_inline``         A y 1.9e-5
+                        receive, against NumPy, i.i.d. channels
+======================  ==================================================  ==================
+
+The detection accuracy target is checked with ``model/pra_ber``, which
+runs the bit-exact detection model and a double-precision strict-sort
+K-best with the same K and radius on the same channels, symbols and noise,
+and interpolates each BER curve at 1e-3. The full sweep of the requirements
+(``make ber``: K = 32, four 64-QAM layers on 64 antennas, 14 to 24 dB in
+steps of 0.5 dB, 200,000 vectors a point, seed 1) ran on commit 1dbd5b8,
+whose model is that of be5194c. It took 48 minutes at the lowest priority
+on the shared machine. The points around the crossing are below.
+
+=======  ==========  ==========
+Es/N0    BER model   BER double
+(dB)                 precision
+=======  ==========  ==========
+21.0     4.807e-3    4.807e-3
+21.5     3.213e-3    3.209e-3
+22.0     2.072e-3    2.068e-3
+22.5     1.293e-3    1.293e-3
+23.0     7.352e-4    7.346e-4
+23.5     4.135e-4    4.125e-4
+24.0     2.075e-4    2.065e-4
+=======  ==========  ==========
+
+BER 1e-3 is reached at 22.728 dB by the model and at 22.727 dB by the
+reference, a gap of 0.000 dB as printed, against the target of 0.3 dB. At
+every point from 14 dB up the two BERs differ by at most 0.5 percent.
+The model made at most 12 retries and no fallback a point, and dropped
+paths only at 22 dB and below.
+
+The short sweep of ``make ber-quick``, which ``make test`` runs (20 to 24 dB
+in steps of 1 dB, 20,000 vectors a point), gave model and reference
+crossings of 22.709 and 22.708 dB on commit be5194c, again a gap of 0.000
+dB.
 
 Engine stress and saturation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -910,8 +969,8 @@ and 4,400 cycles with 8 to 10 vectors ahead, so a hold shorter than about
 the bug, so the bound is the only check that sees it.
 
 The throughput run (``make throughput``, 4,096 vectors, seed 11) gives these
-figures on the design of this commit, with four vector contexts per stage and
-three group banks in ``pra_whiten``. The run took 2.2 minutes of wall time.
+figures on commit be5194c, with four vector contexts per stage and three
+group banks in ``pra_whiten``. The run took 1.4 minutes of wall time.
 
 ======================================  ===========================
 figure                                  value
@@ -920,7 +979,7 @@ LLR mismatches                          0 of 4,096 records
 hard-decision BER                       9.70e-3 (model 9.56e-3)
 cycles per vector per engine, average   39.02 against 45 (PASS)
 cycles per vector per engine, worst     39.02
-cycles per vector, all engines          9.75
+cycles per vector, all engines          9.76
 input beats refused (TREADY low)        28,844 cycles for 10,240 beats
 engine input queue full                 0 percent of the window
 stage limit reached                     2,255 times over the engines
@@ -955,14 +1014,14 @@ stage       survivors (model,   examined (model,    estimate    bank-cycles per
 At smaller groups the factorization sets the rate, as the group-pipeline
 note predicts. We measured it with 256 vectors at seed 11 and the other
 options of ``make throughput`` (``build/pra_sim ... --vectors 256 --group
-N``) on the design of this commit.
+N``) on commit be5194c.
 
 ==========  ======================  ===============================
 group size  cycles per vector       cycles per vector per engine
 ==========  ======================  ===============================
 1           148.54                  594.17
 4           38.52                   154.08
-16          11.64                   46.58
+16          11.66                   46.64
 ==========  ======================  ===============================
 
 A run of eight 256-QAM layers at K = 64 and alpha 2 shows how far a long
@@ -1602,8 +1661,8 @@ latency of 20 cycles as well as at 400, and ``DMA_RD_HWM`` agreed with the
 harness each time.
 
 The throughput case (the command of ``make throughput-lookaside``, 4,096
-vectors, seed 11, memory latency 100 cycles) gave these figures on the design
-of this commit.
+vectors, seed 11, memory latency 100 cycles) gave these figures on commit
+be5194c.
 
 ======================================  ===========================
 figure                                  value
@@ -1614,12 +1673,14 @@ cycles per vector per engine            39.26 against 45 (PASS)
 vectors per engine                      1,024 each
 window, first AR to last status write   40,202 cycles
 read bursts in flight, high-water mark  33 (``DMA_RD_HWM`` 33)
+high-water mark of data reads alone     32
 largest latency over B(v) and E(v)      0.213 and 0.301
 ======================================  ===========================
 
 The rate is within 1 percent of the 39.02 of the inline build, so the DMA
-adds little. The high-water mark counts descriptor reads as well, and the
-harness checks that data reads alone never exceed 32.
+adds little. The first high-water mark counts descriptor reads as well. Data
+reads alone reached the 32 that the DMA allows, and the harness fails a run
+in which they exceed it.
 
 The seven bus error tests (``bus_error_descriptor``, ``bus_error_status`` and
 the five ``bus_errors_`` tests) passed with ``make run-top-<name>
@@ -1663,7 +1724,8 @@ test                       aborts with         runs with a request   ``irq_o`` t
 ``bus_errors_interrupt``   6 on LLR writes     1 of 5                30 of 30
 =========================  ==================  ====================  ===============
 
-``CNT_BUS_ERROR`` matched in all 78 reads after a rise of ``irq_o``.
+``CNT_BUS_ERROR`` matched in all 78 reads after a rise of ``irq_o``. The
+same 15 runs gave the same counts again on commit be5194c.
 
 In the older bus error tests the job had almost always issued all its reads
 before the error response arrived, so their reaction check rarely had a
@@ -2946,8 +3008,7 @@ minutes (1.12 GB peak, 32 minutes of it in ABC) and the timing 15.9 minutes
 and 29,707.3 µm². Its worst setup slack is -395.2 ps at the ports, on the
 path of the synthesis note (``subst_i`` into ``u_scale.part_q``), the worst
 register-to-register slack is 242.4 ps and hold at the fast corner is
-+21.6 ps. These figures differ from those of the synthesis note, which have
-not been updated.
++21.6 ps. The "Results" table of the synthesis note gives this run.
 
 The Icarus runs of both netlists took a copy without the lines that hold
 only the ``src`` attribute of a flop (``sed '/^\s*(\*.*\*)\s*$/d'``,
@@ -3218,8 +3279,10 @@ The build differs from ``make sim`` in these points:
   the change, so the runs made before commit 9f296f6 most likely started
   their netlist flops at 0. With the change, ``make gls-top
   UNIT=pra_gram_lane`` (netlist of commit f0df057) again printed the output
-  of the RTL run line for line, in 3,487 cycles. The other units have not
-  been run again from random state.
+  of the RTL run line for line, in 3,487 cycles. The runs of
+  ``pra_chol_column`` and ``pra_engine`` below were made on trees that hold
+  that commit, so they start from random state too. The other units have
+  not been run again.
 * The parameter overrides of the RTL instances are dropped, because a
   netlist module has no parameters. Width warnings on port connections are
   turned on, and the target fails on any, so a netlist synthesized at other
