@@ -92,9 +92,15 @@ clean:
 
 # LINT AND ELABORATION
 # Each shipped build is linted through its top, with rtl/pra_<build>.f as its file list.
-LINT_BUILDS ?= inline lookaside
+LINT_BUILDS ?= inline lookaside reduced
 
-# The four runs are independent, and each is one single-threaded process.
+# The reduced build is the inline top at ReducedCfg, through its wrapper
+LINT_FILES_reduced := -f rtl/pra_inline.f syn/wrappers/pra_inline_reduced.sv
+LINT_TOP_reduced := pra_inline_reduced
+lint_files = $(or $(LINT_FILES_$(1)),-f rtl/pra_$(1).f)
+lint_top = $(or $(LINT_TOP_$(1)),pra_$(1))
+
+# The runs are independent, and each is one single-threaded process.
 LINT_RUNS := $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build))
 
 .PHONY: lint lint-verilator lint-slang
@@ -105,13 +111,13 @@ lint-verilator: $(addprefix lint-verilator-,$(LINT_BUILDS))
 lint-slang: $(addprefix lint-slang-,$(LINT_BUILDS))
 
 lint-verilator-%:
-	@echo "verilator -Wall: pra_$*"
-	@$(VERILATOR) --lint-only -Wall --timing syn/lint/verilator.vlt -f rtl/pra_$*.f \
-	  --top-module pra_$*
+	@echo "verilator -Wall: $(call lint_top,$*)"
+	@$(VERILATOR) --lint-only -Wall --timing syn/lint/verilator.vlt $(call lint_files,$*) \
+	  --top-module $(call lint_top,$*)
 
 lint-slang-%:
-	@echo "slang: pra_$*"
-	@$(SLANG) -q -f rtl/pra_$*.f --top pra_$* -Werror
+	@echo "slang: $(call lint_top,$*)"
+	@$(SLANG) -q $(call lint_files,$*) --top $(call lint_top,$*) -Werror
 
 # Each run reads its top at the full configuration with the hierarchy kept,
 # empties the units listed in ELAB_EMPTY_<top>, flattens the rest and asserts

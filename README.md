@@ -115,7 +115,7 @@ separately and do not fail the run (the list is empty now).
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on both builds, waivers with reasons in `syn/lint/verilator.vlt` |
+| `make lint` | Verilator -Wall and slang on both builds and the reduced top (`syn/wrappers/pra_inline_reduced.sv`), waivers with reasons in `syn/lint/verilator.vlt` |
 | `make elab VARIANT=...` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make test VARIANT=...` | all tests above |
 | `make formal` | SymbiYosys proofs of the ROB, job queue, context store, arbiter, sorter, sorter walker and the DMA read and write paths (`doc/formal.rst`) |
@@ -350,8 +350,9 @@ units are listed under the known issues.
 - With the RTL assertions in, the `pra_extend` library of `make gls-top`
   fires assertions of the PC, PS and PSK blocks in cycle 7, and the cause is
   not known. The RTL run passes with them, and the netlist has none.
-- The reduced build (16 antennas, two engines) is only synthesized. No
-  lint, elaboration or top-level test runs it. Its precoder has a unit test
+- The reduced build (16 antennas, two engines) is only synthesized and
+  linted. No elaboration or top-level test runs it, because the harnesses
+  build the full-size tops. Its precoder has a unit test
   (`make unit-pra_precode_reduced`).
 - The latency checks are loose. At full load E(v) is 3,300 to 4,400 cycles
   against latencies near 500, so a stall shorter than about 4,000 cycles can
