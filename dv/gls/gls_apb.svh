@@ -37,3 +37,43 @@ task automatic expect_irq(bit level);
   @(negedge clk_i);
   if (irq !== level) gls_fail($sformatf("irq_o is %b, expected %b", irq, level));
 endtask
+
+// A read of ID whose access phase falls in the first cycle after reset must
+// complete in two cycles
+task automatic gls_reset_read_id();
+  int unsigned ready_cycles = 0;
+  fork
+    gls_reset();
+    begin
+      wait (rst_ni === 1'b0);
+      repeat (ResetCycles - 1) @(posedge clk_i);
+      #1;
+      apb_req = '0;
+      apb_req.paddr = RegId;
+      apb_req.psel = 1'b1;
+      @(posedge clk_i);
+      #1 apb_req.penable = 1'b1;
+      do begin
+        @(negedge clk_i);
+        ready_cycles++;
+      end while (apb_rsp.pready !== 1'b1);
+      if (ready_cycles != 2 || apb_rsp.prdata !== IdValue) begin
+        gls_fail($sformatf(
+                 "first access took %0d cycles and read 0x%08h", ready_cycles, apb_rsp.prdata));
+      end
+      @(posedge clk_i);
+      #1 apb_req = '0;
+    end
+  join
+endtask
+
+// Interrupt on, cleared, and raised again by an unmapped access
+task automatic expect_irq_sequence();
+  apb_access(1'b1, RegIrqEnable, 32'h7ff);
+  expect_irq(1'b1);
+  apb_access(1'b1, RegStatus, 32'(1 << PushRefused));
+  expect_irq(1'b0);
+  expect_read(RegUnmapped, '0, 1'b1);
+  expect_irq(1'b1);
+  expect_read(RegStatus, 32'(1 << ApbError), 1'b0);
+endtask

@@ -108,8 +108,6 @@
   `include "gls_apb.svh"
 
   // STIMULUS
-  int unsigned ready_cycles = 0;
-
   initial begin
     if ($bits(
             apb_req_t
@@ -124,30 +122,7 @@
       $finish;
     end
 
-    // A read of ID whose access phase falls in the first cycle after reset
-    fork
-      gls_reset();
-      begin
-        wait (rst_ni === 1'b0);
-        repeat (ResetCycles - 1) @(posedge clk_i);
-        #1;
-        apb_req = '0;
-        apb_req.paddr = RegId;
-        apb_req.psel = 1'b1;
-        @(posedge clk_i);
-        #1 apb_req.penable = 1'b1;
-        do begin
-          @(negedge clk_i);
-          ready_cycles++;
-        end while (apb_rsp.pready !== 1'b1);
-        if (ready_cycles != 2 || apb_rsp.prdata !== IdValue) begin
-          gls_fail($sformatf(
-                   "first access took %0d cycles and read 0x%08h", ready_cycles, apb_rsp.prdata));
-        end
-        @(posedge clk_i);
-        #1 apb_req = '0;
-      end
-    join
+    gls_reset_read_id();
     gls_idle(IdleCycles);
 
     if (rx_ready !== 1'b1) gls_fail("TREADY low on an idle stream");
@@ -165,14 +140,7 @@
     expect_read(RegStatus, 32'(1 << PushRefused), 1'b0);
     expect_irq(1'b0);
 
-    // Interrupt on, cleared, and raised again by an unmapped access
-    apb_access(1'b1, RegIrqEnable, 32'h7ff);
-    expect_irq(1'b1);
-    apb_access(1'b1, RegStatus, 32'(1 << PushRefused));
-    expect_irq(1'b0);
-    expect_read(RegUnmapped, '0, 1'b1);
-    expect_irq(1'b1);
-    expect_read(RegStatus, 32'(1 << ApbError), 1'b0);
+    expect_irq_sequence();
     gls_idle(10);
     gls_finish(TopName);
   end

@@ -96,38 +96,13 @@ module tb_pra_csr_inline;
   `include "gls_apb.svh"
 
   // STIMULUS
-  int unsigned ready_cycles = 0;
-
   initial begin
     if ($bits(apb_req_t) != 54 || $bits(apb_rsp_t) != 34) begin
       $display("ERROR: bus layouts do not match the ports");
       $finish;
     end
 
-    // A read of ID whose access phase falls in the first cycle after reset
-    fork
-      gls_reset();
-      begin
-        wait (rst_ni === 1'b0);
-        repeat (ResetCycles - 1) @(posedge clk_i);
-        #1;
-        apb_req = '0;
-        apb_req.paddr = RegId;
-        apb_req.psel = 1'b1;
-        @(posedge clk_i);
-        #1 apb_req.penable = 1'b1;
-        do begin
-          @(negedge clk_i);
-          ready_cycles++;
-        end while (apb_rsp.pready !== 1'b1);
-        if (ready_cycles != 2 || apb_rsp.prdata !== IdValue) begin
-          gls_fail($sformatf(
-                   "first access took %0d cycles and read 0x%08h", ready_cycles, apb_rsp.prdata));
-        end
-        @(posedge clk_i);
-        #1 apb_req = '0;
-      end
-    join
+    gls_reset_read_id();
     gls_idle(IdleCycles);
 
     expect_read(RegId, IdValue, 1'b0);
@@ -144,14 +119,7 @@ module tb_pra_csr_inline;
     expect_read(RegStatus, 32'(1 << PushRefused), 1'b0);
     expect_irq(1'b0);
 
-    // Interrupt on, cleared, and raised again by an unmapped access
-    apb_access(1'b1, RegIrqEnable, 32'h7ff);
-    expect_irq(1'b1);
-    apb_access(1'b1, RegStatus, 32'(1 << PushRefused));
-    expect_irq(1'b0);
-    expect_read(RegUnmapped, '0, 1'b1);
-    expect_irq(1'b1);
-    expect_read(RegStatus, 32'(1 << ApbError), 1'b0);
+    expect_irq_sequence();
     gls_idle(10);
     gls_finish("pra_csr_inline");
   end

@@ -134,8 +134,6 @@ module tb_pra_lookaside;
   endtask
 
   // STIMULUS
-  int unsigned ready_cycles = 0;
-
   initial begin
     if ($bits(
             apb_req_t
@@ -150,30 +148,7 @@ module tb_pra_lookaside;
       $finish;
     end
 
-    // A read of ID whose access phase falls in the first cycle after reset
-    fork
-      gls_reset();
-      begin
-        wait (rst_ni === 1'b0);
-        repeat (ResetCycles - 1) @(posedge clk_i);
-        #1;
-        apb_req = '0;
-        apb_req.paddr = RegId;
-        apb_req.psel = 1'b1;
-        @(posedge clk_i);
-        #1 apb_req.penable = 1'b1;
-        do begin
-          @(negedge clk_i);
-          ready_cycles++;
-        end while (apb_rsp.pready !== 1'b1);
-        if (ready_cycles != 2 || apb_rsp.prdata !== IdValue) begin
-          gls_fail($sformatf(
-                   "first access took %0d cycles and read 0x%08h", ready_cycles, apb_rsp.prdata));
-        end
-        @(posedge clk_i);
-        #1 apb_req = '0;
-      end
-    join
+    gls_reset_read_id();
     gls_idle(IdleCycles);
 
     if (axi_req.rready !== 1'b1 || axi_req.bready !== 1'b1) begin
@@ -194,14 +169,7 @@ module tb_pra_lookaside;
     expect_read(RegStatus, 32'(1 << PushRefused), 1'b0);
     expect_irq(1'b0);
 
-    // Interrupt on, cleared, and raised again by an unmapped access
-    apb_access(1'b1, RegIrqEnable, 32'h7ff);
-    expect_irq(1'b1);
-    apb_access(1'b1, RegStatus, 32'(1 << PushRefused));
-    expect_irq(1'b0);
-    expect_read(RegUnmapped, '0, 1'b1);
-    expect_irq(1'b1);
-    expect_read(RegStatus, 32'(1 << ApbError), 1'b0);
+    expect_irq_sequence();
     apb_access(1'b1, RegIrqEnable, '0);
 
     descriptor[0] = make_descriptor(0, 64'h2_0000, StatusBase);
