@@ -2,36 +2,11 @@
 `timescale 1ns / 10ps
 module tb_pra_lookaside;
 
-  // Icarus does not read pra_pkg, so these layouts are restated here and
-  // checked against the port widths.
-  typedef struct packed {
-    logic [11:0] paddr;
-    logic [2:0]  pprot;
-    logic        psel;
-    logic        penable;
-    logic        pwrite;
-    logic [31:0] pwdata;
-    logic [3:0]  pstrb;
-  } apb_req_t;
-
-  typedef struct packed {
-    logic        pready;
-    logic [31:0] prdata;
-    logic        pslverr;
-  } apb_rsp_t;
-
   `include "gls_axi.svh"
 
+  `include "gls_registers.svh"
+
   // REGISTERS
-  localparam logic [11:0] RegId = 12'h000;
-  localparam logic [11:0] RegBuild = 12'h004;
-  localparam logic [11:0] RegJobPush = 12'h028;
-  localparam logic [11:0] RegPushCause = 12'h02C;
-  localparam logic [11:0] RegQueue = 12'h030;
-  localparam logic [11:0] RegStatus = 12'h040;
-  localparam logic [11:0] RegIrqEnable = 12'h044;
-  localparam logic [11:0] RegRobHwm = 12'h04C;
-  localparam logic [11:0] RegCntRefused = 12'h098;
   localparam logic [11:0] RegCntDescDone = 12'h0A4;
   localparam logic [11:0] RegCntDescError = 12'h0A8;
   localparam logic [11:0] RegRingBaseLo = 12'h0C0;
@@ -43,12 +18,8 @@ module tb_pra_lookaside;
   localparam logic [11:0] RegDmaRdOut = 12'h0E0;
   localparam logic [11:0] RegDmaRdHwm = 12'h0E4;
   localparam logic [11:0] RegDmaWrOut = 12'h0E8;
-  localparam logic [11:0] RegUnmapped = 12'hFFC;
-  localparam logic [31:0] IdValue = 32'h5052_0100;
   localparam logic [31:0] BuildValue = 32'h0140_8440;  // lookaside, 64 antennas, 4 engines
   localparam logic [31:0] NoQueue = 32'd12;  // push cause
-  localparam int unsigned PushRefused = 5;  // status bit
-  localparam int unsigned ApbError = 7;
 
   `include "gls_bench.svh"
 
