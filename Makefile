@@ -60,7 +60,7 @@ unit_stage = $(if $(shell grep -sx 'rtl/pra_stage.sv' dv/unit/$(1)/files.f),\
 
 .SECONDEXPANSION:
 $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/$$*/*) \
-	$$(wildcard model/*.h model/*.cpp) dv/coverage/coverage_write.h $$(call unit_stage,$$*)
+	$$(wildcard model/*.h model/*.cpp) dv/coverage/coverage_write.h dv/wide_bits.h $$(call unit_stage,$$*)
 	@mkdir -p $(@D)
 	@grep -vx 'rtl/pra_stage.sv' dv/unit/$*/files.f > $(@D)/files.f
 	+@if [ -f dv/unit/$*/main.cpp ]; then \

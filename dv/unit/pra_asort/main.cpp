@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "../../coverage/coverage_write.h"
+#include "../../wide_bits.h"
 #include "../../../model/pra_detect_model.h"
 #include "Vtb_pra_asort.h"
 #include "verilated.h"
@@ -43,16 +44,6 @@ void check(bool condition, const std::string& what) {
 
 int random_int(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); }
 bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; }
-
-template <typename Words>
-uint32_t wide_bits(const Words& words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    const int index = lsb + bit;
-    value |= static_cast<uint64_t>((words[index / 32] >> (index % 32)) & 1) << bit;
-  }
-  return static_cast<uint32_t>(value);
-}
 
 uint64_t pack_sym(const Path& path) {
   uint64_t word = 0;
@@ -268,7 +259,7 @@ void start_session(int bank) {
             std::to_string(seen_segments));
   for (int segment = 0; segment < kMaxSegments; ++segment) {
     const int want = segment < segments ? expected.sorter.count(segment) : 0;
-    const uint32_t seen = wide_bits(top->seg_count_o, (bank * 16 + segment) * 7, 7);
+    const uint32_t seen = static_cast<uint32_t>(tb::get_bits(top->seg_count_o, (bank * 16 + segment) * 7, 7));
     check(static_cast<int>(seen) == want, "bank " + std::to_string(bank) + " segment " + std::to_string(segment) +
                                               " count: expected " + std::to_string(want) + ", seen " +
                                               std::to_string(seen));

@@ -11,39 +11,12 @@
 
 #include "../../../model/pra_group_model.h"
 #include "../../../model/pra_qam.h"
+#include "../../wide_bits.h"
 
 namespace tb {
 
 using Cd = std::complex<double>;
 using Matrix = std::vector<std::vector<Cd>>;  // [row][col]
-
-// WIDE PORTS
-inline void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    const int pos = lsb + bit;
-    const uint32_t mask = 1u << (pos % 32);
-    if ((value >> bit) & 1) {
-      words[pos / 32] |= mask;
-    } else {
-      words[pos / 32] &= ~mask;
-    }
-  }
-}
-
-inline uint64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    const int pos = lsb + bit;
-    value |= static_cast<uint64_t>((words[pos / 32] >> (pos % 32)) & 1) << bit;
-  }
-  return value;
-}
-
-inline int64_t get_signed(const uint32_t* words, int lsb, int width) {
-  const uint64_t value = get_bits(words, lsb, width);
-  const uint64_t sign = uint64_t{1} << (width - 1);
-  return static_cast<int64_t>((value ^ sign) - sign);
-}
 
 // STIMULUS
 struct Random {

@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "../../coverage/coverage_write.h"
+#include "../../wide_bits.h"
 #include "../../../model/pra_detect_model.h"
 #include "../../../model/pra_group_model.h"
 #include "Vtb_pra_engine.h"
@@ -59,29 +60,6 @@ double uniform(double low, double high) { return std::uniform_real_distribution<
 bool chance(double p) { return uniform(0.0, 1.0) < p; }
 bool timing_chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(timing) < p; }
 int timing_int(int low, int high) { return std::uniform_int_distribution<int>(low, high)(timing); }
-
-template <typename Words>
-uint64_t wide_get(const Words& words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    const int index = lsb + bit;
-    value |= static_cast<uint64_t>((words[index / 32] >> (index % 32)) & 1) << bit;
-  }
-  return value;
-}
-
-template <typename Words>
-void wide_set(Words& words, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    const int index = lsb + bit;
-    const uint32_t mask = 1u << (index % 32);
-    if ((value >> bit) & 1) {
-      words[index / 32] |= mask;
-    } else {
-      words[index / 32] &= ~mask;
-    }
-  }
-}
 
 uint64_t field(int64_t value, int width) { return static_cast<uint64_t>(value) & ((uint64_t{1} << width) - 1); }
 
@@ -352,10 +330,10 @@ void drive_rsp() {
   top->rsp_scale_mant_i = ctx.scale_mant;
   top->rsp_scale_exp_i = field(ctx.scale_exp, 8);
   for (int depth = 0; depth < kMaxLayers; ++depth) {
-    wide_set(top->rsp_bias_i, 24 * depth, 24, ctx.bias[depth]);
+    tb::put_bits(top->rsp_bias_i, 24 * depth, 24, ctx.bias[depth]);
     const bool stored = depth <= answer.depth;
-    wide_set(top->rsp_row_re_i, 24 * depth, 24, stored ? field(ctx.l[answer.depth][depth].re, 24) : 0);
-    wide_set(top->rsp_row_im_i, 24 * depth, 24, stored ? field(ctx.l[answer.depth][depth].im, 24) : 0);
+    tb::put_bits(top->rsp_row_re_i, 24 * depth, 24, stored ? field(ctx.l[answer.depth][depth].re, 24) : 0);
+    tb::put_bits(top->rsp_row_im_i, 24 * depth, 24, stored ? field(ctx.l[answer.depth][depth].im, 24) : 0);
   }
   top->rsp_qam_i = static_cast<int>(job.qam[ctx.perm[answer.depth]]);
 }
@@ -369,8 +347,8 @@ bool drive_vec() {
   const Vector& vector = group.vectors[group.next];
   top->vec_valid_i = 1;
   for (int depth = 0; depth < kMaxLayers; ++depth) {
-    wide_set(top->vec_z_re_i, 24 * depth, 24, field(vector.z[depth].re, 24));
-    wide_set(top->vec_z_im_i, 24 * depth, 24, field(vector.z[depth].im, 24));
+    tb::put_bits(top->vec_z_re_i, 24 * depth, 24, field(vector.z[depth].re, 24));
+    tb::put_bits(top->vec_z_im_i, 24 * depth, 24, field(vector.z[depth].im, 24));
   }
   top->vec_n_layers_i = group.ctx.job.n_layers;
   top->vec_k_i = group.ctx.job.k;
@@ -413,7 +391,7 @@ void collect_record() {
   const std::vector<int8_t>& want = model.llr.record.llr;
   std::vector<int8_t> seen(static_cast<int>(top->llr_n_bits_o));
   for (size_t bit = 0; bit < seen.size() && bit < 64; ++bit) {
-    seen[bit] = static_cast<int8_t>(wide_get(top->llr_o, 8 * bit, 8));
+    seen[bit] = static_cast<int8_t>(tb::get_bits(top->llr_o, 8 * bit, 8));
   }
 
   int attempts = 0;

@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "../../coverage/coverage_write.h"
+#include "../../wide_bits.h"
 #include "../../../model/pra_detect_model.h"
 #include "Vtb_pra_extend.h"
 #include "verilated.h"
@@ -45,29 +46,6 @@ void check(bool condition, const std::string& what) {
 int random_int(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); }
 double uniform(double low, double high) { return std::uniform_real_distribution<double>(low, high)(rng); }
 bool chance(double p) { return uniform(0.0, 1.0) < p; }
-
-template <typename Words>
-uint64_t wide_get(const Words& words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    const int index = lsb + bit;
-    value |= static_cast<uint64_t>((words[index / 32] >> (index % 32)) & 1) << bit;
-  }
-  return value;
-}
-
-template <typename Words>
-void wide_set(Words& words, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    const int index = lsb + bit;
-    const uint32_t mask = 1u << (index % 32);
-    if ((value >> bit) & 1) {
-      words[index / 32] |= mask;
-    } else {
-      words[index / 32] &= ~mask;
-    }
-  }
-}
 
 uint64_t pack_sym(const Path& path) {
   uint64_t word = 0;
@@ -145,8 +123,8 @@ void drive_vec() {
   top->vec_zt_re_i = field(vec.zt.re, 24);
   top->vec_zt_im_i = field(vec.zt.im, 24);
   for (int j = 0; j < kMaxLayers; ++j) {
-    wide_set(top->vec_row_re_i, 24 * j, 24, field(vec.row[j].re, 24));
-    wide_set(top->vec_row_im_i, 24 * j, 24, field(vec.row[j].im, 24));
+    tb::put_bits(top->vec_row_re_i, 24 * j, 24, field(vec.row[j].re, 24));
+    tb::put_bits(top->vec_row_im_i, 24 * j, 24, field(vec.row[j].im, 24));
   }
   top->vec_radius_i = vec.radius;
 }
@@ -167,8 +145,8 @@ void drive_surv() {
 void collect_child(int block) {
   const bool eoa = (top->child_eoa_o >> block) & 1;
   const int vid = (top->child_vid_o >> block) & 1;
-  const uint32_t metric = static_cast<uint32_t>(wide_get(top->child_metric_o, 24 * block, 24));
-  const uint64_t sym = wide_get(top->child_sym_o, 64 * block, 64);
+  const uint32_t metric = static_cast<uint32_t>(tb::get_bits(top->child_metric_o, 24 * block, 24));
+  const uint64_t sym = tb::get_bits(top->child_sym_o, 64 * block, 64);
   size_t& index = block_attempt[block];
   if (index >= vec_next) fail("block " + std::to_string(block) + " sent a beat with no attempt in flight");
   Attempt& attempt = attempt_at(index);

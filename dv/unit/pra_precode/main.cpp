@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "../../coverage/coverage_write.h"
+#include "../../wide_bits.h"
 #include "../../../model/pra_group_model.h"
 #include "../../../model/pra_precode_model.h"
 #ifdef PRA_TB_REDUCED
@@ -35,19 +36,6 @@ constexpr int kMW = 32;
 constexpr long kWatchdog = 20000;  // cycles without an output beat while work is owed
 
 enum Kind { kChannel = 0, kSample = 1, kSymbol = 2, kClose = 3 };
-
-// WIDE PORTS
-void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    const int pos = lsb + bit;
-    const uint32_t mask = 1u << (pos % 32);
-    if ((value >> bit) & 1) {
-      words[pos / 32] |= mask;
-    } else {
-      words[pos / 32] &= ~mask;
-    }
-  }
-}
 
 uint32_t pack(const pra::Cplx16& value) {
   return static_cast<uint16_t>(value.re) | (static_cast<uint32_t>(static_cast<uint16_t>(value.im)) << 16);
@@ -312,8 +300,8 @@ class Bench {
     for (int row = 0; row < pra::kMaxLayers; ++row) {
       for (int col = 0; col < pra::kMaxLayers; ++col) {
         const int lsb = (row * pra::kMaxLayers + col) * 2 * kMW;
-        put_bits(m, lsb, kMW, static_cast<uint64_t>(g.expect.ctx.m[row][col].re));
-        put_bits(m, lsb + kMW, kMW, static_cast<uint64_t>(g.expect.ctx.m[row][col].im));
+        tb::put_bits(m, lsb, kMW, static_cast<uint64_t>(g.expect.ctx.m[row][col].re));
+        tb::put_bits(m, lsb + kMW, kMW, static_cast<uint64_t>(g.expect.ctx.m[row][col].im));
       }
     }
   }
