@@ -2,36 +2,11 @@
 `timescale 1ns / 10ps
 module tb_pra_lookaside;
 
-  // Icarus does not read pra_pkg, so these layouts are restated here and
-  // checked against the port widths.
-  typedef struct packed {
-    logic [11:0] paddr;
-    logic [2:0]  pprot;
-    logic        psel;
-    logic        penable;
-    logic        pwrite;
-    logic [31:0] pwdata;
-    logic [3:0]  pstrb;
-  } apb_req_t;
-
-  typedef struct packed {
-    logic        pready;
-    logic [31:0] prdata;
-    logic        pslverr;
-  } apb_rsp_t;
-
   `include "gls_axi.svh"
 
+  `include "gls_registers.svh"
+
   // REGISTERS
-  localparam logic [11:0] RegId = 12'h000;
-  localparam logic [11:0] RegBuild = 12'h004;
-  localparam logic [11:0] RegJobPush = 12'h028;
-  localparam logic [11:0] RegPushCause = 12'h02C;
-  localparam logic [11:0] RegQueue = 12'h030;
-  localparam logic [11:0] RegStatus = 12'h040;
-  localparam logic [11:0] RegIrqEnable = 12'h044;
-  localparam logic [11:0] RegRobHwm = 12'h04C;
-  localparam logic [11:0] RegCntRefused = 12'h098;
   localparam logic [11:0] RegCntDescDone = 12'h0A4;
   localparam logic [11:0] RegCntDescError = 12'h0A8;
   localparam logic [11:0] RegRingBaseLo = 12'h0C0;
@@ -43,12 +18,8 @@ module tb_pra_lookaside;
   localparam logic [11:0] RegDmaRdOut = 12'h0E0;
   localparam logic [11:0] RegDmaRdHwm = 12'h0E4;
   localparam logic [11:0] RegDmaWrOut = 12'h0E8;
-  localparam logic [11:0] RegUnmapped = 12'hFFC;
-  localparam logic [31:0] IdValue = 32'h5052_0100;
   localparam logic [31:0] BuildValue = 32'h0140_8440;  // lookaside, 64 antennas, 4 engines
   localparam logic [31:0] NoQueue = 32'd12;  // push cause
-  localparam int unsigned PushRefused = 5;  // status bit
-  localparam int unsigned ApbError = 7;
 
   `include "gls_bench.svh"
 
@@ -134,8 +105,6 @@ module tb_pra_lookaside;
   endtask
 
   // STIMULUS
-  int unsigned ready_cycles = 0;
-
   initial begin
     if ($bits(
             apb_req_t
@@ -150,30 +119,7 @@ module tb_pra_lookaside;
       $finish;
     end
 
-    // A read of ID whose access phase falls in the first cycle after reset
-    fork
-      gls_reset();
-      begin
-        wait (rst_ni === 1'b0);
-        repeat (ResetCycles - 1) @(posedge clk_i);
-        #1;
-        apb_req = '0;
-        apb_req.paddr = RegId;
-        apb_req.psel = 1'b1;
-        @(posedge clk_i);
-        #1 apb_req.penable = 1'b1;
-        do begin
-          @(negedge clk_i);
-          ready_cycles++;
-        end while (apb_rsp.pready !== 1'b1);
-        if (ready_cycles != 2 || apb_rsp.prdata !== IdValue) begin
-          gls_fail($sformatf(
-                   "first access took %0d cycles and read 0x%08h", ready_cycles, apb_rsp.prdata));
-        end
-        @(posedge clk_i);
-        #1 apb_req = '0;
-      end
-    join
+    gls_reset_read_id();
     gls_idle(IdleCycles);
 
     if (axi_req.rready !== 1'b1 || axi_req.bready !== 1'b1) begin
@@ -194,14 +140,7 @@ module tb_pra_lookaside;
     expect_read(RegStatus, 32'(1 << PushRefused), 1'b0);
     expect_irq(1'b0);
 
-    // Interrupt on, cleared, and raised again by an unmapped access
-    apb_access(1'b1, RegIrqEnable, 32'h7ff);
-    expect_irq(1'b1);
-    apb_access(1'b1, RegStatus, 32'(1 << PushRefused));
-    expect_irq(1'b0);
-    expect_read(RegUnmapped, '0, 1'b1);
-    expect_irq(1'b1);
-    expect_read(RegStatus, 32'(1 << ApbError), 1'b0);
+    expect_irq_sequence();
     apb_access(1'b1, RegIrqEnable, '0);
 
     descriptor[0] = make_descriptor(0, 64'h2_0000, StatusBase);
