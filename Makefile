@@ -58,9 +58,13 @@ $(eval $(call stage_library,$(UNIT_STAGE_OBJ),$(VERILATOR_SIM_FLAGS),$(UNIT_OPT)
 unit_stage = $(if $(shell grep -sx 'rtl/pra_stage.sv' dv/unit/$(1)/files.f),\
 	$(UNIT_STAGE_OBJ)/pra_stage.sv $(UNIT_STAGE_OBJ)/libpra_stage_lib.a)
 
+# Headers that a unit bench takes from another unit's folder
+UNIT_DEPS_pra_group := dv/unit/pra_chol/tb_util.h
+
 .SECONDEXPANSION:
 $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/$$*/*) \
-	$$(wildcard model/*.h model/*.cpp) dv/coverage/coverage_write.h dv/wide_bits.h $$(call unit_stage,$$*)
+	$$(wildcard model/*.h model/*.cpp) dv/coverage/coverage_write.h dv/wide_bits.h $$(call unit_stage,$$*) \
+	$$(UNIT_DEPS_$$*)
 	@mkdir -p $(@D)
 	@grep -vx 'rtl/pra_stage.sv' dv/unit/$*/files.f > $(@D)/files.f
 	+@if [ -f dv/unit/$*/main.cpp ]; then \
