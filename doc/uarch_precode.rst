@@ -253,12 +253,15 @@ Factors of downlink groups arrive in stream order and pair with the closed
 slots in order. A factor is taken as soon as its slot is closed and is
 written, with its exponent, into a factor store of one word per slot, so the
 precoder never holds the factorization output. The factor of the oldest
-slot not yet formed is read from the store once, one cycle after the factor
-is taken or two cycles after the previous launch of the former, whichever is
-later, and stays at the store outputs until the former takes it. The former starts on that slot
-once its factor has been read, the former is idle and the W buffer it will
-write is free. When a factor arrives while the former is idle, the former
-therefore starts two cycles after the factor is taken. It then runs the
+slot not yet formed is read from the store in every cycle from one cycle
+after the factor is taken or two cycles after the previous launch of the
+former, whichever is later, until the launch. The former starts on that slot
+in a cycle in which the store reads its factor, once the former is idle and
+the W buffer it will write is free. The read is repeated because we do not
+know that the register-file macro holds its read data while its read port is
+idle, and the platform's model of it does not. When a factor arrives while
+the former is idle, the former therefore starts two cycles after the factor
+is taken. It then runs the
 steps above in this order:
 B (n(n+1)/2 cycles per antenna block), the norm pass (the same count), the
 norm sum, the reciprocal square root, the scaled factor (one entry a cycle),

@@ -109,7 +109,6 @@ module pra_precode #(
   // Factor read ahead of the launch
   logic factor_read;
   logic factor_read_q;  // read in this cycle
-  logic factor_held_q;  // at the store output since an earlier read
   logic factor_ready;
 
   // Every closed slot takes its factor at once into the factor store, so a
@@ -119,11 +118,13 @@ module pra_precode #(
   assign fact_ready_o = fact_ready_q;
   assign fact_take = fact_valid_i && fact_ready_o;
 
-  // The factor of the forming slot is read as soon as it is written, and the
-  // former is launched only once it has been read, so the store read enable
-  // comes from flops.
-  assign factor_ready = factor_read_q || factor_held_q;
-  assign factor_read = !factor_ready && !slot_formed_q[form_ptr_q] &&
+  // The factor of the forming slot is read from the cycle after it is
+  // written until the launch, and the former is launched only in a cycle in
+  // which the store reads it, so the store read enable comes from flops.
+  // The read is repeated in every cycle of the wait because the register-file
+  // macro is not known to hold its read data while its read port is idle.
+  assign factor_ready = factor_read_q;
+  assign factor_read = !form_launch && !slot_formed_q[form_ptr_q] &&
       (slot_factored_q[form_ptr_q] || (fact_take && (fact_ptr_q == form_ptr_q)));
   assign form_launch = form_ready && !form_start_q && factor_ready && !bank_full_q[form_bank_q];
 
@@ -160,7 +161,6 @@ module pra_precode #(
       fact_ptr_q <= '0;
       fact_ready_q <= 1'b0;
       factor_read_q <= 1'b0;
-      factor_held_q <= 1'b0;
       form_start_q <= 1'b0;
       fill_ptr_q <= '0;
       fill_open_q <= 1'b0;
@@ -191,15 +191,10 @@ module pra_precode #(
       fact_ptr_q <= fact_ptr_d;
       fact_ready_q <= fact_ready_d;
       factor_read_q <= factor_read;
-      if (form_launch) begin
-        factor_held_q <= 1'b0;
-      end else if (factor_read_q) begin
-        factor_held_q <= 1'b1;
-      end
 
       // Forming
       form_start_q <= form_launch;
-      form_ptr_q   <= form_ptr_d;
+      form_ptr_q <= form_ptr_d;
       apply_bank_q <= apply_bank_d;
       if (form_launch) begin
         slot_formed_q[form_ptr_q] <= 1'b1;
@@ -537,6 +532,15 @@ module pra_precode #(
   assert property (@(posedge clk_i) disable iff (sva_off)
       factor_ready |-> slot_factored_q[form_ptr_q] && !slot_formed_q[form_ptr_q])
   else $error("pra_precode: factor read for slot %0d without a waiting factor", form_ptr_q);
+
+  // The former takes the factor in the cycle after a store read of its slot
+  factor_fresh_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) form_start_q |-> $past(
+      factor_ctl[0].read
+  ) && ($past(
+      factor_ctl[0].read_slot
+  ) == form_slot_q))
+  else $error("pra_precode: factor of slot %0d taken without a fresh read", form_slot_q);
 
   launch_into_idle_former_a :
   assert property (@(posedge clk_i) disable iff (sva_off) form_start_q |-> form_ready)
