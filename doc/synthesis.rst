@@ -45,10 +45,10 @@ fakeram macros (one port, no write mask) or the fakeregfile macros (one read
 and one write port, mask tied high). Each picks the macro that gives the
 smallest total macro area and tiles it in width and depth. The read data is
 taken from the row of the last read, so it holds across writes and idle
-cycles as in the behavioral model. No simulation needs the macro models, so
-none are written. A gate-level simulation will need models that hold the
-read data in the same way, because the platform's Verilog models of the
-fakeram macros drive X on an idle cycle.
+cycles as long as the macros hold theirs. The design does not need this,
+because every RAM user takes the read data in the cycle after the read
+(verification note, "Read data timing"). The gate-level runs use our own
+macro models (verification note, "Macro models").
 
 .. list-table::
    :header-rows: 1

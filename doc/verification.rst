@@ -2400,9 +2400,9 @@ a netlist instantiates. The pins are those of the platform's LEF files.
   and an unknown read enable or read address gives X read data.
 
 ``make gls-macros`` runs a directed test of these rules. Note that the
-platform's fakeram model also updates ``rd_out`` in a write cycle. If the
-real macro did so, ``pra_ram_1p_asap7`` would not hold its read data across
-a write. The Liberty files do not settle this, and no run here checks it.
+platform's fakeram model also updates ``rd_out`` in a write cycle, and the
+Liberty files say nothing of the read data in a write or idle cycle. The
+design does not need the hold (see "Read data timing").
 
 ==========================  ==========================================
 macro                       netlists run (instances)
@@ -2416,6 +2416,68 @@ macro                       netlists run (instances)
                             ``pra_lookaside`` (8)
 ``fakeregfile_64x64``       ``pra_whiten`` (34), ``pra_precode`` (20)
 ==========================  ==========================================
+
+Read data timing
+~~~~~~~~~~~~~~~~
+
+Every user of ``pra_ram_1p`` and ``pra_ram_1r1w`` takes the read data in the
+cycle after the read, so the data is the same whether or not a macro holds
+it across later write or idle cycles.
+
+* ``pra_fetch`` and ``pra_llr`` register the sorter bank data one cycle after
+  ``rd_req_o``, with no stall between request and data. A bank is written
+  only while it is not closed and read only while it is closed.
+* ``pra_rob``, ``pra_ctx_store``, ``pra_dma_pair``, ``pra_gram`` and
+  ``pra_whiten`` register the read data in the cycle after the read enable.
+  A ``pra_rob`` read of the word being written takes the record from the
+  write stage instead.
+* The channel, symbol and W stores of ``pra_precode`` and the B store of
+  ``pra_precode_form`` are read in the cycle before their data is used. The
+  factor store is read in every cycle while the former waits, and
+  ``factor_fresh_a`` checks that the former takes the factor in the cycle
+  after a read of its slot.
+
+We checked this by simulation with copies of the two behavioral models that
+replace the read data with noise after a write cycle (the write copy) or
+after a cycle without a read (the idle copy). For ``pra_ram_1r1w`` the write
+copy acts on a write in a cycle without a read or with a read of the word
+being written. The copies are not kept in the repository, and no CI target
+runs them. Before the factor store was read while the former waits, both
+copies failed ``unit-pra_precode`` on the factor store alone, and the idle
+copy also failed ``top-dl_one_layer`` and ``top-dl_sqnr_cond100``. The runs
+below are of the current RTL at seed 3.
+
+A first idle copy drew its noise from the simulator's random generator. With
+its noise on the ``pra_ctx_store`` row RAM alone, ``unit-pra_whiten`` failed
+the reference count check of its slow-group phase, while the same draws
+without the noise passed. Every context response of that run matched. The
+count was already 0 because the fifth release of the group came within two
+cycles of the fourth, which the check does not allow for. We have not found
+how the noise changed the release timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - runs
+     - copies
+     - result
+   * - ``unit-pra_asort``, ``unit-pra_engine``, ``unit-pra_rob``,
+       ``unit-pra_gram``, ``unit-pra_group``, ``unit-pra_whiten``,
+       ``unit-pra_dma``
+     - idle and write, one build each
+     - passed
+   * - ``unit-pra_precode``, ``unit-pra_precode_reduced``
+     - idle and write together
+     - passed
+   * - ``top-back_to_back``, ``top-dl_four_layers``, ``top-dl_one_layer``,
+       ``top-dl_reset_mid``, ``top-dl_saturation``, ``top-dl_sqnr_cond100``,
+       ``top-engine_group_overlap``, ``top-mix_backpressure``
+     - idle and write together
+     - passed
+   * - lookaside ``top-random_stalls``, ``top-ring_wrap``, ``top-rx16_mixed``,
+       ``top-eight_layer_jobs``, ``top-client_command``
+     - idle and write together
+     - passed
 
 Checked outputs
 ~~~~~~~~~~~~~~~

@@ -36,8 +36,9 @@ module pra_ram_1p #(
     );
 `endif
   end else begin : gen_model
-    // Contents are not reset and the read data holds between reads, as in
-    // the macro. A write returns no read data.
+    // Contents are not reset and the read data holds between reads. A write
+    // returns no read data. Every user takes the read data in the cycle after
+    // the read, so a macro that does not hold it gives the same results.
     data_t mem_q[Depth];
 
     always_ff @(posedge clk_i) begin

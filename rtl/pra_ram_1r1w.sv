@@ -38,8 +38,8 @@ module pra_ram_1r1w #(
     );
 `endif
   end else begin : gen_model
-    // A read of the address written in the same cycle returns the old word,
-    // as the register-file macro does.
+    // A read of the address written in the same cycle returns the old word.
+    // The Liberty files of the register-file macro do not give this case.
     data_t mem_q[Depth];
 
     always_ff @(posedge clk_i) begin

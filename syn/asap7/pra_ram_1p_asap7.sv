@@ -107,8 +107,8 @@ module pra_ram_1p_asap7 #(
   assign row = (Rows > 1) ? RowW'(addr_i >> MacroAddrW) : '0;
   assign wdata_wide = WideW'(wdata_i);
 
-  // The macro output is taken from the row of the last read, so the read
-  // data holds across writes and idle cycles as in the behavioral model.
+  // The macro output is taken from the row of the last read. The read data
+  // holds across writes and idle cycles only if the macro holds it.
   always_ff @(posedge clk_i) begin
     if (req_i && !we_i) begin
       read_row_q <= row;

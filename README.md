@@ -430,11 +430,20 @@ slack at either corner, on the extracted parasitics.
 - A nearest-point child holds stage S1 of sorter 0 for 19 cycles while its
   step is formed, so beats dealt to PS block 0 behind it wait (review
   finding SR-02). The throughput run has no fallback and is not affected.
-- `make gls` uses macro models that hold their read data. The platform's
-  fakeram model changes its read data in a write cycle, and nothing here
-  shows which the real macro does. The RAM wrappers assume it holds. With
-  payload inputs driven X while their valid is low, `cfg_ready_o` of
-  `pra_asort` goes X, because it depends on the context in `cfg_i`.
+- `make gls` uses macro models that hold their read data, and nothing here
+  shows whether the real macros do. The platform's models do not. Every RAM
+  user takes its read data in the cycle after the read, which we checked by
+  reading the RTL and by simulating copies of the RAM models that scramble
+  the read data after write and idle cycles (`doc/verification.rst`, "Read
+  data timing"). No gate-level run uses macro models that do not hold.
+- The slow-group check of `unit-pra_whiten` expects the group's reference
+  count to be 1 two cycles after its fourth release, so it fails when the
+  fifth release comes within those two cycles. That happened in one run with
+  noise on an idle RAM output (`doc/verification.rst`, "Read data timing").
+  Without the noise the test passed at seeds 1 to 13.
+- With payload inputs driven X while their valid is low, `cfg_ready_o` of
+  `pra_asort` goes X in `make gls`, because it depends on the context in
+  `cfg_i`.
 - Mutants M25 and M42 are proved equivalent only under conditions that the
   assertions `sort_cfg_ready_a` and `slot_only_on_load_a` check in every
   run (`doc/verification.rst`, "Mutants"). `slot_only_on_load_a` compares
