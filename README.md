@@ -362,11 +362,20 @@ units are listed under the known issues.
   layers, it admits at most three vectors, to avoid a survivor-slot
   deadlock (engine note, "Deadlock"), so such groups run slower. K = 32 is
   not affected.
-- `make gls` uses macro models that hold their read data. The platform's
-  fakeram model changes its read data in a write cycle, and nothing here
-  shows which the real macro does. The RAM wrappers assume it holds. With
-  payload inputs driven X while their valid is low, `cfg_ready_o` of
-  `pra_asort` goes X, because it depends on the context in `cfg_i`.
+- `make gls` uses macro models that hold their read data, and nothing here
+  shows whether the real macros do. The platform's models do not. Every RAM
+  user takes its read data in the cycle after the read, which we checked by
+  reading the RTL and by simulating copies of the RAM models that scramble
+  the read data after write and idle cycles (`doc/verification.rst`, "Read
+  data timing"). No gate-level run uses macro models that do not hold.
+- The slow-group check of `unit-pra_whiten` expects the group's reference
+  count to be 1 two cycles after its fourth release, so it fails when the
+  fifth release comes within those two cycles. That happened in one run with
+  noise on an idle RAM output (`doc/verification.rst`, "Read data timing").
+  Without the noise the test passed at seeds 1 to 13.
+- With payload inputs driven X while their valid is low, `cfg_ready_o` of
+  `pra_asort` goes X in `make gls`, because it depends on the context in
+  `cfg_i`.
 - Mutants M25 and M42 are proved equivalent only under conditions that the
   assertions `sort_cfg_ready_a` and `slot_only_on_load_a` check. The latter
   compares values, so it would not see a slot rewritten with its own value.
