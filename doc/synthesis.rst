@@ -1872,7 +1872,8 @@ tests. ``make lint`` and ``make elab-pra_stage``, the one
 elaboration that holds the sorter, pass. The sorter mutant whose line went
 with S3 (M18) was replaced by a new draw (M39), which ``make
 unit-pra_asort`` kills, and M19, M20 and M31 are still killed
-(``dv/mutants/run.sh``).
+(``dv/mutants/run.sh``). M18 later came back as M57 on the bank hit of the
+write in S2 (``doc/verification.rst``, "Mutants").
 
 Engine total
 ~~~~~~~~~~~~

@@ -1906,7 +1906,8 @@ The first run failed in ``make mutants`` alone. M08 and M27 had lost their
 lines when the whitening unit got three group banks and the stage sequencer
 was rewritten, and a row whose line is gone fails the target. Both rows
 were replaced by new draws (M38 and M37), which their unit tests kill
-(``dv/mutants/run.sh "M37 M38"``). The second and third runs passed, with
+(``dv/mutants/run.sh "M37 M38"``). Both later came back as M55 and M58 on
+the lines that now do their jobs ("Mutants"). The second and third runs passed, with
 ``top-engine_reset_mid`` as the one known failure of that tree.
 
 The fifth run passed every check in 7.6 minutes: 73 inline and 43 lookaside
@@ -1981,9 +1982,12 @@ takes half of its lines from each class, or every line from one class with
 ``CLASS=control`` or ``CLASS=data``. New rows are committed before they are
 run.
 
-The first draws gave the odd row of each unit to control, which left 24
-control and 10 data rows. We then drew 14 data rows with seed 5, as many
-for each unit as it had control rows over data rows:
+The first draws gave the odd row of each unit to control. Five rows were
+later replaced by draws of one row each, which the script takes from control
+lines, so three data rows gave way to control rows (see "Rows that came
+back" below). This left 24 control and 10 data rows. We then drew 14 data
+rows with seed 5, as many for each unit as it had control rows over data
+rows:
 
 .. code-block:: sh
 
@@ -2000,11 +2004,73 @@ for each unit as it had control rows over data rows:
      rtl/pra_llr_scale.sv rtl/pra_llr_table.sv
 
 ``pra_asort.sv``, ``pra_stage_ctrl.sv`` and the ``pra_whiten*.sv`` files
-were left out of this draw because their lines were being rewritten, and a
-row whose line is rewritten has to be replaced. The sorter has no other
-file, so its row went to the factorization, the largest of the other units.
-The generated tables (``pra_ring_table.sv``, ``pra_rsqrt_table.sv``) are
-not drawn from. The table now holds 24 control and 24 data rows.
+were left out of this draw because their lines were being rewritten at the
+time. The sorter has no other file, so its row went to the factorization,
+the largest of the other units. The generated tables
+(``pra_ring_table.sv``, ``pra_rsqrt_table.sv``) are not drawn from.
+
+A row leaves the table only if it does not build or its line is gone. A
+line that is rewritten while its job stays in the design is not gone. The
+row then moves to the line that does the job now, with the same fault. The
+table holds 53 rows, 26 control and 27 data.
+
+Rows that came back
+~~~~~~~~~~~~~~~~~~~
+
+Five rows left the table when their lines were rewritten, and each was
+replaced by a new draw. The fault of a row was never changed. We compared
+every committed version of the table, and only recorded line numbers
+moved. None of the five was ever listed as open or waived, but whether each
+was killed before it left was not recorded. We therefore added all five
+back as extra rows, each with its original fault on the line that now does
+the same job, and kept the draws that had replaced them.
+
+=====  ====  ===================================  ===========  ============================  ==================================
+row    was   left when                            replaced by  line today                    result
+=====  ====  ===================================  ===========  ============================  ==================================
+M54    M07   the context arbiter was rewritten    M32          ``rtl/pra_whiten_rr_arb.sv``  killed, assertion
+             with two find-first-set steps                     26                            ``grant_is_request_a``
+             (48c8576)
+M55    M08   the whitening unit got three group   M38          ``rtl/pra_whiten.sv`` 337     killed, watchdog of
+             banks (c52aaf7)                                                                 ``unit-pra_whiten``
+M56    M16   the PSK walk was rewritten for the   M24          ``rtl/pra_psk.sv`` 531        killed, first report after reset
+             two-chain walk (439a077)
+M57    M18   the sorter's write stage S3 was      M39          ``rtl/pra_asort.sv`` 536      killed, first read after reset
+             removed (352b63e)
+M58    M27   the stage sequencer got four vector  M37          ``rtl/pra_stage_ctrl.sv``     killed, watchdog of
+             contexts (3d6ce22)                                459                           ``unit-pra_engine``
+=====  ====  ===================================  ===========  ============================  ==================================
+
+The old line and the fault of each row:
+
+* M54. The old search loop took the first request from ``start_q`` on,
+  under ``!grant_valid_o && req_i[index]``, and the fault made the ``&&``
+  an ``||``. The search is now two find-first-set steps, and a request
+  enters it through the mask ``upper``, so the same fault goes on the
+  ``&&`` of ``upper[index] = req_i[index] && (index >= 32'(start_q))``.
+* M55. The old one-bit write bank toggled with ``wr_bank_q <=
+  !wr_bank_q``, and the fault dropped the negation. The write bank now
+  steps through three banks, so the fault drops the step and leaves
+  ``wr_bank_d = wr_bank_q``.
+* M56. The old line ``if (side_q == SidePlus)`` chose the side whose count
+  and limit advance after a compare, and the fault made it ``!=``. A side
+  now advances its count and tests its limit when its point is selected,
+  under ``if (side == SidePlus)``, and that line takes the fault. The other
+  half of the old block, turning a side off when its point fails the
+  compare, is now driven by ``plus_pending`` (line 379), which has no row.
+* M57. The write moved from S3 to S2, and its bank hit moved with it
+  (``wr_hit = s2_write && (s2_bank == 1'(b))``). The fault makes the
+  ``==`` a ``!=`` as before.
+* M58. The old sequencer had two entries, and ``out_vid`` chose the entry
+  on offer at the output. The fault swapped the constant ``1'b1`` for
+  ``1'b0``, so the offer stayed on entry 0. The four contexts now leave in
+  order and ``head_q`` chooses the context on offer (``tok_valid_o`` and
+  ``tok_o``). The same swap on its advance (``head_q <= head_q + 1'b1``)
+  keeps the offer on context 0.
+
+Each row keeps the class of its first draw. By the pattern of the draw
+script the line of M57 would now be a data line, and the other four lines
+are of the class of their old lines.
 
 Proofs
 ~~~~~~
@@ -2120,7 +2186,16 @@ testbench, measures ``vec_ready_o`` after every accepted vector and fails
 unless it is low for exactly the 9 cycles that the extend note gives. It
 measured 1,757 set-ups at seed 3 and stops the mutant at its first vector.
 
-``make mutants JOBS=3`` passed on commit 14f6b83 in 22.9 minutes: 41 rows
+``make mutants JOBS=2`` passed on commit c159b4b, the first with the five
+rows that came back, in 85.1 minutes: 46 rows killed, 5 proved equivalent
+(M10, M23, M25, M42, M53), 2 waived (M02, M13) and none open. Two layouts,
+two syntheses and other builds shared the machine (load average 17 to 30).
+It printed ``mutants: 46 killed, 0 survived, 5 proved equivalent, 2 waived,
+0 open (known issues), 0 not built or line gone``. No test or proof was
+added for the five rows, because their unit tests kill them.
+
+Before the five rows came back, ``make mutants JOBS=3`` passed on commit
+14f6b83 in 22.9 minutes: 41 rows
 killed, 5 proved equivalent (M10, M23, M25, M42, M53), 2 waived (M02, M13)
 and none open, while other builds shared the machine. An earlier run on
 commit 2cb1edc, with M10 still listed as open, took 46.1 minutes and gave
@@ -2130,6 +2205,7 @@ settled passed in 30.9 minutes at a load average of 9 to 14. The other runs:
 =============================================  ===========  ==========
 run                                            jobs         wall time
 =============================================  ===========  ==========
+rows M54 to M58                                2            5.0 min
 rows M40 to M53, without a proof               3            50.5 min
 rows M23 and M25 with their proofs             1            13.3 min
 row M53 with its proof                         1            11.3 min

@@ -176,7 +176,7 @@ antennas, condition number 100.
 | precoder weights against NumPy, relative Frobenius error, condition up to 100 | 2^-10 | 6.9e-4 | `make test` (`test_precode_weights`) |
 | requests of an aborted job after the error response in cycle t | none after t + 1 | none after t + 1 | `make test VARIANT=lookaside` (`abort_reaction_reads`, `abort_reaction_writes`) |
 | `irq_o` after an error response in cycle t | in cycle t + 2 | t + 2 in every case | `make test VARIANT=lookaside` (`bus_errors_interrupt`) |
-| mutant rows killed, proved equivalent, waived, open (48 rows, 24 control, 24 data) | all killed or proved, at most 2 waived | 41, 5, 2, 0 | `make mutants` |
+| mutant rows killed, proved equivalent, waived, open (53 rows, 26 control, 27 data) | all killed or proved, at most 2 waived | 46, 5, 2, 0 | `make mutants` |
 | RTL line coverage, both builds, seed 3 | 90 % | 98.7 % | `make coverage` |
 | RTL branch coverage, same run | 90 % | 97.7 % | `make coverage` |
 | cover points of the test plan hit | all | 66 of 66 | `make coverage` |
@@ -185,8 +185,8 @@ The figures of `make throughput`, `make throughput-lookaside` and
 `make precode-sqnr` were measured on a clean clone of commit 785b76c, whose
 RTL, harnesses and model are those of the tree as it stands, and were the
 same as on the earlier commit 7094385. The factorization, whitening,
-NumPy, mutant and coverage figures were printed by the CI run of commit
-e7dc330. The BER gap is from an earlier full run of
+NumPy and coverage figures were printed by the CI run of commit e7dc330,
+and the mutant figures by `make mutants` on commit c159b4b. The BER gap is from an earlier full run of
 `make ber` (`doc/verification.rst`); the short sweep of `make test` gave a
 gap of 0.000 dB in the same CI run.
 
