@@ -186,8 +186,9 @@ The figures of `make throughput`, `make throughput-lookaside` and
 RTL, harnesses and model are those of the tree as it stands, and were the
 same as on the earlier commit 7094385. The factorization, whitening,
 NumPy and coverage figures were printed by the CI run of commit e7dc330,
-and the mutant figures by `make mutants` on commit c159b4b. The BER gap is from an earlier full run of
-`make ber` (`doc/verification.rst`); the short sweep of `make test` gave a
+and the mutant figures by `make mutants` on commit c159b4b. The BER gap
+is from an earlier full run of `make ber` (`doc/verification.rst`); the
+short sweep of `make test` gave a
 gap of 0.000 dB in the same CI run.
 
 Uplink rate by group size (DR-08), 256 vectors at seed 11, from
