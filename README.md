@@ -165,9 +165,10 @@ Uplink: four 64-QAM layers, 64 antennas, K = 32, 16 segments, alpha 0.25,
 group size 16, i.i.d. Rayleigh channels. Downlink: eight layers, 64
 antennas, condition number 100. The figures were measured on commit
 be5194c (`doc/verification.rst`, "Results" and "Accuracy results"). The
-full accuracy sweep ran on commit 1dbd5b8 with the same model, and the
-mutant and coverage rows are of the CI run of commit e7dc330
-(`doc/verification.rst`, "CI runs").
+full accuracy sweep ran on commit 1dbd5b8 with the same model, the mutant
+row is of `make mutants` on commit c159b4b, and the coverage rows are of
+the CI run of commit e7dc330 (`doc/verification.rst`, "Mutants" and "CI
+runs").
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -194,7 +195,7 @@ mutant and coverage rows are of the CI run of commit e7dc330
 | bank-pair occupancy per vector, stages 0 to 3 | at most 90 cycles each | 74.13, 72.83, 72.83, 56.40 | `make throughput` |
 | requests of an aborted job after the error response in cycle t, seeds 1 to 5 | none after t + 1 | none after t + 1 | `make test VARIANT=lookaside` (`abort_reaction_reads`, `abort_reaction_writes`) |
 | `irq_o` after an error response in cycle t, seeds 1 to 5 | in cycle t + 2 | t + 2 in every case | `make test VARIANT=lookaside` (`bus_errors_interrupt`) |
-| mutant rows killed, proved equivalent, waived, open (48 rows, 24 control, 24 data) | all killed or proved, at most 2 waived | 41, 5, 2, 0 | `make mutants` |
+| mutant rows killed, proved equivalent, waived, open (53 rows, 26 control, 27 data) | all killed or proved, at most 2 waived | 46, 5, 2, 0 | `make mutants` |
 | RTL line coverage, both builds, seed 3 | 90 % | 98.7 % | `make coverage` |
 | RTL branch coverage, same run | 90 % | 97.7 % | `make coverage` |
 | cover points of the test plan hit | all | 66 of 66 | `make coverage` |
