@@ -26,6 +26,9 @@ PSEL. PPROT is ignored, and so is PSTRB on a read.
   This includes ``JOB_PUSH``, which pushes only on a read.
 * An access to an offset that is not in the map completes with PSLVERR, reads
   zero and sets ``STATUS.APB_ERROR``.
+* A write to a ring register that breaks the ring rules of the interface note
+  (Lookaside descriptors) completes with PSLVERR, changes no register and
+  sets ``STATUS.RING_REFUSED``.
 
 Register map
 ------------
@@ -65,7 +68,7 @@ offset    name                 access   reset          fields
 0x0A0     ``CNT_PRECODED``     RO/WC    0              [31:0]
 0x0A4     ``CNT_DESC_DONE``    RO/WC    0              [31:0]
 0x0A8     ``CNT_DESC_ERROR``   RO/WC    0              [31:0]
-0x0C0     ``RING_BASE_LO``     RW       0              [31:0]
+0x0C0     ``RING_BASE_LO``     RW       0              [31:6]
 0x0C4     ``RING_BASE_HI``     RW       0              [31:0]
 0x0C8     ``RING_SIZE``        RW       0              ``SIZE`` [15:0], descriptors
 0x0CC     ``RING_TAIL``        RW       0              ``TAIL`` [15:0]
@@ -92,8 +95,8 @@ directly. The reorder buffer and the DMA reset the counts behind ``ROB_HWM``,
 after reset. ``ROB_HWM`` holds the largest number of vectors that the reorder
 buffer has held at once since reset, at most 64 in the full build, and no
 write clears it. ``RING_HEAD`` reads the index of the DMA, which a reset alone
-clears. ``RING_BASE_LO`` stores all 32 bits, and bits 5:0 must be written as
-zero because the DMA does not mask them.
+clears. Bits 5:0 of ``RING_BASE_LO`` read as zero and ignore writes, so the
+descriptor reads are always 64-byte aligned.
 
 The descriptor ring and DMA registers are present in both builds. The inline
 build leaves the ring outputs unconnected and reads zero from the DMA inputs.
@@ -198,6 +201,7 @@ bit    name                 set by
 8      ``ROB_LATENCY``      a vector exceeding its ROB latency bound
 9      ``DESC_DONE``        a status write that had its B response
 10     ``DESC_ERROR``       a descriptor refused, aborted or skipped
+11     ``RING_REFUSED``     a refused write to a ring register
 =====  ===================  ==============================================
 
 Status bits are sticky and cleared by writing one. ``irq_o`` is a level,
@@ -227,9 +231,9 @@ cycles. An event presented in cycle t is summed at the clock edge that ends
 cycle t and reaches its status bit, counter and ``FRAMING_SEQ`` at the edge
 that ends cycle t + 1. A read whose access phase is in cycle t + 1 still
 returns the old value, and ``irq_o`` can rise in cycle t + 2. APB-side events
-(refused push, unmapped access) update ``STATUS``, ``CNT_REFUSED`` and
-``PUSH_CAUSE`` at the edge that ends their access phase, so ``irq_o`` can
-rise in the next cycle and the next access sees them.
+(refused push, unmapped access, refused ring write) update ``STATUS``,
+``CNT_REFUSED`` and ``PUSH_CAUSE`` at the edge that ends their access phase,
+so ``irq_o`` can rise in the next cycle and the next access sees them.
 
 Registers that show an input (``ROB_HWM``, ``RING_HEAD``, ``DMA_RD_OUT`` and
 ``DMA_WR_OUT``) have no such delay and read the value of the access cycle.
@@ -254,8 +258,9 @@ Requests that meet
 * A write to ``DMA_RD_HWM`` restarts the mark from the ``DMA_RD_OUT`` of the
   same cycle, and a read returns the largest value of the cycles before the
   access.
-* APB accesses are one at a time, so a refused push or an unmapped access
-  never meets a write of the same status bit or counter.
+* APB accesses are one at a time, so a refused push, an unmapped access or a
+  refused ring write never meets a write of the same status bit or counter,
+  and two ring writes never meet.
 * A counter at 0xFFFF_FFFF stays there until a write clears it.
 * A write to a staging register changes only later pushes, because the
   queue holds a copy of each pushed job.

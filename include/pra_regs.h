@@ -139,13 +139,16 @@
 #define PRA_ST_ROB_LATENCY    (1u << 8)
 #define PRA_ST_DESC_DONE      (1u << 9)
 #define PRA_ST_DESC_ERROR     (1u << 10)
-#define PRA_ST_ALL            0x7FFu
+#define PRA_ST_RING_REFUSED   (1u << 11)
+#define PRA_ST_ALL            0xFFFu
 
 /* FRAMING_SEQ, ROB_HWM */
 #define PRA_FRAMING_SEQ_MASK 0xFu
 #define PRA_ROB_HWM_MASK     0xFFu
 
 /* Descriptor ring */
+#define PRA_RING_BASE_LO_SHIFT 6
+#define PRA_RING_BASE_LO_MASK  0x3FFFFFFu
 #define PRA_RING_PTR_MASK      0xFFFFu
 #define PRA_RING_CTRL_ENABLE   (1u << 0)
 #define PRA_DMA_BURSTS_MASK    0xFFu

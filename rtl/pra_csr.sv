@@ -1,4 +1,4 @@
-// APB4 register block with the job queue, status, counters and ring pointers.
+// APB4 register block with the job queue, status, counters and ring registers.
 module pra_csr #(
     parameter pra_pkg::pra_cfg_t Cfg = pra_pkg::FullCfg,
     parameter type apb_req_t = pra_pkg::pra_apb_req_t,
@@ -41,7 +41,7 @@ module pra_csr #(
   localparam int unsigned WordW = ApbAddrW - 2;
   localparam int unsigned CauseW = 4;
   localparam int unsigned QamCodeW = 3;
-  localparam int unsigned NumStatus = 11;
+  localparam int unsigned NumStatus = 12;
   localparam int unsigned NumCounters = 11;
   localparam int unsigned CntIdxW = $clog2(NumCounters);
   localparam int unsigned SumW = $clog2(NumEvents * 15 + 1);
@@ -84,6 +84,12 @@ module pra_csr #(
   localparam logic [DataW-1:0] QamMask = 32'h00FF_FFFF;
   localparam logic [DataW-1:0] HalfMask = 32'h0000_FFFF;
   localparam logic [DataW-1:0] RingPtrMask = DataW'((64'd1 << RingPtrW) - 1);
+  localparam logic [DataW-1:0] RingBaseMask = 32'hFFFF_FFC0;
+
+  // Ring contract
+  localparam int unsigned DescAlignW = 6;
+  localparam logic [RingPtrW-1:0] RingMinSize = RingPtrW'(2);
+  localparam logic [StrbW-1:0] RingIndexStrb = StrbW'((1 << ((RingPtrW + 7) / 8)) - 1);
 
   localparam logic [CauseW-1:0] CauseQueueFull = 4'd10;
   localparam logic [CauseW-1:0] CauseNoQueue = 4'd12;
@@ -101,6 +107,7 @@ module pra_csr #(
   localparam int unsigned StRobLatency = 8;
   localparam int unsigned StDescDone = 9;
   localparam int unsigned StDescError = 10;
+  localparam int unsigned StRingRefused = 11;
 
   // Counter indices, in offset order
   localparam int unsigned CntVectors = 0;
@@ -131,6 +138,8 @@ module pra_csr #(
   logic access;
   logic write_access;
   logic read_access;
+  logic write_stored;
+  logic ring_refused;
   logic [WordW-1:0] word;
   logic mapped;
   logic [DataW-1:0] read_data;
@@ -146,6 +155,7 @@ module pra_csr #(
   assign access = alive_q && apb_req_i.psel && apb_req_i.penable;
   assign write_access = access && apb_req_i.pwrite;
   assign read_access = access && !apb_req_i.pwrite;
+  assign write_stored = write_access && !ring_refused;
   assign word = apb_req_i.paddr[ApbAddrW-1:2];
 
   // STAGING REGISTERS
@@ -176,7 +186,7 @@ module pra_csr #(
       ring_size_q <= '0;
       ring_tail_q <= '0;
       ring_ctrl_q <= '0;
-    end else if (write_access) begin
+    end else if (write_stored) begin
       unique case (word)
         RegJobDim: dim_q <= strobed(dim_q, apb_req_i.pwdata, apb_req_i.pstrb, DimMask);
         RegJobSearch: search_q <= strobed(search_q, apb_req_i.pwdata, apb_req_i.pstrb, SearchMask);
@@ -187,7 +197,7 @@ module pra_csr #(
         RegIrqEnable:
         enable_q <= strobed(enable_q, apb_req_i.pwdata, apb_req_i.pstrb, (1 << NumStatus) - 1);
         RegRingBaseLo:
-        ring_base_lo_q <= strobed(ring_base_lo_q, apb_req_i.pwdata, apb_req_i.pstrb, '1);
+        ring_base_lo_q <= strobed(ring_base_lo_q, apb_req_i.pwdata, apb_req_i.pstrb, RingBaseMask);
         RegRingBaseHi:
         ring_base_hi_q <= strobed(ring_base_hi_q, apb_req_i.pwdata, apb_req_i.pstrb, '1);
         RegRingSize:
@@ -198,6 +208,56 @@ module pra_csr #(
         default: ;
       endcase
     end
+  end
+
+  // RING WRITE CHECKS
+  // A ring write is judged on the registers and the RING_HEAD input of its
+  // access cycle. A retirement in that cycle only frees slots, so the old
+  // head never lets a write through that the new one would refuse.
+  logic [RingPtrW-1:0] ring_size;
+  logic [RingPtrW-1:0] ring_tail;
+  logic [RingPtrW-1:0] size_new;
+  logic [RingPtrW-1:0] tail_new;
+  logic ring_enabled;
+  logic enable_new;
+  logic index_strobes_full;
+  logic ring_empty;
+  logic tail_forward;
+
+  assign ring_size = ring_size_q[RingPtrW-1:0];
+  assign ring_tail = ring_tail_q[RingPtrW-1:0];
+  assign size_new = RingPtrW'(strobed(ring_size_q, apb_req_i.pwdata, apb_req_i.pstrb, RingPtrMask));
+  assign tail_new = RingPtrW'(strobed(ring_tail_q, apb_req_i.pwdata, apb_req_i.pstrb, RingPtrMask));
+  assign ring_enabled = ring_ctrl_q[0];
+  assign enable_new = apb_req_i.pstrb[0] ? apb_req_i.pwdata[0] : ring_enabled;
+  assign index_strobes_full = ((apb_req_i.pstrb & RingIndexStrb) == RingIndexStrb);
+  assign ring_empty = (ring_head_i == ring_tail);
+
+  // The tail may only move forward over free slots, which keeps the fetch
+  // index between RING_HEAD and RING_TAIL in ring order.
+  always_comb begin
+    if (ring_tail < ring_head_i) begin
+      tail_forward = (tail_new >= ring_tail) && (tail_new < ring_head_i);
+    end else begin
+      tail_forward = (tail_new >= ring_tail) || (tail_new < ring_head_i);
+    end
+  end
+
+  always_comb begin
+    ring_refused = 1'b0;
+    unique case (word)
+      RegRingBaseLo, RegRingBaseHi: ring_refused = ring_enabled;
+      RegRingSize: begin
+        ring_refused = ring_enabled || !index_strobes_full || !ring_empty ||
+            (size_new < RingMinSize) || (size_new <= ring_head_i);
+      end
+      RegRingTail: begin
+        ring_refused = !index_strobes_full || (tail_new >= ring_size) || !tail_forward;
+      end
+      RegRingCtrl: ring_refused = enable_new && (ring_size < RingMinSize);
+      default: ;
+    endcase
+    ring_refused = ring_refused && write_access;
   end
 
   // STAGED JOB
@@ -357,6 +417,7 @@ module pra_csr #(
     status_set[StRobLatency] = rob_late_q;
     status_set[StDescDone] = (sum_q[CntDescDone] != '0);
     status_set[StDescError] = (sum_q[CntDescError] != '0);
+    status_set[StRingRefused] = ring_refused;
   end
 
   always_comb begin
@@ -478,7 +539,7 @@ module pra_csr #(
     apb_rsp_o = '0;
     apb_rsp_o.pready = alive_q;
     apb_rsp_o.prdata = read_access ? read_data : '0;
-    apb_rsp_o.pslverr = access && (!mapped || push_refused);
+    apb_rsp_o.pslverr = access && (!mapped || push_refused || ring_refused);
   end
 
   // RING OUTPUTS
@@ -534,6 +595,22 @@ module pra_csr #(
       dma_rd_out_i
   )))
   else $error("pra_csr: DMA read high-water mark below an outstanding count");
+
+  ring_refused_keeps_registers_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) ring_refused |=> $stable(
+      {ring_base_hi_q, ring_base_lo_q, ring_size_q, ring_tail_q, ring_ctrl_q}
+  ))
+  else $error("pra_csr: refused ring write changed a ring register");
+
+  ring_tail_below_size_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      (ring_size_q == '0) ? (ring_tail_q == '0) : (ring_tail_q < ring_size_q))
+  else $error("pra_csr: ring tail %0d not below the size %0d", ring_tail_q, ring_size_q);
+
+  ring_enabled_sized_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      ring_enable_o |-> (ring_size_o >= RingMinSize) && (ring_base_o[DescAlignW-1:0] == '0))
+  else $error("pra_csr: ring enabled with size %0d and base 0x%0h", ring_size_o, ring_base_o);
 
   pop_within_level_a :
   assert property (@(posedge clk_i) disable iff (sva_off) jobq_pop_i <= queue_level)

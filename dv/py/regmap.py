@@ -404,7 +404,7 @@ def parse_rtl(problems):
     masks = {}
     for name, value in re.findall(r"localparam logic \[DataW-1:0\] (\w+Mask) = ([^;]+);", csr):
         masks[name] = sv_eval(value, env)
-    block = sv_block(csr, "end else if (write_access) begin")
+    block = sv_block(csr, "end else if (write_stored) begin")
     written = {}
     for name, flop, mask in re.findall(r"Reg(\w+):\s*(\w+) <= strobed\(\w+, apb_req_i\.pwdata, apb_req_i\.pstrb,"
                                         r"\s*([^;]+)\);", block):
