@@ -3,7 +3,7 @@ module tb_pra_csr;
   import pra_pkg::*;
 
   localparam int unsigned NumEvents = 3;
-  localparam int unsigned NumStatus = 11;
+  localparam int unsigned NumStatus = 12;
   localparam int unsigned NumCounters = 11;
   localparam int unsigned PopW = $clog2(JobQueueDepth + 1);
   localparam int unsigned QueueDepth = 8;
@@ -49,6 +49,24 @@ module tb_pra_csr;
   localparam int unsigned CntDescDone = 9;
   localparam int unsigned CntDescError = 10;
   localparam logic [31:0] NoQueueResponse = 32'h0000_0C00;
+  localparam int unsigned StRingRefused = 11;
+
+  // Ring write outcomes counted for the end check
+  localparam int unsigned RingBaseEnabled = 0;
+  localparam int unsigned RingSizeEnabled = 1;
+  localparam int unsigned RingSizeStrobe = 2;
+  localparam int unsigned RingSizeBusy = 3;
+  localparam int unsigned RingSizeSmall = 4;
+  localparam int unsigned RingSizeHead = 5;
+  localparam int unsigned RingTailStrobe = 6;
+  localparam int unsigned RingTailSize = 7;
+  localparam int unsigned RingTailBack = 8;
+  localparam int unsigned RingEnableSmall = 9;
+  localparam int unsigned RingTailAhead = 10;  // accepted with the tail behind the head
+  localparam int unsigned RingTailWrap = 11;  // accepted past index 0
+  localparam int unsigned RingSizeTaken = 12;
+  localparam int unsigned RingEnableTaken = 13;
+  localparam int unsigned NumRingCases = 14;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
@@ -129,6 +147,7 @@ module tb_pra_csr;
   int unsigned clear_increment_hits = 0;
   int unsigned cause_seen[13];
   int unsigned hwm_clear_hits = 0;
+  int unsigned ring_seen[NumRingCases];
 
   task automatic fail(input string what);
     $display("tb_pra_csr: FAIL at cycle %0d: %s", cycle, what);
@@ -202,6 +221,49 @@ module tb_pra_csr;
       if (strb[b]) result[8*b+:8] = new_value[8*b+:8];
     end
     return result & mask;
+  endfunction
+
+  // Ring write outcome by the ring rules, judged on the registers and the
+  // head of the access cycle. Returns 1 for a refusal.
+  function automatic bit ring_refusal(logic [11:0] a, logic [31:0] wdata, logic [3:0] strb,
+                                      logic [15:0] head, output int kind);
+    logic [15:0] size = m_ring_size[15:0];
+    logic [15:0] tail = m_ring_tail[15:0];
+    logic [15:0] new_size = 16'(strobe_merge(m_ring_size, wdata, strb, 32'hFFFF));
+    logic [15:0] new_tail = 16'(strobe_merge(m_ring_tail, wdata, strb, 32'hFFFF));
+    logic enabled = m_ring_ctrl[0];
+    bit whole = (strb[1:0] == 2'b11);
+    bit forward;
+    kind = -1;
+    case (a)
+      AddrRingBaseLo, AddrRingBaseHi: begin
+        if (enabled) kind = RingBaseEnabled;
+      end
+      AddrRingSize: begin
+        if (enabled) kind = RingSizeEnabled;
+        else if (!whole) kind = RingSizeStrobe;
+        else if (head != tail) kind = RingSizeBusy;
+        else if (new_size < 2) kind = RingSizeSmall;
+        else if (new_size <= head) kind = RingSizeHead;
+        else kind = RingSizeTaken;
+      end
+      AddrRingTail: begin
+        if (tail == head) forward = 1'b1;
+        else if (tail < head) forward = (new_tail >= tail) && (new_tail < head);
+        else forward = !((new_tail < tail) && (new_tail >= head));
+        if (!whole) kind = RingTailStrobe;
+        else if (new_tail >= size) kind = RingTailSize;
+        else if (!forward) kind = RingTailBack;
+        else if (tail < head && new_tail != tail) kind = RingTailAhead;
+        else if (tail > head && new_tail < tail) kind = RingTailWrap;
+      end
+      AddrRingCtrl: begin
+        if ((strb[0] ? wdata[0] : enabled) && size < 2) kind = RingEnableSmall;
+        else if (strb[0] && wdata[0] && !enabled) kind = RingEnableTaken;
+      end
+      default: ;
+    endcase
+    return kind inside {[RingBaseEnabled : RingEnableSmall]};
   endfunction
 
   // Refusal cause of the staged job from the field rules
@@ -293,6 +355,8 @@ module tb_pra_csr;
     model_job_t job;
     logic [32:0] total;
     logic hwm_clear;
+    logic ring_refused;
+    int ring_kind;
 
     cycle++;
     if (!rst_ni) begin
@@ -341,6 +405,7 @@ module tb_pra_csr;
       push_refused = 1'b0;
       set = '0;
       hwm_clear = 1'b0;
+      ring_refused = 1'b0;
       if (access) begin
         if (!mapped(apb_req.paddr)) begin
           expect_eq($sformatf("PSLVERR at 0x%0h", apb_req.paddr), 64'(apb_rsp.pslverr), 1);
@@ -378,35 +443,43 @@ module tb_pra_csr;
             expect_eq($sformatf("PSLVERR at 0x%0h", apb_req.paddr), 64'(apb_rsp.pslverr), 0);
           end
         end else begin
-          expect_eq($sformatf("PSLVERR at 0x%0h", apb_req.paddr), 64'(apb_rsp.pslverr), 0);
-          case (a)
-            AddrDim: m_dim = strobe_merge(m_dim, apb_req.pwdata, apb_req.pstrb, 32'h011F_0F7F);
-            AddrSearch:
-            m_search = strobe_merge(m_search, apb_req.pwdata, apb_req.pstrb, 32'h0003_1F7F);
-            AddrQam: m_qam = strobe_merge(m_qam, apb_req.pwdata, apb_req.pstrb, 32'h00FF_FFFF);
-            AddrAlpha:
-            m_alpha = strobe_merge(m_alpha, apb_req.pwdata, apb_req.pstrb, 32'h0000_FFFF);
-            AddrN0: m_n0 = strobe_merge(m_n0, apb_req.pwdata, apb_req.pstrb, 32'hFFFF_FFFF);
-            AddrGain: m_gain = strobe_merge(m_gain, apb_req.pwdata, apb_req.pstrb, 32'h0000_FFFF);
-            AddrEnable:
-            m_enable = strobe_merge(m_enable, apb_req.pwdata, apb_req.pstrb, 32'h0000_07FF);
-            AddrRingBaseLo: m_ring_lo = strobe_merge(m_ring_lo, apb_req.pwdata, apb_req.pstrb, '1);
-            AddrRingBaseHi: m_ring_hi = strobe_merge(m_ring_hi, apb_req.pwdata, apb_req.pstrb, '1);
-            AddrRingSize:
-            m_ring_size = strobe_merge(m_ring_size, apb_req.pwdata, apb_req.pstrb, 32'hFFFF);
-            AddrRingTail:
-            m_ring_tail = strobe_merge(m_ring_tail, apb_req.pwdata, apb_req.pstrb, 32'hFFFF);
-            AddrRingCtrl: m_ring_ctrl = strobe_merge(m_ring_ctrl, apb_req.pwdata, apb_req.pstrb, 1);
-            AddrStatus: begin
-              clear = strobe_merge('0, apb_req.pwdata, apb_req.pstrb, '1);
-              if (apb_req.pwdata[5] && apb_req.pstrb[0]) m_la_status = 1'b0;
-            end
-            AddrDmaRdHwm: hwm_clear = 1'b1;
-            default: begin
-              if (a >= AddrCnt && a < AddrCnt + CntSpan) count_clear[(a-AddrCnt)>>2] = 1'b1;
-              if (a == AddrCnt + 12'h018) m_la_refused = '0;
-            end
-          endcase
+          ring_refused = ring_refusal(a, apb_req.pwdata, apb_req.pstrb, ring_head, ring_kind);
+          if (ring_kind >= 0) ring_seen[ring_kind]++;
+          expect_eq($sformatf("PSLVERR of a write at 0x%0h", apb_req.paddr), 64'(apb_rsp.pslverr),
+                    64'(ring_refused));
+          set[StRingRefused] = ring_refused;
+          if (!ring_refused)
+            case (a)
+              AddrDim: m_dim = strobe_merge(m_dim, apb_req.pwdata, apb_req.pstrb, 32'h011F_0F7F);
+              AddrSearch:
+              m_search = strobe_merge(m_search, apb_req.pwdata, apb_req.pstrb, 32'h0003_1F7F);
+              AddrQam: m_qam = strobe_merge(m_qam, apb_req.pwdata, apb_req.pstrb, 32'h00FF_FFFF);
+              AddrAlpha:
+              m_alpha = strobe_merge(m_alpha, apb_req.pwdata, apb_req.pstrb, 32'h0000_FFFF);
+              AddrN0: m_n0 = strobe_merge(m_n0, apb_req.pwdata, apb_req.pstrb, 32'hFFFF_FFFF);
+              AddrGain: m_gain = strobe_merge(m_gain, apb_req.pwdata, apb_req.pstrb, 32'h0000_FFFF);
+              AddrEnable:
+              m_enable = strobe_merge(m_enable, apb_req.pwdata, apb_req.pstrb, 32'h0000_0FFF);
+              AddrRingBaseLo:
+              m_ring_lo = strobe_merge(m_ring_lo, apb_req.pwdata, apb_req.pstrb, 32'hFFFF_FFC0);
+              AddrRingBaseHi:
+              m_ring_hi = strobe_merge(m_ring_hi, apb_req.pwdata, apb_req.pstrb, '1);
+              AddrRingSize:
+              m_ring_size = strobe_merge(m_ring_size, apb_req.pwdata, apb_req.pstrb, 32'hFFFF);
+              AddrRingTail:
+              m_ring_tail = strobe_merge(m_ring_tail, apb_req.pwdata, apb_req.pstrb, 32'hFFFF);
+              AddrRingCtrl:
+              m_ring_ctrl = strobe_merge(m_ring_ctrl, apb_req.pwdata, apb_req.pstrb, 1);
+              AddrStatus: begin
+                clear = strobe_merge('0, apb_req.pwdata, apb_req.pstrb, '1);
+                if (apb_req.pwdata[5] && apb_req.pstrb[0]) m_la_status = 1'b0;
+              end
+              AddrDmaRdHwm: hwm_clear = 1'b1;
+              default: begin
+                if (a >= AddrCnt && a < AddrCnt + CntSpan) count_clear[(a-AddrCnt)>>2] = 1'b1;
+                if (a == AddrCnt + 12'h018) m_la_refused = '0;
+              end
+            endcase
         end
         cap_rdata = apb_rsp.prdata;
         cap_err   = apb_rsp.pslverr;
@@ -488,6 +561,7 @@ module tb_pra_csr;
   int unsigned event_rate = 20;  // percent of cycles
   bit pops_on = 1'b0;
   bit events_manual = 1'b0;  // the test sequence drives events itself
+  bit ring_head_manual = 1'b0;  // the test sequence drives ring_head itself
 
   always @(negedge clk) begin
     if (!events_manual) begin
@@ -515,7 +589,7 @@ module tb_pra_csr;
       pop <= PopW'($urandom_range(m_queue.size()));
     end
     rob_hwm <= 8'($urandom);
-    ring_head <= 16'($urandom);
+    if (!ring_head_manual) ring_head <= 16'($urandom);
     dma_wr_out <= 8'($urandom_range(32));
     if ($urandom_range(3) == 0) begin
       dma_rd_out <= 8'($urandom_range(40));
@@ -549,6 +623,22 @@ module tb_pra_csr;
     logic [31:0] rdata;
     bit err;
     apb(addr, 1'b1, data, 4'hF, rdata, err);
+  endtask
+
+  // Ring write with its expected PSLVERR and the register value after it
+  task automatic ring_write(input string what, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, input bit refused, input logic [31:0] after);
+    logic [31:0] rdata;
+    bit err;
+    apb(addr, 1'b1, wdata, strb, rdata, err);
+    expect_eq({what, ": PSLVERR"}, 64'(err), 64'(refused));
+    read32(addr, rdata, err);
+    expect_eq({what, ": value after"}, 64'(rdata), 64'(after));
+  endtask
+
+  task automatic set_head(input logic [15:0] head);
+    ring_head <= head;
+    @(negedge clk);
   endtask
 
   task automatic read32(input logic [11:0] addr, output logic [31:0] data, output bit err);
@@ -655,6 +745,60 @@ module tb_pra_csr;
     // Identification
     read32(AddrId, data, err);
     read32(AddrBuild, data, err);
+
+    // Ring rules from reset, with the head driven here
+    ring_head_manual = 1'b1;
+    set_head(16'd0);
+    ring_write("enable with size 0", AddrRingCtrl, 32'd1, 4'hF, 1'b1, 32'd0);
+    ring_write("tail with size 0", AddrRingTail, 32'd0, 4'hF, 1'b1, 32'd0);
+    ring_write("size 1", AddrRingSize, 32'd1, 4'hF, 1'b1, 32'd0);
+    ring_write("size 8 by byte", AddrRingSize, 32'd8, 4'h1, 1'b1, 32'd0);
+    set_head(16'd3);
+    ring_write("size with head 3 and tail 0", AddrRingSize, 32'd8, 4'hF, 1'b1, 32'd0);
+    set_head(16'd0);
+    ring_write("size 8", AddrRingSize, 32'd8, 4'h3, 1'b0, 32'd8);
+    ring_write("base bits 5:0", AddrRingBaseLo, 32'hFFFF_FFFF, 4'hF, 1'b0, 32'hFFFF_FFC0);
+    ring_write("base high", AddrRingBaseHi, 32'h0000_0001, 4'h1, 1'b0, 32'h0000_0001);
+    ring_write("tail at the size", AddrRingTail, 32'd8, 4'hF, 1'b1, 32'd0);
+    ring_write("tail by byte", AddrRingTail, 32'd5, 4'h1, 1'b1, 32'd0);
+    ring_write("tail 5", AddrRingTail, 32'hFFFF_0005, 4'h3, 1'b0, 32'd5);
+    read32(AddrStatus, data, err);
+    expect_eq("RING_REFUSED after refusals", 64'(data[StRingRefused]), 1);
+    write32(AddrStatus, 32'(1 << StRingRefused));
+    ring_write("enable", AddrRingCtrl, 32'd1, 4'h1, 1'b0, 32'd1);
+    ring_write("base while enabled", AddrRingBaseLo, 32'h0, 4'hF, 1'b1, 32'hFFFF_FFC0);
+    ring_write("base high while enabled", AddrRingBaseHi, 32'h0, 4'h0, 1'b1, 32'h0000_0001);
+    ring_write("size while enabled", AddrRingSize, 32'd8, 4'hF, 1'b1, 32'd8);
+    read32(AddrStatus, data, err);
+    expect_eq("RING_REFUSED after a refusal while enabled", 64'(data[StRingRefused]), 1);
+    set_head(16'd2);
+    ring_write("tail past index 0", AddrRingTail, 32'd1, 4'hF, 1'b0, 32'd1);
+    ring_write("tail onto the head", AddrRingTail, 32'd2, 4'hF, 1'b1, 32'd1);
+    ring_write("tail pulled back", AddrRingTail, 32'd0, 4'hF, 1'b1, 32'd1);
+    set_head(16'd1);
+    ring_write("tail on an empty ring", AddrRingTail, 32'd7, 4'hF, 1'b0, 32'd7);
+    set_head(16'd3);
+    ring_write("tail pulled back into flight", AddrRingTail, 32'd4, 4'hF, 1'b1, 32'd7);
+    ring_write("tail past index 0 again", AddrRingTail, 32'd2, 4'hF, 1'b0, 32'd2);
+    set_head(16'd5);
+    ring_write("tail towards the head", AddrRingTail, 32'd4, 4'hF, 1'b0, 32'd4);
+    set_head(16'd0);
+    ring_write("tail forward", AddrRingTail, 32'd6, 4'hF, 1'b0, 32'd6);
+    ring_write("enable kept by strobe", AddrRingCtrl, 32'd0, 4'h0, 1'b0, 32'd1);
+    ring_write("disable", AddrRingCtrl, 32'd0, 4'hF, 1'b0, 32'd0);
+    ring_write("size while not empty", AddrRingSize, 32'd16, 4'hF, 1'b1, 32'd8);
+    set_head(16'd6);
+    ring_write("size at the head", AddrRingSize, 32'd6, 4'hF, 1'b1, 32'd8);
+    ring_write("size above the head", AddrRingSize, 32'd7, 4'hF, 1'b0, 32'd7);
+    ring_write("base while disabled", AddrRingBaseLo, 32'h0000_1040, 4'hF, 1'b0, 32'h0000_1040);
+    write32(AddrEnable, 32'(1 << StRingRefused));
+    @(negedge clk);
+    expect_eq("irq from RING_REFUSED", 64'(irq), 1);
+    write32(AddrStatus, 32'(1 << StRingRefused));
+    @(negedge clk);
+    expect_eq("irq after clearing RING_REFUSED", 64'(irq), 0);
+    write32(AddrEnable, 32'd0);
+    ring_head_manual = 1'b0;
 
     // Every writable register with random data and strobes
     for (int n = 0; n < 200; n++) begin
@@ -785,6 +929,9 @@ module tb_pra_csr;
     if (hwm_clear_hits == 0) fail("no clear of DMA_RD_HWM below its mark");
     for (int c = 1; c <= 10; c++) begin
       if (cause_seen[c] == 0) fail($sformatf("refusal cause %0d never seen", c));
+    end
+    for (int k = 0; k < NumRingCases; k++) begin
+      if (ring_seen[k] == 0) fail($sformatf("ring write case %0d never seen", k));
     end
     $display("tb_pra_csr: %0d cycles, %0d status set-and-clear, %0d counter clear-and-increment",
              cycle, set_clear_hits, clear_increment_hits);
