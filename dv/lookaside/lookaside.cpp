@@ -46,6 +46,9 @@ int main(int argc, char** argv) {
   }
   if (options.disable_mid > 0) std::printf(", ENABLE cleared %d times in mid-traffic", options.disable_mid);
   if (options.doorbell_full) std::printf(", doorbells on a full ring");
+  if (options.ring_refusal != lookaside::RingRefusal::kNone) {
+    std::printf(", refused ring writes: %s", lookaside::ring_refusal_name(options.ring_refusal));
+  }
   std::printf("\n");
 
   top::Stimulus stimulus(point);

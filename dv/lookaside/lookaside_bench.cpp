@@ -337,6 +337,7 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
     ++descriptor_reads_;
     if (beats != 1) fail("descriptor read of " + std::to_string(beats) + " beats at " + hex(address));
     const int slot = static_cast<int>((address - start) / 64);
+    if ((address - start) % 64 != 0) fail("descriptor read at " + hex(address) + ", off the 64-byte slots");
     if (slot_owner_[slot] < 0) {
       fail("descriptor read of ring slot " + std::to_string(slot) + ", which firmware has not handed over");
       return;
@@ -920,6 +921,7 @@ void Bench::firmware() {
       }
       handed_ += added;
     });
+    if (refusal_due_ && added >= 2) running_refusals(first, added);
     if (options_.starve > 0) starving_ = true;
     next_poll_ = cycle + kPollGap;
     return;
@@ -1174,18 +1176,138 @@ void Bench::start_phase(int phase) {
            ", expected a refusal with cause 12");
     }
   });
+  // Every setup write must be accepted
+  const uint32_t base_low = static_cast<uint32_t>(ring_base_);
   if (first_write == "ring-base") {
-    expect_written(PRA_REG_RING_BASE_LO, "RING_BASE_LO", static_cast<uint32_t>(ring_base_));
+    expect_written(PRA_REG_RING_BASE_LO, "RING_BASE_LO", base_low);
+  } else if (options_.ring_refusal == RingRefusal::kBaseLow) {
+    ring_write(PRA_REG_RING_BASE_LO, base_low | 0x3Fu, 0xF, false, base_low, "RING_BASE_LO with bits 5:0 set");
   } else {
-    apb_.write(PRA_REG_RING_BASE_LO, static_cast<uint32_t>(ring_base_));
+    ring_write(PRA_REG_RING_BASE_LO, base_low, 0xF, false, base_low, "RING_BASE_LO");
   }
-  apb_.write(PRA_REG_RING_BASE_HI, static_cast<uint32_t>(ring_base_ >> 32));
-  apb_.write(PRA_REG_RING_SIZE, static_cast<uint32_t>(options_.ring));
-  apb_.write(PRA_REG_RING_TAIL, 0);
+  ring_write(PRA_REG_RING_BASE_HI, static_cast<uint32_t>(ring_base_ >> 32), 0xF, false,
+             static_cast<uint32_t>(ring_base_ >> 32), "RING_BASE_HI");
+  setup_refusals();
+  ring_write(PRA_REG_RING_SIZE, static_cast<uint32_t>(options_.ring), 0xF, false, options_.ring, "RING_SIZE");
+  ring_write(PRA_REG_RING_TAIL, 0, 0xF, false, 0, "RING_TAIL");
   apb_.read(PRA_REG_RING_HEAD, [this](const top::ApbResponse& read) {
     if (read.data != 0) fail("RING_HEAD read " + std::to_string(read.data) + " after reset");
   });
-  apb_.write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE, [this](const top::ApbResponse&) { setup_done_ = true; });
+  apb_.write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE, [this](const top::ApbResponse& write) {
+    if (write.error) fail("PSLVERR on the RING_CTRL write of the setup");
+    setup_done_ = true;
+  });
+  refusal_due_ = options_.ring_refusal == RingRefusal::kTailSize || options_.ring_refusal == RingRefusal::kTailBack ||
+                 options_.ring_refusal == RingRefusal::kSizeEnabled ||
+                 options_.ring_refusal == RingRefusal::kSizeBusy || options_.ring_refusal == RingRefusal::kStrobe;
+}
+
+// REFUSED RING WRITES
+// A write with its expected PSLVERR, then a read of the register after it
+void Bench::ring_write(uint32_t address, uint32_t data, uint32_t strobe, bool refused, uint32_t after,
+                       const std::string& what) {
+  top::ApbOp op;
+  op.write = true;
+  op.address = address;
+  op.data = data;
+  op.strobe = strobe;
+  op.done = [this, refused, what, data, strobe](const top::ApbResponse& write) {
+    if (write.error != refused) {
+      fail(what + ": write of " + hex(data) + " with PSTRB " + hex(strobe) +
+           (refused ? " completed without PSLVERR" : " completed with PSLVERR"));
+    }
+    ring_refusals_ += refused && write.error;
+  };
+  apb_.queue(std::move(op));
+  ring_refusals_due_ += refused;
+  apb_.read(address, [this, after, what](const top::ApbResponse& read) {
+    if (read.data != after || read.error) fail(what + ": register read " + hex(read.data) + ", expected " + hex(after));
+  });
+}
+
+void Bench::expect_ring_refused(const std::string& what) {
+  apb_.read(PRA_REG_STATUS, [this, what](const top::ApbResponse& read) {
+    if (!(read.data & PRA_ST_RING_REFUSED)) fail("STATUS.RING_REFUSED clear after " + what);
+  });
+  apb_.write(PRA_REG_STATUS, PRA_ST_RING_REFUSED);
+  apb_.read(PRA_REG_STATUS, [this, what](const top::ApbResponse& read) {
+    if (read.data & PRA_ST_RING_REFUSED) fail("STATUS.RING_REFUSED still set after its clear, " + what);
+  });
+}
+
+// From reset the size is 0, so a tail and ENABLE are refused until the size
+// is written, and the size itself must be at least 2 and written whole
+void Bench::setup_refusals() {
+  switch (options_.ring_refusal) {
+    case RingRefusal::kEnableSmall:
+      ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE, 0xF, true, 0, "ENABLE with a size of 0");
+      ring_write(PRA_REG_RING_TAIL, 0, 0xF, true, 0, "RING_TAIL with a size of 0");
+      expect_ring_refused("ENABLE and a tail with a size of 0");
+      break;
+    case RingRefusal::kSizeSmall:
+      ring_write(PRA_REG_RING_SIZE, 1, 0xF, true, 0, "RING_SIZE of 1");
+      ring_write(PRA_REG_RING_SIZE, 0, 0xF, true, 0, "RING_SIZE of 0");
+      expect_ring_refused("sizes of 1 and 0");
+      break;
+    case RingRefusal::kStrobe:
+      ring_write(PRA_REG_RING_SIZE, static_cast<uint32_t>(options_.ring), 0x1, true, 0, "RING_SIZE with PSTRB 0x1");
+      ring_write(PRA_REG_RING_SIZE, static_cast<uint32_t>(options_.ring), 0xE, true, 0, "RING_SIZE with PSTRB 0xe");
+      expect_ring_refused("size writes by byte");
+      break;
+    default:
+      break;
+  }
+}
+
+// Right after a tail write that handed over the slots from first on, none of
+// them can have retired, so RING_HEAD is at first or behind it
+void Bench::running_refusals(int first, int added) {
+  refusal_due_ = false;
+  const uint32_t tail = static_cast<uint32_t>(tail_);
+  const uint32_t ring = static_cast<uint32_t>(options_.ring);
+  const uint32_t base_low = static_cast<uint32_t>(ring_base_);
+  switch (options_.ring_refusal) {
+    case RingRefusal::kTailSize:
+      ring_write(PRA_REG_RING_TAIL, ring, 0xF, true, tail, "RING_TAIL at the size");
+      ring_write(PRA_REG_RING_TAIL, 0xFFFF, 0xF, true, tail, "RING_TAIL of 0xffff");
+      expect_ring_refused("tails at and above the size");
+      break;
+    case RingRefusal::kTailBack:
+      ring_write(PRA_REG_RING_TAIL, static_cast<uint32_t>(first), 0xF, true, tail,
+                 "RING_TAIL moved back by " + std::to_string(added));
+      ring_write(PRA_REG_RING_TAIL, (tail + ring - 1) % ring, 0xF, true, tail, "RING_TAIL moved back by 1");
+      expect_ring_refused("tails moved back");
+      break;
+    case RingRefusal::kSizeEnabled:
+      ring_write(PRA_REG_RING_SIZE, ring, 0xF, true, ring, "RING_SIZE while enabled");
+      ring_write(PRA_REG_RING_BASE_LO, base_low + 0x1000, 0xF, true, base_low, "RING_BASE_LO while enabled");
+      ring_write(PRA_REG_RING_BASE_HI, 0, 0x0, true, static_cast<uint32_t>(ring_base_ >> 32),
+                 "RING_BASE_HI without strobes while enabled");
+      expect_ring_refused("size and base writes while enabled");
+      break;
+    case RingRefusal::kSizeBusy:
+      ring_write(PRA_REG_RING_CTRL, 0, 0xF, false, 0, "ENABLE cleared with descriptors in flight");
+      ring_write(PRA_REG_RING_SIZE, ring, 0xF, true, ring, "RING_SIZE with descriptors in flight");
+      ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE, 0xF, false, PRA_RING_CTRL_ENABLE, "ENABLE set again");
+      expect_ring_refused("a size write with descriptors in flight");
+      break;
+    case RingRefusal::kStrobe:
+      ring_write(PRA_REG_RING_TAIL, tail, 0x1, true, tail, "RING_TAIL with PSTRB 0x1");
+      ring_write(PRA_REG_RING_TAIL, tail, 0x2, true, tail, "RING_TAIL with PSTRB 0x2");
+      expect_ring_refused("tail writes by byte");
+      break;
+    default:
+      break;
+  }
+}
+
+// Once the ring has drained, a disabled ring takes a size again
+void Bench::drained_resize() {
+  if (options_.ring_refusal != RingRefusal::kSizeBusy) return;
+  const uint32_t ring = static_cast<uint32_t>(options_.ring);
+  ring_write(PRA_REG_RING_CTRL, 0, 0xF, false, 0, "ENABLE cleared on the drained ring");
+  ring_write(PRA_REG_RING_SIZE, ring, 0xF, false, ring, "RING_SIZE on the drained ring");
+  ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE, 0xF, false, PRA_RING_CTRL_ENABLE, "ENABLE set on the drained ring");
 }
 
 uint32_t Bench::irq_enable() const { return options_.irq_bus_error ? PRA_ST_BUS_ERROR : PRA_ST_ALL; }
@@ -1426,6 +1548,16 @@ void Bench::report() {
          std::to_string(options_.min_in_flight));
   }
 
+  if (options_.ring_refusal != RingRefusal::kNone) {
+    std::printf("\nring writes refused: %d of %d (%s)\n", ring_refusals_, ring_refusals_due_,
+                ring_refusal_name(options_.ring_refusal));
+    const bool none_due = options_.ring_refusal == RingRefusal::kBaseLow;
+    if (ring_refusals_ != ring_refusals_due_ || (ring_refusals_due_ == 0) != none_due) {
+      fail("ring refusal case: " + std::to_string(ring_refusals_) + " of " + std::to_string(ring_refusals_due_) +
+           " writes refused");
+    }
+  }
+
   std::printf("\nregisters:\n");
   for (const std::string& line : registers_) std::printf("  %s\n", line.c_str());
 }
@@ -1505,6 +1637,7 @@ int Bench::run() {
     run_until([this]() { return phase_done(); });
     if (stopped_) break;
 
+    drained_resize();
     check_registers();
     run_until([this]() { return apb_.idle(); });
     check_buffers();

@@ -114,6 +114,13 @@ class Bench : public MemoryObserver {
   uint32_t irq_enable() const;
   void expect_written(uint32_t address, const char* name, uint32_t value);
   bool phase_done() const;
+
+  // REFUSED RING WRITES
+  void ring_write(uint32_t address, uint32_t data, uint32_t strobe, bool refused, uint32_t after, const std::string& what);
+  void expect_ring_refused(const std::string& what);
+  void setup_refusals();
+  void running_refusals(int first, int added);
+  void drained_resize();
   void check_registers();
   void check_buffers();
 
@@ -213,6 +220,11 @@ class Bench : public MemoryObserver {
   long last_busy_cycle_ = 0;
   int long_disables_ = 0;
   int doorbells_ = 0;
+
+  // Refused ring writes
+  bool refusal_due_ = false;  // the running refusals wait for a batch of at least two
+  int ring_refusals_ = 0;
+  int ring_refusals_due_ = 0;
 
   std::vector<std::string> registers_;
   std::vector<std::string> failures_;

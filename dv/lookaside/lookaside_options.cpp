@@ -18,6 +18,8 @@ namespace {
                "               [--first-write irq-enable|ring-base] [--status-error-after-abort]\n"
                "               [--register-map FILE] [--collide status|counter] [--disable-mid N]\n"
                "               [--doorbell-full]\n"
+               "               [--ring-refusal tail-size|tail-back|size-enabled|size-busy|size-small|strobe|\n"
+               "                               enable-small|base-low]\n"
                "               [--rx N] [--layers N] [--qam q0,q1,..] [--k K] [--segments L] [--alpha A]\n"
                "               [--esn0 dB] [--group G] [--seed S] [--mmse] [--fill clamped|worst] [--gain G]\n"
                "               [--watchdog N]\n");
@@ -65,6 +67,35 @@ const char* collide_name(Collide collide) {
     case Collide::kNone: return "none";
     case Collide::kStatus: return "STATUS.BUS_ERROR cleared";
     case Collide::kCounter: return "CNT_BUS_ERROR cleared";
+  }
+  return "?";
+}
+
+namespace {
+
+struct RefusalName {
+  RingRefusal refusal;
+  const char* flag;
+  const char* text;
+};
+
+constexpr RefusalName kRefusalNames[] = {
+    {RingRefusal::kNone, "none", "none"},
+    {RingRefusal::kTailSize, "tail-size", "tail at and above the size"},
+    {RingRefusal::kTailBack, "tail-back", "tail moved back"},
+    {RingRefusal::kSizeEnabled, "size-enabled", "size and base written while enabled"},
+    {RingRefusal::kSizeBusy, "size-busy", "size written with descriptors in flight"},
+    {RingRefusal::kSizeSmall, "size-small", "size of 0 and 1"},
+    {RingRefusal::kStrobe, "strobe", "size and tail written by byte"},
+    {RingRefusal::kEnableSmall, "enable-small", "ENABLE with a size of 0"},
+    {RingRefusal::kBaseLow, "base-low", "base with bits 5:0 set"},
+};
+
+}  // namespace
+
+const char* ring_refusal_name(RingRefusal refusal) {
+  for (const RefusalName& name : kRefusalNames) {
+    if (name.refusal == refusal) return name.text;
   }
   return "?";
 }
@@ -158,6 +189,18 @@ Options parse_options(int argc, char** argv) {
       options.disable_mid = std::atoi(value().c_str());
     } else if (flag == "--doorbell-full") {
       options.doorbell_full = true;
+    } else if (flag == "--ring-refusal") {
+      const std::string kind = value();
+      bool known = false;
+      for (const RefusalName& name : kRefusalNames) {
+        if (kind != name.flag) continue;
+        options.ring_refusal = name.refusal;
+        known = true;
+      }
+      if (!known) {
+        usage("--ring-refusal takes tail-size, tail-back, size-enabled, size-busy, size-small, strobe, enable-small "
+              "or base-low");
+      }
     } else if (flag == "--vectors") {
       usage("--vectors follows from --jobs and --group in the lookaside build");
     } else if (!top::parse_flag(options.stimulus, flag, value)) {
@@ -176,6 +219,9 @@ Options parse_options(int argc, char** argv) {
   if (options.disable_mid < 0) usage("--disable-mid must not be negative");
   if ((options.disable_mid > 0 || options.doorbell_full) && (options.starve > 0 || options.stimulus.reset_mid)) {
     usage("--disable-mid and --doorbell-full exclude --starve and resets");
+  }
+  if (options.ring_refusal != RingRefusal::kNone && (options.ring < 4 || options.batch == 1)) {
+    usage("--ring-refusal needs a ring of at least 4 and batches of at least 2");
   }
 
   // One bus error per run unless told otherwise, its kind drawn from the seed.

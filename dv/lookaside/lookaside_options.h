@@ -11,6 +11,17 @@ enum class BusError { kNone, kColumns, kSamples, kWrite, kDescriptor, kStatus };
 enum class BadDescriptor { kField, kAlign, kDownlink };
 enum class ResetPoint { kNone, kDescriptor, kColumns, kSamples, kLlr, kStatus, kAbort };
 enum class Collide { kNone, kStatus, kCounter };
+enum class RingRefusal {
+  kNone,
+  kTailSize,     // tail at and above the size
+  kTailBack,     // tail moved back into the descriptors in flight
+  kSizeEnabled,  // size and base written while enabled
+  kSizeBusy,     // size written while disabled with descriptors in flight
+  kSizeSmall,    // size of 0 and 1
+  kStrobe,       // size and tail written without both low byte strobes
+  kEnableSmall,  // ENABLE set with a size of 0
+  kBaseLow       // base written with bits 5:0 set, which read as zero
+};
 
 struct Options {
   top::Options stimulus;  // operating point, seed, --backpressure as AXI stall percent
@@ -31,6 +42,7 @@ struct Options {
   Collide collide = Collide::kNone;  // APB clear timed one or two cycles after each error response
   int disable_mid = 0;     // times RING_CTRL.ENABLE is cleared in mid-traffic and set again
   bool doorbell_full = false;  // RING_TAIL rewritten with its own value while the ring is full
+  RingRefusal ring_refusal = RingRefusal::kNone;  // ring register writes that break the ring rules
 };
 
 Options parse_options(int argc, char** argv);
@@ -39,5 +51,6 @@ const char* bus_error_name(BusError error);
 const char* bad_descriptor_name(BadDescriptor bad);
 const char* reset_point_name(ResetPoint point);
 const char* collide_name(Collide collide);
+const char* ring_refusal_name(RingRefusal refusal);
 
 }  // namespace lookaside

@@ -198,42 +198,94 @@ void RegisterCheck::check_read_only() {
   }
 }
 
-// Every byte lane alone, on top of a pattern, then cleared again. RING_CTRL
-// goes last, with a ring of two empty slots, because an enabled ring must
-// have a size of at least 2 and a tail below it.
+// Every byte lane alone, on top of a pattern, then cleared again. RING_SIZE,
+// RING_TAIL and RING_CTRL follow the ring rules and are left to check_ring.
 void RegisterCheck::check_read_write() {
-  std::vector<const RegisterEntry*> order;
-  const RegisterEntry* control = nullptr;
   for (const RegisterEntry& entry : registers_) {
     if (entry.access != "RW") continue;
-    if (entry.name == "RING_CTRL") {
-      control = &entry;
-    } else {
-      order.push_back(&entry);
-    }
-  }
-  if (control != nullptr) order.push_back(control);
-
-  for (const RegisterEntry* entry : order) {
-    const uint32_t mask = entry->mask();
-    const std::string& name = entry->name;
-    if (entry == control) write(find("RING_SIZE").offset, 2);
-    write(entry->offset, ~0u);
-    expect(entry->offset, mask, false, name + " after a write of all ones");
-    write(entry->offset, 0);
-    expect(entry->offset, 0, false, name + " after a write of zero");
-    write(entry->offset, kPattern);
+    if (entry.name == "RING_SIZE" || entry.name == "RING_TAIL" || entry.name == "RING_CTRL") continue;
+    const uint32_t mask = entry.mask();
+    const std::string& name = entry.name;
+    write(entry.offset, ~0u);
+    expect(entry.offset, mask, false, name + " after a write of all ones");
+    write(entry.offset, 0);
+    expect(entry.offset, 0, false, name + " after a write of zero");
+    write(entry.offset, kPattern);
     uint32_t value = kPattern & mask;
-    expect(entry->offset, value, false, name + " after a write of " + hex(kPattern));
+    expect(entry.offset, value, false, name + " after a write of " + hex(kPattern));
     for (int lane = 0; lane < 4; ++lane) {
-      write(entry->offset, ~0u, 1u << lane);
+      write(entry.offset, ~0u, 1u << lane);
       value |= (0xFFu << (8 * lane)) & mask;
-      expect(entry->offset, value, false, name + " after a write of all ones to byte " + std::to_string(lane));
+      expect(entry.offset, value, false, name + " after a write of all ones to byte " + std::to_string(lane));
     }
-    write(entry->offset, 0);
-    expect(entry->offset, 0, false, name + " cleared");
-    if (entry == control) write(find("RING_SIZE").offset, 0);
+    write(entry.offset, 0);
+    expect(entry.offset, 0, false, name + " cleared");
   }
+  check_ring();
+}
+
+// The ring rules from reset, with RING_HEAD at 0 throughout. A refused write
+// ends with PSLVERR and leaves the register as it was. The tail can only move
+// forward, and with the head at 0 it never comes back to 0, so the nonzero
+// tail is written last, with the ring disabled.
+void RegisterCheck::check_ring() {
+  const uint32_t base = find("RING_BASE_LO").offset;
+  const uint32_t size = find("RING_SIZE").offset;
+  const uint32_t tail = find("RING_TAIL").offset;
+  const uint32_t control = find("RING_CTRL").offset;
+  const uint32_t status = find("STATUS").offset;
+  const uint32_t size_mask = find("RING_SIZE").mask();
+  const uint32_t enable = field("RING_CTRL", "ENABLE", 1);
+  const uint32_t refused_bit = field("STATUS", "RING_REFUSED", 1);
+  auto refused = [this](uint32_t address, uint32_t data, uint32_t strobe, uint32_t after, const std::string& what) {
+    write(address, data, strobe, true);
+    expect(address, after, false, what);
+  };
+  auto accepted = [this](uint32_t address, uint32_t data, uint32_t strobe, uint32_t after, const std::string& what) {
+    write(address, data, strobe);
+    expect(address, after, false, what);
+  };
+  auto clear_status = [this, status, refused_bit](const std::string& what) {
+    expect(status, refused_bit, false, "STATUS after " + what);
+    write(status, refused_bit);
+    expect(status, 0, false, "STATUS after clearing RING_REFUSED");
+  };
+
+  // Size 0 from reset
+  refused(control, enable, 0xF, 0, "RING_CTRL after setting ENABLE with a size of 0");
+  refused(tail, 0, 0xF, 0, "RING_TAIL after a write with a size of 0");
+  refused(size, 1, 0xF, 0, "RING_SIZE after a write of 1");
+  refused(size, ~0u, 0x1, 0, "RING_SIZE after a write to byte 0 alone");
+  refused(size, ~0u, 0xE, 0, "RING_SIZE after a write without byte 0");
+  clear_status("refused writes with a size of 0");
+
+  // Size, then the tail, with the ring disabled and empty
+  accepted(size, ~0u, 0xF, size_mask, "RING_SIZE after a write of all ones");
+  accepted(size, kPattern, 0x3, kPattern & size_mask, "RING_SIZE after a write of " + hex(kPattern));
+  accepted(size, 2, 0xF, 2, "RING_SIZE after a write of 2");
+  refused(size, 0, 0xF, 2, "RING_SIZE after a write of 0");
+  refused(tail, 2, 0xF, 0, "RING_TAIL after a write of the size");
+  refused(tail, 1, 0x1, 0, "RING_TAIL after a write to byte 0 alone");
+  accepted(tail, 0, 0xF, 0, "RING_TAIL after a write of 0");
+  clear_status("refused size and tail writes");
+
+  // Enabled with nothing handed over
+  accepted(control, ~0u, 0xF, enable, "RING_CTRL after a write of all ones");
+  refused(size, 4, 0xF, 2, "RING_SIZE after a write while enabled");
+  refused(base, 0x40, 0xF, 0, "RING_BASE_LO after a write while enabled");
+  accepted(control, 0, 0x0, enable, "RING_CTRL after a write without strobes");
+  for (int lane = 1; lane < 4; ++lane) {
+    accepted(control, 0, 1u << lane, enable, "RING_CTRL after a write of zero to byte " + std::to_string(lane));
+  }
+  accepted(control, 0, 0x1, 0, "RING_CTRL after a write of zero to byte 0");
+  accepted(control, kPattern, 0xF, kPattern & enable, "RING_CTRL after a write of " + hex(kPattern));
+  accepted(control, 0, 0xF, 0, "RING_CTRL cleared");
+  clear_status("refused writes while enabled");
+
+  // A tail that moves back is refused
+  accepted(tail, 1, 0x3, 1, "RING_TAIL after a write of 1");
+  refused(tail, 0, 0xF, 1, "RING_TAIL after a write of 0 behind it");
+  clear_status("a tail moved back");
 }
 
 // Every word offset outside the map, then the status bit it sets and its

@@ -51,6 +51,7 @@ class RegisterCheck {
   void check_resets();
   void check_read_only();
   void check_read_write();
+  void check_ring();
   void check_unmapped();
   void check_push();
 
