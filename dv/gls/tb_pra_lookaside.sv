@@ -147,10 +147,10 @@ module tb_pra_lookaside;
     descriptor[1] = make_descriptor(32, 64'h2_0020, StatusBase + 64);
     run_ring();
 
-    // The tail moves on by two, and reset falls right after the first of
-    // the two descriptor reads is accepted. The memory is reset with the
-    // block, and the ring is set up again from index 0.
-    apb_access(1'b1, RegRingTail, 32'd4);
+    // The tail moves on by two and wraps to 0, and reset falls right after
+    // the first of the two descriptor reads is accepted. The memory is
+    // reset with the block, and the ring is set up again from index 0.
+    apb_access(1'b1, RegRingTail, 32'd0);
     fork
       wait (reads == 3);
       begin
