@@ -467,3 +467,127 @@ of the notes that the review showed.
        cycles), the hand-over (one cycle) and the reset list.
      - none, the fault is in the notes
      - not run, no test applies. The notes were corrected
+
+Ring register review
+--------------------
+
+The ring registers of ``pra_csr`` enforced none of the ring rules, so a
+driver slip made the DMA run stray descriptors. The proposed refusals were
+reviewed before their RTL was written, against the requirements, the
+interface and register notes and the RTL of ``pra_csr`` and the DMA. Every
+case was worked by hand, without simulation. The rows below are its findings and the outcome in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 24 16 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - RR-01
+     - Size 16, tail 12, eight descriptors in flight and ``ENABLE``
+       cleared. A tail of 0 and then a size of 4 are accepted, because
+       head and tail agree. The fetch index of 8 is then above the size
+       and counts to 0xFFFF before it wraps, 65,529 fetches beyond the
+       ring.
+     - high
+     - A tail write is accepted only if it moves the tail forward over
+       free slots, judged on the ``RING_HEAD`` of the access cycle, and
+       below the size. Head equal to tail then means that nothing is in
+       flight.
+     - ``unit-pra_csr`` (tail past 0, onto the head, pulled back),
+       ``ring_refusal_tail_back``
+     - passed: ``unit-pra_csr`` and ``ring_refusal_tail_back`` (seed 3)
+   * - RR-02
+     - Size 512 and the tail at 0x00FF. A tail of 0x0100 written as two
+       byte writes passes through 0x0000 or 0x01FF, and the DMA fetches
+       past the descriptors handed over, 511 stale ones in the end.
+     - medium
+     - ``RING_TAIL`` and ``RING_SIZE`` writes without PSTRB[1:0] set are
+       refused.
+     - ``unit-pra_csr``, ``ring_refusal_strobe``, ``register_map``
+     - passed: all three (seed 3, both builds for ``register_map``)
+   * - RR-03
+     - PSLVERR now depends on PWDATA, PSTRB, the ring flops and
+       ``RING_HEAD``, which the combinational-paths table did not list and
+       the 888 ps port-to-port budget had not timed.
+     - medium
+     - The interface note lists PWDATA and PSTRB for ``pslverr`` and the
+       register note names the ring refusals in its bus behaviour.
+     - ``make synth UNIT=pra_csr``
+     - passed: worst setup path PSTRB to PSLVERR, 509.7 ps of 888 ps,
+       +378.3 ps slack (commit 253e4c3). The tops were not timed again
+   * - RR-04
+     - A posting bridge drops PSLVERR, so a refused ``TAIL = SIZE`` leaves
+       the ring stalled with nothing in ``STATUS``, the counters or
+       ``irq_o``.
+     - medium
+     - A refused ring write sets ``STATUS.RING_REFUSED`` (bit 11, with its
+       ``IRQ_ENABLE`` bit), timed like ``APB_ERROR``.
+     - ``unit-pra_csr`` (bit and ``irq_o``), the ``ring_refusal_`` tests,
+       ``register_map``
+     - passed: all of them (seed 3)
+   * - RR-05
+     - The proposal refused base writes only while enabled, while the
+       note demanded disabled and empty. A base written while disabled
+       with descriptors in flight is safe, because the DMA latches each
+       address when its fetch starts.
+     - low
+     - Base writes are refused only while ``ENABLE`` is 1, and the note
+       says that the new base applies from the next fetch.
+     - ``unit-pra_csr`` (base while disabled and while enabled),
+       ``ring_refusal_size_enabled``
+     - passed: both (seed 3)
+   * - RR-06
+     - ``ENABLE`` cleared with descriptors still to fetch leaves
+       ``RING_HEAD`` at the fetch index, which firmware cannot read, so it
+       cannot tell when the DMA has drained.
+     - low
+     - The interface note gives the drain sequence. An idle bit from the
+       DMA is not built (README known issues).
+     - none, the bit is not built
+     - not run, a known issue
+   * - RR-07
+     - The proposal gave no outcome for a size or tail write in a
+       retirement cycle, an ``ENABLE`` clear as a fetch starts, or a
+       refused write as a fetch starts.
+     - low
+     - The concurrency table of the interface note has the four rows.
+     - ``unit-pra_csr`` (head of the access cycle, with a random head in
+       every cycle)
+     - passed: ``unit-pra_csr`` (seed 3). The retirement-cycle rows are
+       not hit at the top level
+   * - RR-08
+     - The meaning of "a write that sets ``ENABLE``" with PSTRB[0] clear,
+       and of a base or size write with PSTRB 0 while enabled, was open,
+       and so was the programming order from reset.
+     - low
+     - The new ``ENABLE`` bit is the merged one, both strobe cases are
+       given, and the order base, size, tail, ``ENABLE`` is stated.
+     - ``unit-pra_csr``, ``register_map``, ``ring_refusal_size_enabled``
+     - passed: all three (seed 3)
+   * - RR-09
+     - After reset the size is 0, so a tail write and ``ENABLE`` are
+       refused until the size is written. A ring that must restart at
+       index 0, or shrink to ``RING_HEAD`` or below, needs a block reset.
+     - low
+     - The note states the reset values and the refusals after them. A
+       restart of the indices is not built (README known issues).
+     - ``ring_refusal_enable_small``, ``register_map``, the
+       ``--first-write ring-base`` tests
+     - passed: ``ring_refusal_enable_small`` and ``register_map`` (seed
+       3). The restart is a known issue
+   * - RR-10
+     - ``register_map`` of both builds, the ``pra_csr`` unit test and the
+       lookaside GLS bench write ring values that the rules refuse, so
+       they would fail.
+     - high
+     - All three follow the rules. The GLS bench wraps its tail to 0
+       instead of writing 4.
+     - ``register_map``, ``unit-pra_csr``, ``make gls
+       UNIT=pra_lookaside``
+     - passed: ``register_map`` and ``unit-pra_csr``. The GLS bench was
+       not run, because there is no netlist of the lookaside top here

@@ -311,40 +311,77 @@ flight, so their sequence numbers are distinct. Descriptors retire, and
 issued before the status write of the one ahead of it.
 
 The ring registers are read by the DMA in every cycle, and a write takes
-effect in the cycle after its access phase. The rules are these:
+effect in the cycle after its access phase. After reset, firmware writes
+``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SIZE`` and ``RING_TAIL`` in this
+order and then sets ``RING_CTRL.ENABLE``. The rules are these:
 
-* Firmware can advance the tail at any time. The DMA compares its fetch
-  index with the tail for equality only.
+* Firmware can advance the tail at any time, whether the ring is enabled or
+  not. The DMA compares its fetch index with the tail for equality only.
 * Clearing ``ENABLE`` stops further fetches. Descriptors whose fetch started
   in or before the access phase of that write still run to their
   retirement, and ``RING_HEAD`` follows them. Setting ``ENABLE`` again
   resumes at the fetch index.
-* ``RING_BASE`` and ``RING_SIZE`` may be changed only while the ring is
-  disabled and empty. The fetch index and ``RING_HEAD`` are kept (only reset
-  clears them), so a new ``RING_SIZE`` must be above ``RING_HEAD``.
-* While the ring is enabled, ``RING_SIZE`` must be at least 2, ``RING_TAIL``
-  below ``RING_SIZE`` and ``RING_BASE`` bits 5:0 zero.
+* ``RING_BASE`` can be changed while ``ENABLE`` is 0, also with descriptors
+  in flight, because the DMA takes the address of a descriptor when its
+  fetch starts. The new base applies from the next fetch.
+* ``RING_SIZE`` can be changed only while the ring is disabled and empty.
+  The fetch index and ``RING_HEAD`` are kept (only reset clears them), so
+  the new size must be above ``RING_HEAD``.
+* ``RING_SIZE`` and ``RING_TAIL`` must be written in one access with
+  PSTRB[1:0] set, so that the DMA never acts on half of a new index.
 
-When firmware breaks these rules the DMA does the following, which is not
-a supported mode:
+The block refuses every ring write that would break these rules. A refused
+write completes with PSLVERR, changes no register and sets
+``STATUS.RING_REFUSED`` at the edge that ends its access phase, as an
+unmapped access sets ``APB_ERROR``. The write is judged on the registers and
+the ``RING_HEAD`` of its access cycle, with PSTRB applied to the register
+being written. With T the tail, H the head and T' the new tail, a write is
+refused in these cases:
 
-* With the tail at or above ``RING_SIZE`` the fetch index never meets the
-  tail, and the DMA runs the descriptors of the ring again and again.
-* With the fetch index at or above ``RING_SIZE`` (a size lowered below the
-  head) the index counts up to 0xFFFF before it wraps to 0, so the DMA
-  fetches and runs descriptors beyond the end of the ring.
-* A ``RING_SIZE`` of 1 keeps the fetch index at 0, and 0 acts as a ring of
-  65,536 descriptors.
-* A tail moved back behind the fetch index is reached only after the index
-  wraps round, so the DMA runs stale descriptors. A tail set equal to
-  ``RING_HEAD`` with ``RING_SIZE`` descriptors written makes the ring look
-  empty, and the DMA runs all of them when its fetch index had passed the
-  head and none when it had not.
-* A change of ``RING_BASE`` applies to the next fetch, and a change of
-  ``RING_SIZE`` applies at once to the wrap of the fetch index and of
-  ``RING_HEAD``.
-* ``RING_BASE`` bits 5:0 are added to every descriptor address unmasked, so
-  the descriptor reads are unaligned.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Register
+     - Refused when
+   * - ``RING_BASE_LO``, ``RING_BASE_HI``
+     - ``ENABLE`` is 1, whatever PSTRB holds
+   * - ``RING_SIZE``
+     - ``ENABLE`` is 1, PSTRB[1:0] is not 2'b11, H differs from T, or the
+       new size is below 2 or not above H
+   * - ``RING_TAIL``
+     - PSTRB[1:0] is not 2'b11, T' is not below ``RING_SIZE``, or T' does
+       not move the tail forward over free slots. With T below H, T' must
+       lie from T up to H - 1. With T at or above H, T' must be at least T
+       or below H, so with T equal to H every index below the size is
+       accepted
+   * - ``RING_CTRL``
+     - the new ``ENABLE`` bit (PWDATA bit 0 when PSTRB[0] is set, else the
+       old bit) is 1 while ``RING_SIZE`` is below 2
+
+Clearing ``ENABLE`` is always accepted, and so is a ``RING_CTRL`` write with
+PSTRB[0] clear while the ring is enabled. Bits 5:0 of ``RING_BASE_LO`` read
+as zero and ignore writes, so the descriptor reads are always 64-byte
+aligned. From reset the size is 0, so a ``RING_TAIL`` write (a write of 0
+included) and the setting of ``ENABLE`` are refused until ``RING_SIZE`` has
+been written. Every accepted size is at least 2 and every accepted tail is
+below the size. The rules and their outcomes are the same in both builds.
+In the inline build ``RING_HEAD`` reads 0 and the ring outputs are unused.
+
+Because the tail never moves back behind the fetch index, the fetch index
+stays between ``RING_HEAD`` and ``RING_TAIL`` in ring order, and the ring is
+empty (``RING_HEAD`` equal to ``RING_TAIL``) only when no descriptor is in
+flight. The DMA runs whatever a handed-over slot holds, so firmware writes a
+descriptor before the tail passes its slot.
+
+To resize a ring that was disabled with descriptors still to fetch, firmware
+sets ``ENABLE`` again, waits until ``RING_HEAD`` equals ``RING_TAIL``, clears
+``ENABLE`` and then writes ``RING_SIZE``. Firmware cannot see when the DMA
+has drained after ``ENABLE`` is cleared with descriptors still to fetch,
+because ``RING_HEAD`` then stops at the fetch index, which no register
+shows. A ring that must start again at index 0, or shrink to ``RING_HEAD``
+or below, needs a reset of the block, which also abandons the descriptors
+in flight and clears the counters.
 
 A descriptor is 64 bytes and little-endian. Reserved bits of the job words
 are ignored, as in the staging registers:
@@ -581,9 +618,11 @@ first cycle after it, whatever ``psel``.
      - ``psel``, ``penable``, ``pwrite``, ``paddr``
      - APB4 returns read data in the access phase, with ``pready`` high
    * - ``pslverr``
-     - ``psel``, ``penable``, ``pwrite``, ``paddr``
-     - an unmapped address or a refused job push is reported in the same
-       access phase
+     - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``
+     - an unmapped address, a refused job push or a refused ring write is
+       reported in the same access phase. A ring write is judged on its
+       merged data, so PWDATA and PSTRB reach PSLVERR through the ring
+       compares, together with ``RING_HEAD`` from the DMA inside the block
 
 Concurrent requests
 -------------------
@@ -618,6 +657,25 @@ Register timing is given in the register note (Event timing).
    * - ``RING_TAIL`` or ``RING_CTRL`` write while the DMA runs
      - the new value is used from the cycle after the access phase, with
        the outcomes of the lookaside descriptor section
+   * - ``RING_SIZE`` write and the retirement of the last descriptor in one
+       cycle
+     - the write is judged on the ``RING_HEAD`` before the retirement,
+       which still differs from the tail, so the write is refused and
+       firmware writes again
+   * - ``RING_TAIL`` write and a retirement in one cycle
+     - the write is judged on the ``RING_HEAD`` before the retirement, so
+       the slot that retires is not yet free for that write
+   * - ``RING_CTRL`` write that clears ``ENABLE`` and the start of a fetch
+       in one cycle
+     - that fetch runs to its retirement, and no later fetch starts
+   * - refused ring write and a fetch in one cycle
+     - the fetch uses the register values from before the write, which the
+       write leaves unchanged
+   * - ring write whose PSTRB does not cover the field, while the ring is
+       enabled
+     - a ``RING_BASE`` or ``RING_SIZE`` write is refused even with PSTRB 0,
+       and a ``RING_CTRL`` write with PSTRB[0] clear keeps ``ENABLE`` and is
+       accepted
    * - events of several units (engines, the factorization, the DMA units)
        in one cycle
      - every event counts, the counters add them in one cycle and the status

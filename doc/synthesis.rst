@@ -682,6 +682,14 @@ the macros.
      - -30.0
      - f681b1d
      - ``make synth UNIT=pra_dma``
+   * - ``pra_csr``, at its default parameters
+     - 12,749
+     - 1,647
+     - 378.3
+     - 1,400.2
+     - 10.0
+     - 253e4c3
+     - ``make synth UNIT=pra_csr``
    * - ``pra_inline``, own logic, with the Gram model only
      - 90,452
      - 17,446
@@ -867,6 +875,18 @@ Paths
   ``u_csr.ring_size_q``. The ROB macros pass hold with 84.7 ps. Their
   write data comes from the engines, which are open in this timing, so
   those pins are not timed.
+
+``pra_csr``:
+
+* The run is of the register block alone at its default parameters, so
+  ``ring_head_i`` is a port and the ring write checks are timed from it.
+  It took 3 minutes 22 seconds of timing on the shared machine.
+* The worst setup path (378.3 ps) runs from PSTRB bit 1 in ``apb_req_i``
+  through the strobe merge of the new tail or size, the ring compares and
+  the refusal select to ``pslverr``. It takes 509.7 ps of the 888 ps that
+  the constraints leave between an input and an output, and the read data
+  paths follow with 431.1 ps of slack. The tops were not timed again after
+  the ring checks were added.
 
 ``pra_lookaside``:
 

@@ -1111,13 +1111,22 @@ unmapped        each of the 989 word offsets outside the map reads zero with
                 table, is accepted twice in the inline build with ``SEQ`` 0
                 and 1, and ``QUEUE`` reads ``LEVEL`` and ``NEXT_SEQ`` of 1 and
                 then 2. The lookaside build refuses it with cause 12
+ring            from reset, ``ENABLE``, a tail of 0, a size of 1 and sizes
+                written by byte are refused with PSLVERR and leave their
+                register at 0. Sizes of all ones, 0xA5A5 and 2 are taken and
+                0 is refused, a tail at the size or by byte is refused and 0
+                is taken. With the ring enabled a size and a base write are
+                refused, ``RING_CTRL`` takes writes by byte, and after it is
+                cleared a tail of 1 is taken and a move back to 0 refused.
+                ``STATUS.RING_REFUSED`` is set after each group and cleared
 ==============  ===============================================================
 
-``RING_CTRL`` is written last, with ``RING_SIZE`` at 2 and the tail at 0,
-because an enabled ring must have a size of at least 2 and a tail below it.
-The ring is then empty, and the lookaside harness fails the run on any AXI
-request during the check. A table line that the harness cannot read fails
-the run before any access.
+The RW loop leaves out ``RING_SIZE``, ``RING_TAIL`` and ``RING_CTRL``, which
+follow the ring rules of the interface note (Lookaside descriptors) and are
+checked after it. ``RING_HEAD`` stays 0, and the tail can only move forward,
+so the tail of 1 is written last, with the ring disabled. The lookaside
+harness fails the run on any AXI request during the check. A table line
+that the harness cannot read fails the run before any access.
 
 Lookaside harness
 -----------------
@@ -1635,6 +1644,22 @@ of 16 and a memory latency of 20 cycles.
      - 24 descriptors of 4 REs in a ring of 8, memory latency 100, tail
        rewritten while the ring is full, 20 percent stalls
      - a doorbell that hands over nothing starts no descriptor read
+   * - ``ring_refusal_tail_size``, ``_tail_back``, ``_size_enabled``,
+       ``_size_busy``
+     - a ring of 8 and 8 descriptors in groups of 8. Right after the first
+       tail write, a tail at the size and at 0xFFFF, a tail moved back to
+       the old tail and by one, a size and base writes while enabled, or
+       ``ENABLE`` cleared, a size write and ``ENABLE`` set again
+     - RR-01, RR-05, PSLVERR and the register unchanged for each, then
+       ``STATUS.RING_REFUSED``, and no descriptor read of a slot that was
+       not handed over. ``_size_busy`` also resizes the drained ring
+   * - ``ring_refusal_size_small``, ``_strobe``, ``_enable_small``,
+       ``_base_low``
+     - the same ring, with sizes of 1 and 0, sizes and tails written with
+       PSTRB 0x1, 0x2 or 0xE, ``ENABLE`` and a tail before the size, or a
+       base with bits 5:0 set
+     - RR-02, RR-08, RR-09, the same checks. The base reads back aligned,
+       and every descriptor read falls on a 64-byte slot
 
 The throughput case of the requirements runs through the DMA as ``make
 throughput-lookaside``: 4,096 vectors in 256 descriptors of 16 REs at 20 dB,
@@ -2909,8 +2934,11 @@ exercised:
   the same two descriptors, memory model and expected reads and status
   words, which both testbenches include from ``dv/gls/gls_ring_memory.svh``. ``RING_HEAD`` must then read 2, ``DMA_RD_OUT`` and ``DMA_WR_OUT``
   0, and ``CNT_DESC_DONE`` and ``CNT_DESC_ERROR`` 2.
-* The tail then moves to 4, and reset falls after the first new descriptor
-  read is accepted, as in the ``pra_dma`` test. ``RING_CTRL`` and
+* The tail then moves on by two to index 0 of the ring of four, and reset
+  falls after the first new descriptor read is accepted, as in the
+  ``pra_dma`` test. The tail was 4 before the ring write rules, which now
+  refuse a tail at the size. This changed step has not been run, because
+  there is no netlist of the lookaside top on this machine. ``RING_CTRL`` and
   ``CNT_DESC_DONE`` must read 0 after it, and the ring, set up again, must
   give the same reads, status words and counts.
 
