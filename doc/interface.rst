@@ -315,8 +315,9 @@ effect in the cycle after its access phase. After reset, firmware writes
 ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SIZE`` and ``RING_TAIL`` in this
 order and then sets ``RING_CTRL.ENABLE``. The rules are these:
 
-* Firmware can advance the tail at any time, whether the ring is enabled or
-  not. The DMA compares its fetch index with the tail for equality only.
+* Firmware can advance the tail over free slots at any time, whether the
+  ring is enabled or not. The DMA compares its fetch index with the tail
+  for equality only.
 * Clearing ``ENABLE`` stops further fetches. Descriptors whose fetch started
   in or before the access phase of that write still run to their
   retirement, and ``RING_HEAD`` follows them. Setting ``ENABLE`` again
@@ -360,7 +361,7 @@ refused in these cases:
        old bit) is 1 while ``RING_SIZE`` is below 2
 
 Clearing ``ENABLE`` is always accepted, and so is a ``RING_CTRL`` write with
-PSTRB[0] clear while the ring is enabled. Bits 5:0 of ``RING_BASE_LO`` read
+PSTRB[0] clear, which keeps ``ENABLE``. Bits 5:0 of ``RING_BASE_LO`` read
 as zero and ignore writes, so the descriptor reads are always 64-byte
 aligned. From reset the size is 0, so a ``RING_TAIL`` write (a write of 0
 included) and the setting of ``ENABLE`` are refused until ``RING_SIZE`` has

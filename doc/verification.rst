@@ -1648,8 +1648,10 @@ of 16 and a memory latency of 20 cycles.
        ``_size_busy``
      - a ring of 8 and 8 descriptors in groups of 8. Right after the first
        tail write, a tail at the size and at 0xFFFF, a tail moved back to
-       the old tail and by one, a size and base writes while enabled, or
-       ``ENABLE`` cleared, a size write and ``ENABLE`` set again
+       the old tail and by one (and, once three descriptors are read, to one
+       slot past the old tail, behind the fetch index), a size and base
+       writes while enabled, or ``ENABLE`` cleared, a size write and
+       ``ENABLE`` set again
      - RR-01, RR-05, PSLVERR and the register unchanged for each, then
        ``STATUS.RING_REFUSED``, and no descriptor read of a slot that was
        not handed over. ``_size_busy`` also resizes the drained ring
@@ -1684,6 +1686,16 @@ harness. On an earlier four-engine design every test of the plan except
 bursts in flight peaked at 32 in every run of that design, at a memory
 latency of 20 cycles as well as at 400, and ``DMA_RD_HWM`` agreed with the
 harness each time.
+
+With the ring write rules, ``make test VARIANT=lookaside SEED=3`` passed 76
+of 76 tests (14 unit, 6 Python, the accuracy sweep,
+``lookaside-memory-test`` and 54 top level, the eight ``ring_refusal_``
+tests among them). Every write that the refusal tests expected to be
+refused was refused, 17 in all, and ``ring_refusal_base_low`` read its base
+back aligned. On a copy of the RTL whose tail check accepted every tail at
+or above the head, ``ring_refusal_tail_back`` failed: the three writes went
+through without PSLVERR, and the DMA then read ring slot 7, which had not
+been handed over, and ran descriptor 0 a second time.
 
 The throughput case (the command of ``make throughput-lookaside``, 4,096
 vectors, seed 11, memory latency 100 cycles) gave these figures on commit

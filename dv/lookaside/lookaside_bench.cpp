@@ -886,7 +886,7 @@ void Bench::step() {
 // idle before each refill.
 void Bench::firmware() {
   if (!setup_done_ || !apb_.idle()) return;
-  if (toggle_enable()) return;
+  if (toggle_enable() || tail_back_refusals()) return;
   const long cycle = dut_.cycle();
   const int outstanding = (tail_ - head_ + options_.ring) % options_.ring;
 
@@ -1147,6 +1147,7 @@ void Bench::start_phase(int phase) {
   tail_ = 0;
   head_ = 0;
   slot_owner_.assign(options_.ring, -1);
+  tail_back_first_ = -1;
   handed_ = 0;
   toggle_ = Toggle::kRun;
   setup_done_ = false;
@@ -1277,6 +1278,7 @@ void Bench::running_refusals(int first, int added) {
                  "RING_TAIL moved back by " + std::to_string(added));
       ring_write(PRA_REG_RING_TAIL, (tail + ring - 1) % ring, 0xF, true, tail, "RING_TAIL moved back by 1");
       expect_ring_refused("tails moved back");
+      if (added >= 3) tail_back_first_ = first;
       break;
     case RingRefusal::kSizeEnabled:
       ring_write(PRA_REG_RING_SIZE, ring, 0xF, true, ring, "RING_SIZE while enabled");
@@ -1299,6 +1301,25 @@ void Bench::running_refusals(int first, int added) {
     default:
       break;
   }
+}
+
+// Once three descriptors of the batch have been read, a tail one slot past
+// the start of the batch lies behind the fetch index. Taken, it would let
+// the DMA run on round the ring into slots that were not handed over.
+bool Bench::tail_back_refusals() {
+  if (tail_back_first_ < 0) return false;
+  int fetched = 0;
+  for (int count = 0; count < 3; ++count) {
+    const int owner = slot_owner_[(tail_back_first_ + count) % options_.ring];
+    fetched += owner >= 0 && descriptors_[owner].fetched;
+  }
+  if (fetched < 3) return true;
+  const uint32_t tail = static_cast<uint32_t>(tail_);
+  const uint32_t behind = static_cast<uint32_t>((tail_back_first_ + 1) % options_.ring);
+  tail_back_first_ = -1;
+  ring_write(PRA_REG_RING_TAIL, behind, 0xF, true, tail, "RING_TAIL moved back behind the fetch index");
+  expect_ring_refused("a tail moved back behind the fetch index");
+  return true;
 }
 
 // Once the ring has drained, a disabled ring takes a size again

@@ -120,6 +120,7 @@ class Bench : public MemoryObserver {
   void expect_ring_refused(const std::string& what);
   void setup_refusals();
   void running_refusals(int first, int added);
+  bool tail_back_refusals();
   void drained_resize();
   void check_registers();
   void check_buffers();
@@ -225,6 +226,7 @@ class Bench : public MemoryObserver {
   bool refusal_due_ = false;  // the running refusals wait for a batch of at least two
   int ring_refusals_ = 0;
   int ring_refusals_due_ = 0;
+  int tail_back_first_ = -1;  // first slot of the batch that the pulled-back tail waits for
 
   std::vector<std::string> registers_;
   std::vector<std::string> failures_;
