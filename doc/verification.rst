@@ -1692,8 +1692,8 @@ of 76 tests (14 unit, 6 Python, the accuracy sweep,
 ``lookaside-memory-test`` and 54 top level, the eight ``ring_refusal_``
 tests among them). Every write that the refusal tests expected to be
 refused was refused, 17 in all, and ``ring_refusal_base_low`` read its base
-back aligned. On a copy of the RTL whose tail check accepted every tail at
-or above the head, ``ring_refusal_tail_back`` failed: the three writes went
+back aligned. On a copy of the RTL whose tail check accepted any new tail
+while the tail was at or above the head, ``ring_refusal_tail_back`` failed: the three writes went
 through without PSLVERR, and the DMA then read ring slot 7, which had not
 been handed over, and ran descriptor 0 a second time.
 
