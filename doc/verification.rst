@@ -1690,7 +1690,8 @@ harness each time.
 With the ring write rules, ``make test VARIANT=lookaside SEED=3`` passed 76
 of 76 tests (14 unit, 6 Python, the accuracy sweep,
 ``lookaside-memory-test`` and 54 top level, the eight ``ring_refusal_``
-tests among them). Every write that the refusal tests expected to be
+tests among them), and ``make test VARIANT=inline SEED=3`` passed 80 of 80
+on the same tree. Every write that the refusal tests expected to be
 refused was refused, 17 in all, and ``ring_refusal_base_low`` read its base
 back aligned. On a copy of the RTL whose tail check accepted any new tail
 while the tail was at or above the head, ``ring_refusal_tail_back`` failed: the three writes went
