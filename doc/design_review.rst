@@ -519,7 +519,7 @@ case was worked by hand, without simulation. The rows below are its findings and
        register note names the ring refusals in its bus behaviour.
      - ``make synth UNIT=pra_csr``
      - passed: worst setup path PSTRB to PSLVERR, 509.7 ps of 888 ps,
-       +378.3 ps slack (commit 253e4c3). The tops were not timed again
+       +378.3 ps slack (commit 04a7698). The tops were not timed again
    * - RR-04
      - A posting bridge drops PSLVERR, so a refused ``TAIL = SIZE`` leaves
        the ring stalled with nothing in ``STATUS``, the counters or

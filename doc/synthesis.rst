@@ -688,7 +688,7 @@ the macros.
      - 378.3
      - 1,400.2
      - 10.0
-     - 253e4c3
+     - 04a7698
      - ``make synth UNIT=pra_csr``
    * - ``pra_inline``, own logic, with the Gram model only
      - 90,452
