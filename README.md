@@ -76,7 +76,10 @@ end.
   Gram and Cholesky units, power normalization per group through the
   reciprocal square root, double-buffered weights and 64 complex MACs,
   sized by `Cfg.max_rx` (16 antennas in the reduced build).
-- Lookaside DMA: descriptor ring with head and tail, the shared job check
+- Lookaside DMA: descriptor ring with head and tail, whose register writes
+  are refused with PSLVERR and `STATUS.RING_REFUSED` when they would break
+  the ring (a tail that does not move forward over free slots, a resize of
+  a busy or enabled ring, an unaligned base), the shared job check
   plus an alignment check on every descriptor, INCR bursts of up to 256
   bytes that never cross 4 KB, 32 read bursts in flight with buffer space
   reserved before each, LLR and status writes after every B response, abort
@@ -374,6 +377,13 @@ units are listed under the known issues.
   fifth release comes within those two cycles. That happened in one run with
   noise on an idle RAM output (`doc/verification.rst`, "Read data timing").
   Without the noise the test passed at seeds 1 to 13.
+- After `RING_CTRL.ENABLE` is cleared with descriptors still to fetch, no
+  register shows the fetch index or an idle DMA, so firmware must set
+  ENABLE again and wait for `RING_HEAD` to equal `RING_TAIL` before it
+  resizes the ring (design review RR-06).
+- The ring indices cannot be restarted. A ring that must start again at
+  index 0, or shrink to `RING_HEAD` or below, needs a reset of the block,
+  which also abandons the descriptors in flight (design review RR-09).
 - With payload inputs driven X while their valid is low, `cfg_ready_o` of
   `pra_asort` goes X in `make gls`, because it depends on the context in
   `cfg_i`.
