@@ -878,6 +878,30 @@ limit 1,184 times with each seed. The worst latency over B(v) in these 36
 runs was 0.301 and over E(v) 0.335, both in ``engine_bank_wait`` with seed
 1.
 
+Seed soak
+~~~~~~~~~
+
+Outside CI we ran every top-level case of both builds on commit 92cdb6b
+with ten seeds other than the CI seed (1, 2, 5, 7, 13, 21, 42, 97, 1009 and
+31337), exactly as ``dv/test.mk`` runs them, with ``--watchdog 20000``. All
+570 inline and 420 lookaside runs passed. We also ran ``build/pra_sim``
+directly with 50 chosen settings (1 to 64 antennas, 1 to 8 layers, QPSK to
+256-QAM and mixed orders, K = 1 and 64, 1 and 16 segments, alpha 0.0039 to
+255, MMSE and worst-metric fill, group sizes 1 and 3, resets in mid-traffic,
+rank-deficient and all-fail cases, downlink and mixed runs, and eight
+lookaside runs with memory latencies up to 1,000 cycles and bus errors) and
+with 12 drawn inline job mixes with up to 80 percent backpressure. All 62
+passed, and the largest latency over its bound in them was 0.41.
+
+* The longest stretch without progress in any case run was 4,842 cycles
+  (``overtake_five_layers``, seed 1009).
+* The throughput command at seed 12 gave 38.96 cycles per vector per engine
+  with 0 LLR mismatches and a ROB high-water mark of 53, and the client's
+  lookaside command at seed 141 gave 43.09 cycles and ``DMA_RD_HWM`` 32.
+* ``bus_error_decerr`` sets ``--seed 4`` in its arguments, which overrides
+  the seed of the runner, so its runs at every seed are one run. Seeds 6
+  and 10, which also draw DECERR, passed when run directly.
+
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
