@@ -346,17 +346,17 @@ is the sum of the step times in the flow's logs.
      - ``make pnr UNIT=pra_gram_lane``
      - cebadf3
    * - ``pra_csr``
-     - 15,235
-     - 4,290.5
-     - 43.0 %
-     - 167.2
-     - 10.2
-     - 8.5
+     - 15,259
+     - 4,283.4
+     - 43.1 %
+     - 201.7
+     - 18.1
+     - 17.6
      - 0
-     - 152 min
+     - 121 min
      - 5.1 GB
-     - ``make pnr UNIT=pra_csr``, then ``make pnr-resume UNIT=pra_csr``
-     - 5c7deaa
+     - ``make pnr UNIT=pra_csr PNR_CORES=3``
+     - 92cdb6b
    * - ``pra_egress``
      - 3,553
      - 1,003.0
@@ -411,18 +411,14 @@ again with ``make pnr-check UNIT=pra_gram_lane`` after the check of the
 register-to-register slack was changed to accept a unit without such a
 path. Detailed routing took 62 of its 83 minutes.
 
-``pra_csr`` passes every check as well, at 871.9 ps register to register,
-1,024.5 ps recovery and 22.6 ps removal. Its netlist is that of the wrapper
-of commit 5c7deaa, which left the ring and DMA inputs open. The wrapper now
-ties them to zero, and ``make pnr-synth UNIT=pra_csr`` on commit 523e558
-gives 13,510 cells and 1,723.9 square micrometres, against 13,528 cells
-and 1,729.0 square micrometres for the netlist of this layout.
-``rtl/pra_csr.sv`` itself is unchanged. A layout of the current netlist
-has not been run. The run time is the 14 minutes from floorplan to global
-routing of the first attempt and the 138 minutes of the resumed run from
-detailed routing to the checks. Detailed routing took 136 minutes and
-five passes (3,678, 328, 200, 5 and 0 violations). The time of the first
-attempt's detailed routing, which was stopped, is not counted.
+``pra_csr`` passes every check on the netlist of its current wrapper
+(13,510 cells in synthesis), at 939.1 ps register to register, 1,130.0 ps
+recovery and 35.6 ps removal. Detailed routing took 96 of its 121 minutes,
+at a load average of 9 to 30 on 8 cores. Its RTL is that of commit
+92cdb6b. The ring write checks of commit db45e59 changed ``rtl/pra_csr.sv``
+since, and the block has not been laid out again. An earlier layout of the
+wrapper of commit 5c7deaa, which left the ring and DMA inputs open, passed
+as well (15,235 cells, 167.2 ps setup, 10.2 ps hold).
 
 ``pra_egress``, ``pra_asort``, ``pra_psk`` and ``pra_precode_lane`` pass
 every check (``PNR PASS``) on the RTL and constraints of commit 0a0985c,
@@ -457,11 +453,12 @@ register-to-register path.
 path near the limit. The reference pin of its port delays is
 ``u_csr.alive_q``.
 
-* The worst setup path (167.2 ps) runs from the input ``apb_req_i[44]``,
-  after its 666 ps budget, through three buffers with 54 to 62 loads and
-  the read multiplexer into ``apb_rsp_o[3]``. It carries both port budgets.
-* The worst hold path (10.2 ps at the fast corner, 8.5 ps at the slow one)
-  runs from ``rob_late_i`` into ``u_csr.rob_late_q`` through one buffer.
+* The worst setup path (201.7 ps) runs from the input ``apb_req_i[45]``,
+  after its 666 ps budget, through the read multiplexer into
+  ``apb_rsp_o[11]``. It carries both port budgets. In the layout of commit
+  5c7deaa the same kind of path had 167.2 ps.
+* The worst hold path (18.1 ps at the fast corner, 17.6 ps at the slow one)
+  runs from ``rob_late_i`` into ``u_csr.rob_late_q``.
   The reference pin got the clock at 89.3 ps and the capturing flop at
   98.2 ps at the fast corner.
 * The clock tree reaches the flops between 87.9 and 103.8 ps at the fast
@@ -565,13 +562,6 @@ so we count the second attempt as a miss of the layout sign-off, with
 -76.6 ps of hold, as the repair reported it, as its best figure. We have not traced
 why pins that met hold after the clock tree failed again on the global
 route parasitics, or why the second repair stopped short.
-
-``pra_csr`` was laid out again on the netlist of its current wrapper
-(``make pnr UNIT=pra_csr PNR_CORES=3`` on commit 0a0985c, 13,510 cells in
-synthesis). It reached detailed routing in 25 minutes, was stopped there by
-mistake at 14:43 UTC and resumed with ``make pnr-resume UNIT=pra_csr
-PNR_CORES=3``. Its first detailed routing pass was 70 percent done with
-1,739 violations at 15:12 UTC, when this was written.
 
 Not run
 -------

@@ -294,7 +294,7 @@ units are listed under the known issues.
 | `pra_gram_lane` | 7,573 | +52.6 ps | +36.7 ps | +66.2 ps | cebadf3 |
 | `pra_precode_lane` | 9,555 | +45.9 ps | +47.6 ps | +81.4 ps | 0a0985c |
 | `pra_psk` | 9,660 | +157.8 ps | +23.4 ps | +25.1 ps | 0a0985c |
-| `pra_csr` (older wrapper netlist) | 15,235 | +167.2 ps | +10.2 ps | +8.5 ps | 5c7deaa |
+| `pra_csr` (before the ring write checks) | 15,259 | +201.7 ps | +18.1 ps | +17.6 ps | 92cdb6b |
 
 ## Known issues
 
@@ -308,9 +308,8 @@ units are listed under the known issues.
 - The `pra_ingress` layout has not finished. Its best figures, after global
   routing, are +16.5 ps of hold and +10.3 ps of setup at `events_o`, which
   is combinational from `jobq_view_i` and so carries both port budgets.
-- `pra_csr` passes place and route only on the netlist of an older wrapper
-  that left the ring and DMA inputs open (13,528 cells). The layout of the
-  current wrapper (13,510 cells) has not finished.
+- The `pra_csr` layout is of commit 92cdb6b, before the ring write checks
+  of db45e59 changed the block, and has not been run again.
 - Ten blocks of the `make pnr` list have no layout. `pra_ctx_store`,
   `pra_whiten_lane`, `pra_chol_scalars`, `pra_precode_form_lane`, `pra_dma`
   and `pra_chol_subst_lane` were not run, and `pra_llr_scale`,
