@@ -898,9 +898,11 @@ passed, and the largest latency over its bound in them was 0.41.
 * The throughput command at seed 12 gave 38.96 cycles per vector per engine
   with 0 LLR mismatches and a ROB high-water mark of 53, and the client's
   lookaside command at seed 141 gave 43.09 cycles and ``DMA_RD_HWM`` 32.
-* ``bus_error_decerr`` sets ``--seed 4`` in its arguments, which overrides
-  the seed of the runner, so its runs at every seed are one run. Seeds 6
-  and 10, which also draw DECERR, passed when run directly.
+* ``bus_error_decerr`` then set ``--seed 4`` in its arguments, which
+  overrode the seed of the runner, so its runs at every seed were one run.
+  Seeds 6 and 10, which also draw DECERR, passed when run directly. The
+  case now names the response with ``--error-response decerr`` and takes
+  the seed of the runner.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1420,6 +1422,8 @@ option                            meaning
 ``--bus-error KIND``              ``columns``, ``samples``, ``write``, ``descriptor``,
                                   ``status`` or ``none``
 ``--bus-errors N``                N errors on drawn descriptors, bursts and beats
+``--error-response R``            ``slverr`` or ``decerr`` for the one injected error
+                                  (by default SLVERR at an odd seed, DECERR at an even one)
 ``--bad-descriptor KIND``         ``field``, ``align`` or ``downlink``, repeatable
 ``--batch N``                     descriptors per tail write
 ``--starve N``                    let the ring run empty, then idle N cycles
@@ -1573,8 +1577,8 @@ of 16 and a memory latency of 20 cycles.
      - retries and nearest-point fallbacks behind the DMA, their records
        written
    * - ``bus_error_decerr``
-     - ``bus_error_samples`` with seed 4 in the arguments, which makes the
-       memory answer DECERR instead of SLVERR
+     - ``bus_error_samples`` with ``--error-response decerr``, so that the
+       memory answers DECERR at every seed
      - DR-13 with the other error response
    * - ``reset_descriptor_read``
      - ring of 4 slots, 20 descriptors of 4 REs, memory latency 200, reset

@@ -162,7 +162,9 @@ void Bench::plan_descriptors() {
 
       if (entry >= 0 && entry == error_plan) {
         descriptor.error = options_.bus_error;
-        descriptor.error_response = options_.stimulus.seed % 2 ? kSlvErr : kDecErr;
+        descriptor.error_response = options_.error_response != 0 ? options_.error_response
+                                    : options_.stimulus.seed % 2        ? kSlvErr
+                                                                         : kDecErr;
         switch (options_.bus_error) {
           case BusError::kColumns:
             descriptor.error_address = descriptor.h_addr + 64ull * (rng_() % descriptor.h_words);

@@ -3,6 +3,8 @@
 #include <cstdio>
 #include <cstdlib>
 
+#include "axi_memory.h"
+
 namespace lookaside {
 
 namespace {
@@ -12,6 +14,7 @@ namespace {
   std::fprintf(stderr,
                "usage: pra_sim --variant lookaside [--ring N] [--jobs N] [--backpressure P] [--mem-latency N]\n"
                "               [--bus-error columns|samples|write|descriptor|status|none] [--bus-errors N]\n"
+               "               [--error-response slverr|decerr]\n"
                "               [--bad-descriptor field|align|downlink]\n"
                "               [--batch N] [--starve N] [--near-4k] [--min-in-flight N] [--reset-mid]\n"
                "               [--reset-at descriptor|columns|samples|llr|status|abort] [--irq-bus-error]\n"
@@ -115,6 +118,15 @@ Options parse_options(int argc, char** argv) {
       options.jobs = std::atoi(value().c_str());
     } else if (flag == "--mem-latency") {
       options.mem_latency = std::atoi(value().c_str());
+    } else if (flag == "--error-response") {
+      const std::string kind = value();
+      if (kind == "slverr") {
+        options.error_response = kSlvErr;
+      } else if (kind == "decerr") {
+        options.error_response = kDecErr;
+      } else {
+        usage("--error-response takes slverr or decerr");
+      }
     } else if (flag == "--bus-error") {
       const std::string kind = value();
       options.bus_error_given = true;

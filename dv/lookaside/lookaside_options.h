@@ -30,6 +30,7 @@ struct Options {
   int mem_latency = 20;   // cycles from AR to the first R beat
   BusError bus_error = BusError::kNone;
   bool bus_error_given = false;
+  int error_response = 0;  // response of the injected error, 0 draws it from the seed
   int bus_errors = 0;  // errors drawn over the last batch, 0 for the one fixed error
   std::vector<BadDescriptor> bad;
   int batch = 0;   // descriptors per tail write, 0 for as many as fit

@@ -395,8 +395,6 @@ units are listed under the known issues.
   read burst in flight, because the DMA reads later jobs far ahead. No
   second error response is injected on the reads or LLR writes of a job that
   is already aborted, because the harness places one data error per job.
-- `bus_error_decerr` fixes its seed in its arguments, so it runs one
-  stimulus at every CI seed (`doc/verification.rst`, "Seed soak").
 - Registers that show an input are checked only for 0, because the register
   check runs from reset with no traffic. A counter write with PSTRB 0, which
   clears the counter, is not tested.
