@@ -508,6 +508,29 @@ commit 1641216 (35,897 cells) every ``wdata_in`` pin of the 48 macros is
 driven by a ``write_rec_q`` flop and none by a port. The second attempt
 on this netlist was started at 10:44 UTC (see "Runs not finished").
 
+``pra_ctx_store`` (``make pnr UNIT=pra_ctx_store PNR_CORES=3`` on commit
+92cdb6b) routed every net with no DRC violation and met setup (107.1 ps
+at the slow corner), but failed hold at the fast corner by 10.0 ps. It had
+17,757 cells after placement and its 9 ``fakeregfile_32x46`` macros, in a
+core of 7,114.6 square micrometres at 46.0 percent. The layout took 166
+minutes at a load average of 9 to 30 on 8 cores, and its peak memory was
+6.4 GB.
+
+* After the clock tree, 367 endpoints failed hold, and the repair inserted
+  1,385 buffers. After global routing, 114 endpoints failed again, the
+  worst by 22.9 ps, all at ``wdata_in`` pins of the row macros
+  (``u_rows``), and the repair inserted 377 buffers and met hold with
+  10.1 ps on the global route parasitics.
+* With the extracted parasitics the worst hold path runs from the port
+  ``load_l_i[3007]`` through three gates into
+  ``u_rows.gen_macro.u_macro.gen_row[0].gen_column[6].gen_32x46.u_ram/wdata_in[45]``
+  with -10.0 ps. The macro's clock arrives 84 ps after the reference flop
+  of the port delays, and the 50 ps hold time of the macro does the rest.
+* The 10 ps margin of the hold repair is therefore about 20 ps short at
+  these pins. A second attempt with a larger margin for this unit alone
+  (``PNR_SETTINGS_pra_ctx_store="HOLD_SLACK_MARGIN=30"``) has not been
+  run. The ``pra_rob`` miss above is of the same kind.
+
 Runs not finished
 -----------------
 
@@ -566,10 +589,10 @@ route parasitics, or why the second repair stopped short.
 Not run
 -------
 
-Of the list, ``pra_ctx_store``, ``pra_whiten_lane``,
-``pra_chol_scalars``, ``pra_precode_form_lane``, ``pra_dma`` and
-``pra_chol_subst_lane`` have not been laid out for lack of time, because
-only two layouts can run at a time. The flow tracks the SDC, and
+Of the list, ``pra_whiten_lane``, ``pra_chol_scalars``,
+``pra_precode_form_lane``, ``pra_dma`` and ``pra_chol_subst_lane`` have
+no finished layout, because only two layouts run at a time and each took
+two to three hours on the shared machine. The flow tracks the SDC, and
 ``constraints.sdc`` has changed since commit 0a0985c, so the next layout of
 every unit will synthesize it again first, although the constraints of
 these units are unchanged.

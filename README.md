@@ -310,9 +310,12 @@ units are listed under the known issues.
   is combinational from `jobq_view_i` and so carries both port budgets.
 - The `pra_csr` layout is of commit 92cdb6b, before the ring write checks
   of db45e59 changed the block, and has not been run again.
-- Ten blocks of the `make pnr` list have no layout. `pra_ctx_store`,
-  `pra_whiten_lane`, `pra_chol_scalars`, `pra_precode_form_lane`, `pra_dma`
-  and `pra_chol_subst_lane` were not run, and `pra_llr_scale`,
+- The `pra_ctx_store` layout misses hold at the fast corner by 10.0 ps at
+  the write data pins of its row macros, after the repair had met hold with
+  10.1 ps on the global route parasitics (first attempt, commit 92cdb6b).
+- Nine blocks of the `make pnr` list have no layout. `pra_whiten_lane`,
+  `pra_chol_scalars`, `pra_precode_form_lane`, `pra_dma` and
+  `pra_chol_subst_lane` have not finished, and `pra_llr_scale`,
   `pra_chol_rows_lane`, `pra_chol_pivot` and `pra_llr_table` need 14 to
   20 GB each.
 - The larger units cannot be routed flat, because 60,000 ASAP7 cells need
