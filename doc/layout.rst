@@ -592,7 +592,14 @@ Not run
 Of the list, ``pra_whiten_lane``, ``pra_chol_scalars``,
 ``pra_precode_form_lane``, ``pra_dma`` and ``pra_chol_subst_lane`` have
 no finished layout, because only two layouts run at a time and each took
-two to three hours on the shared machine. The flow tracks the SDC, and
+two to three hours on the shared machine. ``pra_dma`` (``make pnr
+UNIT=pra_dma PNR_CORES=3`` on commit 92cdb6b) was stopped in the pin
+access of detailed routing. It was at 43 percent after global routing
+(7,526 square micrometres of cells and macros). After the clock tree 396
+endpoints had failed hold and the repair inserted 842 buffers, and after
+global routing 11 endpoints failed and 11 buffers cleared them. No setup
+violation was found in either repair. ``pra_whiten_lane`` was stopped in
+synthesis. The flow tracks the SDC, and
 ``constraints.sdc`` has changed since commit 0a0985c, so the next layout of
 every unit will synthesize it again first, although the constraints of
 these units are unchanged.
