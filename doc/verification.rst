@@ -2048,7 +2048,7 @@ from ``build-times.log``, and the checks overlap as described above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 10 10 10 10 10 10 10
+   :widths: 28 9 9 9 9 9 9 9 9
 
    * - Check
      - First run
@@ -2058,6 +2058,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - Fifth run
      - Run of 3e0c39c
      - Run of e7dc330
+     - Run of a6b4d2b
    * - ``make lint``
      - 10.3 min
      - 5.0 min
@@ -2066,6 +2067,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 2.1 min
      - 4.7 min
      - 10.8 min
+     - 17.4 min
    * - ``make elab VARIANT=inline``
      - 20.3 min
      - 7.6 min
@@ -2074,6 +2076,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 3.7 min
      - 7.8 min
      - 17.0 min
+     - 26.2 min
    * - ``make elab VARIANT=lookaside``, after the inline one
      - 5.3 min
      - 2.8 min
@@ -2082,6 +2085,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 2.0 min
      - 3.8 min
      - 4.3 min
+     - 6.0 min
    * - ``make formal``
      - 4.4 min
      - 2.2 min
@@ -2090,6 +2094,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 0.8 min
      - 8.1 min
      - 9.8 min
+     - 15.9 min
    * - ``make test-build``
      - 10.0 min
      - 4.9 min
@@ -2098,6 +2103,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 1.9 min
      - 5.9 min
      - 13.1 min
+     - 21.5 min
    * - ``make test VARIANT=inline SEED=3``
      - 8.7 min
      - 2.1 min
@@ -2106,6 +2112,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 1.2 min
      - 2.3 min
      - 4.5 min
+     - 6.3 min
    * - ``make test VARIANT=lookaside SEED=3``
      - 0.9 min
      - 0.4 min
@@ -2114,6 +2121,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 0.2 min
      - 0.5 min
      - 1.3 min
+     - 2.3 min
    * - ``make mutants``
      - 11.2 min, failed
      - 9.6 min
@@ -2122,6 +2130,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 3.8 min
      - 15.3 min
      - 33.1 min
+     - 26.6 min
    * - ``make coverage``
      - 15.1 min
      - 11.6 min
@@ -2130,6 +2139,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 5.7 min
      - 13.9 min
      - 31.7 min
+     - 24.7 min
    * - ``.ci/run`` in all
      - 25.7 min, failed
      - 16.5 min, passed
@@ -2138,6 +2148,7 @@ from ``build-times.log``, and the checks overlap as described above.
      - 7.6 min, passed
      - 21.2 min, passed
      - 46.2 min, passed
+     - 48.5 min, passed
 
 The first run failed in ``make mutants`` alone. M08 and M27 had lost their
 lines when the whitening unit got three group banks and the stage sequencer
@@ -2176,6 +2187,14 @@ average of about 35, and the ``pra_engine`` build in a run of commit
 785b76c. Since commit e7dc330 the testbench is built before the limit
 starts. The first of the two runs also failed in ``make formal``, where the
 ``slot2`` task of the DMA read proof ran past its limit, then 900 s.
+
+The run of commit a6b4d2b passed in 48.5 minutes: 80 inline and 76
+lookaside tests passed with no known failure, both elaborations and the 33
+proofs passed, 46 of the 53 mutants were killed, 5 proved equivalent, 2
+waived and none open, and coverage was 98.7 % of lines, 97.7 % of branches
+and 66 of 66 cover points. Syntheses of the units shared the machine
+throughout, and two layouts its first 33 minutes (load average about 13 to
+29).
 
 The CPU time of the CI runs was not measured. The CPU minutes of the
 Measurements table come from separate runs on the loaded machine, so they

@@ -145,9 +145,10 @@ link `pra_stage` as a library verilated once (`dv/stage_lib.mk`).
 CI runs `.ci/run` on a clean clone: `make lint`, `make elab` for both
 builds, both `make test` commands above, `make formal`, `make mutants` and
 `make coverage`, and it fails if any of them fails. The last timed run, on
-commit e7dc330, passed in 46.2 minutes on a loaded machine, with the mutants
-(33.1 minutes) as the longest check. The run of commit 3e0c39c took 21.2
-minutes (`doc/verification.rst`, "CI runs").
+commit a6b4d2b, passed in 48.5 minutes on a loaded machine, with the mutants
+(26.6 minutes) and the inline elaboration (26.2 minutes) as the longest
+checks. The run of commit 3e0c39c took 21.2 minutes (`doc/verification.rst`,
+"CI runs").
 
 The harness takes the options of the requirements, for example:
 
@@ -168,10 +169,9 @@ Uplink: four 64-QAM layers, 64 antennas, K = 32, 16 segments, alpha 0.25,
 group size 16, i.i.d. Rayleigh channels. Downlink: eight layers, 64
 antennas, condition number 100. The figures were measured on commit
 be5194c (`doc/verification.rst`, "Results" and "Accuracy results"). The
-full accuracy sweep ran on commit 1dbd5b8 with the same model, the mutant
-row is of `make mutants` on commit c159b4b, and the coverage rows are of
-the CI run of commit e7dc330 (`doc/verification.rst`, "Mutants" and "CI
-runs").
+full accuracy sweep ran on commit 1dbd5b8 with the same model, and the
+mutant and coverage rows are of the CI run of commit a6b4d2b
+(`doc/verification.rst`, "CI runs").
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -298,7 +298,7 @@ units are listed under the known issues.
 
 ## Known issues
 
-- CI misses its half-hour aim. The run of commit e7dc330 took 46.2 minutes
+- CI misses its half-hour aim. The run of commit a6b4d2b took 48.5 minutes
   on a loaded machine, and that of 3e0c39c 21.2 minutes.
 - `make pnr` fails as a whole, because it refuses `pra_whiten_mac` and
   `pra_precode_apply`, whose lanes are black boxes (`doc/layout.rst`,
