@@ -433,21 +433,21 @@ the macros.
      - commit
      - make target
    * - ``pra_asort``
-     - 6,389
+     - 6,397
      - 1,279
      - 534.5
-     - 819.4
-     - 1.1
-     - 523e558
-     - ``make synth UNIT=pra_asort``
+     - 972.0
+     - 14.4
+     - 1dbd5b8
+     - ``make synth UNIT=pra_asort SYNTH_CORES=2``
    * - ``pra_extend``
-     - 278,208
-     - 36,740
+     - 278,321
+     - 36,751
      - 160.8
      - 160.8
      - 30.8
-     - d4017dc
-     - ``make synth UNIT=pra_extend``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_extend SYNTH_CORES=2``
    * - ``pra_psk``
      - 8,988
      - 1,169
@@ -470,15 +470,15 @@ the macros.
      - 194.6
      - no path
      - 43.2
-     - 53cac4c
-     - ``make synth UNIT=pra_gram_lane``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_gram_lane SYNTH_CORES=2``
    * - ``pra_chol_pivot``
      - 65,780
      - 7,770
      - 250.6
      - 564.5
      - 12.1
-     - c84bd15
+     - 1dbd5b8
      - ``make synth UNIT=pra_chol_pivot SYNTH_CORES=2``
    * - ``pra_chol_column``
      - 239,830
@@ -486,7 +486,7 @@ the macros.
      - -395.2
      - 242.4
      - 21.6
-     - 1b930f9
+     - 1dbd5b8
      - ``make synth UNIT=pra_chol_column SYNTH_CORES=2``
    * - ``pra_chol``, without its six blocks
      - 83,386
@@ -502,112 +502,112 @@ the macros.
      - 62.4
      - 611.5
      - 10.0
-     - 523e558
-     - ``make synth UNIT=pra_chol_matrix``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_chol_matrix SYNTH_CORES=2``
    * - ``pra_chol_subst``, without its lanes
      - 130,537
      - 16,056
      - -228.1
      - 370.0
      - 10.0
-     - 523e558
-     - ``make synth UNIT=pra_chol_subst``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_chol_subst SYNTH_CORES=2``
    * - ``pra_chol_subst_lane``, one lane
      - 36,763
      - 4,513
      - 143.7
      - 727.8
      - 32.8
-     - 30425f5
-     - ``make synth UNIT=pra_chol_subst_lane``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_chol_subst_lane SYNTH_CORES=2``
    * - ``pra_chol_rows_lane``, one lane
      - 50,052
      - 6,140
      - 50.5
      - 673.2
      - 12.1
-     - c84bd15
+     - 1dbd5b8
      - ``make synth UNIT=pra_chol_rows_lane SYNTH_CORES=2``
    * - ``pra_chol_rows``, without its lanes
      - 57
      - 13
-     - 1,432.0
+     - -4.4
      - 2,081.3
      - 10.0
-     - 0c12403
-     - ``make synth UNIT=pra_chol_rows``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_chol_rows SYNTH_CORES=2``
    * - ``pra_chol_scalars``
      - 21,543
      - 2,641
      - 290.8
      - 827.3
      - 10.0
-     - f681b1d
-     - ``make synth UNIT=pra_chol_scalars``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_chol_scalars SYNTH_CORES=2``
    * - ``pra_ctx_store``
      - 14,144
      - 2,682
      - 185.6
-     - 1,009.2
-     - -11.8
-     - 53cac4c
-     - ``make synth UNIT=pra_ctx_store``
+     - 1,104.9
+     - 22.9
+     - 1dbd5b8
+     - ``make synth UNIT=pra_ctx_store SYNTH_CORES=2``
    * - ``pra_whiten``, without its context store and multipliers
      - 20,413
      - 14,477
      - 359.8
-     - 1,021.4
-     - -30.0
-     - 53cac4c
-     - ``make synth UNIT=pra_whiten``
+     - 1,010.2
+     - -11.8
+     - 1dbd5b8
+     - ``make synth UNIT=pra_whiten SYNTH_CORES=2``
    * - ``pra_whiten_mac``, without its lanes
-     - 37,486
-     - 4,880
-     - 499.4
-     - 873.8
+     - 36,204
+     - 4,761
+     - 457.1
+     - 764.0
      - 10.0
-     - 53cac4c
-     - ``make synth UNIT=pra_whiten_mac``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_whiten_mac SYNTH_CORES=2``
    * - ``pra_whiten_lane``, one lane
      - 17,343
      - 2,073
      - 429.9
      - 429.9
      - 35.7
-     - d4017dc
-     - ``make synth UNIT=pra_whiten_lane``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_whiten_lane SYNTH_CORES=2``
    * - ``pra_precode_lane``, one lane
      - 9,048
      - 1,102
      - 183.0
      - 793.8
      - 43.6
-     - a899a8e
-     - ``make synth UNIT=pra_precode_lane``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_precode_lane SYNTH_CORES=2``
    * - ``pra_precode_apply``, without its lanes
-     - 50,460
-     - 7,677
-     - 789.4
-     - 1,711.7
+     - 49,937
+     - 7,675
+     - 309.1
+     - 860.3
      - 12.1
-     - 86b33bb
-     - ``make synth UNIT=pra_precode_apply``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_precode_apply SYNTH_CORES=2``
    * - ``pra_precode_form_lane``, one lane
      - 24,870
      - 2,985
      - 416.4
      - 416.4
      - 12.1
-     - a899a8e
-     - ``make synth UNIT=pra_precode_form_lane``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_precode_form_lane SYNTH_CORES=2``
    * - ``pra_precode_form``, without its lanes
-     - 113,094
-     - 16,660
-     - 260.3
-     - 260.3
-     - 30.1
-     - a899a8e
-     - ``make synth UNIT=pra_precode_form``
+     - 112,866
+     - 16,637
+     - 338.4
+     - 338.4
+     - 24.6
+     - 1dbd5b8
+     - ``make synth UNIT=pra_precode_form SYNTH_CORES=2``
    * - ``pra_precode``, without its former and apply
      - 2,078
      - 16,525
@@ -640,8 +640,8 @@ the macros.
      - 604.5
      - 804.6
      - 10.0
-     - d4017dc
-     - ``make synth UNIT=pra_llr_table``
+     - 1dbd5b8
+     - ``make synth UNIT=pra_llr_table SYNTH_CORES=2``
    * - ``pra_llr_scale``
      - 47,358
      - 5,714
@@ -659,13 +659,13 @@ the macros.
      - f681b1d
      - ``make synth UNIT=pra_ingress``
    * - ``pra_rob``
-     - 29,083
-     - 7,811
-     - 185.9
-     - 527.6
-     - -30.0
-     - f681b1d
-     - ``make synth UNIT=pra_rob``
+     - 35,897
+     - 9,172
+     - 127.7
+     - 471.8
+     - 10.0
+     - 1dbd5b8
+     - ``make synth UNIT=pra_rob SYNTH_CORES=2``
    * - ``pra_engine``, without its black boxes
      - 163,860
      - 20,256
@@ -679,9 +679,9 @@ the macros.
      - 6,978
      - 699.0
      - 976.4
-     - -30.0
-     - f681b1d
-     - ``make synth UNIT=pra_dma``
+     - 15.7
+     - 1dbd5b8
+     - ``make synth UNIT=pra_dma SYNTH_CORES=2``
    * - ``pra_inline``, own logic, with the Gram model only
      - 90,452
      - 17,446
@@ -733,34 +733,78 @@ the macros.
      - ``make synth UNIT=pra_ctx_store CONFIG=reduced``
 
 The commit column names the commit of each run. Every run had the ABC
-delay target. The runs of commit 523e558 were made again for the whole-top
-timing and gave the same figures as their earlier runs, except that
-``pra_asort``, now sized from the configuration, has 8 cells fewer, and
-the reduced Gram and whitening units, which are new. The runs of commits
-d4017dc, 30425f5 and 53cac4c were made for the timing models, and their
-timing reports were made with the models of their blocks in place. The runs of ``pra_llr_table``, ``pra_llr_scale``
-and ``pra_whiten_lane`` were made in another work folder on commit d4017dc
-and copied, and their RTL is the same in this tree. The other rows are of
-earlier runs. Of these, the precoder rows predate its sizing by
-``Cfg.max_rx``, and ``pra_engine`` predates the sizing of the stage
-contexts from the configuration. The factorization blocks of commit
-f681b1d gave the same figures as their earlier runs without the delay
-target, and so did the whitening lane, the context store and the
-precoder's former and lanes.
+delay target. The rows of other commits are of earlier runs, whose build
+folders were lost. The runs of commit 53cac4c were made for the timing
+models, with the models of their blocks in place, and the runs of commit
+523e558 are of the reduced units. Of the earlier rows, the ``pra_precode``
+rows predate its sizing by ``Cfg.max_rx``, and ``pra_engine`` predates the
+sizing of the stage contexts from the configuration.
 
-Two rows are of runs made after the resets of the gate-level check. The
-``pra_chol_column`` row is of commit 1b930f9, which resets the copy,
-transfer and pivot flags of a swept column. Its worst setup path is at the
-ports (``subst_i`` into ``u_scale.part_q``) and is judged in the parent
-(see "Blocks in their parents"). The ``pra_extend`` row is still of commit
-d4017dc. The run of commit f0df057, which loads ``group_vid_q`` only with
-a report, gave 278,321 cells, and its area and slack were not recorded.
-The totals under "Top totals" and "Engine area" keep the earlier runs.
+The rows of commit 1dbd5b8 are of runs made again after the build folders
+of the earlier runs were lost, so that the tops could be timed on the
+current RTL. Each run was started by the make target of its row, at most
+two at a time, on a machine shared with two layouts and other builds (load
+average 9 to 29 on 8 cores). In these rows the hold column gives the data
+pins (the ``clk_i`` and ``unit_inputs`` groups). Hold at the macro pins is
+-1.9 ps for ``pra_rob``, -11.8 ps for ``pra_ctx_store`` and -30.0 ps for
+``pra_whiten`` and ``pra_dma``. Against their earlier rows these runs
+differ as follows:
+
+* ``pra_whiten_mac`` has 1,282 cells and 119 square micrometres less than
+  at commit 53cac4c, after the reset of its write and ``z`` sideband. Its
+  worst setup path (457.1 ps) runs from ``sum_shift_q`` to the output
+  ``z_o``, and its register-to-register path (764.0 ps) from a lane model
+  into ``pair_q``.
+* ``pra_extend`` has the 278,321 cells of the earlier run of commit
+  f0df057, which resets ``group_vid_q`` and ``report_vid_o``, with 11
+  square micrometres more than at commit d4017dc and the same slack.
+* ``pra_rob`` has the figures of its run of commit b0cf8c8, which
+  registers the bank writes.
+* ``pra_precode_form`` has 228 cells fewer and 78.1 ps more setup slack
+  than at commit a899a8e, which predates the sizing by ``Cfg.max_rx`` and
+  the resets of its bank and lane control. Its worst path (338.4 ps) runs
+  from ``quad_q`` into ``group_q``.
+* ``pra_precode_apply`` has 523 cells fewer than at commit 86b33bb, which
+  predates the sizing by ``Cfg.max_rx`` and the gating of the downlink
+  TLAST. Its worst setup path (309.1 ps) runs from ``x_q`` into a lane
+  model, and its register-to-register path (860.3 ps) from ``valid_q[3]``
+  into ``valid_q[4]``. The report of the earlier run is lost, so we have
+  not compared the paths.
+* ``pra_chol_rows`` now fails setup by 4.4 ps, from a row lane model
+  (``gen_lane[1].u_lane``) to the output ``x_o[102]``. This is the lane
+  path from ``product_q`` to ``x_o``, which has 234.6 ps in the lane's own
+  run against its 427 ps output budget and misses the flat 666 ps budget
+  of the same port of ``pra_chol_rows`` by 4.4 ps. In ``pra_chol`` it had
+  385.1 ps (see "Blocks in their parents"). We have not looked into why
+  the run of commit 0c12403 gave 1,432.0 ps here.
+* ``pra_whiten`` now has -11.8 ps of hold on the data pins, from the input
+  ``fact_i`` into ``load_l_i`` of the context store model. This is the
+  hold that the context store misses at its macro pins in its own run
+  against the 20 ps input budget. In the reduced top the same pins are
+  driven from ``whiten_fact_q`` and had 12.4 ps (see "Whole-top timing").
+  The earlier row gave hold at the macro pins only. Register to register
+  (1,010.2 ps) now runs from the new ``pra_whiten_mac`` model into
+  ``out_q``.
+* The earlier rows of ``pra_ctx_store`` and ``pra_asort`` gave the
+  register-to-register and hold figures of the macro pins, which are
+  unchanged (1,009.2 ps and -11.8 ps, 819.4 ps and 1.1 ps).
+  ``pra_asort`` has the 6,397 cells of its run of commit 53cac4c, 8 more
+  than at commit 523e558, although its RTL has not changed since. We have
+  not looked into the difference.
+* The other rows of commit 1dbd5b8 have the cells, area and slack of
+  their earlier runs. The worst setup paths of ``pra_chol_column`` and
+  ``pra_chol_subst`` are at their ports and are judged in the parent (see
+  "Blocks in their parents").
+
+``pra_chol`` was run on commit 1dbd5b8 with ``SYNTH_MODEL_ONLY=1`` (999 s,
+3.1 GB), so that its parents have models of the current factorization. It
+gave the cells and area of its row, but no report of its own paths, so its
+row keeps the slack of commit 02f5db0.
 
 Every run above passes the removal check at the reset pins at the fast
-corner (6.2 ps for ``pra_asort``, ``pra_engine``, ``pra_dma``, ``pra_llr``,
-``pra_chol``, ``pra_precode_form``, the three tops and ``pra_gram_reduced``,
-15.1 ps for the others). The lane blocks (``pra_chol_rows_lane``,
+corner (6.2 ps for ``pra_asort``, ``pra_extend``, ``pra_engine``,
+``pra_dma``, ``pra_llr``, ``pra_chol``, ``pra_precode_form``, the three tops
+and ``pra_gram_reduced``, 15.1 ps for the others). The lane blocks (``pra_chol_rows_lane``,
 ``pra_chol_subst_lane``, ``pra_precode_lane``, ``pra_precode_form_lane``,
 ``pra_gram_lane`` and ``pra_whiten_lane``) hold only data registers and have
 no reset.
@@ -2138,8 +2182,8 @@ block                        own run at  own run with  in the parent  parent run
 
 The own runs at 666 ps of the substitution, the pivot and the row lane were
 timed on commit 523e558. The column figure is that of its run of commit
-f681b1d. Its run of commit 1b930f9 (see "Results") has -395.2 ps at the
-same port, and the parent was not timed again with it. That
+f681b1d. Its runs of commits 1b930f9 and 1dbd5b8 (see "Results") have
+-395.2 ps at the same port, and the parent was not timed again with them. That
 of the scaling is of commit d4017dc, whose RTL is the same. The runs with
 budgets are those of "Results". The worst path of the pivot and of the row
 lane with budgets is no longer at the budgeted port but at an input with
@@ -2229,12 +2273,25 @@ layouts' repair clears, are given apart (see "Hold at the macro pins").
      - 166 s
      - ``make synth-timing UNIT=pra_inline CONFIG=reduced``
 
-Slacks are in ps. The timing runs are of commit cd6a6ac. The netlists are
-those of the "Results" table, with the lookaside top run again on commit
-523e558 (same cells and area as before, although the DMA RTL has changed
+Slacks are in ps. The timing runs are of commit cd6a6ac, on the netlists
+of the unit runs made before it, with the lookaside top run again on commit
+523e558 (same cells and area as before, although the DMA RTL had changed
 since 53cac4c) and the reduced top run on commit 523e558. No path between
-units fails setup or hold on the data pins, so no RTL was changed for the
+units failed setup or hold on the data pins, so no RTL was changed for the
 whole-top timing.
+
+The tops have not been timed on commit 1dbd5b8. Since commit cd6a6ac the
+RTL of ``pra_rob``, ``pra_extend``, ``pra_whiten_mac``, ``pra_chol_newton``
+(in the pivot), ``pra_precode_form``, ``pra_precode_apply``,
+``pra_chol_column``, ``pra_whiten`` and ``pra_dma`` has changed, so the
+figures below are of the earlier RTL. Every unit was to be run again on
+commit 1dbd5b8, in the order of its black boxes, but on the shared machine
+``pra_chol_column`` took 103 minutes and ``pra_extend`` 62 minutes. When
+we stopped starting runs, ``pra_llr_scale``, ``pra_llr``, ``pra_engine``,
+``pra_gram``, ``pra_precode``, ``pra_ingress`` and all the reduced units
+had no finished run on that commit, so every top still lacks the model or
+netlist of at least one unit. The runs that finished are the rows of
+commit 1dbd5b8 under "Results", and ``pra_chol`` has its models.
 
 The worst paths between the top and each unit, from the ``TIMING block
 ports`` table of each run (setup into the unit, hold into it, setup out of
@@ -2413,8 +2470,11 @@ took far longer than on an idle machine.
   stopped after 17 minutes without the slow-corner model, so its writing
   time is still unknown. ``pra_engine`` links the unit instead (see "Timing
   models").
-* ``pra_extend`` was not synthesized again, so the engine model holds the
-  extend model of commit d4017dc (see "Whole-unit timing").
+* ``pra_extend`` was synthesized again on commit 1dbd5b8, but
+  ``pra_engine`` was not, so no engine model holds the current extend
+  model.
+* The tops were not timed on commit 1dbd5b8, because several of their
+  units had no finished run on it (see "Whole-top timing").
 * ``pra_chol`` as one flat run did not finish. It was stopped after 76
   minutes (58 CPU-minutes) in the Yosys coarse passes, with mocking on. It is
   now split: ``SYNTH_BLACKBOXES_pra_chol`` leaves its pivot, column, matrix,

@@ -219,17 +219,17 @@ the layouts and is given apart.
 
 | unit | cells | area (µm²) | setup slack (register to register) | hold slack | commit | make target |
 |---|---|---|---|---|---|---|
-| `pra_extend` | 278,208 | 36,740 | +160.8 ps (+160.8 ps) | +30.8 ps | d4017dc | `synth UNIT=pra_extend` |
+| `pra_extend` | 278,321 | 36,751 | +160.8 ps (+160.8 ps) | +30.8 ps | 1dbd5b8 | `synth UNIT=pra_extend SYNTH_CORES=2` |
 | `pra_asort` (8 macros) | 6,397 | 1,279 | +534.5 ps (+819.4 ps) | +1.1 ps | 53cac4c | `synth UNIT=pra_asort` |
 | `pra_llr`, against its table and scaling models | 40,983 | 4,977 | +172.1 ps (+332.1 ps) | +21.0 ps | 53cac4c | `synth UNIT=pra_llr` |
 | `pra_engine`, own logic | 163,860 | 20,256 | +967.8 ps (+967.8 ps) | +36.2 ps | f681b1d | `synth UNIT=pra_engine` |
 | `pra_chol`, own logic | 83,386 | 11,211 | +793.7 ps (+793.7 ps) | +24.9 ps | 02f5db0 | `synth UNIT=pra_chol` |
 | `pra_gram`, against its lane model (48 macros) | 104,907 | 18,287 | +527.2 ps (+527.2 ps) | +1.1 ps at the macros | 53cac4c | `synth UNIT=pra_gram` |
-| `pra_whiten`, own logic | 20,413 | 14,477 | +359.8 ps (+1,021.4 ps) | -30.0 ps at the macros | 53cac4c | `synth UNIT=pra_whiten` |
+| `pra_whiten`, own logic | 20,413 | 14,477 | +359.8 ps (+1,010.2 ps) | -11.8 ps into the context store model, -30.0 ps at the macros | 1dbd5b8 | `synth UNIT=pra_whiten SYNTH_CORES=2` |
 | `pra_precode`, with former and apply, without lanes | 170,204 | 41,017 | +282.3 ps (+282.3 ps) | -30.0 ps at the macros | 86b33bb | `synth UNIT=pra_precode CONFIG=boundary` (`doc/synthesis.rst`) |
 | `pra_ingress` | 22,767 | 3,566 | +159.1 ps (+1,258.2 ps) | +26.7 ps | f681b1d | `synth UNIT=pra_ingress` |
-| `pra_rob` (48 macros) | 35,897 | 9,172 | +127.7 ps (+471.8 ps) | +10.0 ps, -1.9 ps at the macros | b0cf8c8 | `synth UNIT=pra_rob` |
-| `pra_dma` (8 macros) | 33,315 | 6,978 | +699.0 ps (+976.4 ps) | -30.0 ps at the macros | f681b1d | `synth UNIT=pra_dma` |
+| `pra_rob` (48 macros) | 35,897 | 9,172 | +127.7 ps (+471.8 ps) | +10.0 ps, -1.9 ps at the macros | 1dbd5b8 | `synth UNIT=pra_rob SYNTH_CORES=2` |
+| `pra_dma` (8 macros) | 33,315 | 6,978 | +699.0 ps (+976.4 ps) | +15.7 ps, -30.0 ps at the macros | 1dbd5b8 | `synth UNIT=pra_dma SYNTH_CORES=2` |
 
 Each top is timed whole, setup at the slow corner and hold at the fast
 corner, against the models of its units. The engine and the factorization
@@ -242,6 +242,11 @@ precoder is linked with its former and apply blocks (`SYNTH_LINKED`,
 | `pra_inline` | 90,452 | +296.4 ps | +1.4 ps | -1.6 ps | 22 (tied outputs) | cd6a6ac | `synth-timing UNIT=pra_inline` |
 | `pra_lookaside` | 73,616 | +423.1 ps | +1.4 ps | -30.0 ps | 16 (tied outputs) | cd6a6ac | `synth-timing UNIT=pra_lookaside` |
 | `pra_inline` reduced | 78,293 | +307.2 ps | +1.4 ps | -1.6 ps | 13 (tied outputs) | cd6a6ac | `synth-timing UNIT=pra_inline CONFIG=reduced` |
+
+The tops have not been timed on the current RTL. The units were run again
+on commit 1dbd5b8, but `pra_llr_scale`, `pra_llr`, `pra_engine`,
+`pra_gram`, `pra_precode` and the reduced units had no finished run when we
+stopped ("Whole-top timing" in `doc/synthesis.rst`).
 
 The units timed whole with their blocks in place:
 
