@@ -648,7 +648,7 @@ the macros.
      - 264.9
      - 679.7
      - 10.0
-     - 3587dd6
+     - 1dbd5b8
      - ``make synth UNIT=pra_llr_scale SYNTH_CORES=2``
    * - ``pra_ingress``
      - 22,767
@@ -2287,9 +2287,9 @@ RTL of ``pra_rob``, ``pra_extend``, ``pra_whiten_mac``, ``pra_chol_newton``
 figures below are of the earlier RTL. Every unit was to be run again on
 commit 1dbd5b8, in the order of its black boxes, but on the shared machine
 ``pra_chol_column`` took 103 minutes and ``pra_extend`` 62 minutes. When
-we stopped starting runs, ``pra_llr_scale``, ``pra_llr``, ``pra_engine``,
-``pra_gram``, ``pra_precode``, ``pra_ingress`` and all the reduced units
-had no finished run on that commit, so every top still lacks the model or
+we stopped starting runs, ``pra_llr``, ``pra_engine``, ``pra_gram``,
+``pra_precode``, ``pra_ingress`` and all the reduced units had no finished
+run on that commit, so every top still lacks the model or
 netlist of at least one unit. The runs that finished are the rows of
 commit 1dbd5b8 under "Results", and ``pra_chol`` has its models.
 

@@ -244,9 +244,9 @@ precoder is linked with its former and apply blocks (`SYNTH_LINKED`,
 | `pra_inline` reduced | 78,293 | +307.2 ps | +1.4 ps | -1.6 ps | 13 (tied outputs) | cd6a6ac | `synth-timing UNIT=pra_inline CONFIG=reduced` |
 
 The tops have not been timed on the current RTL. The units were run again
-on commit 1dbd5b8, but `pra_llr_scale`, `pra_llr`, `pra_engine`,
-`pra_gram`, `pra_precode` and the reduced units had no finished run when we
-stopped ("Whole-top timing" in `doc/synthesis.rst`).
+on commit 1dbd5b8, but `pra_llr`, `pra_engine`, `pra_gram`, `pra_precode`
+and the reduced units had no finished run when we stopped ("Whole-top
+timing" in `doc/synthesis.rst`).
 
 The units timed whole with their blocks in place:
 
