@@ -272,7 +272,7 @@ The units timed whole with their blocks in place:
 | `pra_precode` | +296.4 ps | +25.3 ps, -30.0 ps at the macros | `synth-timing UNIT=pra_precode` |
 
 Two blocks fail setup at their own 666 ps port budgets and pass in their
-parent, `pra_chol_column` (-395.2 ps alone at 1b930f9, +140.8 ps in
+parent, `pra_chol_column` (-395.2 ps alone at 1b930f9 and 1dbd5b8, +140.8 ps in
 `pra_chol` with its earlier netlist) and `pra_chol_subst` (-228.1 ps alone,
 +171.8 ps in `pra_chol`). Summed over the runs of all their parts ("Top
 totals" in `doc/synthesis.rst`), the inline top comes to 10.4 million cells
@@ -335,10 +335,14 @@ units are listed under the known issues.
   from a port or flop (-30.0 ps at the DMA read buffer). Only the flow's
   hold repair clears this, and it runs only in the layouts.
 - The whole-top timing is of commit cd6a6ac, with the `pra_extend` model of
-  d4017dc. It was not run again after b0cf8c8 (ROB bank-write registers),
-  the resets of f2046b7, f0df057, c87eb60 and 1b930f9 or the block port
-  budgets of c84bd15 and 3587dd6, because every unit must be synthesized
-  again first.
+  d4017dc, so it predates the ROB bank-write registers, the resets, the
+  block port budgets, the precoder factor reads and the ring write checks.
+  A rerun on commit 1dbd5b8 finished 24 of its 34 unit runs and was stopped
+  before `pra_llr`, `pra_engine`, `pra_gram`, `pra_precode`, `pra_ingress`
+  and the reduced units, so no top was timed again.
+- `pra_chol_rows` alone fails its flat 666 ps budget by 4.4 ps at `x_o`,
+  which its lanes drive under the budget that `pra_chol` gives them
+  (commit 1dbd5b8). In `pra_chol` the path had +385.1 ps (earlier run).
 - `pra_llr` has no timing model, because a model-only run was stopped
   unfinished after 17 minutes, so `pra_engine` links its netlist instead.
 - Whole-top hold from a unit output is timed with that output's longest
