@@ -109,14 +109,18 @@ void Bench::push_jobs() {
   }
   if (pushing_ || next_push_ >= push_plans_.size()) return;
   if (static_cast<int>(next_push_) - popped_ >= kQueueLimit) return;
+  push_next_plan(options_.scribble_staging);
+}
+
+void Bench::push_next_plan(bool scribble) {
   const GroupPlan& plan = stimulus_.plans()[push_plans_[next_push_]];
   pushing_ = true;
   ++next_push_;
-  firmware_.push(plan.job, plan.job.seq, [this]() {
+  firmware_.push(plan.job, plan.job.seq, [this, scribble]() {
     pushing_ = false;
     ++pushes_done_;
     progress_cycle_ = dut_.cycle();
-    if (options_.scribble_staging) scribble_staging();
+    if (scribble) scribble_staging();
   });
 }
 
@@ -142,17 +146,6 @@ long Bench::records_before(size_t position) const {
 void Bench::queue_rounds() {
   const long cycle = dut_.cycle();
   const size_t fill_end = round_first_ + kRoundJobs - 1;
-  auto push_next = [this]() {
-    const GroupPlan& plan = stimulus_.plans()[push_plans_[next_push_]];
-    pushing_ = true;
-    ++next_push_;
-    firmware_.push(plan.job, plan.job.seq, [this]() {
-      pushing_ = false;
-      ++pushes_done_;
-      progress_cycle_ = dut_.cycle();
-    });
-  };
-
   switch (round_state_) {
     // Every group before the round has been sent and decoded
     case RoundState::kDrain:
@@ -174,7 +167,7 @@ void Bench::queue_rounds() {
     case RoundState::kFill: {
       if (pushing_) return;
       if (next_push_ < fill_end) {
-        push_next();
+        push_next_plan(false);
         return;
       }
       const GroupPlan& ninth = stimulus_.plans()[push_plans_[fill_end]];
@@ -226,7 +219,7 @@ void Bench::queue_rounds() {
     case RoundState::kRest:
       if (pushing_) return;
       if (next_push_ < round_first_ + kRoundJobs) {
-        push_next();
+        push_next_plan(false);
         return;
       }
       round_first_ += kRoundJobs;

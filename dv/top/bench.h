@@ -27,6 +27,7 @@ class Bench {
   const RxBeat* stream_beat();
   void stream_taken();
   void push_jobs();
+  void push_next_plan(bool scribble);
   void scribble_staging();
   void sample_engines();
 
