@@ -1,5 +1,7 @@
 #include "bus.h"
 
+#include "../wide_bits.h"
+
 namespace top {
 
 namespace {
@@ -26,25 +28,10 @@ bool operator==(const DlBeat& a, const DlBeat& b) {
 // Struct ports are packed with the first field at the top, so each field is
 // placed by its low bit.
 void set_field(uint32_t* words, int low, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    const int position = low + bit;
-    const uint32_t mask = 1u << (position % 32);
-    if ((value >> bit) & 1) {
-      words[position / 32] |= mask;
-    } else {
-      words[position / 32] &= ~mask;
-    }
-  }
+  tb::put_bits(words, low, width, value);
 }
 
-uint64_t field(const uint32_t* words, int low, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    const int position = low + bit;
-    value |= static_cast<uint64_t>((words[position / 32] >> (position % 32)) & 1) << bit;
-  }
-  return value;
-}
+uint64_t field(const uint32_t* words, int low, int width) { return tb::get_bits(words, low, width); }
 
 uint64_t pack_apb(const ApbRequest& request) {
   uint64_t value = 0;

@@ -20,7 +20,7 @@ define harness
 $(1)_OBJ := $(BUILD)/$(1)
 $(1)_RTL := $$(shell sed -e 's/[[:space:]]*\#.*//' $(2))
 $(1)_DIRS := $$(sort $$(abspath $$(dir $(4) $(5))))
-$(1)_HDRS := $$(wildcard $$(addsuffix /*.h,$$($(1)_DIRS)) include/*.h) dv/coverage/coverage_write.h
+$(1)_HDRS := $$(wildcard $$(addsuffix /*.h,$$($(1)_DIRS)) include/*.h) dv/coverage/coverage_write.h dv/wide_bits.h
 $(1)_CFLAGS := $$(addprefix -I,$$($(1)_DIRS)) -I$$(abspath include)
 
 # A harness change recompiles only the harness and never verilates again.
