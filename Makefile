@@ -95,7 +95,8 @@ clean:
 	rm -rf $(BUILD)
 
 # LINT AND ELABORATION
-# Each shipped build is linted through its top, with rtl/pra_<build>.f as its file list.
+# Each shipped build is linted through its top, with rtl/pra_<build>.f as its
+# file list unless LINT_FILES_<build> names others.
 LINT_BUILDS ?= inline lookaside reduced
 
 # The reduced build is the inline top at ReducedCfg, through its wrapper
