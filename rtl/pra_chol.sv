@@ -17,6 +17,9 @@ module pra_chol #(
 );
 
   import pra_pkg::*;
+  import pra_chol_pkg::cplx_t;
+  import pra_chol_pkg::sat_x;
+  import pra_chol_pkg::conj;
 
   localparam int unsigned Layers = Cfg.max_layers;
   localparam int unsigned IdxW = (Layers > 1) ? $clog2(Layers) : 1;
@@ -25,8 +28,6 @@ module pra_chol #(
   localparam int unsigned ShiftW = 5;
   localparam int unsigned CycleW = 10;
   localparam int unsigned StepW = IdxW + 2;
-  localparam logic signed [XW:0] WideMax = {2'b00, {(XW - 1) {1'b1}}};
-  localparam logic signed [XW:0] WideMin = {2'b11, {(XW - 1) {1'b0}}};
 
   // SCHEDULE
   // Every pivot step is a token that walks down a delay line, and each unit
@@ -50,8 +51,6 @@ module pra_chol #(
   localparam int unsigned Taps = TapColumn + Layers;
   localparam int unsigned ScalarCycle = 2;
 
-  typedef logic signed [1:0][XW-1:0] cplx_t;  // [im, re]
-
   typedef struct packed {
     logic            valid;
     logic            copy;    // 1: the copy without loading
@@ -74,19 +73,6 @@ module pra_chol #(
     logic            transfer;
     logic [IdxW-1:0] pivot;
   } square_tag_t;
-
-  function automatic logic signed [XW-1:0] sat_x(logic signed [XW:0] value);
-    if (value > WideMax) return WideMax[XW-1:0];
-    if (value < WideMin) return WideMin[XW-1:0];
-    return value[XW-1:0];
-  endfunction
-
-  function automatic cplx_t conj(cplx_t value);
-    cplx_t result;
-    result[0] = value[0];
-    result[1] = sat_x(-(XW + 1)'($signed(value[1])));
-    return result;
-  endfunction
 
   // STATE
   typedef enum logic [1:0] {
@@ -153,7 +139,6 @@ module pra_chol #(
       end
     end
   end
-
 
   always_ff @(posedge clk_i) begin
     if (load) begin
@@ -361,7 +346,6 @@ module pra_chol #(
   logic row_out_valid;
   logic signed [Layers-1:0][1:0][XW-1:0] row_out;
   row_tag_t row_out_tag;
-
 
   always_ff @(posedge clk_i) begin
     if (tok_q[TapLatch].valid) begin

@@ -42,10 +42,9 @@ module pra_chol_column #(
     output logic signed [Layers-1:0][1:0][XW-1:0] subst_value_o
 );
 
-  localparam logic signed [XW:0] WideMax = {2'b00, {(XW - 1) {1'b1}}};
-  localparam logic signed [XW:0] WideMin = {2'b11, {(XW - 1) {1'b0}}};
-
-  typedef logic signed [1:0][XW-1:0] cplx_t;  // [im, re]
+  import pra_chol_pkg::cplx_t;
+  import pra_chol_pkg::sat_x;
+  import pra_chol_pkg::conj;
 
   // Same layout as the step token of pra_chol
   typedef struct packed {
@@ -79,19 +78,6 @@ module pra_chol_column #(
     logic [IdxW-1:0] pivot;
   } scale_tag_t;
 
-  function automatic logic signed [XW-1:0] sat_x(logic signed [XW:0] value);
-    if (value > WideMax) return WideMax[XW-1:0];
-    if (value < WideMin) return WideMin[XW-1:0];
-    return value[XW-1:0];
-  endfunction
-
-  function automatic cplx_t conj(cplx_t value);
-    cplx_t result;
-    result[0] = value[0];
-    result[1] = sat_x(-(XW + 1)'($signed(value[1])));
-    return result;
-  endfunction
-
   token_t fetch;
   depth_token_t operand;
   depth_token_t prepare;
@@ -114,7 +100,6 @@ module pra_chol_column #(
   logic [Layers-1:0][YW-1:0] depth_y_q;
   logic [Layers-1:0][ShiftW-1:0] depth_shift_q;
 
-
   always_ff @(posedge clk_i) begin
     if (root.valid) begin
       hold_y_q <= root_y_i;
@@ -132,7 +117,6 @@ module pra_chol_column #(
   logic [Layers-1:0] conj_q;
   cplx_t operand_q[Layers];
   logic [Layers-1:0] negate_q;
-
 
   // The last depth takes its operands from the substitution instead.
   always_ff @(posedge clk_i) begin
@@ -193,7 +177,6 @@ module pra_chol_column #(
   scale_tag_t scale_tag;
   logic scale_out_valid;
   scale_tag_t scale_out_tag;
-
 
   always_comb begin
     scale_valid = 1'b0;

@@ -37,23 +37,10 @@ module pra_chol_matrix #(
     output logic signed [1:0][Layers-1:0][Layers-1:0][1:0][XW-1:0] x_o  // [copy][row][col][im, re]
 );
 
-  localparam logic signed [XW:0] WideMax = {2'b00, {(XW - 1) {1'b1}}};
-  localparam logic signed [XW:0] WideMin = {2'b11, {(XW - 1) {1'b0}}};
-
-  typedef logic signed [1:0][XW-1:0] cplx_t;  // [im, re]
-
-  function automatic logic signed [XW-1:0] sat_x(logic signed [XW:0] value);
-    if (value > WideMax) return WideMax[XW-1:0];
-    if (value < WideMin) return WideMin[XW-1:0];
-    return value[XW-1:0];
-  endfunction
-
-  function automatic cplx_t conj(cplx_t value);
-    cplx_t result;
-    result[0] = value[0];
-    result[1] = sat_x(-(XW + 1)'($signed(value[1])));
-    return result;
-  endfunction
+  import pra_chol_pkg::WideMax;
+  import pra_chol_pkg::cplx_t;
+  import pra_chol_pkg::sat_x;
+  import pra_chol_pkg::conj;
 
   // Only the lower triangle is written.
   cplx_t x_q[2][Layers][Layers];  // [copy][row][col]

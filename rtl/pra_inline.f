@@ -1,4 +1,5 @@
 rtl/pra_pkg.sv
+rtl/pra_chol_pkg.sv
 rtl/pra_engine_pkg.sv
 rtl/pra_extend_pkg.sv
 rtl/pra_ram_1p.sv

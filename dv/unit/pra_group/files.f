@@ -1,4 +1,5 @@
 rtl/pra_pkg.sv
+rtl/pra_chol_pkg.sv
 rtl/pra_ram_1r1w.sv
 rtl/pra_gram_lane.sv
 rtl/pra_gram.sv
