@@ -67,6 +67,14 @@ MAC, so the next group streams in while the current one is computed. It is
 low in reset and in the first cycle after it, and both buffers are free
 after reset.
 
+Each of the two RAMs is cut by lane into two slices, and every slice takes its
+enables and addresses from register copies of its own, so that no cell drives
+the pins of all the macros (synthesis note, "Timing in the RTL"). The channel
+write is registered on its way, so it reaches the RAMs one cycle after its
+beat, which is still before the close beat can start the MAC. The read copies
+are loaded from the next state of the MAC sequencer, so the reads keep their
+cycle.
+
 The MAC takes one column pair (i, j) with i <= j < ``n_layers`` and one
 antenna block per cycle, with 32 complex products. Pairs go in row order
 (0,0), (0,1) ... (0,n-1), (1,1) and so on, and within a pair the blocks go in
