@@ -29,11 +29,11 @@ below takes the groups in arrival order.
 A group holds its bank from its first beat until its last RE is whitened,
 which at four layers and 64 antennas is about 350 cycles (about 190 until
 its factorization arrives and 148 of multiplier time). With two banks the
-stream could deliver a group only every 175 cycles or so, and ``make
-throughput`` measured about 196 cycles per group with the four-context
-engines. The third bank lets two groups wait for their factorizations while
-a third is whitened, so the factorization (147 cycles) and the multipliers
-(148) set the rate.
+stream could deliver a group only every 175 cycles or so, and a throughput
+run of that design took about 196 cycles per group, above the 180 cycles that
+a four-layer group may take. The third bank lets two groups wait for their
+factorizations while a third is whitened, so the factorization (147 cycles)
+and the multipliers (148) set the rate.
 
 #. Channel beats are written by layer (``col``) and antenna block into the
    group's channel bank, which must be free. Sample beats are written by RE
