@@ -354,11 +354,10 @@ Assertions
 Not built yet
 -------------
 
-``pra_extend`` holds the tables of four contexts, and every PS block queues
-up to four attempt reports, one per context, because a block that is quick
-with its eoa beats can run that far ahead of the slowest one. Both are
-built. The parts of the engine redesign below are specified but not in the
-RTL.
+The parts of the engine redesign below are specified but not in the RTL.
+The tables of four contexts are built, and so is the report queue of four in
+every PS block, one per context, because a block that is quick with its eoa
+beats can run that far ahead of the slowest one.
 
 * The stage vector is sent once per vector, and an attempt word (context,
   radius, nearest) comes with the start of every attempt, without a ready.
