@@ -225,9 +225,8 @@ matches the bit-exact model on every sample. ``make
 unit-pra_precode_reduced`` runs the same cases on the reduced build, with
 every group cut to 16 antennas and the 32 and 33 antenna groups left out.
 It matches the model on every sample, and its worst SQNR is 71.8 dB over
-all its SQNR groups and 80.6 dB at condition number 100 (seed 3). ``make precode-sqnr`` (eight
-layers on 64 antennas at condition number 100, 2,048 REs) measures 75.26 dB
-at the top level with no sample mismatch against the model.
+all its SQNR groups and 80.6 dB at condition number 100 (seed 3). The SQNR
+of the top-level run is given in the verification note, "Downlink results".
 
 Outputs saturate when the symbols are too large for the weights. Each
 antenna carries about n / 64 of the symbol power, so symbols up to an rms of
@@ -328,7 +327,7 @@ Rates
 With n layers, b antenna blocks (1 for ``n_rx`` <= 32, else 2) and g REs,
 the three MAC passes issue b n(n+1)/2 cycles each. With the drains between
 them, the reciprocal square root and the scaled factor, the former takes
-one factor every 3 b n(n+1)/2 + n(n+1)/2 + 47 cycles. The applier takes
+one factor in about 3 b n(n+1)/2 + n(n+1)/2 + 47 cycles. The applier takes
 max(n, b) cycles per RE while the stream is ready.
 
 The unit testbench (``make unit-pra_precode``) measures the former with
@@ -342,43 +341,17 @@ every factor ready at once and one RE per group:
      - 4
      - 8
    * - cycles per factor, 64 antennas
-     - 54
-     - 117
-     - 299
+     - 54.8
+     - 117.2
+     - 298.4
    * - cycles per factor, 16 antennas (``make unit-pra_precode_reduced``)
-     - 52
-     - 88
-     - 192
+     - 52.0
+     - 88.0
+     - 192.0
 
 At four layers the factorization (147 cycles a group) sets the downlink
-rate. At eight layers the former needs 299 cycles against its 291, so the
-former sets the rate there.
+rate. At eight layers the former needs about 298 cycles against the
+factorization's 291, so the former sets the rate there.
 
-The top level gives these rates on 64 antennas, over the window from the
-first input beat to the last ``m_axis_dl`` beat, with
-``build/pra_sim --variant inline --dl --tx 64 --layers L --group G --vectors N``
-(no backpressure):
-
-.. list-table::
-   :header-rows: 1
-
-   * - layers
-     - group size
-     - REs
-     - cycles per group
-     - cycles per RE
-   * - 4
-     - 1
-     - 128
-     - 148.3
-     - 148.3
-   * - 4
-     - 16
-     - 1,024
-     - 150.8
-     - 9.43
-   * - 8
-     - 16
-     - 1,024
-     - 308.5
-     - 19.28
+The downlink rates measured at the top level, by layers and group size, are
+given in the verification note, "Downlink results".
