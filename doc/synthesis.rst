@@ -457,7 +457,9 @@ Paths near the limit
 
 * ``pra_extend`` (160.8 ps) runs from the QAM order of the vector tables
   through the lookup of sqrt(rho2_k) and the ring radius product into
-  ``u_pc.setup_product_q``. The products of the table setup (this one and
+  ``u_pc.setup_product_q``. In the stages that carry the most logic, q in S17
+  has 263.9 ps, the partial sums of S2 277.9 ps and the nearest point
+  307.2 ps. The products of the table setup (this one and
   l^2) are the tightest paths of the PC block and have moved by about 200 ps
   between runs of nearly the same logic (-2.1 ps in one earlier run). The ring
   radius product looks up sqrt(rho2_k) by ``table_qam_q[setup_vid_q]`` in the
