@@ -150,8 +150,8 @@ simulation").
 - No complete top netlist runs in a test, because it would need roughly 80 to 100 GB.
 - The gate-level reset check of `pra_chol_matrix` fails, because the cell models AND a bit with its own inverse to X (`make gls-reconverge`).
 - The gate-level runs of `pra_rob` alone predate b0cf8c8, because its present netlist ran only inside the two full tops.
-- The `make gls-top` run of `pra_precode_form` is of commit f2046b7, because its present netlist passed only the reset check.
-- Only three `make gls-top` runs started their flops from random values, because the others predate commit 9f296f6.
+- The `make gls-top` run of `pra_precode_form` is of commit f2046b7, because the netlist of its present RTL has run only the reset check.
+- Only the `make gls-top` runs of `pra_gram_lane`, `pra_chol_column` and `pra_engine` started flops from random values, because the others predate 9f296f6.
 - With the RTL assertions in, the `pra_extend` library of `make gls-top` fires assertions of the PC, PS and PSK blocks in cycle 7, and the cause is not known. The RTL run passes with them, and the netlist has none.
 - The reduced build (16 antennas, two engines) is only synthesized and linted. No elaboration or top-level test runs it, because the harnesses build the full-size tops. Its precoder has a unit test (`make unit-pra_precode_reduced`).
 - The retry and fallback events of `pra_engine` wait in 4-bit pending counts that only an assertion keeps from wrapping, so a long burst could lose events.
