@@ -27,9 +27,8 @@ in ``pra_dma``, which holds all three. The table below pairs them.
 ``make formal`` runs every proof with ``sby`` and writes to ``build/formal/``.
 A proof passes only if sby reports PASS within ``FORMAL_TIMEOUT`` (1,800
 seconds), so a failed, undecided or broken run fails the target. The limit
-was 900 seconds until the task ``slot2`` of the DMA read proof ran past it,
-undecided, in a ``.ci/run`` at a load average of about 35 on 8 cores, where
-the same task takes under three minutes on a lightly loaded machine.
+leaves room for a loaded machine, where a DMA read task has taken more than
+900 seconds.
 
 Sizes
 -----
@@ -249,20 +248,26 @@ Unit                     Property                             Assertion in the u
 =======================  ===================================  ===========================================
 
 The walker assertion follows its row and the sorters read in it instead of a
-map of every path, so it costs a few flops in simulation. The unit tests of
-``pra_asort``, ``pra_engine`` and ``pra_dma`` and every top test of both
-builds (54 inline, 23 lookaside, seed 3) were run with these assertions and
-pass. The read path invariants of ``pra_dma_read``, ``pra_dma_pair`` and
-``pra_dma`` were added later and were run in the ``pra_dma`` unit test and
-in the 35 lookaside top tests at seed 3, which pass. The inline build has no
-DMA.
+map of every path, so it costs a few flops in simulation. These assertions
+run in every unit and top-level test that holds the unit, so ``make test``
+of both builds runs them (verification note, "Results"). The inline build
+has no DMA.
+
+The ROB, the job queue, the context store and the arbiter carry only part of
+their properties as assertions of their own (for example the arbiter's
+grant check, but not its bound on waiting, and the job queue's sequence
+numbers, but not its payloads). The rest are checked by the proofs alone.
+The concurrent forms in the harnesses are compiled and run by no make
+target.
 
 Results
 -------
 
-The table lists the run times of ``make formal JOBS=2`` at commit d2a2ec5
-on the shared 8-core machine while other jobs ran, so an idle machine is
-faster. A k-induction result holds at every depth at the size given.
+Every proof passed in the CI run of commit a6b4d2b (verification note,
+"Results"). The run times in the table are those of ``make formal JOBS=2`` at
+commit d2a2ec5 on the shared 8-core machine while other jobs ran, so an idle
+machine is faster. A k-induction result holds at every depth at the size
+given.
 
 The ``pra_rob`` ordering and progress properties close by k-induction with
 invariants that tie every record in flight to its serial. The output buffer,
@@ -275,9 +280,8 @@ register in place of the bank output. The cover run at depth 14 shows that the e
 both banks full, a full output buffer, a pop after the 3-bit serial
 wraps and a record that waits the whole progress bound.
 
-The DMA read path closes by 1-induction. It is split into tasks, because a
-single run that checked all invariants together had not finished after 10
-minutes when we stopped it. Each group of invariants is one assertion, with
+The DMA read path closes by 1-induction. It is split into tasks, one for
+each group of invariants. Each group is one assertion, with
 one per job slot for the job beats and one per buffer entry. Each task of
 ``pra_dma_read.sby`` checks one of them, and Yosys turns all the others
 into assumptions on the cycle before (``chformal -delay 1``, then
@@ -310,9 +314,7 @@ Unit                   Properties                   Proof                   Dept
 ``pra_dma_write``      all                          k-induction (yices)     2      PASS    9 s
 =====================  ===========================  ======================  =====  ======  ========
 
-The whole target took 10.0 minutes with two proofs at a time, with a load
-average of 12 to 17 on the machine. At commit 3eb4de3, which differs only
-in one cover point, it took 8.2 minutes under a lighter load. The time of
+The whole target took 10.0 minutes with two proofs at a time. The time of
 the DMA read path is the sum of its 22 tasks, which take 17 to 162 seconds
 each and about four fifths of the solver time.
 
@@ -338,6 +340,3 @@ issued when the output buffer and the read under way already fill its three
 entries, and against the write stage without its forwarding register. In
 both the induction step fails, and the base case at depth 2 does not reach
 the fault.
-
-The concurrent forms in the harnesses are compiled by Verilator
-(``--lint-only``) only. No simulation drives the harnesses.
