@@ -9,8 +9,8 @@ the failing case, its severity, the fix now in the design or the reason for
 none, and the test or run that covers it. The status column says what ran
 on the design as it stands and whether it passed, or that nothing ran and
 why. A status that names a ``make test`` test refers to the run of
-``make test VARIANT=inline SEED=3`` or ``VARIANT=lookaside`` recorded in the
-verification note.
+``make test VARIANT=inline SEED=3`` or ``VARIANT=lookaside`` in the
+verification note ("Results"), which also gives every figure.
 
 .. list-table::
    :header-rows: 1
@@ -52,7 +52,7 @@ verification note.
      - In nearest-point mode the radius is the path metric plus the original
        radius, and the clamped fill uses the current radius.
      - Engine case where every child fails twice, in both fill modes, with
-       the LLR sign assertion on.
+       the LLR sign assertion ``llr_sign_a`` on.
      - passed: ``top-all_fail_clamped``, ``top-all_fail_worst``, fallback cases of ``test_exhaustive``
    * - DR-04
      - Greedy sorted-QR ordering with h_a = e1, h_b = 10 e2 and
@@ -75,8 +75,8 @@ verification note.
      - Claim the bank at the first child write, and hold children in the PS
        blocks while it is still read.
      - Bank occupancy printed per stage by the harness; throughput run.
-     - passed: ``make throughput``, worst stage 74.13 bank-cycles per
-       vector against 90
+     - passed: ``make throughput``, every stage within the 90 bank-cycles
+       per vector of the budget
    * - DR-07
      - The budget had no examination rate, and with alpha = 1 a stage needs
        about 96 cycles per vector.
@@ -102,10 +102,8 @@ verification note.
      - Expand the metric, form ``|P_c|^2`` and l_tt P_c once per survivor, and
        keep shifts and adds in the loop.
      - Synthesis timing of ``pra_extend`` at 450 MHz, slow corner.
-     - passed: ``make synth UNIT=pra_extend`` of commit aecb20a (synthesis
-       note), worst setup slack +160.8 ps at the slow corner before
-       placement. Not run again here because of its run time and memory
-       on the shared machine
+     - passed: ``make synth UNIT=pra_extend`` at commit 1dbd5b8 meets setup
+       at the slow corner before placement (synthesis note, "Results")
    * - DR-10
      - The reduced layout build is about 350,000 cells, far over the
        40,000-cell line.
@@ -113,18 +111,18 @@ verification note.
      - The configuration also scales PS blocks, MAC lanes, K and layer
        maxima, and the large units are laid out one by one.
      - ``make pnr`` and ``make synth`` reports.
-     - passed for six blocks: ``pra_egress``, ``pra_asort``,
-       ``pra_gram_lane``, ``pra_precode_lane``, ``pra_psk`` and ``pra_csr``
-       (older wrapper netlist) route clean (layout note, "Results"). ``pra_rob`` misses hold,
-       ``pra_ingress`` has not finished, and the other blocks and units have
-       no layout (README known issues)
+     - partly passed: ``pra_egress``, ``pra_asort``, ``pra_gram_lane``,
+       ``pra_precode_lane``, ``pra_psk`` and ``pra_csr`` (older wrapper
+       netlist) route clean (layout note, "Results"). ``pra_rob`` and
+       ``pra_ctx_store`` miss hold, ``pra_ingress`` has not finished, and
+       the other blocks and units have no layout (README known issues)
    * - DR-11
      - One ROB RAM takes writes from four LLR units at once, so a write can
        wait.
      - medium
      - ROB banked by engine with a dispatch-order list.
      - ``pra_rob`` unit test with four engines finishing in one cycle and
-       the ordering assertion on.
+       the ordering assertion ``release_order_a`` on.
      - passed: ``unit-pra_rob``
    * - DR-12
      - A dropped TLAST makes the framer discard the next group and pair every
@@ -149,27 +147,26 @@ verification note.
        ``top-bus_errors_status_after_read_abort`` add an error on the status
        write of each aborted job, which the interface note counts as a
        second error.
-     - passed: ``unit-pra_dma`` and the three named tests in ``make test
-       VARIANT=lookaside SEED=3``. Seeds 1, 2 and 4 passed on an earlier
-       four-engine build and were not repeated. The two status write tests
-       passed with seeds 1 to 5, run alone through ``build/pra_sim``
+     - passed: ``unit-pra_dma`` and the five named tests in ``make test
+       VARIANT=lookaside SEED=3``
    * - DR-14
      - A ring wholly inside the radius makes the PSK walk cycle or store
        duplicate children.
      - high
      - Each side is bounded by half the ring's points.
-     - Duplicate-child assertion; ``pra_extend`` cases with a large radius
-       and QPSK at low SNR.
-     - passed: ``unit-pra_extend`` large-radius cases with the duplicate-child assertion
+     - Duplicate-child check; ``pra_extend`` cases with a large radius and
+       QPSK at low SNR.
+     - passed: the large-radius cases of ``unit-pra_extend``, whose
+       testbench fails on a duplicate child. The RTL has no assertion for it
    * - DR-15
      - The retry re-reads the bank, and the fallback used the first fetched
        survivor instead of the best.
      - high
      - The best fetched survivor is kept in a register, and the fetch
        invariant holds per attempt.
-     - Retry case with the per-attempt fetch assertion; fallback case
-       checking the survivor used.
-     - passed: the per-attempt fetch assertion in every top-level run, and
+     - Retry case with the per-attempt fetch assertion ``fetch_order_a``;
+       fallback case checking the survivor used.
+     - passed: ``fetch_order_a`` in every top-level run, and
        the fallback survivor checked bit-exactly by ``top-all_fail_clamped``,
        ``top-all_fail_worst`` and ``top-all_fail_k1``
    * - DR-16
@@ -196,7 +193,7 @@ verification note.
      - high
      - Whenever a nearest point is stored, at any depth including the last,
        the radius becomes its metric plus the original radius.
-     - Engine fallback case at the last depth with the sign assertion.
+     - Engine fallback case at the last depth with ``llr_sign_a``.
      - passed: ``top-all_fail_clamped``, fallback cases of ``test_exhaustive``
    * - DR-19
      - The precoder weights W = H D G^-1 D invert H^H, not the reciprocal
@@ -206,8 +203,8 @@ verification note.
      - H^T W close to a scaled identity on RTL weights, including the
        one-layer channel h = [1, j], and W against NumPy's weights up to
        condition number 100.
-     - passed: ``test_precode_weights`` (seed 3, W within 6.91e-4 of
-       NumPy's against 2^-10), ``top-dl_example_channel``
+     - passed: ``test_precode_weights`` (W within 2^-10 of NumPy's),
+       ``top-dl_example_channel``
    * - DR-20
      - A resent or stale group number pops every queued job, and the stream
        stays behind the queue for good.
@@ -275,8 +272,8 @@ a simpler form.
        and the bound check in every top-level run.
      - passed: every top-level test of both builds within B(v) and within
        the stage bound E(v), which charges every pass of A(v) in this case.
-       The case was met by 112 vectors of ``top-overtake_five_layers``,
-       and none of them exceeded even the bound without the fix, so the
+       The case occurs in ``top-overtake_five_layers``, but none of its
+       vectors would have exceeded even the bound without the fix, so the
        runs do not show the fault on the built design
    * - ER-02
      - A fallback is not a nearest-point attempt. Nearest-point mode was
@@ -290,9 +287,10 @@ a simpler form.
        child and ``pass_o``), and asserts that such an attempt reports
        exactly one child.
      - Fallback cases of ``top-all_fail_clamped`` and
-       ``top-all_fail_worst`` with the assertion on.
-     - passed: ``top-all_fail_clamped`` and ``top-all_fail_worst`` with the
-       one-child assertion of ``pra_stage_ctrl`` on. The attempt word is not
+       ``top-all_fail_worst`` with ``a_nearest_one_child`` on.
+     - passed: ``top-all_fail_clamped`` and ``top-all_fail_worst`` with
+       ``a_nearest_one_child`` (``pra_extend``) and
+       ``nearest_single_child_a`` (``pra_stage_ctrl``) on. The attempt word is not
        built, and the four-context stage still sends a stage vector, which
        carries the mode, with every attempt
    * - ER-03
@@ -304,9 +302,9 @@ a simpler form.
      - The line charges ceil(c / 2) rows per segment of c paths, and it is
        replaced by the measured stage 3 occupancy.
      - ``make throughput`` occupancy per stage.
-     - passed: ``make throughput``, stage 3 at 56.40 bank-cycles per
-       vector against 90. The engine note's budget table gives the measured
-       occupancy of every stage
+     - passed: ``make throughput``, stage 3 within the budget of 90
+       bank-cycles per vector. The engine note's budget table gives the
+       measured occupancy of every stage
 
 Merged engine review
 --------------------
@@ -366,8 +364,8 @@ without simulation. The rows below are its findings.
      - The table gives those items and is labelled an estimate. The
        measured occupancy stands.
      - ``make throughput`` occupancy per stage
-     - passed: ``make throughput``, 74.13, 72.83, 72.83 and 56.40
-       bank-cycles per vector against 90
+     - passed: ``make throughput``, every stage within 90 bank-cycles per
+       vector
    * - ER-07
      - The rate figures predate the three group banks of ``pra_whiten``, and
        the context slots were not checked at the faster group rate.
@@ -375,9 +373,9 @@ without simulation. The rows below are its findings.
      - ``make throughput`` was run again, and the slot stalls were read from
        a copy that printed ``stall_cycles_o``.
      - ``make throughput``
-     - passed: ``make throughput``, 39.02 cycles per vector per engine
-       against 45 with 0 mismatches. The 15,297 slot stall cycles come from
-       the copy that printed ``stall_cycles_o`` and were not measured again
+     - passed: ``make throughput`` meets the rate target with 0
+       mismatches. The slot stall cycles of the engine note come from the
+       copy that printed ``stall_cycles_o`` and were not measured again
    * - ER-08
      - Notes disagreed with the RTL: the capacity list of the start rule,
        the not-built section of the extend note, the dropped group of the
@@ -444,8 +442,8 @@ of the notes that the review showed.
      - ``make throughput``, ``unit-pra_engine``, ``top-all_fail_k1``
        (latency bound of every vector with a nearest-point depth at K = 1
        and one segment)
-     - passed: ``make throughput`` (39.02 cycles per vector per engine),
-       ``unit-pra_engine`` and ``top-all_fail_k1`` within both latency
+     - passed: ``make throughput`` meets the rate target, and
+       ``unit-pra_engine`` and ``top-all_fail_k1`` stay within both latency
        bounds
    * - SR-03
      - The sort note did not say that the comparisons of the two-stage
@@ -455,9 +453,9 @@ of the notes that the review showed.
      - low
      - The note gives the strict rule and the remainder as the RTL forms
        it.
-     - the assertion in ``pra_asort`` that compares the placement with the
-       thresholds at every child, in every run
-     - passed: the assertion held in every test of ``make test``. The
+     - ``reach_exact_a`` in ``pra_asort``, which compares the placement
+       with the thresholds at every child, in every run
+     - passed: ``reach_exact_a`` held in every test of ``make test``. The
        notes were corrected
    * - SR-04
      - Thirteen sentences of the engine note and one of the verification
@@ -518,8 +516,9 @@ case was worked by hand, without simulation. The rows below are its findings and
      - The interface note lists PWDATA and PSTRB for ``pslverr`` and the
        register note names the ring refusals in its bus behaviour.
      - ``make synth UNIT=pra_csr``
-     - passed: worst setup path PSTRB to PSLVERR, 509.7 ps of 888 ps,
-       +378.3 ps slack (commit 04a7698). The tops were not timed again
+     - passed: the worst setup path, PSTRB to PSLVERR, fits the 888 ps
+       budget at commit 04a7698 (synthesis note, "Results"). The tops were
+       not timed again
    * - RR-04
      - A posting bridge drops PSLVERR, so a refused ``TAIL = SIZE`` leaves
        the ring stalled with nothing in ``STATUS``, the counters or
@@ -589,5 +588,5 @@ case was worked by hand, without simulation. The rows below are its findings and
        instead of writing 4.
      - ``register_map``, ``unit-pra_csr``, ``make gls
        UNIT=pra_lookaside``
-     - passed: ``register_map`` and ``unit-pra_csr``. The GLS bench was
-       not run, because there is no netlist of the lookaside top here
+     - passed: ``register_map`` and ``unit-pra_csr``. The GLS bench has not
+       run on a netlist since the change (verification note, "Results")
