@@ -587,9 +587,10 @@ read path and the DMA write ordering. A proof passes only if sby reports
 PASS within ``FORMAL_TIMEOUT`` seconds (1,800 by default). The sizes,
 assumptions, properties and depths, and the faults that each harness was
 shown to catch, are in the formal note ("Sizes", "Environment",
-"Properties" and "Results"). Every property that a unit can state from its
-own signals is also a concurrent assertion of the unit (formal note,
-"Concurrent assertions").
+"Properties" and "Results"). The properties of the sorter, the walker and
+the DMA that a unit can state from its own signals are also concurrent
+assertions of the unit, and the other four units carry part of theirs
+(formal note, "Concurrent assertions").
 
 Mutants
 -------
