@@ -124,12 +124,14 @@ lint-slang-%:
 	@echo "slang: $(call lint_top,$*)"
 	@$(SLANG) -q $(call lint_files,$*) --top $(call lint_top,$*) -Werror
 
-# Each run reads its top at the full configuration with the hierarchy kept,
-# empties the units listed in ELAB_EMPTY_<top>, flattens the rest and asserts
-# that Yosys finds no latch, combinational loop, undriven or multiply driven
-# net (syn/elab.tcl). The four engines and the four stages of an engine are
-# identical instances, so each is checked once, by a run of its own at its
-# default parameters, which are the ones its parent passes.
+# Each run reads its top at the configuration of its build with the
+# hierarchy kept, empties the units listed in ELAB_EMPTY_<top>, flattens the
+# rest and asserts that Yosys finds no latch, combinational loop, undriven or
+# multiply driven net (syn/elab.tcl). The engines and the four stages of an
+# engine are identical instances, so each is checked once per Cfg, by a run
+# of its own at its default parameters, which are the ones its parent passes.
+# The reduced build passes ReducedCfg down, so its engine and stage have runs
+# of their own with that Cfg set (ELAB_PARAMS_<run>).
 #
 # The loop check cannot see through an emptied unit. The unit's own run
 # asserts that no output other than those in ELAB_PATHS is reached from an
@@ -138,10 +140,11 @@ lint-slang-%:
 # emptied in turn, without a register. The engine and its
 # stages are checked with the inline build only, because the two builds
 # differ in Cfg.variant, which only pra_csr reads.
-ELAB_RUNS_inline := pra_inline pra_engine pra_stage
+ELAB_RUNS_inline := pra_inline pra_inline_reduced pra_engine pra_engine_reduced pra_stage pra_stage_reduced
 ELAB_RUNS_lookaside := pra_lookaside
 ELAB_RUNS := $(ELAB_RUNS_$(VARIANT))
 ELAB_EMPTY_pra_inline := pra_engine
+ELAB_EMPTY_pra_inline_reduced := pra_engine
 ELAB_EMPTY_pra_lookaside := pra_engine
 ELAB_EMPTY_pra_engine := pra_stage
 # The retry and fallback pulses of a stage feed the engine's counters
@@ -150,28 +153,48 @@ ELAB_PATHS := pra_stage:retry_o,fallback_o
 # sorter banks, which are synchronous
 ELAB_MEMORIES := pra_stage
 ELAB_EMPTIED := $(sort $(foreach run,$(ELAB_RUNS_inline) $(ELAB_RUNS_lookaside),$(ELAB_EMPTY_$(run))))
+
+# Runs of a top at another Cfg than its default
+ELAB_TOP_pra_engine_reduced := pra_engine
+ELAB_TOP_pra_stage_reduced := pra_stage
+ELAB_PARAMS_pra_engine_reduced := -G Cfg=pra_pkg::ReducedCfg
+ELAB_PARAMS_pra_stage_reduced := -G Cfg=pra_pkg::ReducedCfg
+elab_top = $(or $(ELAB_TOP_$(1)),$(1))
 ifneq ($(filter-out $(ELAB_RUNS_inline),$(ELAB_EMPTIED)),)
 $(error emptied units without a run of their own: $(filter-out $(ELAB_RUNS_inline),$(ELAB_EMPTIED)))
 endif
 
+# The reduced build is the inline top at ReducedCfg, read through its wrapper
+ELAB_FILES_pra_inline_reduced := syn/wrappers/pra_inline_reduced.sv
+
 # Each build keeps its results apart, so both can run at once
 ELAB_DIR := $(BUILD)/elab_$(VARIANT)
 
-.PHONY: elab
+# A run of a whole top takes 7 to 9 GB, so the tops of a build run one after
+# another, beside the smaller runs
+ELAB_TOPS := pra_inline pra_inline_reduced pra_lookaside
+
+.PHONY: elab elab-tops
 elab:
 	@rm -f $(ELAB_DIR)/*.status
-	@$(MAKE) --no-print-directory -j$(JOBS) -k $(addprefix elab-,$(ELAB_RUNS)); \
+	@$(MAKE) --no-print-directory -j$(JOBS) -k elab-tops \
+	  $(addprefix elab-,$(filter-out $(ELAB_TOPS),$(ELAB_RUNS))); \
 	  failed=$$(grep -L PASS $(ELAB_DIR)/*.status 2>/dev/null | wc -l); \
 	  ran=$$(ls $(ELAB_DIR)/*.status 2>/dev/null | wc -l); \
 	  echo "elaboration: $$ran runs, $$failed failed"; \
 	  [ $$ran = $(words $(ELAB_RUNS)) ] && [ $$failed = 0 ]
 
+elab-tops:
+	@for run in $(filter $(ELAB_TOPS),$(ELAB_RUNS)); do $(MAKE) --no-print-directory elab-$$run; done
+
 elab-%:
 	@mkdir -p $(ELAB_DIR)
 	@start=$$(date +%s); \
-	if TMPDIR=/tmp ELAB_TOP=$* ELAB_FILELIST=rtl/pra_$(VARIANT).f ELAB_EMPTY="$(ELAB_EMPTY_$*)" \
-	    ELAB_BOUNDARY=$(if $(filter $*,$(ELAB_EMPTIED)),1,0) ELAB_PATHS="$(ELAB_PATHS)" \
-	    ELAB_MEMORIES=$(if $(filter $*,$(ELAB_MEMORIES)),1,0) \
+	if TMPDIR=/tmp ELAB_TOP=$(call elab_top,$*) ELAB_FILELIST=rtl/pra_$(VARIANT).f \
+	    ELAB_FILES="$(ELAB_FILES_$*)" ELAB_PARAMS="$(ELAB_PARAMS_$*)" \
+	    ELAB_EMPTY="$(ELAB_EMPTY_$(call elab_top,$*))" \
+	    ELAB_BOUNDARY=$(if $(filter $(call elab_top,$*),$(ELAB_EMPTIED)),1,0) ELAB_PATHS="$(ELAB_PATHS)" \
+	    ELAB_MEMORIES=$(if $(filter $(call elab_top,$*),$(ELAB_MEMORIES)),1,0) \
 	    $(YOSYS) -q -l $(ELAB_DIR)/$*.log -c syn/elab.tcl >/dev/null 2>&1; then \
 	  echo PASS >$(ELAB_DIR)/$*.status; echo "elab $*: PASS ($$(( $$(date +%s) - start )) s)"; \
 	else \

@@ -7,9 +7,13 @@ set top $::env(ELAB_TOP)
 # arrays are up to thousands of bits wide, which check handles badly (see
 # below). A run whose arrays are mostly synchronous RAMs is faster with them
 # kept as memories.
+# A top that is not in the file list, such as a wrapper that fixes Cfg,
+# comes in ELAB_FILES, and parameters of the top in ELAB_PARAMS.
 set arrays [expr {$::env(ELAB_MEMORIES) ? {} : {--no-implicit-memories}}]
-yosys read_slang -DSYNTHESIS -f $::env(ELAB_FILELIST) --top $top --keep-hierarchy --no-proc \
-  {*}$arrays
+set extra [expr {[info exists ::env(ELAB_FILES)] ? $::env(ELAB_FILES) : {}}]
+set params [expr {[info exists ::env(ELAB_PARAMS)] ? $::env(ELAB_PARAMS) : {}}]
+yosys read_slang -DSYNTHESIS -f $::env(ELAB_FILELIST) {*}$extra {*}$params --top $top \
+  --keep-hierarchy --no-proc {*}$arrays
 
 # EMPTIED UNITS
 # slang refuses a black box with type parameters, so these units are read in
