@@ -50,6 +50,7 @@ Bench::Bench(const Options& options, Stimulus& stimulus, VerilatedContext* conte
       rng_(options.seed * 0xbf58476d1ce4e5b9ull + 7) {
   watchdog_ = options.watchdog;
   if (!options.watchdog_given) watchdog_ = std::max(watchdog_, engine_quiet_cycles(stimulus.plans()));
+  bound_.set_engines(dut_.engines());
 }
 
 void Bench::fail(const std::string& text) {
@@ -68,6 +69,10 @@ const RxBeat* Bench::stream_beat() {
     return nullptr;
   }
   const GroupPlan& plan = stimulus_.plans()[phase_plans_[stream_plan_]];
+
+  // A beat offered since the first cycle after reset stays offered until it
+  // is taken, even before the push of its job
+  if (hold_first_) return &plan.beats.front();
   if (stream_beat_ == 0 && pushes_done_ < plan.wait_pushes) return nullptr;
   if (idle_ > 0) {
     --idle_;
@@ -85,6 +90,11 @@ const RxBeat* Bench::stream_beat() {
 void Bench::stream_taken() {
   const GroupPlan& plan = stimulus_.plans()[phase_plans_[stream_plan_]];
   if (first_beat_cycle_ < 0) first_beat_cycle_ = dut_.cycle();
+  if (hold_first_) {
+    std::printf("beat offered from the first cycle after reset taken in cycle %ld after it\n",
+                dut_.cycle() - reset_end_);
+  }
+  hold_first_ = false;
 
   // A start marker pops its own job and every job skipped ahead of it
   if (stream_beat_ == 0 && plan.push) {
@@ -109,7 +119,57 @@ void Bench::push_jobs() {
   }
   if (pushing_ || next_push_ >= push_plans_.size()) return;
   if (static_cast<int>(next_push_) - popped_ >= kQueueLimit) return;
+  if (refusal_due()) {
+    push_refused();
+    return;
+  }
   push_next_plan(options_.scribble_staging);
+}
+
+// A refused job goes ahead of every third job of the plan
+bool Bench::refusal_due() const {
+  return !options_.refuse_rx.empty() && next_push_ % 3 == 1 && refused_before_ != static_cast<long>(next_push_);
+}
+
+// The next job of the plan with more antennas than the build has. Every
+// second one also has K = 0, so two causes apply and the lower one (N_RX)
+// must be reported. The queue and the sequence number must not change.
+void Bench::push_refused() {
+  const pra::Job& next = stimulus_.plans()[push_plans_[next_push_]].job;
+  pra::Job job = next;
+  job.n_rx = options_.refuse_rx[refusals_ % options_.refuse_rx.size()];
+  if (refusals_ % 2 == 1) job.k = 0;
+  ++refusals_;
+  refused_before_ = static_cast<long>(next_push_);
+  pushing_ = true;
+
+  const int rx = job.n_rx;
+  const bool two_causes = job.k == 0;
+  const uint32_t next_seq = next.seq;
+  const std::string what = "job of " + std::to_string(rx) + " antennas" + (two_causes ? " and K = 0" : "");
+  firmware_.stage(job);
+  apb_.read(PRA_REG_JOB_PUSH, [this, what](const ApbResponse& read) {
+    const uint32_t expected = PRA_CAUSE_N_RX << PRA_JOB_PUSH_CAUSE_SHIFT;
+    if (read.data != expected || !read.error) {
+      fail("JOB_PUSH of a " + what + " read " + hex(read.data) + (read.error ? " with" : " without") +
+           " PSLVERR, expected " + hex(expected) + " with PSLVERR");
+    }
+    ++refused_pushes_;
+    pushing_ = false;
+    progress_cycle_ = dut_.cycle();
+  });
+  apb_.read(PRA_REG_PUSH_CAUSE, [this, what](const ApbResponse& read) {
+    if (read.data != PRA_CAUSE_N_RX || read.error) {
+      fail("PUSH_CAUSE read " + hex(read.data) + " after the refused " + what + ", expected " + hex(PRA_CAUSE_N_RX));
+    }
+  });
+  apb_.read(PRA_REG_QUEUE, [this, what, next_seq](const ApbResponse& read) {
+    const uint32_t seq = (read.data >> PRA_QUEUE_NEXT_SEQ_SHIFT) & PRA_QUEUE_NEXT_SEQ_MASK;
+    if (seq != next_seq || read.error) {
+      fail("QUEUE.NEXT_SEQ read " + std::to_string(seq) + " after the refused " + what + ", expected " +
+           std::to_string(next_seq));
+    }
+  });
 }
 
 void Bench::push_next_plan(bool scribble) {
@@ -336,7 +396,7 @@ bool Bench::calibrate(int round) {
 void Bench::sample_engines() {
   stats_ = dut_.stats();
   uint64_t total = 0;
-  for (int engine = 0; engine < kEngines; ++engine) {
+  for (int engine = 0; engine < dut_.engines(); ++engine) {
     const uint64_t count = stats_.vectors[engine];
     if (count != completed_[engine]) {
       if (last_completion_[engine] > 0) {
@@ -388,13 +448,13 @@ void Bench::step() {
       dl_done_cycle_ = dut_.cycle();
     }
   }
-  const std::array<EnginePorts, kEngines> ports = dut_.engine_ports();
-  if (!options_.dump.empty()) dump_.observe(ports);
+  const std::array<EnginePorts, kMaxEngines> ports = dut_.engine_ports();
+  if (!options_.dump.empty()) dump_.observe(ports, dut_.engines());
 
   // ADMISSION LIMITS
   // The vectors in the stages are the oldest ones taken and not yet written,
   // and the one after them heads the queue.
-  for (int engine = 0; engine < kEngines; ++engine) {
+  for (int engine = 0; engine < dut_.engines(); ++engine) {
     const int in_stages = ports[engine].in_stages;
     const std::string name = "engine " + std::to_string(engine);
     if (in_stages > kStageLimit) fail(name + " holds more vectors than its limit");
@@ -424,7 +484,7 @@ void Bench::step() {
   bound_.observe(ports, dut_.cycle());
   if (first_beat_cycle_ >= 0 && done_cycle_ < 0) {
     ++window_cycles_;
-    for (int engine = 0; engine < kEngines; ++engine) queue_full_[engine] += !ports[engine].vec_ready;
+    for (int engine = 0; engine < dut_.engines(); ++engine) queue_full_[engine] += !ports[engine].vec_ready;
   }
 
   // EDGE
@@ -467,11 +527,79 @@ void Bench::run_until(const std::function<bool()>& stop) {
 }
 
 // PHASES
+// BUILD from reset with no traffic. The run takes its sizes from it, and the
+// engines that the model holds must match it. The read is driven here rather
+// than through step(), which would start the pushes and the queue rounds.
+bool Bench::read_build() {
+  reset(false);
+  ApbRequest request;
+  request.select = true;
+  request.address = PRA_REG_BUILD;
+  request.strobe = 0;
+  dut_.set_apb(request);
+  dut_.settle();
+  dut_.tick();
+  request.enable = true;
+  dut_.set_apb(request);
+  dut_.settle();
+  const ApbResponse read = dut_.apb();
+  dut_.tick();
+  dut_.set_apb(ApbRequest{});
+  if (!read.ready || read.error) {
+    fail(std::string("BUILD read ") + (read.ready ? "with PSLVERR" : "with PREADY low"));
+    return false;
+  }
+  build_.value = read.data;
+  build_.max_rx = static_cast<int>((read.data >> PRA_BUILD_MAX_RX_SHIFT) & PRA_BUILD_MAX_RX_MASK);
+  build_.engines = static_cast<int>((read.data >> PRA_BUILD_ENGINES_SHIFT) & PRA_BUILD_ENGINES_MASK);
+  build_.max_layers = static_cast<int>((read.data >> PRA_BUILD_MAX_LAYERS_SHIFT) & PRA_BUILD_MAX_LAYERS_MASK);
+  build_.max_k = static_cast<int>((read.data >> PRA_BUILD_MAX_K_SHIFT) & PRA_BUILD_MAX_K_MASK);
+  std::printf("build: BUILD %s, %d antennas, %d engines, %d layers, K up to %d\n", hex(build_.value).c_str(),
+              build_.max_rx, build_.engines, build_.max_layers, build_.max_k);
+
+  const size_t before = failures_.size();
+  if (options_.expect_build >= 0 && build_.value != static_cast<uint32_t>(options_.expect_build)) {
+    fail("BUILD read " + hex(build_.value) + ", expected " + hex(static_cast<uint32_t>(options_.expect_build)));
+  }
+  if ((build_.value >> PRA_BUILD_VARIANT_SHIFT) & PRA_BUILD_VARIANT_MASK) fail("BUILD.VARIANT is not inline");
+  if (build_.engines != dut_.engines()) {
+    fail("BUILD.ENGINES is " + std::to_string(build_.engines) + " but the model holds " +
+         std::to_string(dut_.engines()) + " engines");
+  }
+  auto within = [this](const char* what, int value, int limit, const char* field_name) {
+    if (value > limit) {
+      fail(std::string(what) + " " + std::to_string(value) + " is above BUILD." + field_name + " (" +
+           std::to_string(limit) + ")");
+    }
+  };
+  if (!options_.dl) within("--rx", options_.rx, build_.max_rx, "MAX_RX");
+  if (options_.dl || options_.mix) within("--tx", options_.tx, build_.max_rx, "MAX_RX");
+  within("--layers", options_.layers, build_.max_layers, "MAX_LAYERS");
+  for (int k : options_.k_list) within("--k", k, build_.max_k, "MAX_K");
+  for (int rx : options_.refuse_rx) {
+    if (rx <= build_.max_rx) {
+      fail("--refuse-rx " + std::to_string(rx) + " is not above BUILD.MAX_RX (" + std::to_string(build_.max_rx) + ")");
+    }
+  }
+  return failures_.size() == before;
+}
+
+// The first beat of a phase, from its first group that sends any
+const RxBeat* Bench::first_beat(int phase) const {
+  for (const GroupPlan& plan : stimulus_.plans()) {
+    if (plan.phase == phase && !plan.beats.empty()) return &plan.beats.front();
+  }
+  return nullptr;
+}
+
 // Reset, with an APB access whose access phase falls in the first cycle after
 // reset. Its setup phase is driven in the last reset cycle. The access is a
-// read of ID, or with --first-write a write of all ones to IRQ_ENABLE.
-void Bench::reset(bool setup_phase) {
+// read of ID, or with --first-write a write of all ones to IRQ_ENABLE. A beat,
+// where given, is offered on s_axis_rx from the same cycle.
+void Bench::reset(bool setup_phase, const RxBeat* beat) {
   apb_.clear();
+  hold_first_ = false;
+  taken_in_reset_ = false;
   firmware_.forget_staging();
   scoreboard_.drop_pending();
   dl_scoreboard_.drop_pending();
@@ -509,9 +637,11 @@ void Bench::reset(bool setup_phase) {
 
   // First cycle after reset: nothing may be taken
   dut_.set_reset(false);
+  reset_end_ = dut_.cycle();
   ApbRequest access = setup;
   access.enable = true;
   dut_.set_apb(access);
+  dut_.set_rx(beat);
   dut_.settle();
   if (dut_.rx_ready()) fail("s_axis_rx TREADY high in the first cycle after reset");
   if (dut_.apb().ready) fail("PREADY high in the first cycle after reset");
@@ -519,8 +649,9 @@ void Bench::reset(bool setup_phase) {
   if (dut_.dl().valid) fail("m_axis_dl TVALID high in the first cycle after reset");
   dut_.tick();
 
-  // Second cycle: the extended access completes
+  // Second cycle: the extended access completes, and the beat can be taken
   dut_.settle();
+  taken_in_reset_ = beat != nullptr && dut_.rx_ready();
   const ApbResponse response = dut_.apb();
   if (!response.ready) {
     fail("PREADY low in the second cycle after reset");
@@ -535,7 +666,9 @@ void Bench::reset(bool setup_phase) {
   if (!setup_phase) return;
 
   apb_.read(PRA_REG_BUILD, [this](const ApbResponse& read) {
-    if (read.data != 0x00408440u || read.error) fail("BUILD read " + hex(read.data) + ", expected 0x00408440");
+    if (read.data != build_.value || read.error) {
+      fail("BUILD read " + hex(read.data) + ", and " + hex(build_.value) + " before the run");
+    }
   });
 
   // The write after reset already enabled every bit, and its unused bits must read zero
@@ -575,6 +708,8 @@ void Bench::start_phase(int phase) {
   window_cycles_ = 0;
   queue_full_.fill(0);
   completed_.fill(0);
+  refused_before_ = -1;
+  refused_pushes_ = 0;
   last_completion_.fill(0);
   worst_interval_.fill(0);
 
@@ -674,7 +809,7 @@ void Bench::report(int phase) {
   double worst = 0.0;
   int active = 0;
   long longest = 0;
-  for (int engine = 0; engine < kEngines; ++engine) {
+  for (int engine = 0; engine < dut_.engines(); ++engine) {
     const uint64_t count = stats_.vectors[engine];
     const double per_vector = count ? static_cast<double>(window) / count : 0.0;
     if (count) {
@@ -716,7 +851,7 @@ void Bench::report(int phase) {
     uint64_t survivors = 0;
     uint64_t examined = 0;
     uint64_t occupancy = 0;
-    for (int engine = 0; engine < kEngines; ++engine) {
+    for (int engine = 0; engine < dut_.engines(); ++engine) {
       survivors += stats_.survivors[engine][stage];
       examined += stats_.examined[engine][stage];
       occupancy += stats_.occupancy[engine][stage];
@@ -813,6 +948,7 @@ void Bench::write_downlink_dump() {
 // Every register from reset, with no stream traffic
 int Bench::run_register_check() {
   RegisterCheck check(apb_, [this](const std::string& text) { fail(text); }, [this]() { return dut_.irq(); });
+  if (options_.expect_build >= 0) check.expect_build(static_cast<uint32_t>(options_.expect_build));
   reset(false);
   check.run(options_.register_map, "inline", [this]() {
     step();
@@ -833,9 +969,16 @@ int Bench::run() {
     fail("--full-queue needs " + std::to_string(kRoundCount * kRoundJobs) + " groups");
     stopped_ = true;
   }
+  if (!stopped_ && !read_build()) stopped_ = true;
   for (int phase = 0; phase < phases && !stopped_; ++phase) {
-    reset();
+    const RxBeat* beat = options_.first_beat ? first_beat(phase) : nullptr;
+    reset(true, beat);
     start_phase(phase);
+    if (beat != nullptr) {
+      hold_first_ = true;
+      if (stream_beat() != beat) fail("the first beat offered after reset is not the first of the phase");
+      if (taken_in_reset_) stream_taken();
+    }
     if (phase + 1 < phases) {
       // Reset in mid-traffic: halfway through the last group of the phase
       const GroupPlan& last = stimulus_.plans()[phase_plans_.back()];

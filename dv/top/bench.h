@@ -28,6 +28,8 @@ class Bench {
   void stream_taken();
   void push_jobs();
   void push_next_plan(bool scribble);
+  bool refusal_due() const;
+  void push_refused();
   void scribble_staging();
   void sample_engines();
 
@@ -39,7 +41,9 @@ class Bench {
   long records_before(size_t position) const;
 
   // PHASES
-  void reset(bool setup = true);
+  bool read_build();
+  const RxBeat* first_beat(int phase) const;
+  void reset(bool setup = true, const RxBeat* beat = nullptr);
   int run_register_check();
   void start_phase(int phase);
   bool phase_done() const;
@@ -63,6 +67,16 @@ class Bench {
   LatencyBound bound_;
   std::mt19937_64 rng_;
 
+  // BUILD, read once from reset
+  struct Build {
+    uint32_t value = 0;
+    int max_rx = 0;
+    int engines = 0;
+    int max_layers = 0;
+    int max_k = 0;
+  };
+  Build build_;
+
   int phase_ = 0;
   std::vector<int> phase_plans_;  // plan indices of the phase
   std::vector<int> push_plans_;   // plans with a job, in push order
@@ -74,6 +88,11 @@ class Bench {
   bool pushing_ = false;
   int pushes_done_ = 0;
   int popped_ = 0;
+  bool hold_first_ = false;   // the first beat, offered since the first cycle after reset, is not taken yet
+  bool taken_in_reset_ = false;  // it was taken in the second cycle after reset
+  long reset_end_ = 0;           // first cycle after the last reset
+  long refused_before_ = -1;  // push position of the last refused job
+  int refusals_ = 0;
 
   // Output stream hold checks
   bool held_ = false;
@@ -91,18 +110,18 @@ class Bench {
   long beats_taken_ = 0;
   long beats_refused_ = 0;  // cycles with a beat offered and TREADY low
   long window_cycles_ = 0;
-  std::array<long, kEngines> queue_full_{};  // cycles with the engine input queue full
-  std::array<int, kEngines> in_stages_{};
-  std::array<bool, kEngines> at_loop_limit_{};
-  std::array<bool, kEngines> at_large_k_limit_{};
+  std::array<long, kMaxEngines> queue_full_{};  // cycles with the engine input queue full
+  std::array<int, kMaxEngines> in_stages_{};
+  std::array<bool, kMaxEngines> at_loop_limit_{};
+  std::array<bool, kMaxEngines> at_large_k_limit_{};
   long stages_full_ = 0;  // times an engine reached its stage limit
   long loop_full_ = 0;    // times an engine reached the loop limit with a long vector in or next
   long large_k_full_ = 0;  // times an engine reached the limit of long vectors at large K
   long watchdog_ = 0;
   long longest_quiet_ = 0;  // cycles without progress, most seen
-  std::array<uint64_t, kEngines> completed_{};
-  std::array<long, kEngines> last_completion_{};
-  std::array<long, kEngines> worst_interval_{};
+  std::array<uint64_t, kMaxEngines> completed_{};
+  std::array<long, kMaxEngines> last_completion_{};
+  std::array<long, kMaxEngines> worst_interval_{};
   EngineStats stats_;
   bool stopped_ = false;
 

@@ -63,7 +63,8 @@ void LatencyBound::allocate(int engine, const EnginePorts& port, long cycle) {
   if (entry.plan > newest_plan_) {
     newest_plan_ = entry.plan;
     bool everywhere = true;
-    for (const auto& list : entries_) {
+    for (int other_engine = 0; other_engine < engines_; ++other_engine) {
+      const std::deque<Entry>& list = entries_[other_engine];
       everywhere = everywhere && std::any_of(list.begin(), list.end(), [&](const Entry& other) {
                      return !other.written && other.plan >= 0 && other.plan < entry.plan;
                    });
@@ -202,8 +203,8 @@ LatencyBound::Kinds LatencyBound::kinds_among(int engine, int count) const {
   return kinds;
 }
 
-void LatencyBound::observe(const std::array<EnginePorts, kEngines>& ports, long cycle) {
-  for (int engine = 0; engine < kEngines; ++engine) {
+void LatencyBound::observe(const std::array<EnginePorts, kMaxEngines>& ports, long cycle) {
+  for (int engine = 0; engine < engines_; ++engine) {
     admit(engine, ports[engine].in_stages, cycle);
     if (ports[engine].llr_valid) {
       write(engine, ports[engine], cycle);

@@ -19,7 +19,10 @@ class LatencyBound {
 
   void start_group(int seq, int plan) { plan_of_seq_[seq] = plan; }
   void clear();
-  void observe(const std::array<EnginePorts, kEngines>& ports, long cycle);
+
+  // Engines of the build, all of kMaxEngines unless set
+  void set_engines(int engines) { engines_ = engines; }
+  void observe(const std::array<EnginePorts, kMaxEngines>& ports, long cycle);
 
   struct Kinds {
     bool long_vector = false;  // more than four layers
@@ -74,9 +77,10 @@ class LatencyBound {
 
   const std::vector<GroupPlan>& plans_;
   std::map<int, int> plan_of_seq_;
-  std::array<std::deque<Entry>, kEngines> entries_;
-  std::array<long, kEngines> writes_{};    // records written in earlier cycles
-  std::array<long, kEngines> admitted_{};  // vectors admitted so far
+  int engines_ = kMaxEngines;
+  std::array<std::deque<Entry>, kMaxEngines> entries_;
+  std::array<long, kMaxEngines> writes_{};    // records written in earlier cycles
+  std::array<long, kMaxEngines> admitted_{};  // vectors admitted so far
   long stage_largest_latency_ = 0;
   double stage_largest_ratio_ = 0.0;
   int stage_most_ahead_ = 0;

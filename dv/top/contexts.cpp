@@ -51,8 +51,8 @@ void ContextDump::clear() {
   }
 }
 
-void ContextDump::observe(const std::array<EnginePorts, kEngines>& ports) {
-  for (int engine = 0; engine < kEngines; ++engine) {
+void ContextDump::observe(const std::array<EnginePorts, kMaxEngines>& ports, int engines) {
+  for (int engine = 0; engine < engines; ++engine) {
     const EnginePorts& port = ports[engine];
 
     // RESPONSES

@@ -31,7 +31,7 @@ class ContextDump {
   };
 
   void start_group(int seq, int plan);  // a start marker taken
-  void observe(const std::array<EnginePorts, kEngines>& ports);
+  void observe(const std::array<EnginePorts, kMaxEngines>& ports, int engines);
   void clear();
 
   // Returns the number of groups written
@@ -45,7 +45,7 @@ class ContextDump {
 
   std::map<int, int> plan_of_seq_;
   std::map<int, Seen> seen_;  // by plan
-  std::array<std::array<std::vector<Granted>, 5>, kEngines> granted_{};
+  std::array<std::array<std::vector<Granted>, 5>, kMaxEngines> granted_{};
 };
 
 }  // namespace top

@@ -1,5 +1,8 @@
 #include "dut.h"
 
+#include <cstdio>
+#include <cstdlib>
+
 namespace top {
 
 namespace {
@@ -26,7 +29,7 @@ constexpr int kDlValidLow = 1025;
 Dut::Dut(VerilatedContext* context, uint64_t seed) : context_(context) {
   context_->randReset(2);
   context_->randSeed(static_cast<int>(seed % 1000003) + 1);
-  model_ = std::make_unique<Vpra_inline>(context_, "TOP");
+  model_ = std::make_unique<PRA_HARNESS_TOP>(context_, "TOP");
   model_->clk_i = 0;
   model_->rst_ni = 1;
   model_->apb_req_i = 0;
@@ -36,8 +39,13 @@ Dut::Dut(VerilatedContext* context, uint64_t seed) : context_(context) {
   model_->eval();
 
   // ENGINE SCOPES
-  for (int engine = 0; engine < kEngines; ++engine) engines_.emplace_back(context_, "pra_inline", engine);
-  rob_max_latency_ = find_top_word(context_, "pra_inline", "rob_max_latency");
+  const EngineScopes scopes = find_engines(context_);
+  if (scopes.count > kMaxEngines) {
+    std::printf("FAIL: %d engines under %s, more than %d\n", scopes.count, scopes.top.c_str(), kMaxEngines);
+    std::exit(1);
+  }
+  for (int engine = 0; engine < scopes.count; ++engine) engines_.emplace_back(context_, scopes.top, engine);
+  rob_max_latency_ = find_top_word(context_, scopes.top, "rob_max_latency");
 }
 
 Dut::~Dut() { model_->final(); }
@@ -113,7 +121,7 @@ bool Dut::irq() const { return model_->irq_o & 1; }
 
 EngineStats Dut::stats() const {
   EngineStats stats;
-  for (int engine = 0; engine < kEngines; ++engine) {
+  for (int engine = 0; engine < engines(); ++engine) {
     const EngineProbe& probe = engines_[engine];
     stats.vectors[engine] = probe.vectors();
     for (int stage = 0; stage < kStages; ++stage) {
@@ -127,9 +135,9 @@ EngineStats Dut::stats() const {
   return stats;
 }
 
-std::array<EnginePorts, kEngines> Dut::engine_ports() const {
-  std::array<EnginePorts, kEngines> ports;
-  for (int engine = 0; engine < kEngines; ++engine) ports[engine] = engines_[engine].ports();
+std::array<EnginePorts, kMaxEngines> Dut::engine_ports() const {
+  std::array<EnginePorts, kMaxEngines> ports;
+  for (int engine = 0; engine < engines(); ++engine) ports[engine] = engines_[engine].ports();
   return ports;
 }
 

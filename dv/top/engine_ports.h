@@ -5,7 +5,9 @@
 
 namespace top {
 
-constexpr int kEngines = 4;
+// Engines a build can have (pra_pkg::MaxEngines). Arrays are sized for it, and
+// the engines of a build are those its model holds.
+constexpr int kMaxEngines = 4;
 constexpr int kStages = 4;
 constexpr int kStageLimit = 11;  // Cfg.engine_max_vectors
 constexpr int kLoopLimit = 7;  // Cfg.engine_loop_vectors

@@ -41,6 +41,25 @@ uint32_t read_word(const VerilatedVar* var, int index) {
   }
 }
 
+EngineScopes find_engines(VerilatedContext* context) {
+  static const std::string kRoot = "TOP.";
+  static const std::string kFirst = ".u_core.g_engine[0].u_engine";
+  EngineScopes scopes;
+  for (const auto& entry : *context->scopeNameMap()) {
+    const std::string name = entry.first;
+    if (name.size() <= kRoot.size() + kFirst.size() || name.compare(0, kRoot.size(), kRoot) != 0) continue;
+    if (name.compare(name.size() - kFirst.size(), kFirst.size(), kFirst) != 0) continue;
+    if (!scopes.top.empty()) missing("two tops with engines: " + scopes.top + " and " + name);
+    scopes.top = name.substr(kRoot.size(), name.size() - kRoot.size() - kFirst.size());
+  }
+  if (scopes.top.empty()) missing("no engine scope in the model");
+  while (context->scopeFind(("TOP." + scopes.top + ".u_core.g_engine[" + std::to_string(scopes.count) + "].u_engine")
+                                .c_str()) != nullptr) {
+    ++scopes.count;
+  }
+  return scopes;
+}
+
 const VerilatedVar* find_top_word(const VerilatedContext* context, const std::string& top, const char* name) {
   const VerilatedScope* scope = context->scopeFind(("TOP." + top).c_str());
   if (scope == nullptr) return nullptr;

@@ -49,6 +49,14 @@ class EngineProbe {
   const VerilatedVar* occupancy_ = nullptr;
 };
 
+// Instance path of the top whose engines sit at u_core.g_engine[i].u_engine
+// below it, without the leading TOP, and the number of engines found there
+struct EngineScopes {
+  std::string top;
+  int count = 0;
+};
+EngineScopes find_engines(VerilatedContext* context);
+
 // A 32-bit variable of the top's own scope, or nullptr where the build lacks
 // it. A netlist keeps no statistic that drives no port.
 const VerilatedVar* find_top_word(const VerilatedContext* context, const std::string& top, const char* name);

@@ -61,6 +61,11 @@ int main(int argc, char** argv) {
   for (top::Scenario scenario : options.scenarios) std::printf(", %s", top::scenario_name(scenario));
   if (options.reset_mid) std::printf(", reset in mid-traffic");
   if (!options.first_write.empty()) std::printf(", IRQ_ENABLE written in the first cycle after reset");
+  if (options.first_beat) std::printf(", s_axis_rx beat offered in the first cycle after reset");
+  for (size_t index = 0; index < options.refuse_rx.size(); ++index) {
+    std::printf("%s%d", index ? "/" : ", refused jobs of ", options.refuse_rx[index]);
+  }
+  if (!options.refuse_rx.empty()) std::printf(" antennas");
   if (options.rank_deficient) std::printf(", rank-deficient groups");
   if (options.slow_group) std::printf(", slow groups");
   if (options.full_queue) std::printf(", pushes timed against the pop of a full queue");

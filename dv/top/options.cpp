@@ -16,7 +16,8 @@ namespace top {
                "               [--drop-tlast] [--spurious-tlast channel|sample] [--seq-gap] [--stale-group]\n"
                "               [--reset-mid] [--rank-deficient] [--all-fail] [--agree] [--noise-free]\n"
                "               [--slow-group] [--full-queue] [--scribble-staging] [--require-throughput] [--require-full N] [--watchdog N]\n"
-               "               [--require-stage-full N] [--require-overlap N]\n"
+               "               [--require-stage-full N] [--require-overlap N] [--first-beat] [--refuse-rx N[/N..]]\n"
+               "               [--expect-build VALUE]\n"
                "               [--dump FILE] [--first-write irq-enable] [--register-map FILE]\n"
                "               [--dl | --mix] [--tx N] [--cond C] [--dl-backpressure P] [--unit-symbols]\n"
                "               [--example-channel] [--min-sqnr DB] [--check-precoded] [--dump-dl FILE]\n"
@@ -178,6 +179,12 @@ bool parse_flag(Options& options, const std::string& flag, const std::function<s
     options.slow_group = true;
   } else if (flag == "--full-queue") {
     options.full_queue = true;
+  } else if (flag == "--first-beat") {
+    options.first_beat = true;
+  } else if (flag == "--refuse-rx") {
+    options.refuse_rx = parse_list<int>(value());
+  } else if (flag == "--expect-build") {
+    options.expect_build = std::strtol(value().c_str(), nullptr, 0);
   } else if (flag == "--scribble-staging") {
     options.scribble_staging = true;
   } else if (flag == "--require-throughput") {
@@ -258,6 +265,15 @@ void check_options(Options& options) {
   if (options.full_queue && (!options.scenarios.empty() || options.reset_mid || options.dl || options.mix)) {
     usage("--full-queue takes uplink groups without framing cases or resets");
   }
+  if (options.full_queue && (!options.refuse_rx.empty() || options.first_beat)) {
+    usage("--full-queue times its own pushes and beats, so it takes neither --refuse-rx nor --first-beat");
+  }
+
+  // N_RX is a 7-bit field, and the bench checks each count against BUILD.MAX_RX
+  for (int rx : options.refuse_rx) {
+    if (rx < 1 || rx > 127) usage("--refuse-rx takes antenna counts of 1 to 127");
+  }
+  if (options.expect_build > 0xFFFFFFFFL) usage("--expect-build takes a 32-bit value");
   const bool lookaside = options.variant == "lookaside";
   if (!options.first_write.empty() && options.first_write != "irq-enable" &&
       !(lookaside && options.first_write == "ring-base")) {

@@ -55,6 +55,9 @@ struct Options {
   bool slow_group = false;
   bool scribble_staging = false;  // random staging values after every accepted push
   bool full_queue = false;  // rounds that fill the queue and time a push against the pop of a start marker
+  bool first_beat = false;  // s_axis_rx offers its first beat in the first cycle after reset
+  std::vector<int> refuse_rx;  // antenna counts above BUILD.MAX_RX, pushed between the jobs and refused
+  long expect_build = -1;   // BUILD value, checked when not negative
 
   // Downlink
   bool dl = false;          // every group is a downlink group

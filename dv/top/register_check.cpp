@@ -88,6 +88,7 @@ bool RegisterCheck::load(const std::string& path, const std::string& variant) {
       good = false;
     }
   }
+  if (build_override_) build_[variant] = *build_override_;
   if (registers_.empty() || build_.count(variant) == 0) {
     fail_("register table " + path + " has no registers or no BUILD value of the " + variant + " build");
     good = false;

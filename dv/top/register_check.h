@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <functional>
 #include <map>
+#include <optional>
 #include <string>
 #include <vector>
 
@@ -37,6 +38,9 @@ class RegisterCheck {
   // cannot be read fails the check before any access.
   void run(const std::string& path, const std::string& variant, const std::function<bool()>& step);
 
+  // BUILD value of a build that the table does not list, such as the reduced one
+  void expect_build(uint32_t value) { build_override_ = value; }
+
  private:
   bool load(const std::string& path, const std::string& variant);
   void queue();
@@ -61,6 +65,7 @@ class RegisterCheck {
   std::string variant_;
   std::vector<RegisterEntry> registers_;
   std::map<std::string, uint32_t> build_;
+  std::optional<uint32_t> build_override_;
   std::map<std::string, uint32_t> causes_;
   long accesses_ = 0;
   long unmapped_ = 0;

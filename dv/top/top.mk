@@ -11,17 +11,19 @@ STAGE_OBJ := $(BUILD)/stage_lib
 $(eval $(call stage_library,$(STAGE_OBJ),$(HARNESS_VFLAGS),$(HARNESS_OPT)))
 
 # HARNESS BUILD
-# $(call harness,top,file list,config,main,sources,binary) verilates the top
-# module from its file list and Verilator config file, with the stage
+# $(call harness,top,file list,config,main,sources,binary[,wrapper])
+# verilates the top module from its file list, and from a wrapper file that
+# fixes its Cfg where given, and its Verilator config file, with the stage
 # library in place of rtl/pra_stage.sv, and builds the binary from the main
 # and the other harness sources. Headers are taken from the folders of the
-# sources and from include/.
+# sources and from include/. The sources see the model class as
+# PRA_HARNESS_TOP.
 define harness
 $(1)_OBJ := $(BUILD)/$(1)
-$(1)_RTL := $$(shell sed -e 's/[[:space:]]*\#.*//' $(2))
+$(1)_RTL := $$(shell sed -e 's/[[:space:]]*\#.*//' $(2)) $(7)
 $(1)_DIRS := $$(sort $$(abspath $$(dir $(4) $(5))))
 $(1)_HDRS := $$(wildcard $$(addsuffix /*.h,$$($(1)_DIRS)) include/*.h) dv/coverage/coverage_write.h dv/wide_bits.h
-$(1)_CFLAGS := $$(addprefix -I,$$($(1)_DIRS)) -I$$(abspath include)
+$(1)_CFLAGS := $$(addprefix -I,$$($(1)_DIRS)) -I$$(abspath include) -DPRA_HARNESS_TOP=V$(1)
 
 # A harness change recompiles only the harness and never verilates again.
 $$($(1)_OBJ)/V$(1).mk: $$($(1)_RTL) $(2) $(3) $$(STAGE_OBJ)/pra_stage.sv $$(COVERAGE_BIND_$(1))
@@ -47,8 +49,13 @@ TOP_SRCS := $(filter-out $(TOP_MAIN),$(sort $(wildcard dv/top/*.cpp))) \
 
 $(eval $(call harness,pra_inline,rtl/pra_inline.f,dv/top/pra_sim.vlt,$(TOP_MAIN),$(TOP_SRCS),$(BUILD)/pra_sim))
 
-.PHONY: sim throughput precode-sqnr
+# The reduced build (16 antennas, two engines) through its wrapper. It has
+# its own folder and binary, so both builds can sit side by side.
+$(eval $(call harness,pra_inline_reduced,rtl/pra_inline.f,dv/top/pra_sim.vlt,$(TOP_MAIN),$(TOP_SRCS),$(BUILD)/pra_sim_reduced,syn/wrappers/pra_inline_reduced.sv))
+
+.PHONY: sim sim-reduced throughput precode-sqnr
 sim: $(BUILD)/pra_sim
+sim-reduced: $(BUILD)/pra_sim_reduced
 
 # Throughput run of the requirements, outside the default test list
 throughput: $(BUILD)/pra_sim
