@@ -164,9 +164,23 @@ $(GLS_TOP_LIB_DIR)/V$(GLS_TOP_LIB_NAME).mk: $(GLS_TOP_DIR)/rtl.f
 	  $(GLS_TOP_CELLS) $(GLS_MACROS) --top-module $(GLS_TOP_MODULE) --prefix V$(GLS_TOP_LIB_NAME) \
 	  -Mdir $(@D) > $(@D)/verilate.log 2>&1 || { tail -30 $(@D)/verilate.log; exit 1; }
 
+# The wrapper of a unit inside the stage library takes its clock and reset
+# on edges only. Verilator runs a process with a plain event list once when
+# the model starts, and the clock and reset inputs of the stage library then
+# still hold their random initial values, so that first call could give the
+# unit a rising clock edge with rst_ni high, from its random state and before
+# the harness asserts reset.
+GLS_TOP_CLOCK_EVENTS := always @(clk_i or rst_ni) begin
+GLS_TOP_CLOCK_EDGES := always @(posedge clk_i or negedge clk_i or posedge rst_ni or negedge rst_ni) begin
+GLS_TOP_WRAPPER_EDGES = $(if $(gls_top_in_stage),-e 's/^\( *\)$(GLS_TOP_CLOCK_EVENTS)$$/\1$(GLS_TOP_CLOCK_EDGES)/')
+
 $(GLS_TOP_LIB_DIR)/$(UNIT).sv: $(GLS_TOP_LIB_DIR)/V$(GLS_TOP_LIB_NAME).mk
 	@sed -e 's/^module $(GLS_TOP_LIB_NAME) (/module $(UNIT) (/' \
-	  -e 's/-module "$(GLS_TOP_LIB_NAME)"/-module "$(UNIT)"/' $(@D)/$(GLS_TOP_LIB_NAME).sv > $@
+	  -e 's/-module "$(GLS_TOP_LIB_NAME)"/-module "$(UNIT)"/' $(GLS_TOP_WRAPPER_EDGES) \
+	  $(@D)/$(GLS_TOP_LIB_NAME).sv > $@.tmp
+	@[ -z "$(gls_top_in_stage)" ] || grep -qF "$(GLS_TOP_CLOCK_EDGES)" $@.tmp || \
+	  { echo "gls-top $(UNIT): FAIL, the clock process of the library wrapper was not found"; exit 1; }
+	@mv $@.tmp $@
 
 $(GLS_TOP_LIB_DIR)/lib$(GLS_TOP_LIB_NAME).a: $(GLS_TOP_LIB_DIR)/V$(GLS_TOP_LIB_NAME).mk
 	@$(GLS_TOP_TIME) -o $(@D)/compile.time \
