@@ -40,14 +40,12 @@ endfunction
 
 // RESET SEQUENCE
 // The including testbench defines drive_idle.
-// The state is left at X for two edges before reset. Reset rises 1 ns after
-// an edge, as it would from the reset synchronizer flop.
+// Reset is asserted from time 0, before the first clock edge. It rises 1 ns
+// after an edge, as it would from the reset synchronizer flop.
 task automatic gls_reset();
   x_payload = $test$plusargs("x_payload");
-  rst_ni = 1'b1;
+  rst_ni = 1'b0;
   drive_idle();
-  repeat (2) @(posedge clk_i);
-  #1 rst_ni = 1'b0;
   check_quiet = 1'b1;
   repeat (ResetCycles) @(posedge clk_i);
   #1 rst_ni = 1'b1;

@@ -725,7 +725,7 @@ module tb_pra_csr;
     ring_head = '0;
     dma_rd_out = '0;
     dma_wr_out = '0;
-    #1 rst_ni = 1'b0;
+    rst_ni = 1'b0;
 
     // Access phase in the first cycle after reset
     repeat (3) @(negedge clk);

@@ -547,7 +547,7 @@ module tb_pra_dma;
       expect_beat[i] = 0;
     end
     for (int i = 0; i < NumJobs; i++) jobs[i].expected_res = expected_res(jobs[i]);
-    #1 rst_n = 1'b0;
+    rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     #1;

@@ -623,7 +623,7 @@ module tb_pra_ingress;
     view = '0;
     {f_valid, f_start, f_last, f_abort, f_seq, f_data, f_view} = '0;
     model_reset();
-    #1 rst_ni = 1'b0;
+    rst_ni = 1'b0;
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
 

@@ -12,7 +12,7 @@ module tb_pra_whiten;
 
   // DUT
   logic                                       clk;
-  logic                                       rst_n;
+  logic                                       rst_n = 1'b1;
   logic                                       beat_valid;
   pra_beat_t                                  beat;
   logic                                       beat_ready;
@@ -612,8 +612,6 @@ module tb_pra_whiten;
     beat_valid = 1'b0;
     fact_valid = 1'b0;
     traffic(100, 70, 70, 20, 300);
-    rst_n = 1'b1;
-    #1;
 
     // Beat in the first cycle after reset
     phase = "first cycle after reset";
