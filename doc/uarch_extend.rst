@@ -135,6 +135,12 @@ a slot its two ends (the first reached ring and one past the last) instead of
 a mask of 32 bits. An assertion compares the interval with the mask of the
 test above.
 
+The test also applies at the saturated radius 2^24 - 1. Every point of a
+reached ring then passes, because its metric is clamped to the radius, but a
+ring outside the interval is not walked. A point of such a ring has an
+unclamped metric above the radius, so the attempt can examine fewer points
+than the survivors have in the constellation.
+
 The restoring square root keeps 32 bits of remainder only in its first step.
 After step i the remainder is below 2^(32 - i), which we checked for every
 D from 0 to 2^24 - 1, so the upper bits are cleared and dropped by synthesis.

@@ -5,6 +5,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <set>
@@ -69,6 +70,47 @@ std::string vec_text(const StageVec& vec, int vid, size_t survivors) {
                 static_cast<long long>(vec.zt.im), static_cast<long long>(vec.row[vec.depth].re), vec.radius,
                 survivors);
   return text;
+}
+
+// RING REACH
+// Ring sizes of an order by |x|^2, counted on the grid
+std::map<int, int> grid_rings(Qam qam) {
+  std::map<int, int> rings;
+  const int max_coord = qam_max_coord(qam);
+  for (int re = -max_coord; re <= max_coord; re += 2) {
+    for (int im = -max_coord; im <= max_coord; im += 2) ++rings[re * re + im * im];
+  }
+  return rings;
+}
+
+// Points that a survivor examines at the saturated radius, as a range. The
+// margin covers the CORDIC gain and the roundings of mag and R_k, so a ring
+// near its limit counts in the upper end only.
+std::pair<long, long> saturated_radius_points(const StageVec& vec, const Path& path) {
+  constexpr double kReachMargin = 1.0 / 256.0;
+  double pc_re = vec.zt.re / 524288.0;
+  double pc_im = vec.zt.im / 524288.0;
+  for (int j = 0; j < vec.depth; ++j) {
+    const Point x = sym_point(path.sym[j]);
+    const double lre = vec.row[j].re / 4194304.0;
+    const double lim = vec.row[j].im / 4194304.0;
+    pc_re -= lre * x.i - lim * x.q;
+    pc_im -= lre * x.q + lim * x.i;
+  }
+  pc_re = std::clamp(pc_re, -32.0, 32.0);
+  pc_im = std::clamp(pc_im, -32.0, 32.0);
+  const double magnitude = std::hypot(pc_re, pc_im);
+  const double ltt = std::max<int64_t>(vec.row[vec.depth].re, 0) / 4194304.0;
+  const double reach = std::sqrt((kMetricMax - path.metric) / 65536.0);
+
+  long low = 0;
+  long high = 0;
+  for (const auto& [rho2, points] : grid_rings(vec.qam)) {
+    const double gap = std::abs(magnitude - ltt * std::sqrt(static_cast<double>(rho2)));
+    if (gap + kReachMargin <= reach) low += points;
+    if (gap - kReachMargin <= reach) high += points;
+  }
+  return {low, high};
 }
 
 // ATTEMPTS
@@ -189,12 +231,20 @@ void collect_report() {
             std::to_string(attempt.expected.passed) + " examined " + std::to_string(attempt.expected.examined) +
             ", seen vid " + std::to_string(top->report_vid_o) + " children " +
             std::to_string(top->report_children_o) + " examined " + std::to_string(top->report_examined_o));
-  // With the radius at its maximum every point passes, so each is examined exactly once
+  // At the saturated radius every examined point passes, but only the rings within reach of r - Gamma are walked
   if (attempt.vec.radius == kMetricMax && !attempt.vec.nearest) {
-    const long points = static_cast<long>(attempt.survivors.size()) * qam_points(attempt.vec.qam);
-    check(static_cast<long>(top->report_examined_o) == points && static_cast<long>(top->report_children_o) == points,
-          where + ": full radius, expected " + std::to_string(points) + " points examined and passed, seen " +
-              std::to_string(top->report_examined_o) + " and " + std::to_string(top->report_children_o));
+    long fewest = 0;
+    long most = 0;
+    for (const Path& path : attempt.survivors) {
+      const auto [low, high] = saturated_radius_points(attempt.vec, path);
+      fewest += low;
+      most += high;
+    }
+    const long examined = static_cast<long>(top->report_examined_o);
+    check(examined == static_cast<long>(top->report_children_o) && examined >= fewest && examined <= most,
+          where + ": saturated radius, expected " + std::to_string(fewest) + " to " + std::to_string(most) +
+              " points examined and all passed, seen " + std::to_string(examined) + " and " +
+              std::to_string(top->report_children_o));
   }
   ++report_next;
   ++attempts_total;
