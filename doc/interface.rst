@@ -321,23 +321,25 @@ order and then sets ``RING_CTRL.ENABLE``. The rules are these:
 * Clearing ``ENABLE`` stops further fetches. Descriptors whose fetch started
   in or before the access phase of that write still run to their
   retirement, and ``RING_HEAD`` follows them. Setting ``ENABLE`` again
-  resumes at the fetch index.
+  resumes at the fetch index. ``RING_STATUS.IDLE`` shows when the DMA has
+  drained, and ``RING_CTRL.RESTART`` then returns the ring to index 0 (see
+  Ring idle and restart).
 * ``RING_BASE`` can be changed while ``ENABLE`` is 0, also with descriptors
   in flight, because the DMA takes the address of a descriptor when its
   fetch starts. The new base applies from the next fetch.
 * ``RING_SIZE`` can be changed only while the ring is disabled and empty.
-  The fetch index and ``RING_HEAD`` are kept (only reset clears them), so
-  the new size must be above ``RING_HEAD``.
+  The fetch index and ``RING_HEAD`` are kept (only a restart or a reset
+  clears them), so the new size must be above ``RING_HEAD``.
 * ``RING_SIZE`` and ``RING_TAIL`` must be written in one access with
   PSTRB[1:0] set, so that the DMA never acts on half of a new index.
 
 The block refuses every ring write that would break these rules. A refused
 write completes with PSLVERR, changes no register and sets
 ``STATUS.RING_REFUSED`` at the edge that ends its access phase, as an
-unmapped access sets ``APB_ERROR``. The write is judged on the registers and
-the ``RING_HEAD`` of its access cycle, with PSTRB applied to the register
-being written. With T the tail, H the head and T' the new tail, a write is
-refused in these cases:
+unmapped access sets ``APB_ERROR``. The write is judged on the registers,
+``RING_HEAD`` and ``RING_STATUS.IDLE`` of its access cycle, with PSTRB
+applied to the register being written. With T the tail, H the head and T'
+the new tail, a write is refused in these cases:
 
 .. list-table::
    :header-rows: 1
@@ -358,16 +360,19 @@ refused in these cases:
        accepted
    * - ``RING_CTRL``
      - the new ``ENABLE`` bit (PWDATA bit 0 when PSTRB[0] is set, else the
-       old bit) is 1 while ``RING_SIZE`` is below 2
+       old bit) is 1 while ``RING_SIZE`` is below 2, or ``RESTART``
+       (PWDATA bit 1 with PSTRB[0] set) is 1 while the old or the new
+       ``ENABLE`` bit is 1 or ``IDLE`` is 0
 
-Clearing ``ENABLE`` is always accepted, and so is a ``RING_CTRL`` write with
-PSTRB[0] clear, which keeps ``ENABLE``. Bits 5:0 of ``RING_BASE_LO`` read
-as zero and ignore writes, so the descriptor reads are always 64-byte
-aligned. From reset the size is 0, so a ``RING_TAIL`` write (a write of 0
-included) and the setting of ``ENABLE`` are refused until ``RING_SIZE`` has
-been written. Every accepted size is at least 2 and every accepted tail is
-below the size. The rules and their outcomes are the same in both builds.
-In the inline build ``RING_HEAD`` reads 0 and the ring outputs are unused.
+A write that clears ``ENABLE`` with ``RESTART`` at 0 is always accepted, and
+so is a ``RING_CTRL`` write with PSTRB[0] clear, which keeps ``ENABLE`` and
+requests no restart. Bits 5:0 of ``RING_BASE_LO`` read as zero and ignore
+writes, so the descriptor reads are always 64-byte aligned. From reset the
+size is 0, so a ``RING_TAIL`` write (a write of 0 included) and the setting of
+``ENABLE`` are refused until ``RING_SIZE`` has been written. Every accepted
+size is at least 2 and every accepted tail is below the size. The rules and
+their outcomes are the same in both builds. In the inline build ``RING_HEAD``
+reads 0, ``RING_STATUS.IDLE`` reads 1 and the ring outputs are unused.
 
 Because the tail never moves back behind the fetch index, the fetch index
 stays between ``RING_HEAD`` and ``RING_TAIL`` in ring order, and the ring is
@@ -375,14 +380,9 @@ empty (``RING_HEAD`` equal to ``RING_TAIL``) only when no descriptor is in
 flight. The DMA runs whatever a handed-over slot holds, so firmware writes a
 descriptor before the tail passes its slot.
 
-To resize a ring that was disabled with descriptors still to fetch, firmware
-sets ``ENABLE`` again, waits until ``RING_HEAD`` equals ``RING_TAIL``, clears
-``ENABLE`` and then writes ``RING_SIZE``. Firmware cannot see when the DMA
-has drained after ``ENABLE`` is cleared with descriptors still to fetch,
-because ``RING_HEAD`` then stops at the fetch index, which no register
-shows. A ring that must start again at index 0, or shrink to ``RING_HEAD``
-or below, needs a reset of the block, which also abandons the descriptors
-in flight and clears the counters.
+A ring that was disabled with descriptors still to fetch is resized after a
+restart, or after it has been enabled again until ``RING_HEAD`` equals
+``RING_TAIL`` and then disabled.
 
 A descriptor is 64 bytes and little-endian. Reserved bits of the job words
 are ignored, as in the staging registers:
@@ -581,6 +581,89 @@ after the last descriptor ahead of it, with the same timing, and counts in
 ``CNT_DESC_ERROR`` but not in ``CNT_DESC_DONE``. Its ``CNT_BUS_ERROR`` count
 has the timing of its error response.
 
+Ring idle and restart
+---------------------
+
+``RING_STATUS.IDLE`` is 1 in a cycle when, at the start of that cycle, the
+DMA has no work left:
+
+* every descriptor whose fetch has started has retired, so ``RING_HEAD``
+  equals the fetch index,
+* no read waits on AR and none is outstanding (ARVALID low and
+  ``DMA_RD_OUT`` at 0),
+* no write waits on AW or W and none waits for its B response (AWVALID and
+  WVALID low and ``DMA_WR_OUT`` at 0).
+
+The bus terms are needed besides the retirement, because a read of an
+aborted job can still be on AR or outstanding when the job retires. IDLE
+reads the state of the access cycle without delay, as ``RING_HEAD`` does, so
+a retirement in cycle r shows in both from cycle r + 1. IDLE is 1 after
+reset.
+
+While ``ENABLE`` is 1 the bit is a snapshot only, because a fetch can start
+in the cycle in which it is read. While ``ENABLE`` is 0 no fetch starts, so
+IDLE stays 1 once it is 1, and ARVALID, AWVALID and WVALID stay low until
+``ENABLE`` is set again. A read of IDLE = 1 whose access phase comes after
+the write that cleared ``ENABLE`` therefore means that the DMA has drained.
+``RING_HEAD`` then gives the index after the last descriptor read, and the
+descriptors from there up to ``RING_TAIL`` have not been read.
+
+Let cycle a be the access phase of the write that clears ``ENABLE``. No
+fetch starts after cycle a, but a fetch that started in cycle a or before
+can still wait for AR at the edge that ends cycle a. At most two wait there,
+one presented on AR and one behind it, so at most two descriptor reads have
+their AR handshake in cycle a + 1 or later. Both occur, for example, when a
+descriptor read waits for ARREADY through cycle a while the fetch after it
+has started. Each of them belongs to a descriptor in flight and runs to its
+retirement. No other descriptor read follows until ``ENABLE`` is set
+again.
+
+Firmware returns a drained ring to index 0 with a ``RING_CTRL`` write that
+sets ``RESTART`` (bit 1) with PSTRB[0] set. It is judged on the
+``RING_CTRL`` value and IDLE of its access cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Access cycle
+     - Outcome
+   * - ``ENABLE`` is 1
+     - refused, also when the write clears ``ENABLE``, so ``ENABLE`` stays 1
+       and the DMA runs on
+   * - ``ENABLE`` is 0 and IDLE is 0
+     - refused, and firmware reads IDLE again before it retries
+   * - ``ENABLE`` is 0, IDLE is 1 and the write keeps ``ENABLE`` at 0
+     - accepted
+   * - ``ENABLE`` is 0 and the write sets ``ENABLE``
+     - refused, whatever IDLE reads
+   * - PSTRB[0] is clear
+     - accepted as a write that keeps ``ENABLE``, with no restart
+
+A refused restart completes with PSLVERR, sets ``STATUS.RING_REFUSED`` and
+changes nothing, as every refused ring write. After an accepted restart in
+cycle a, ``RING_TAIL``, ``RING_HEAD`` and the fetch index are 0 from cycle
+a + 1, so the ring is disabled and empty. Descriptors that were handed over
+and not read are dropped without a status word. ``RING_BASE``,
+``RING_SIZE``, ``STATUS``, the counters and ``DMA_RD_HWM`` keep their
+values, and ``DMA_RD_OUT`` and ``DMA_WR_OUT`` stay at 0. The next
+descriptor is read at ``RING_BASE`` and its job gets sequence number 0.
+``RESTART`` has no storage and reads as 0. A restart is accepted with any
+size, 0 included, and on a ring that is already at index 0 it changes
+nothing.
+
+A ring driver takes a queue down in this order:
+
+#. clear ``ENABLE``,
+#. read ``RING_STATUS`` until IDLE is 1, then collect the status words of
+   the descriptors before ``RING_HEAD``,
+#. write ``RESTART``,
+#. write ``RING_BASE`` and ``RING_SIZE`` if the ring moves or changes size,
+#. write descriptors from index 0, then ``RING_TAIL``, and set ``ENABLE``.
+
+Setting ``ENABLE`` instead of writing ``RESTART`` resumes at ``RING_HEAD``
+with the descriptors that were not read.
+
 Reset
 -----
 
@@ -623,7 +706,8 @@ first cycle after it, whatever ``psel``.
      - an unmapped address, a refused job push or a refused ring write is
        reported in the same access phase. A ring write is judged on its
        merged data, so PWDATA and PSTRB reach PSLVERR through the ring
-       compares, together with ``RING_HEAD`` from the DMA inside the block
+       compares, together with ``RING_HEAD`` and ``RING_STATUS.IDLE`` from
+       the DMA inside the block
 
 Concurrent requests
 -------------------
@@ -672,6 +756,25 @@ Register timing is given in the register note (Event timing).
    * - refused ring write and a fetch in one cycle
      - the fetch uses the register values from before the write, which the
        write leaves unchanged
+   * - restart and the last R beat or B response of the DMA in one cycle,
+       the B response of the last status write included
+     - the restart is judged on IDLE at the start of the cycle, which is
+       still 0, so it is refused and firmware writes again
+   * - restart and a bus error response in one cycle
+     - a response arrives only while IDLE is 0, so the restart is refused.
+       The error has the outcome of the bus error section, and ``STATUS``
+       gets ``BUS_ERROR`` and ``RING_REFUSED``, each with its own timing
+   * - restart and the start of a fetch
+     - never meet, because a fetch starts only while ``ENABLE`` is 1, when
+       a restart is refused
+   * - restart and a ``RING_TAIL`` or ``RING_SIZE`` write
+     - never meet, because APB accesses are one at a time. A later tail or
+       size write is judged on a head and tail of 0
+   * - restart and reset
+     - a reset in the access phase ends the access without a response and
+       clears the ring registers, ``RING_HEAD`` and the fetch index. A
+       restart whose access phase falls in the first cycle after reset is
+       extended by one cycle and then accepted, with no effect
    * - ring write whose PSTRB does not cover the field, while the ring is
        enabled
      - a ``RING_BASE`` or ``RING_SIZE`` write is refused even with PSTRB 0,

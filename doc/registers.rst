@@ -27,8 +27,8 @@ PSEL. PPROT is ignored, and so is PSTRB on a read.
 * An access to an offset that is not in the map completes with PSLVERR, reads
   zero and sets ``STATUS.APB_ERROR``.
 * A write to a ring register that breaks the ring rules of the interface note
-  (Lookaside descriptors) completes with PSLVERR, changes no register and
-  sets ``STATUS.RING_REFUSED``.
+  (Lookaside descriptors, Ring idle and restart) completes with PSLVERR,
+  changes no register and sets ``STATUS.RING_REFUSED``.
 
 Register map
 ------------
@@ -73,7 +73,8 @@ offset    name                 access   reset          fields
 0x0C8     ``RING_SIZE``        RW       0              ``SIZE`` [15:0], descriptors
 0x0CC     ``RING_TAIL``        RW       0              ``TAIL`` [15:0]
 0x0D0     ``RING_HEAD``        RO       input          ``HEAD`` [15:0]
-0x0D4     ``RING_CTRL``        RW       0              ``ENABLE`` [0]
+0x0D4     ``RING_CTRL``        RW       0              ``ENABLE`` [0], ``RESTART`` [1]
+0x0D8     ``RING_STATUS``      RO       0x0000_0001    ``IDLE`` [0]
 0x0E0     ``DMA_RD_OUT``       RO       input          ``BURSTS`` [7:0]
 0x0E4     ``DMA_RD_HWM``       RO/WC    0              ``BURSTS`` [7:0]
 0x0E8     ``DMA_WR_OUT``       RO       input          ``BURSTS`` [7:0]
@@ -89,24 +90,32 @@ lookaside build. A debugger that reads it pushes a job as well.
 ``BUILD`` reads the configuration of the build, so the full inline build reads
 0x0040_8440 and the full lookaside build 0x0140_8440 (``VARIANT`` is 0 for
 inline and 1 for lookaside). The reduced build of 16 antennas and two engines
-reads 0x0040_8210. ``ROB_HWM`` and ``RING_HEAD`` show their input ports
-directly. The reorder buffer and the DMA reset the counts behind ``ROB_HWM``,
-``RING_HEAD``, ``DMA_RD_OUT`` and ``DMA_WR_OUT``, so these registers read 0
-after reset. ``ROB_HWM`` holds the largest number of vectors that the reorder
-buffer has held at once since reset, at most 64 in the full build, and no
-write clears it. ``RING_HEAD`` reads the index of the DMA, which a reset alone
-clears. Bits 5:0 of ``RING_BASE_LO`` read as zero and ignore writes, so the
-descriptor reads are always 64-byte aligned.
+reads 0x0040_8210. ``ROB_HWM``, ``RING_HEAD`` and ``RING_STATUS`` show their
+input ports directly. The reorder buffer and the DMA reset the counts behind
+``ROB_HWM``, ``RING_HEAD``, ``DMA_RD_OUT`` and ``DMA_WR_OUT``, so these
+registers read 0 after reset. ``ROB_HWM`` holds the largest number of vectors
+that the reorder buffer has held at once since reset, at most 64 in the full
+build, and no write clears it. ``RING_HEAD`` reads the index of the DMA, which
+only a reset or a restart clears. Bits 5:0 of ``RING_BASE_LO`` read as zero
+and ignore writes, so the descriptor reads are always 64-byte aligned.
+
+``RING_CTRL.RESTART`` has no storage and reads as 0. Writing it as 1 returns
+``RING_TAIL``, ``RING_HEAD`` and the fetch index to 0, and it is accepted
+only while ``ENABLE`` is 0 before and after the write and
+``RING_STATUS.IDLE`` is 1. ``IDLE`` shows that the DMA holds no descriptor
+in flight and no read or write on the bus. It reads 1 after reset. The
+interface note (Ring idle and restart) gives both exactly.
 
 The descriptor ring and DMA registers are present in both builds. The inline
-build leaves the ring outputs unconnected and reads zero from the DMA inputs.
-``DMA_RD_OUT`` gives the read bursts issued on AR whose last R beat has not
-arrived, and ``DMA_WR_OUT`` the write bursts issued on AW whose B response has
-not arrived, at most 40 and 32 in the lookaside build. Each counts from the
-handshake on AR or AW. ``DMA_RD_HWM`` keeps the largest ``DMA_RD_OUT`` seen
-since reset or since the last write to it, and a write restarts it from the
-``DMA_RD_OUT`` of the access cycle. ``DMA_RD_OUT`` counts descriptor reads as
-well as data reads. In the inline build all three read 0.
+build leaves the ring outputs unconnected, reads zero from the DMA inputs and
+reads ``RING_STATUS.IDLE`` as 1. ``DMA_RD_OUT`` gives the read bursts issued
+on AR whose last R beat has not arrived, and ``DMA_WR_OUT`` the write bursts
+issued on AW whose B response has not arrived, at most 40 and 32 in the
+lookaside build. Each counts from the handshake on AR or AW. ``DMA_RD_HWM``
+keeps the largest ``DMA_RD_OUT`` seen since reset or since the last write to
+it, and a write restarts it from the ``DMA_RD_OUT`` of the access cycle.
+``DMA_RD_OUT`` counts descriptor reads as well as data reads. In the inline
+build all three read 0.
 
 ``CNT_PRECODED`` counts the REs whose last ``m_axis_dl`` beat has been taken.
 ``CNT_DESC_DONE`` counts descriptors whose status write has had its B
@@ -235,10 +244,10 @@ returns the old value, and ``irq_o`` can rise in cycle t + 2. APB-side events
 ``CNT_REFUSED`` and ``PUSH_CAUSE`` at the edge that ends their access phase,
 so ``irq_o`` can rise in the next cycle and the next access sees them.
 
-Registers that show an input (``ROB_HWM``, ``RING_HEAD``, ``DMA_RD_OUT`` and
-``DMA_WR_OUT``) have no such delay and read the value of the access cycle.
-A descriptor retirement therefore shows in ``RING_HEAD`` one cycle before it
-shows in ``CNT_DESC_DONE``.
+Registers that show an input (``ROB_HWM``, ``RING_HEAD``, ``RING_STATUS``,
+``DMA_RD_OUT`` and ``DMA_WR_OUT``) have no such delay and read the value of
+the access cycle. A descriptor retirement therefore shows in ``RING_HEAD``
+one cycle before it shows in ``CNT_DESC_DONE``.
 
 Requests that meet
 ------------------

@@ -34,6 +34,7 @@
 #define PRA_REG_RING_TAIL     0x0CCu
 #define PRA_REG_RING_HEAD     0x0D0u
 #define PRA_REG_RING_CTRL     0x0D4u
+#define PRA_REG_RING_STATUS   0x0D8u
 #define PRA_REG_DMA_RD_OUT    0x0E0u
 #define PRA_REG_DMA_RD_HWM    0x0E4u
 #define PRA_REG_DMA_WR_OUT    0x0E8u
@@ -151,6 +152,8 @@
 #define PRA_RING_BASE_LO_MASK  0x3FFFFFFu
 #define PRA_RING_PTR_MASK      0xFFFFu
 #define PRA_RING_CTRL_ENABLE   (1u << 0)
+#define PRA_RING_CTRL_RESTART  (1u << 1)
+#define PRA_RING_STATUS_IDLE   (1u << 0)
 #define PRA_DMA_BURSTS_MASK    0xFFu
 
 /* Descriptor, 64 bytes, byte offsets */
