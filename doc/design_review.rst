@@ -549,7 +549,9 @@ case was worked by hand, without simulation. The rows below are its findings and
      - The interface note gives the drain sequence. An idle bit from the
        DMA is not built (README known issues).
      - none, the bit is not built
-     - not run, a known issue
+     - not run, a known issue. The interface note (Ring idle and restart)
+       now specifies ``RING_STATUS.IDLE`` as the fix, and it is not yet
+       built
    * - RR-07
      - The proposal gave no outcome for a size or tail write in a
        retirement cycle, an ``ENABLE`` clear as a fetch starts, or a
@@ -579,7 +581,8 @@ case was worked by hand, without simulation. The rows below are its findings and
      - ``ring_refusal_enable_small``, ``register_map``, the
        ``--first-write ring-base`` tests
      - passed: ``ring_refusal_enable_small`` and ``register_map`` (seed
-       3). The restart is a known issue
+       3). The interface note (Ring idle and restart) now specifies
+       ``RING_CTRL.RESTART`` as the fix, and it is not yet built
    * - RR-10
      - ``register_map`` of both builds, the ``pra_csr`` unit test and the
        lookaside GLS bench write ring values that the rules refuse, so
@@ -591,3 +594,94 @@ case was worked by hand, without simulation. The rows below are its findings and
        UNIT=pra_lookaside``
      - passed: ``register_map`` and ``unit-pra_csr``. The GLS bench was
        not run, because there is no netlist of the lookaside top here
+
+Ring idle and restart review
+----------------------------
+
+The ring idle bit (``RING_STATUS.IDLE``) and the ring restart
+(``RING_CTRL.RESTART``) were reviewed after their specification and before
+their RTL, against the requirements, the interface, register, DMA and
+synthesis notes and the RTL of ``pra_csr``, ``pra_dma`` and its units. Every
+case was worked by hand through the present pipeline. The bound of two
+descriptor reads after the write that clears ``ENABLE`` holds (one in the AR
+register and one in the fetch register). A data burst of an aborted job can
+still be on AR or outstanding after the job retires, and the bus terms of
+IDLE cover it. The read buffer is empty whenever every slot is free and
+``DMA_RD_OUT`` is 0. An accepted restart meets no fetch, response,
+retirement or other ring write. The sequence numbers from 0 after it
+confuse neither the framer nor the write unit, which use them only to
+match the one job in view and to check record order. The rows below are the faults that could be
+shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 24 16 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - RR-11
+     - ``test_register_map`` fails on the specification alone, with
+       ``RING_STATUS`` in the note only, ``RING_CTRL`` fields of 0x3 in the
+       note against writable bits of 0x1 in ``pra_csr``, and
+       ``register_map.tsv`` differing from the note. It passes on the
+       commit before. With the RTL written as specified it still fails,
+       because ``RESTART`` has no storage, so the writable bits stay 0x1,
+       and because ``RING_STATUS`` is read from a DMA input, which
+       ``regmap.py`` takes as the reset value "input" where the note gives
+       0x0000_0001.
+     - high
+     - The notes, the table and the RTL land together, and until then the
+       test is listed in ``dv/known_failures.txt``. ``regmap.py`` is told
+       that ``RESTART`` has no storage and reads 0, as it is for
+       ``JOB_PUSH``, and takes the note's reset value for a register read
+       from an input. The table is written again with ``regmap.py
+       --write``.
+     - ``test_register_map``, ``register_map`` of both builds
+     - not run: RTL not yet written. On the specification alone
+       ``test_register_map`` was run and fails with the three messages
+       above
+   * - RR-12
+     - ``register_map`` of both builds sets size 2 and tail 0, then writes
+       0xFFFF_FFFF to ``RING_CTRL`` with PSTRB 0xF and expects it to be
+       accepted with ``ENABLE`` at 1. Bit 1 of that write is now
+       ``RESTART`` with the new ``ENABLE`` at 1, so it is refused and
+       ``ENABLE`` stays 0. The writes that follow and expect a refusal
+       while enabled are then accepted (a size of 4, a base of 0x40). The
+       unmapped sweep also expects PSLVERR at 0x0D8 until the table holds
+       ``RING_STATUS``.
+     - high
+     - The step writes ``ENABLE`` alone, and the all-ones write is kept
+       as a refused restart while enabled. The ``pra_csr`` unit testbench
+       model gets ``RESTART``, the IDLE input and the offset 0x0D8.
+     - ``register_map`` of both builds, ``unit-pra_csr``,
+       ``ring_restart_busy`` (restart refused while enabled, with IDLE at
+       0 in each bus state and while setting ``ENABLE``)
+     - not run: RTL not yet written
+   * - RR-13
+     - The note had ``RING_HEAD`` and the fetch index at 0 from cycle
+       a + 1 after a restart in cycle a, so the clear would reach the
+       flops of ``pra_dma_fetch`` and ``pra_dma_write`` at the edge that
+       ends cycle a, from PSEL, PENABLE, PWRITE, PADDR, PWDATA and PSTRB
+       through the decode of ``pra_csr``. The path crosses two units that
+       are synthesized and laid out alone with 666 ps outside every port.
+       Their runs allow 888 ps in ``pra_csr`` and about 1,554 ps less
+       setup in ``pra_dma``, which with the 666 ps input delay add up to
+       more than the 2,220 ps cycle, so passing unit runs do not bound the
+       path. No access can tell a clear at the edge ending cycle a from
+       one at the edge ending a + 1, because ``ENABLE`` is 0 and the next
+       access phase comes in cycle a + 2 at the earliest.
+     - low
+     - ``pra_csr`` registers the accepted restart and the DMA clears
+       ``RING_HEAD`` and the fetch index at the edge that ends cycle
+       a + 1. The interface note (Ring idle and restart) was changed to
+       give ``RING_TAIL`` at 0 from cycle a + 1 and ``RING_HEAD`` and the
+       fetch index from cycle a + 2.
+     - ``ring_restart_idle`` (``RING_HEAD``, ``RING_TAIL`` and
+       ``RING_STATUS`` read in the first access after a restart, then
+       descriptors from index 0 with sequence numbers from 0), ``make
+       synth UNIT=pra_csr`` and ``make synth UNIT=pra_dma``
+     - not run: RTL not yet written

@@ -642,8 +642,10 @@ sets ``RESTART`` (bit 1) with PSTRB[0] set. It is judged on the
 
 A refused restart completes with PSLVERR, sets ``STATUS.RING_REFUSED`` and
 changes nothing, as every refused ring write. After an accepted restart in
-cycle a, ``RING_TAIL``, ``RING_HEAD`` and the fetch index are 0 from cycle
-a + 1, so the ring is disabled and empty. Descriptors that were handed over
+cycle a, ``RING_TAIL`` is 0 from cycle a + 1, and ``RING_HEAD`` and the fetch
+index are 0 from cycle a + 2, so the next access finds the ring disabled and
+empty. The restart is registered before it reaches the DMA, so that no path
+runs from the APB inputs into the DMA. Descriptors that were handed over
 and not read are dropped without a status word. ``RING_BASE``,
 ``RING_SIZE``, ``STATUS``, the counters and ``DMA_RD_HWM`` keep their
 values, and ``DMA_RD_OUT`` and ``DMA_WR_OUT`` stay at 0. The next
