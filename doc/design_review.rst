@@ -609,8 +609,8 @@ still be on AR or outstanding after the job retires, and the bus terms of
 IDLE cover it. The read buffer is empty whenever every slot is free and
 ``DMA_RD_OUT`` is 0. An accepted restart meets no fetch, response,
 retirement or other ring write. The sequence numbers from 0 after it
-confuse neither the framer nor the write unit, which use them only to
-match the one job in view and to check record order. The rows below are the faults that could be
+confuse neither the framer nor the write unit. In this build they use
+them only to match the one job in view and to check record order. The rows below are the faults that could be
 shown.
 
 .. list-table::
