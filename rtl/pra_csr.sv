@@ -29,7 +29,9 @@ module pra_csr #(
     output logic                [ RingPtrW-1:0] ring_size_o,
     output logic                [ RingPtrW-1:0] ring_tail_o,
     output logic                                ring_enable_o,
+    output logic                                ring_restart_o,
     input  logic                [ RingPtrW-1:0] ring_head_i,
+    input  logic                                ring_idle_i,
     input  logic                [  DmaOutW-1:0] dma_rd_out_i,
     input  logic                [  DmaOutW-1:0] dma_wr_out_i
 );
@@ -69,6 +71,7 @@ module pra_csr #(
   localparam logic [WordW-1:0] RegRingTail = WordW'('h0CC >> 2);
   localparam logic [WordW-1:0] RegRingHead = WordW'('h0D0 >> 2);
   localparam logic [WordW-1:0] RegRingCtrl = WordW'('h0D4 >> 2);
+  localparam logic [WordW-1:0] RegRingStatus = WordW'('h0D8 >> 2);
   localparam logic [WordW-1:0] RegDmaRdOut = WordW'('h0E0 >> 2);
   localparam logic [WordW-1:0] RegDmaRdHwm = WordW'('h0E4 >> 2);
   localparam logic [WordW-1:0] RegDmaWrOut = WordW'('h0E8 >> 2);
@@ -90,6 +93,9 @@ module pra_csr #(
   localparam int unsigned DescAlignW = 6;
   localparam logic [RingPtrW-1:0] RingMinSize = RingPtrW'(2);
   localparam logic [StrbW-1:0] RingIndexStrb = StrbW'((1 << ((RingPtrW + 7) / 8)) - 1);
+  localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlRestart = 1;
+  localparam logic [DataW-1:0] RingCtrlMask = DataW'(1 << CtrlEnable);  // RESTART is not stored
 
   localparam logic [CauseW-1:0] CauseQueueFull = 4'd10;
   localparam logic [CauseW-1:0] CauseNoQueue = 4'd12;
@@ -140,6 +146,7 @@ module pra_csr #(
   logic read_access;
   logic write_stored;
   logic ring_refused;
+  logic restart_request;
   logic [WordW-1:0] word;
   logic mapped;
   logic [DataW-1:0] read_data;
@@ -204,16 +211,21 @@ module pra_csr #(
         ring_size_q <= strobed(ring_size_q, apb_req_i.pwdata, apb_req_i.pstrb, RingPtrMask);
         RegRingTail:
         ring_tail_q <= strobed(ring_tail_q, apb_req_i.pwdata, apb_req_i.pstrb, RingPtrMask);
-        RegRingCtrl: ring_ctrl_q <= strobed(ring_ctrl_q, apb_req_i.pwdata, apb_req_i.pstrb, 32'd1);
+        RegRingCtrl: begin
+          ring_ctrl_q <= strobed(ring_ctrl_q, apb_req_i.pwdata, apb_req_i.pstrb, RingCtrlMask);
+          if (restart_request) begin
+            ring_tail_q <= '0;
+          end
+        end
         default: ;
       endcase
     end
   end
 
   // RING WRITE CHECKS
-  // A ring write is judged on the registers and the RING_HEAD input of its
-  // access cycle. A retirement in that cycle only frees slots, so the old
-  // head never lets a write through that the new one would refuse.
+  // A ring write is judged on the registers and the RING_HEAD and IDLE
+  // inputs of its access cycle. A retirement in that cycle only frees slots,
+  // so the old head never lets a write through that the new one would refuse.
   logic [RingPtrW-1:0] ring_size;
   logic [RingPtrW-1:0] ring_tail;
   logic [RingPtrW-1:0] size_new;
@@ -228,8 +240,9 @@ module pra_csr #(
   assign ring_tail = ring_tail_q[RingPtrW-1:0];
   assign size_new = RingPtrW'(strobed(ring_size_q, apb_req_i.pwdata, apb_req_i.pstrb, RingPtrMask));
   assign tail_new = RingPtrW'(strobed(ring_tail_q, apb_req_i.pwdata, apb_req_i.pstrb, RingPtrMask));
-  assign ring_enabled = ring_ctrl_q[0];
-  assign enable_new = apb_req_i.pstrb[0] ? apb_req_i.pwdata[0] : ring_enabled;
+  assign ring_enabled = ring_ctrl_q[CtrlEnable];
+  assign enable_new = apb_req_i.pstrb[0] ? apb_req_i.pwdata[CtrlEnable] : ring_enabled;
+  assign restart_request = apb_req_i.pstrb[0] && apb_req_i.pwdata[CtrlRestart];
   assign index_strobes_full = ((apb_req_i.pstrb & RingIndexStrb) == RingIndexStrb);
   assign ring_empty = (ring_head_i == ring_tail);
 
@@ -254,7 +267,10 @@ module pra_csr #(
       RegRingTail: begin
         ring_refused = !index_strobes_full || (tail_new >= ring_size) || !tail_forward;
       end
-      RegRingCtrl: ring_refused = enable_new && (ring_size < RingMinSize);
+      RegRingCtrl: begin
+        ring_refused = (enable_new && (ring_size < RingMinSize)) ||
+            (restart_request && (ring_enabled || enable_new || !ring_idle_i));
+      end
       default: ;
     endcase
     ring_refused = ring_refused && write_access;
@@ -521,6 +537,7 @@ module pra_csr #(
       RegRingTail: read_data = ring_tail_q;
       RegRingHead: read_data[RingPtrW-1:0] = ring_head_i;
       RegRingCtrl: read_data = ring_ctrl_q;
+      RegRingStatus: read_data[0] = ring_idle_i;
       RegDmaRdOut: read_data[DmaOutW-1:0] = dma_rd_out_i;
       RegDmaRdHwm: read_data[DmaOutW-1:0] = rd_hwm_q;
       RegDmaWrOut: read_data[DmaOutW-1:0] = dma_wr_out_i;
@@ -546,7 +563,26 @@ module pra_csr #(
   assign ring_base_o   = {ring_base_hi_q, ring_base_lo_q};
   assign ring_size_o   = ring_size_q[RingPtrW-1:0];
   assign ring_tail_o   = ring_tail_q[RingPtrW-1:0];
-  assign ring_enable_o = ring_ctrl_q[0];
+  assign ring_enable_o = ring_ctrl_q[CtrlEnable];
+
+  // RING RESTART
+  // The accepted restart is registered before it leaves the block, so that
+  // no path runs from the APB inputs into the DMA. The DMA clears RING_HEAD
+  // and its fetch index one cycle after RING_TAIL.
+  logic restart_accepted;
+  logic restart_q;
+
+  assign restart_accepted = write_stored && (word == RegRingCtrl) && restart_request;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= restart_accepted;
+    end
+  end
+
+  assign ring_restart_o = restart_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -611,6 +647,20 @@ module pra_csr #(
   assert property (@(posedge clk_i) disable iff (sva_off)
       ring_enable_o |-> (ring_size_o >= RingMinSize) && (ring_base_o[DescAlignW-1:0] == '0))
   else $error("pra_csr: ring enabled with size %0d and base 0x%0h", ring_size_o, ring_base_o);
+
+  restart_when_drained_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      restart_accepted |-> !ring_enabled && !enable_new && ring_idle_i)
+  else $error("pra_csr: restart accepted with the ring enabled or busy");
+
+  restart_clears_tail_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      restart_accepted |=> (ring_tail_q == '0) && !ring_enable_o && ring_restart_o)
+  else $error("pra_csr: ring tail %0d after a restart", ring_tail_q);
+
+  restart_out_disabled_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) ring_restart_o |-> !ring_enable_o)
+  else $error("pra_csr: restart leaves the block with the ring enabled");
 
   pop_within_level_a :
   assert property (@(posedge clk_i) disable iff (sva_off) jobq_pop_i <= queue_level)

@@ -21,7 +21,9 @@ module pra_dma #(
     input  logic                 [            RingPtrW-1:0] ring_size_i,
     input  logic                 [            RingPtrW-1:0] ring_tail_i,
     input  logic                                            ring_enable_i,
+    input  logic                                            ring_restart_i,
     output logic                 [            RingPtrW-1:0] ring_head_o,
+    output logic                                            ring_idle_o,
     output logic                 [                OutW-1:0] rd_out_o,
     output logic                 [                OutW-1:0] wr_out_o,
     output pra_pkg::pra_event_t  [           NumEvents-1:0] events_o,
@@ -56,6 +58,7 @@ module pra_dma #(
   logic [PtrW-1:0] start_ptr;
   logic [PtrW-1:0] deliver_ptr;
   logic [PtrW-1:0] retire_ptr;
+  logic fetch_drained;
   entry_t [JobSlots-1:0] table_entries;
 
   pra_dma_fetch #(
@@ -69,6 +72,7 @@ module pra_dma #(
       .ring_size_i(ring_size_i),
       .ring_tail_i(ring_tail_i),
       .ring_enable_i(ring_enable_i),
+      .restart_i(ring_restart_i),
       .desc_req_valid_o(desc_req_valid),
       .desc_req_addr_o(desc_req_addr),
       .desc_req_ready_i(desc_req_ready),
@@ -77,6 +81,7 @@ module pra_dma #(
       .desc_beat_error_i(desc_beat_error),
       .retire_ptr_i(retire_ptr),
       .fill_ptr_o(fill_ptr),
+      .drained_o(fetch_drained),
       .table_o(table_entries),
       .event_o(events_o[0])
   );
@@ -186,6 +191,7 @@ module pra_dma #(
       .records_i(records),
       .aborted_i(aborted),
       .ring_size_i(ring_size_i),
+      .restart_i(ring_restart_i),
       .retire_ptr_o(retire_ptr),
       .ring_head_o(ring_head_o),
       .event_o(events_o[2])
@@ -227,6 +233,12 @@ module pra_dma #(
       .rd_out_o(rd_out_o),
       .wr_out_o(wr_out_o)
   );
+
+  // RING IDLE
+  // Read bursts of an aborted job can outlive its retirement, so the bus
+  // terms are needed besides the slots.
+  assign ring_idle_o = fetch_drained && !axi_req_o.arvalid && (rd_out_o == '0) &&
+      !axi_req_o.awvalid && !axi_req_o.wvalid && (wr_out_o == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -309,6 +321,43 @@ module pra_dma #(
   assert property (@(posedge clk_i) disable iff (sva_off)
       (32'(rd_out_o) <= Cfg.axi_max_bursts + MaxDescReads) && (32'(wr_out_o) <= 32))
   else $error("pra_dma: %0d reads or %0d writes outstanding", rd_out_o, wr_out_o);
+
+  // A restart reaches the DMA one cycle after its access, with the ring
+  // still disabled and drained.
+  restart_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      ring_restart_i |-> ring_idle_o && !ring_enable_i)
+  else $error("pra_dma: restart with the ring enabled or busy");
+
+  idle_held_while_disabled_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      ring_idle_o && !ring_enable_i |=> ring_idle_o)
+  else $error("pra_dma: disabled ring left idle");
+
+  idle_quiet_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      ring_idle_o |-> !axi_req_o.arvalid && !axi_req_o.awvalid && !axi_req_o.wvalid &&
+      (ring_head_o == u_fetch.fetch_index_q))
+  else $error("pra_dma: idle with a request on the bus or a descriptor in flight");
+
+  // At most two descriptor reads, one in the AR register and one in the
+  // fetch register, have their AR handshake after ENABLE falls.
+  logic [1:0] sva_late_desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_late_desc_q <= '0;
+    end else if (ring_enable_i) begin
+      sva_late_desc_q <= '0;
+    end else if (axi_req_o.arvalid && axi_rsp_i.arready && u_read.ar_desc_q &&
+                 (sva_late_desc_q != '1)) begin
+      sva_late_desc_q <= sva_late_desc_q + 1'b1;
+    end
+  end
+
+  late_descriptor_reads_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) sva_late_desc_q <= 2'd2)
+  else $error("pra_dma: more than two descriptor reads after ENABLE fell");
 
   stage_order_a :
   assert property (@(posedge clk_i) disable iff (sva_off)

@@ -12,6 +12,7 @@ module pra_dma_fetch #(
     input  logic                [         RingPtrW-1:0] ring_size_i,
     input  logic                [         RingPtrW-1:0] ring_tail_i,
     input  logic                                        ring_enable_i,
+    input  logic                                        restart_i,
     output logic                                        desc_req_valid_o,
     output logic                [pra_pkg::AxiAddrW-1:0] desc_req_addr_o,
     input  logic                                        desc_req_ready_i,
@@ -20,6 +21,7 @@ module pra_dma_fetch #(
     input  logic                                        desc_beat_error_i,
     input  logic                [             PtrW-1:0] retire_ptr_i,
     output logic                [             PtrW-1:0] fill_ptr_o,
+    output logic                                        drained_o,
     output entry_t              [            Slots-1:0] table_o,
     output pra_pkg::pra_event_t                         event_o
 );
@@ -69,11 +71,17 @@ module pra_dma_fetch #(
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
         fetch_index_q <= next_index;
       end
+      if (restart_i) begin
+        fetch_index_q <= '0;
+      end
     end
   end
 
   assign desc_req_valid_o = req_valid_q;
-  assign desc_req_addr_o  = req_addr_q;
+  assign desc_req_addr_o = req_addr_q;
+
+  // Every fetched descriptor has retired, and none waits for AR.
+  assign drained_o = (alloc_ptr_q == retire_ptr_i);
 
   // DESCRIPTOR FIELDS
   // Byte n of the descriptor is bits 8n+7:8n of the beat.
@@ -200,6 +208,19 @@ module pra_dma_fetch #(
   no_request_after_reset_a :
   assert property (@(posedge clk_i) disable iff (sva_off) !alive_q |-> !desc_req_valid_o)
   else $error("pra_dma_fetch: request in the first cycle after reset");
+
+  drained_without_request_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) drained_o |-> !desc_req_valid_o)
+  else $error("pra_dma_fetch: descriptor request with every slot retired");
+
+  restart_drained_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      restart_i |-> drained_o && !ring_enable_i && !load)
+  else $error("pra_dma_fetch: restart with the ring enabled or descriptors in flight");
+
+  restart_clears_index_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) restart_i |=> (fetch_index_q == '0))
+  else $error("pra_dma_fetch: fetch index %0d after a restart", fetch_index_q);
 `endif
 
 endmodule

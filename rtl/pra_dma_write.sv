@@ -33,6 +33,7 @@ module pra_dma_write #(
     input  logic                [              Slots-1:0][pra_pkg::ReCntW-1:0] records_i,
     input  logic                [              Slots-1:0]                      aborted_i,
     input  logic                [           RingPtrW-1:0]                      ring_size_i,
+    input  logic                                                               restart_i,
     output logic                [               PtrW-1:0]                      retire_ptr_o,
     output logic                [           RingPtrW-1:0]                      ring_head_o,
     output pra_pkg::pra_event_t                                                event_o
@@ -271,6 +272,9 @@ module pra_dma_write #(
         llr_error_q[slot_of(retire_ptr_q)] <= 1'b0;
         ok_count_q[slot_of(retire_ptr_q)] <= '0;
       end
+      if (restart_i) begin
+        ring_head_o <= '0;
+      end
     end
   end
 
@@ -370,6 +374,15 @@ module pra_dma_write #(
   one_retire_a :
   assert property (@(posedge clk_i) disable iff (sva_off) !(b_fire && head_status && status_skip))
   else $error("pra_dma_write: two retirements in one cycle");
+
+  restart_without_retire_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      restart_i |-> !retire && !write_load && (writes_open == '0))
+  else $error("pra_dma_write: restart met a retirement or a write");
+
+  restart_clears_head_a :
+  assert property (@(posedge clk_i) disable iff (sva_off) restart_i |=> (ring_head_o == '0))
+  else $error("pra_dma_write: ring head %0d after a restart", ring_head_o);
 `endif
 
 endmodule

@@ -77,7 +77,9 @@ module pra_inline #(
       .ring_size_o(),
       .ring_tail_o(),
       .ring_enable_o(),
+      .ring_restart_o(),
       .ring_head_i('0),
+      .ring_idle_i(1'b1),
       .dma_rd_out_i('0),
       .dma_wr_out_i('0)
   );

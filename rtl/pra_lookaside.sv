@@ -39,7 +39,9 @@ module pra_lookaside #(
   logic       [  RingPtrW-1:0] ring_size;
   logic       [  RingPtrW-1:0] ring_tail;
   logic                        ring_enable;
+  logic                        ring_restart;
   logic       [  RingPtrW-1:0] ring_head;
+  logic                        ring_idle;
   logic       [   DmaOutW-1:0] dma_rd_out;
   logic       [   DmaOutW-1:0] dma_wr_out;
 
@@ -83,7 +85,9 @@ module pra_lookaside #(
       .ring_size_o(ring_size),
       .ring_tail_o(ring_tail),
       .ring_enable_o(ring_enable),
+      .ring_restart_o(ring_restart),
       .ring_head_i(ring_head),
+      .ring_idle_i(ring_idle),
       .dma_rd_out_i(dma_rd_out),
       .dma_wr_out_i(dma_wr_out)
   );
@@ -115,7 +119,9 @@ module pra_lookaside #(
       .ring_size_i(ring_size),
       .ring_tail_i(ring_tail),
       .ring_enable_i(ring_enable),
+      .ring_restart_i(ring_restart),
       .ring_head_o(ring_head),
+      .ring_idle_o(ring_idle),
       .rd_out_o(dma_rd_out),
       .wr_out_o(dma_wr_out),
       .events_o(dma_events),

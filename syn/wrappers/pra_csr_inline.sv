@@ -24,23 +24,25 @@ module pra_csr_inline
       .HasPrecoder(1'b1),
       .RobHwmW    (RobHwmW)
   ) u_csr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .apb_req_i    (apb_req_i),
-      .apb_rsp_o    (apb_rsp_o),
-      .events_i     (events_i),
-      .rob_late_i   (rob_late_i),
-      .rob_hwm_i    (rob_hwm_i),
-      .jobq_view_o  (jobq_view_o),
-      .jobq_pop_i   (jobq_pop_i),
-      .irq_o        (irq_o),
-      .ring_base_o  (),
-      .ring_size_o  (),
-      .ring_tail_o  (),
-      .ring_enable_o(),
-      .ring_head_i  ('0),
-      .dma_rd_out_i ('0),
-      .dma_wr_out_i ('0)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .apb_req_i     (apb_req_i),
+      .apb_rsp_o     (apb_rsp_o),
+      .events_i      (events_i),
+      .rob_late_i    (rob_late_i),
+      .rob_hwm_i     (rob_hwm_i),
+      .jobq_view_o   (jobq_view_o),
+      .jobq_pop_i    (jobq_pop_i),
+      .irq_o         (irq_o),
+      .ring_base_o   (),
+      .ring_size_o   (),
+      .ring_tail_o   (),
+      .ring_enable_o (),
+      .ring_restart_o(),
+      .ring_head_i   ('0),
+      .ring_idle_i   (1'b1),
+      .dma_rd_out_i  ('0),
+      .dma_wr_out_i  ('0)
   );
 
 endmodule
