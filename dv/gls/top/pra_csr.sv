@@ -26,7 +26,9 @@ module pra_csr #(
     output logic                [ RingPtrW-1:0] ring_size_o,
     output logic                [ RingPtrW-1:0] ring_tail_o,
     output logic                                ring_enable_o,
+    output logic                                ring_restart_o,
     input  logic                [ RingPtrW-1:0] ring_head_i,
+    input  logic                                ring_idle_i,
     input  logic                [  DmaOutW-1:0] dma_rd_out_i,
     input  logic                [  DmaOutW-1:0] dma_wr_out_i
 );
@@ -50,9 +52,10 @@ module pra_csr #(
       .irq_o      (irq_o)
   );
 
-  assign ring_base_o   = '0;
-  assign ring_size_o   = '0;
-  assign ring_tail_o   = '0;
+  assign ring_base_o = '0;
+  assign ring_size_o = '0;
+  assign ring_tail_o = '0;
   assign ring_enable_o = 1'b0;
+  assign ring_restart_o = 1'b0;
 
 endmodule
