@@ -32,6 +32,7 @@ module tb_pra_csr;
   localparam logic [11:0] AddrRingTail = 12'h0CC;
   localparam logic [11:0] AddrRingHead = 12'h0D0;
   localparam logic [11:0] AddrRingCtrl = 12'h0D4;
+  localparam logic [11:0] AddrRingStatus = 12'h0D8;
   localparam logic [11:0] AddrDmaRdOut = 12'h0E0;
   localparam logic [11:0] AddrDmaRdHwm = 12'h0E4;
   localparam logic [11:0] AddrDmaWrOut = 12'h0E8;
@@ -66,7 +67,11 @@ module tb_pra_csr;
   localparam int unsigned RingTailWrap = 11;  // accepted past index 0
   localparam int unsigned RingSizeTaken = 12;
   localparam int unsigned RingEnableTaken = 13;
-  localparam int unsigned NumRingCases = 14;
+  localparam int unsigned RingRestartEnabled = 14;
+  localparam int unsigned RingRestartBusy = 15;
+  localparam int unsigned RingRestartEnabling = 16;
+  localparam int unsigned RingRestartTaken = 17;
+  localparam int unsigned NumRingCases = 18;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
@@ -84,6 +89,8 @@ module tb_pra_csr;
   logic [15:0] ring_tail;
   logic ring_enable;
   logic [15:0] ring_head;
+  logic ring_restart;
+  logic ring_idle;
   logic [7:0] dma_rd_out;
   logic [7:0] dma_wr_out;
 
@@ -112,7 +119,9 @@ module tb_pra_csr;
       .ring_size_o(ring_size),
       .ring_tail_o(ring_tail),
       .ring_enable_o(ring_enable),
+      .ring_restart_o(ring_restart),
       .ring_head_i(ring_head),
+      .ring_idle_i(ring_idle),
       .dma_rd_out_i(dma_rd_out),
       .dma_wr_out_i(dma_wr_out)
   );
@@ -135,7 +144,9 @@ module tb_pra_csr;
       .ring_size_o(),
       .ring_tail_o(),
       .ring_enable_o(),
+      .ring_restart_o(),
       .ring_head_i('0),
+      .ring_idle_i(1'b1),
       .dma_rd_out_i('0),
       .dma_wr_out_i('0)
   );
@@ -175,6 +186,7 @@ module tb_pra_csr;
   logic m_alive;
   logic [31:0] m_dim, m_search, m_qam, m_alpha, m_n0, m_gain, m_enable;
   logic [31:0] m_ring_lo, m_ring_hi, m_ring_size, m_ring_tail, m_ring_ctrl;
+  logic m_restart;  // accepted restart on its way to the DMA
   logic [NumStatus-1:0] m_status;
   logic [31:0] m_count[NumCounters];
   logic [3:0] m_push_cause;
@@ -196,6 +208,7 @@ module tb_pra_csr;
     m_alive = 1'b0;
     {m_dim, m_search, m_qam, m_alpha, m_n0, m_gain, m_enable} = '0;
     {m_ring_lo, m_ring_hi, m_ring_size, m_ring_tail, m_ring_ctrl} = '0;
+    m_restart = 1'b0;
     m_status = '0;
     m_push_cause = '0;
     m_framing_seq = '0;
@@ -223,15 +236,17 @@ module tb_pra_csr;
     return result & mask;
   endfunction
 
-  // Ring write outcome by the ring rules, judged on the registers and the
-  // head of the access cycle. Returns 1 for a refusal.
+  // Ring write outcome by the ring rules, judged on the registers, the head
+  // and IDLE of the access cycle. Returns 1 for a refusal.
   function automatic bit ring_refusal(logic [11:0] a, logic [31:0] wdata, logic [3:0] strb,
-                                      logic [15:0] head, output int kind);
+                                      logic [15:0] head, logic idle, output int kind);
     logic [15:0] size = m_ring_size[15:0];
     logic [15:0] tail = m_ring_tail[15:0];
     logic [15:0] new_size = 16'(strobe_merge(m_ring_size, wdata, strb, 32'hFFFF));
     logic [15:0] new_tail = 16'(strobe_merge(m_ring_tail, wdata, strb, 32'hFFFF));
     logic enabled = m_ring_ctrl[0];
+    logic new_enable = strb[0] ? wdata[0] : enabled;
+    bit restart = strb[0] && wdata[1];
     bit whole = (strb[1:0] == 2'b11);
     bit forward;
     kind = -1;
@@ -258,12 +273,17 @@ module tb_pra_csr;
         else if (tail > head && new_tail < tail) kind = RingTailWrap;
       end
       AddrRingCtrl: begin
-        if ((strb[0] ? wdata[0] : enabled) && size < 2) kind = RingEnableSmall;
-        else if (strb[0] && wdata[0] && !enabled) kind = RingEnableTaken;
+        if (restart && enabled) kind = RingRestartEnabled;
+        else if (restart && new_enable) kind = RingRestartEnabling;
+        else if (restart && !idle) kind = RingRestartBusy;
+        else if (new_enable && size < 2) kind = RingEnableSmall;
+        else if (restart) kind = RingRestartTaken;
+        else if (new_enable && !enabled) kind = RingEnableTaken;
       end
       default: ;
     endcase
-    return kind inside {[RingBaseEnabled : RingEnableSmall]};
+    return kind inside {[RingBaseEnabled : RingEnableSmall], [RingRestartEnabled :
+                                                               RingRestartEnabling]};
   endfunction
 
   // Refusal cause of the staged job from the field rules
@@ -295,7 +315,8 @@ module tb_pra_csr;
     if (a inside {AddrPush, AddrPushCause, AddrQueue, AddrStatus, AddrEnable, AddrFramingSeq})
       return 1;
     if (a inside {AddrRobHwm, AddrRingBaseLo, AddrRingBaseHi, AddrRingSize, AddrRingTail}) return 1;
-    if (a inside {AddrRingHead, AddrRingCtrl, AddrDmaRdOut, AddrDmaRdHwm, AddrDmaWrOut}) return 1;
+    if (a inside {AddrRingHead, AddrRingCtrl, AddrRingStatus, AddrDmaRdOut, AddrDmaRdHwm}) return 1;
+    if (a == AddrDmaWrOut) return 1;
     if (a >= AddrCnt && a < AddrCnt + CntSpan) return 1;
     return 0;
   endfunction
@@ -330,6 +351,7 @@ module tb_pra_csr;
       AddrRingTail: return m_ring_tail;
       AddrRingHead: return {16'd0, ring_head};
       AddrRingCtrl: return m_ring_ctrl;
+      AddrRingStatus: return {31'd0, ring_idle};
       AddrDmaRdOut: return {24'd0, dma_rd_out};
       AddrDmaRdHwm: return {24'd0, m_rd_hwm};
       AddrDmaWrOut: return {24'd0, dma_wr_out};
@@ -362,6 +384,7 @@ module tb_pra_csr;
     if (!rst_ni) begin
       expect_eq("PREADY in reset", 64'(apb_rsp.pready), 0);
       expect_eq("irq in reset", 64'(irq), 0);
+      expect_eq("ring restart in reset", 64'(ring_restart), 0);
       model_reset();
     end else begin
       // Outputs before the edge
@@ -393,6 +416,7 @@ module tb_pra_csr;
       expect_eq("ring size", 64'(ring_size), 64'(m_ring_size));
       expect_eq("ring tail", 64'(ring_tail), 64'(m_ring_tail));
       expect_eq("ring enable", 64'(ring_enable), 64'(m_ring_ctrl[0]));
+      expect_eq("ring restart", 64'(ring_restart), 64'(m_restart));
       expect_eq("lookaside queue empty", 64'(la_view.valid), 0);
       expect_eq("lookaside PREADY", 64'(la_rsp.pready), 64'(m_alive));
 
@@ -406,6 +430,7 @@ module tb_pra_csr;
       set = '0;
       hwm_clear = 1'b0;
       ring_refused = 1'b0;
+      m_restart = 1'b0;
       if (access) begin
         if (!mapped(apb_req.paddr)) begin
           expect_eq($sformatf("PSLVERR at 0x%0h", apb_req.paddr), 64'(apb_rsp.pslverr), 1);
@@ -443,7 +468,8 @@ module tb_pra_csr;
             expect_eq($sformatf("PSLVERR at 0x%0h", apb_req.paddr), 64'(apb_rsp.pslverr), 0);
           end
         end else begin
-          ring_refused = ring_refusal(a, apb_req.pwdata, apb_req.pstrb, ring_head, ring_kind);
+          ring_refused =
+              ring_refusal(a, apb_req.pwdata, apb_req.pstrb, ring_head, ring_idle, ring_kind);
           if (ring_kind >= 0) ring_seen[ring_kind]++;
           expect_eq($sformatf("PSLVERR of a write at 0x%0h", apb_req.paddr), 64'(apb_rsp.pslverr),
                     64'(ring_refused));
@@ -468,8 +494,13 @@ module tb_pra_csr;
               m_ring_size = strobe_merge(m_ring_size, apb_req.pwdata, apb_req.pstrb, 32'hFFFF);
               AddrRingTail:
               m_ring_tail = strobe_merge(m_ring_tail, apb_req.pwdata, apb_req.pstrb, 32'hFFFF);
-              AddrRingCtrl:
-              m_ring_ctrl = strobe_merge(m_ring_ctrl, apb_req.pwdata, apb_req.pstrb, 1);
+              AddrRingCtrl: begin
+                m_ring_ctrl = strobe_merge(m_ring_ctrl, apb_req.pwdata, apb_req.pstrb, 1);
+                if (apb_req.pstrb[0] && apb_req.pwdata[1]) begin
+                  m_ring_tail = '0;
+                  m_restart   = 1'b1;
+                end
+              end
               AddrStatus: begin
                 clear = strobe_merge('0, apb_req.pwdata, apb_req.pstrb, '1);
                 if (apb_req.pwdata[5] && apb_req.pstrb[0]) m_la_status = 1'b0;
@@ -562,6 +593,7 @@ module tb_pra_csr;
   bit pops_on = 1'b0;
   bit events_manual = 1'b0;  // the test sequence drives events itself
   bit ring_head_manual = 1'b0;  // the test sequence drives ring_head itself
+  bit ring_idle_manual = 1'b0;  // the test sequence drives ring_idle itself
 
   always @(negedge clk) begin
     if (!events_manual) begin
@@ -590,6 +622,7 @@ module tb_pra_csr;
     end
     rob_hwm <= 8'($urandom);
     if (!ring_head_manual) ring_head <= 16'($urandom);
+    if (!ring_idle_manual) ring_idle <= !rst_ni || ($urandom_range(3) != 0);
     dma_wr_out <= 8'($urandom_range(32));
     if ($urandom_range(3) == 0) begin
       dma_rd_out <= 8'($urandom_range(40));
@@ -638,6 +671,11 @@ module tb_pra_csr;
 
   task automatic set_head(input logic [15:0] head);
     ring_head <= head;
+    @(negedge clk);
+  endtask
+
+  task automatic set_idle(input logic idle);
+    ring_idle <= idle;
     @(negedge clk);
   endtask
 
@@ -723,6 +761,7 @@ module tb_pra_csr;
     pop = '0;
     rob_hwm = '0;
     ring_head = '0;
+    ring_idle = 1'b1;
     dma_rd_out = '0;
     dma_wr_out = '0;
     #1 rst_ni = 1'b0;
@@ -748,6 +787,7 @@ module tb_pra_csr;
 
     // Ring rules from reset, with the head driven here
     ring_head_manual = 1'b1;
+    ring_idle_manual = 1'b1;
     set_head(16'd0);
     ring_write("enable with size 0", AddrRingCtrl, 32'd1, 4'hF, 1'b1, 32'd0);
     ring_write("tail with size 0", AddrRingTail, 32'd0, 4'hF, 1'b1, 32'd0);
@@ -769,6 +809,10 @@ module tb_pra_csr;
     ring_write("base while enabled", AddrRingBaseLo, 32'h0, 4'hF, 1'b1, 32'hFFFF_FFC0);
     ring_write("base high while enabled", AddrRingBaseHi, 32'h0, 4'h0, 1'b1, 32'h0000_0001);
     ring_write("size while enabled", AddrRingSize, 32'd8, 4'hF, 1'b1, 32'd8);
+    ring_write("restart while enabled", AddrRingCtrl, 32'd3, 4'h1, 1'b1, 32'd1);
+    ring_write("restart clearing ENABLE", AddrRingCtrl, 32'd2, 4'hF, 1'b1, 32'd1);
+    read32(AddrRingTail, data, err);
+    expect_eq("tail after a refused restart", 64'(data), 5);
     read32(AddrStatus, data, err);
     expect_eq("RING_REFUSED after a refusal while enabled", 64'(data[StRingRefused]), 1);
     set_head(16'd2);
@@ -791,6 +835,27 @@ module tb_pra_csr;
     ring_write("size at the head", AddrRingSize, 32'd6, 4'hF, 1'b1, 32'd8);
     ring_write("size above the head", AddrRingSize, 32'd7, 4'hF, 1'b0, 32'd7);
     ring_write("base while disabled", AddrRingBaseLo, 32'h0000_1040, 4'hF, 1'b0, 32'h0000_1040);
+
+    // Restart of a disabled ring, judged on IDLE
+    set_idle(1'b0);
+    read32(AddrRingStatus, data, err);
+    expect_eq("RING_STATUS busy", 64'(data), 0);
+    ring_write("restart while busy", AddrRingCtrl, 32'd2, 4'hF, 1'b1, 32'd0);
+    set_idle(1'b1);
+    read32(AddrRingStatus, data, err);
+    expect_eq("RING_STATUS idle", 64'(data), 1);
+    ring_write("restart setting ENABLE", AddrRingCtrl, 32'd3, 4'hF, 1'b1, 32'd0);
+    ring_write("restart without strobe 0", AddrRingCtrl, 32'd2, 4'hE, 1'b0, 32'd0);
+    read32(AddrRingTail, data, err);
+    expect_eq("tail after refused restarts", 64'(data), 6);
+    ring_write("restart", AddrRingCtrl, 32'hFFFF_FFFE, 4'hF, 1'b0, 32'd0);
+    read32(AddrRingTail, data, err);
+    expect_eq("tail after a restart", 64'(data), 0);
+    set_head(16'd0);
+    ring_write("tail after a restart", AddrRingTail, 32'd3, 4'hF, 1'b0, 32'd3);
+    ring_write("size after a restart", AddrRingSize, 32'd4, 4'hF, 1'b1, 32'd7);
+    ring_write("restart on a ring with work", AddrRingCtrl, 32'd2, 4'hF, 1'b0, 32'd0);
+    ring_write("size on a restarted ring", AddrRingSize, 32'd4, 4'hF, 1'b0, 32'd4);
     write32(AddrEnable, 32'(1 << StRingRefused));
     @(negedge clk);
     expect_eq("irq from RING_REFUSED", 64'(irq), 1);
@@ -799,6 +864,7 @@ module tb_pra_csr;
     expect_eq("irq after clearing RING_REFUSED", 64'(irq), 0);
     write32(AddrEnable, 32'd0);
     ring_head_manual = 1'b0;
+    ring_idle_manual = 1'b0;
 
     // Every writable register with random data and strobes
     for (int n = 0; n < 200; n++) begin
@@ -908,13 +974,24 @@ module tb_pra_csr;
         end
       end
 
-      // Reset under traffic, then an access in the first cycle after it
+      // Reset under traffic, then an access in the first cycle after it. The
+      // later rounds make it a restart, which waits one cycle and is then
+      // accepted on the idle DMA that the reset leaves.
       @(negedge clk);
-      rst_ni  = 1'b0;
+      rst_ni = 1'b0;
       apb_req = '0;
+      ring_idle_manual = 1'b1;
+      ring_idle = 1'b1;
       idle(2);
-      apb_req.psel  = 1'b1;
-      apb_req.paddr = AddrQueue;
+      apb_req.psel = 1'b1;
+      if (round == 0) begin
+        apb_req.paddr = AddrQueue;
+      end else begin
+        apb_req.paddr  = AddrRingCtrl;
+        apb_req.pwrite = 1'b1;
+        apb_req.pwdata = 32'h0000_0002;
+        apb_req.pstrb  = 4'h1;
+      end
       @(negedge clk);
       rst_ni = 1'b1;
       apb_req.penable = 1'b1;
@@ -922,6 +999,14 @@ module tb_pra_csr;
       @(negedge clk);
       @(negedge clk);
       apb_req = '0;
+      if (round != 0) begin
+        expect_eq("restart after reset: PSLVERR", 64'(cap_err), 0);
+        read32(AddrRingTail, data, err);
+        expect_eq("restart after reset: tail", 64'(data), 0);
+        read32(AddrRingCtrl, data, err);
+        expect_eq("restart after reset: control", 64'(data), 0);
+      end
+      ring_idle_manual = 1'b0;
     end
 
     if (set_clear_hits == 0) fail("no same-cycle set and clear of a status bit");

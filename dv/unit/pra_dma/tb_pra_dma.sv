@@ -18,7 +18,9 @@ module tb_pra_dma;
   pra_axi_rsp_t axi_rsp;
   logic [15:0] ring_tail;
   logic ring_enable;
+  logic ring_restart;
   logic [15:0] ring_head;
+  logic ring_idle;
   logic [7:0] rd_out;
   logic [7:0] wr_out;
   pra_event_t [2:0] events;
@@ -51,7 +53,9 @@ module tb_pra_dma;
       .ring_size_i(16'(RingSize)),
       .ring_tail_i(ring_tail),
       .ring_enable_i(ring_enable),
+      .ring_restart_i(ring_restart),
       .ring_head_o(ring_head),
+      .ring_idle_o(ring_idle),
       .rd_out_o(rd_out),
       .wr_out_o(wr_out),
       .events_o(events),
@@ -151,12 +155,14 @@ module tb_pra_dma;
     bit status_written;
     logic [31:0] status;
     bit abandoned;  // in flight at the reset
+    bit dropped;  // handed over and not read before a restart
     longint unsigned ring_addr;
   } job_t;
 
   job_t jobs[NumJobs];
   int seq_owner[16];
   int reset_job = 0;  // first job written after the last reset
+  int ring_job = 0;  // job at ring index 0 since the last reset or restart
   int retired = 0;
   logic [15:0] last_head = '0;
 
@@ -201,6 +207,7 @@ module tb_pra_dma;
     j.status_written = 1'b0;
     j.status = '0;
     j.abandoned = 1'b0;
+    j.dropped = 1'b0;
     pick = $urandom_range(99);
     if (pick < 6) begin
       j.search[6:0] = 7'd0;
@@ -255,13 +262,13 @@ module tb_pra_dma;
     d[383:320] = j.y_addr;
     d[447:384] = j.llr_addr;
     d[511:448] = j.status_addr;
-    addr = RingBase + 64'(64 * ((i - reset_job) % RingSize));
+    addr = RingBase + 64'(64 * ((i - ring_job) % RingSize));
     jobs[i].ring_addr = addr;
     mem[addr] = d;
     if (j.desc_error) read_error_at[addr] = 1'b1;
     if (j.read_error_addr != 0) read_error_at[j.read_error_addr] = 1'b1;
     if (j.llr_error_re >= 0) write_error_at[j.llr_addr+64'(64*j.llr_error_re)] = 1'b1;
-    jobs[i].seq = ((i - reset_job) % RingSize) % 16;
+    jobs[i].seq = ((i - ring_job) % RingSize) % 16;
     seq_owner[jobs[i].seq] = i;
   endtask
 
@@ -276,6 +283,10 @@ module tb_pra_dma;
   int unsigned rd_stall = 30;
   int unsigned max_rd_out = 0;
   int unsigned data_bursts = 0;
+  int desc_index = 0;  // ring index of the next descriptor read
+  int unsigned desc_reads = 0;  // since the last reset
+  int unsigned late_desc_reads = 0;  // since ENABLE fell
+  int unsigned max_late_desc_reads = 0;
 
   always @(posedge clk) begin
     cycle++;
@@ -290,13 +301,21 @@ module tb_pra_dma;
         expect_eq("ARID", 64'(axi_req.arid), 0);
         if (b.beats > 4) fail("read burst over 256 bytes");
         if ((b.addr & 64'hFFF) + 64'(64 * b.beats) > 64'h1000) fail("read burst crosses 4 KB");
-        if (b.addr >= JobBase) begin
+        if (b.addr < JobBase) begin
+          expect_eq("descriptor read address", b.addr, RingBase + 64'(64 * desc_index));
+          desc_index = (desc_index + 1) % RingSize;
+          desc_reads++;
+          if (!ring_enable) late_desc_reads++;
+          if (late_desc_reads > max_late_desc_reads) max_late_desc_reads = late_desc_reads;
+          if (late_desc_reads > 2) fail("more than two descriptor reads after ENABLE fell");
+        end else begin
           automatic int i = int'((b.addr - JobBase) / JobStride);
           data_bursts++;
           if (jobs[i].cause != 0 || jobs[i].desc_error) begin
             fail($sformatf("data read for refused job %0d", i));
           end
           if (jobs[i].abandoned) fail($sformatf("read for job %0d after the reset", i));
+          if (jobs[i].dropped) fail($sformatf("read for job %0d dropped by a restart", i));
         end
         bursts.push_back(b);
       end
@@ -307,8 +326,13 @@ module tb_pra_dma;
         if (bursts[0].beats == 0) void'(bursts.pop_front());
       end
       if (32'(rd_out) > max_rd_out) max_rd_out = 32'(rd_out);
+      if (ring_enable) late_desc_reads = 0;
+      if (ring_restart) desc_index = 0;
     end else begin
       bursts.delete();
+      desc_index = 0;
+      desc_reads = 0;
+      late_desc_reads = 0;
     end
   end
 
@@ -397,6 +421,7 @@ module tb_pra_dma;
       if (w.addr >= JobBase) begin
         automatic int i = int'((w.addr - JobBase) / JobStride);
         if (jobs[i].abandoned) fail($sformatf("write for job %0d after the reset", i));
+        if (jobs[i].dropped) fail($sformatf("write for job %0d dropped by a restart", i));
         if (w.addr >= jobs[i].llr_addr && w.addr < jobs[i].llr_addr + 64'h1000) begin
           automatic int re = int'((w.addr - jobs[i].llr_addr) / 64);
           automatic logic [63:0] want = '0;
@@ -498,18 +523,43 @@ module tb_pra_dma;
   int unsigned error_events = 0;
   int unsigned bus_events = 0;
   logic reset_seen = 1'b0;
+  logic restart_seen = 1'b0;
+  int unsigned retirements = 0;  // since the last reset
+  int unsigned busy_cycles = 0;
 
   always @(posedge clk) begin
     if (!rst_n || !reset_seen) begin
       expect_eq("AXI valid and ready in or just after reset", 64'({
                 axi_req.arvalid, axi_req.awvalid, axi_req.wvalid, axi_req.rready, axi_req.bready}),
                 0);
-      last_head = '0;
+      expect_eq("idle in or just after reset", 64'(ring_idle), 1);
+      last_head   = '0;
+      retirements = 0;
+    end else if (restart_seen) begin
+      expect_eq("head after a restart", 64'(ring_head), 0);
+      last_head = ring_head;
     end else if (ring_head != last_head) begin
       retired++;
+      retirements++;
       last_head = ring_head;
     end
-    reset_seen <= rst_n;
+
+    // Idle: every descriptor read has retired and the bus is quiet
+    if (rst_n && ring_idle) begin
+      expect_eq("idle: descriptor reads against retirements", 64'(desc_reads), 64'(retirements));
+      expect_eq("idle: requests on AR, AW or W", 64'({
+                axi_req.arvalid, axi_req.awvalid, axi_req.wvalid}), 0);
+      expect_eq("idle: bursts outstanding",
+                64'(bursts.size() + b_queue.size() + aw_queue.size() + w_queue.size()), 0);
+      expect_eq("idle: counts", 64'({rd_out, wr_out}), 0);
+    end else if (rst_n) begin
+      busy_cycles++;
+    end
+    if (ring_restart) begin
+      expect_eq("restart: idle and disabled", 64'({ring_idle, ring_enable}), 64'(2'b10));
+    end
+    reset_seen   <= rst_n;
+    restart_seen <= rst_n && ring_restart;
     if (rst_n) begin
       for (int e = 0; e < 3; e++) begin
         done_events += 32'(events[e].desc_done);
@@ -523,6 +573,47 @@ module tb_pra_dma;
   // Descriptors are written just ahead of the tail, so the ring wraps
   // many times and the tail moves while the DMA runs.
   int next_job = 0;
+  int unsigned dropped_jobs = 0;
+  int unsigned restarts = 0;
+  int unsigned drain_cycles = 0;
+
+  // Ring restart as firmware and the register block give it. The tail is
+  // already 0 in the cycle in which the registered restart arrives.
+  task automatic drain_and_restart();
+    ring_enable = 1'b0;
+    @(negedge clk);
+    while (!ring_idle) begin
+      @(negedge clk);
+      drain_cycles++;
+    end
+    repeat ($urandom_range(
+        0, 20
+    )) begin
+      @(negedge clk);
+      expect_eq("disabled ring stays idle", 64'(ring_idle), 1);
+    end
+    expect_eq("head after a drain", 64'(ring_head), 64'(desc_index));
+    for (int i = retired; i < next_job; i++) begin
+      jobs[i].dropped = 1'b1;
+      read_error_at.delete(jobs[i].ring_addr);
+      dropped_jobs++;
+    end
+    ring_job = next_job;
+    retired  = next_job;
+    @(negedge clk);
+    ring_tail = '0;
+    ring_restart = 1'b1;
+    @(negedge clk);
+    ring_restart = 1'b0;
+    expect_eq("head in the cycle after a restart", 64'(ring_head), 0);
+    repeat ($urandom_range(
+        0, 10
+    )) begin
+      @(negedge clk);
+      expect_eq("restarted ring stays idle", 64'(ring_idle), 1);
+    end
+    ring_enable = 1'b1;
+  endtask
 
   task automatic advance_tail(int count);
     for (int n = 0; n < count && next_job < NumJobs; n++) begin
@@ -542,6 +633,7 @@ module tb_pra_dma;
     framed_ready = 1'b0;
     ring_tail = '0;
     ring_enable = 1'b0;
+    ring_restart = 1'b0;
     for (int i = 0; i < NumJobs; i++) begin
       make_job(i);
       expect_beat[i] = 0;
@@ -574,12 +666,30 @@ module tb_pra_dma;
         error_events = 0;
         bus_events = 0;
         reset_job = next_job;
+        ring_job = next_job;
         retired = next_job;
         rst_n = 1'b1;
         #1;
         if (axi_req.arvalid || axi_req.rready || axi_req.bready) fail("AXI active after reset");
         @(negedge clk);
         ring_enable = 1'b1;
+      end
+      // Restarts, first with descriptors still to fetch, then after the
+      // ring has emptied
+      if (restarts == 0 && next_job >= NumJobs / 2) begin
+        // Hand over a full ring while disabled and enable it for a few cycles
+        while (ring_head != ring_tail) @(negedge clk);
+        ring_enable = 1'b0;
+        advance_tail(RingSize);
+        @(negedge clk);
+        ring_enable = 1'b1;
+        repeat ($urandom_range(1, 8)) @(negedge clk);
+        drain_and_restart();
+        restarts++;
+      end else if (restarts == 1 && next_job >= 3 * NumJobs / 4) begin
+        while (ring_head != ring_tail) @(negedge clk);
+        drain_and_restart();
+        restarts++;
       end
       advance_tail($urandom_range(1, 4));
       repeat ($urandom_range(1, 300)) @(negedge clk);
@@ -590,13 +700,14 @@ module tb_pra_dma;
     end
     while (ring_head != ring_tail) @(negedge clk);
     repeat (200) @(negedge clk);
+    expect_eq("idle after the ring empties", 64'(ring_idle), 1);
 
     // Results against the interface rules
     for (int i = 0; i < NumJobs; i++) begin
       automatic job_t j = jobs[i];
       int records_ok;
       logic [31:0] want;
-      if (j.abandoned) continue;
+      if (j.abandoned || j.dropped) continue;
       if (j.desc_error) begin
         if (j.status_written) fail($sformatf("job %0d status written after a descriptor error", i));
         continue;
@@ -635,6 +746,7 @@ module tb_pra_dma;
       automatic int want_error = 0;
       automatic int want_bus = 0;
       for (int i = reset_job; i < NumJobs; i++) begin
+        if (jobs[i].dropped) continue;
         if (!jobs[i].desc_error) want_done++;
         if (jobs[i].cause != 0 || jobs[i].desc_error || jobs[i].read_error_addr != 0 ||
             (jobs[i].llr_error_re >= 0)) begin
@@ -653,12 +765,17 @@ module tb_pra_dma;
     expect_eq("reads outstanding at the end", 64'(rd_out), 0);
     expect_eq("writes outstanding at the end", 64'(wr_out), 0);
     expect_eq("jobs abandoned at the reset", 64'(reset_job > 0), 1);
+    expect_eq("restarts", 64'(restarts), 2);
+    if (busy_cycles == 0) fail("IDLE never low");
     begin
       int abandoned = 0;
       for (int i = 0; i < NumJobs; i++) abandoned += int'(jobs[i].abandoned);
       $display(
           "tb_pra_dma: %0d jobs, %0d abandoned at the reset, %0d data bursts, %s %0d, %0d cycles",
           NumJobs, abandoned, data_bursts, "read high-water", max_rd_out, cycle);
+      $display("tb_pra_dma: %0d restarts, %0d descriptors dropped, %0d cycles to drain", restarts,
+               dropped_jobs, drain_cycles);
+      $display("tb_pra_dma: at most %0d descriptor reads after ENABLE fell", max_late_desc_reads);
     end
     $display("tb_pra_dma: PASS (%0d checks)", checks);
     $finish;
