@@ -85,6 +85,7 @@ module pra_dma_write_formal (
       .records_i    (records_q),
       .aborted_i    (aborted_q),
       .ring_size_i  ('0),
+      .restart_i    (1'b0),
       .retire_ptr_o (retire_ptr),
       .ring_head_o  (),
       .event_o      ()
