@@ -294,7 +294,9 @@ port                 direction  use
 ``ring_size_o``      out        ring size in descriptors, 16 bits
 ``ring_tail_o``      out        tail written by firmware, 16 bits
 ``ring_enable_o``    out        ring enable
+``ring_restart_o``   out        accepted ring restart, one cycle after its access
 ``ring_head_i``      in         head published by the DMA, 16 bits
+``ring_idle_i``      in         ``RING_STATUS.IDLE`` from the DMA, 1 in the inline build
 ``dma_rd_out_i``     in         read bursts outstanding, 8 bits
 ``dma_wr_out_i``     in         write bursts outstanding, 8 bits
 ===================  =========  ========================================================

@@ -127,6 +127,40 @@ Errors
 Only the first error response of a job counts, so ``CNT_BUS_ERROR`` rises by
 one for each aborted job.
 
+Ring idle and restart
+---------------------
+
+``ring_idle_o`` drives ``RING_STATUS.IDLE``. It is 1 when these all hold:
+
+* the alloc pointer of the fetch unit equals the retire pointer, so every
+  fetched descriptor has retired and none waits in the fetch register,
+* ARVALID, AWVALID and WVALID are low,
+* ``DMA_RD_OUT`` and ``DMA_WR_OUT`` are 0.
+
+Every term is a register output, so the bit gives the state at the start of
+the cycle, as ``RING_HEAD`` does. The bus terms are needed besides the
+pointers, because a data burst of an aborted job can still be on AR or
+outstanding after its slot retires. When the pointers are equal every stage
+pointer between them is equal too, so the read buffer, the pairing unit and
+the B FIFO are empty.
+
+While ``RING_CTRL.ENABLE`` is 0 the fetch unit loads no descriptor, so the
+bit stays 1 once it is 1. A fetch that started before ``ENABLE`` fell can
+still be in the fetch register and one more in the AR register of the read
+unit, which bounds the descriptor reads after the fall at two.
+
+``ring_restart_i`` is a register output of ``pra_csr``, high in the cycle
+after an accepted restart. The fetch unit clears its fetch index and the
+write unit clears ``RING_HEAD`` at the edge that ends that cycle, one cycle
+after ``pra_csr`` has cleared ``RING_TAIL``. The slot pointers are left
+alone, because they are all equal on an idle DMA. The sequence number of a
+job is the fetch index modulo 16, so the first job after a restart gets 0.
+The register block accepts a restart only on a disabled, idle ring, so the
+restart never meets a fetch, a write or a retirement. Assertions in
+``pra_dma``, ``pra_dma_fetch`` and ``pra_dma_write`` check this, the cleared
+indices, the idle bit held while disabled and the bound of two descriptor
+reads.
+
 Reset
 -----
 
@@ -169,7 +203,9 @@ port                   direction  use
 ``ring_size_i``        in         ``RING_SIZE``, 16 bits
 ``ring_tail_i``        in         ``RING_TAIL``, 16 bits
 ``ring_enable_i``      in         ``RING_CTRL.ENABLE``
+``ring_restart_i``     in         accepted ``RING_CTRL.RESTART``, registered
 ``ring_head_o``        out        ``RING_HEAD``, 16 bits
+``ring_idle_o``        out        ``RING_STATUS.IDLE``
 ``rd_out_o``           out        ``DMA_RD_OUT``, 8 bits
 ``wr_out_o``           out        ``DMA_WR_OUT``, 8 bits
 ``events_o``           out        3 event structs: ``bus_error``, ``desc_done``,
@@ -202,5 +238,17 @@ with memory, every status word, record byte and strobe with the rules of the
 interface specification, and the done, error and bus error events are
 counted. A reset is applied at a random point after a third of the jobs,
 with AXI handshakes checked to stay off in it and in the first cycle after,
-and no access of an abandoned job is allowed after it. The run prints the
-abandoned jobs and the read high-water mark.
+and no access of an abandoned job is allowed after it.
+
+Two restarts follow the reset. The first hands over a full ring while
+``ENABLE`` is 0, enables it for 1 to 8 cycles, clears ``ENABLE`` and waits
+for ``ring_idle_o``, so that descriptors are dropped unread. The second
+comes after the ring has emptied. The bench checks that ``RING_HEAD`` then
+gives the index after the last descriptor read, that the ring stays idle
+while disabled, that ``RING_HEAD`` is 0 in the cycle after the restart, and
+that later descriptors are read from index 0 with sequence numbers from 0.
+Whenever ``ring_idle_o`` is 1 it checks that every descriptor read has
+retired and that no burst is open on the bus, and it counts at most two
+descriptor reads after ``ENABLE`` falls. The run prints the abandoned and
+dropped jobs, the read high-water mark and the largest number of late
+descriptor reads.
