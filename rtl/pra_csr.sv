@@ -147,6 +147,7 @@ module pra_csr #(
   logic write_stored;
   logic ring_refused;
   logic restart_request;
+  logic restart_accepted;
   logic [WordW-1:0] word;
   logic mapped;
   logic [DataW-1:0] read_data;
@@ -211,14 +212,13 @@ module pra_csr #(
         ring_size_q <= strobed(ring_size_q, apb_req_i.pwdata, apb_req_i.pstrb, RingPtrMask);
         RegRingTail:
         ring_tail_q <= strobed(ring_tail_q, apb_req_i.pwdata, apb_req_i.pstrb, RingPtrMask);
-        RegRingCtrl: begin
-          ring_ctrl_q <= strobed(ring_ctrl_q, apb_req_i.pwdata, apb_req_i.pstrb, RingCtrlMask);
-          if (restart_request) begin
-            ring_tail_q <= '0;
-          end
-        end
+        RegRingCtrl:
+        ring_ctrl_q <= strobed(ring_ctrl_q, apb_req_i.pwdata, apb_req_i.pstrb, RingCtrlMask);
         default: ;
       endcase
+      if (restart_accepted) begin
+        ring_tail_q <= '0;
+      end
     end
   end
 
@@ -569,7 +569,6 @@ module pra_csr #(
   // The accepted restart is registered before it leaves the block, so that
   // no path runs from the APB inputs into the DMA. The DMA clears RING_HEAD
   // and its fetch index one cycle after RING_TAIL.
-  logic restart_accepted;
   logic restart_q;
 
   assign restart_accepted = write_stored && (word == RegRingCtrl) && restart_request;
