@@ -236,6 +236,32 @@ module tb_pra_dma;
     jobs[i] = j;
   endtask
 
+  // The largest job, aborted on its first channel beat, so that its later
+  // bursts are still open when it retires
+  task automatic make_aborted_job(int i);
+    job_t j = jobs[i];
+    j.n_rx = 64;
+    j.n_layers = 8;
+    j.group_size = 16;
+    j.blocks = 2;
+    j.bits = 0;
+    for (int l = 0; l < 8; l++) begin
+      j.qam[3*l+:3] = 3'($urandom_range(3));
+      j.bits += qam_bits(int'(j.qam[3*l+:3]));
+    end
+    j.dim = {7'd0, 1'b0, 3'd0, 5'(j.group_size), 4'd0, 4'(j.n_layers), 1'b0, 7'(j.n_rx)};
+    j.search[6:0] = 7'd32;
+    j.search[12:8] = 5'd16;
+    j.alpha = 32'd1;
+    j.n0 = 32'd1;
+    j.cause = 0;
+    j.desc_error = 1'b0;
+    j.read_error_addr = j.h_addr;
+    j.llr_error_re = -1;
+    jobs[i] = j;
+    jobs[i].expected_res = expected_res(jobs[i]);
+  endtask
+
   // Complete REs before the first failing beat, from the interface rules
   function automatic int expected_res(job_t j);
     int h_beats = j.n_layers * j.blocks * 2;
@@ -575,6 +601,7 @@ module tb_pra_dma;
   int next_job = 0;
   int unsigned dropped_jobs = 0;
   int unsigned restarts = 0;
+  int unsigned idle_held_cycles = 0;  // every descriptor retired, reads still open
   int unsigned drain_cycles = 0;
 
   // Ring restart as firmware and the register block give it. The tail is
@@ -583,6 +610,7 @@ module tb_pra_dma;
     ring_enable = 1'b0;
     @(negedge clk);
     while (!ring_idle) begin
+      if (ring_head == ring_tail && rd_out != 0) idle_held_cycles++;
       @(negedge clk);
       drain_cycles++;
     end
@@ -687,6 +715,10 @@ module tb_pra_dma;
         drain_and_restart();
         restarts++;
       end else if (restarts == 1 && next_job >= 3 * NumJobs / 4) begin
+        // One aborted job alone on an empty ring
+        while (ring_head != ring_tail) @(negedge clk);
+        make_aborted_job(next_job);
+        advance_tail(1);
         while (ring_head != ring_tail) @(negedge clk);
         drain_and_restart();
         restarts++;
@@ -766,6 +798,7 @@ module tb_pra_dma;
     expect_eq("writes outstanding at the end", 64'(wr_out), 0);
     expect_eq("jobs abandoned at the reset", 64'(reset_job > 0), 1);
     expect_eq("restarts", 64'(restarts), 2);
+    if (idle_held_cycles == 0) fail("no drain with reads open after the last retirement");
     if (busy_cycles == 0) fail("IDLE never low");
     begin
       int abandoned = 0;
@@ -775,7 +808,8 @@ module tb_pra_dma;
           NumJobs, abandoned, data_bursts, "read high-water", max_rd_out, cycle);
       $display("tb_pra_dma: %0d restarts, %0d descriptors dropped, %0d cycles to drain", restarts,
                dropped_jobs, drain_cycles);
-      $display("tb_pra_dma: at most %0d descriptor reads after ENABLE fell", max_late_desc_reads);
+      $display("tb_pra_dma: at most %0d descriptor reads after ENABLE fell, %0d %s",
+               max_late_desc_reads, idle_held_cycles, "cycles held busy by open reads");
     end
     $display("tb_pra_dma: PASS (%0d checks)", checks);
     $finish;
