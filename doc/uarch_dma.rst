@@ -243,12 +243,15 @@ and no access of an abandoned job is allowed after it.
 Two restarts follow the reset. The first hands over a full ring while
 ``ENABLE`` is 0, enables it for 1 to 8 cycles, clears ``ENABLE`` and waits
 for ``ring_idle_o``, so that descriptors are dropped unread. The second
-comes after the ring has emptied. The bench checks that ``RING_HEAD`` then
-gives the index after the last descriptor read, that the ring stays idle
-while disabled, that ``RING_HEAD`` is 0 in the cycle after the restart, and
-that later descriptors are read from index 0 with sequence numbers from 0.
-Whenever ``ring_idle_o`` is 1 it checks that every descriptor read has
-retired and that no burst is open on the bus, and it counts at most two
-descriptor reads after ``ENABLE`` falls. The run prints the abandoned and
-dropped jobs, the read high-water mark and the largest number of late
-descriptor reads.
+drains a ring that holds one job of 64 antennas, 8 layers and 16 REs, which
+fails on its first channel beat. It retires with data bursts still open, so
+IDLE must wait for them, and the bench fails if no drain meets that case.
+After each drain the bench checks that ``RING_HEAD`` gives the index after
+the last descriptor read, that the ring stays idle while disabled, that
+``RING_HEAD`` is 0 in the cycle after the restart, and that later
+descriptors are read from index 0 with sequence numbers from 0. Whenever
+``ring_idle_o`` is 1 it checks that every descriptor read has retired and
+that no burst is open on the bus, and it counts at most two descriptor
+reads after ``ENABLE`` falls. The run prints the abandoned and dropped
+jobs, the read high-water mark, the largest number of late descriptor reads
+and the cycles that open reads held the drained DMA busy.
