@@ -62,7 +62,7 @@ unit_stage = $(if $(shell grep -sx 'rtl/pra_stage.sv' dv/unit/$(1)/files.f),\
 UNIT_DEPS_pra_group := dv/unit/pra_chol/tb_util.h
 
 .SECONDEXPANSION:
-$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/$$*/*) \
+$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv dv/formal/sva/*.sv) $$(wildcard dv/unit/$$*/*) \
 	$$(wildcard model/*.h model/*.cpp) dv/coverage/coverage_write.h dv/wide_bits.h $$(call unit_stage,$$*) \
 	$$(UNIT_DEPS_$$*)
 	@mkdir -p $(@D)
