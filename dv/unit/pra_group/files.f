@@ -17,3 +17,7 @@ dv/unit/pra_group/tb_pra_group.sv
 model/pra_group_model.cpp
 model/pra_qam.cpp
 -y rtl
+dv/formal/sva/pra_whiten_rr_arb_sva.sv
+dv/formal/sva/pra_whiten_rr_arb_bind.sv
+dv/formal/sva/pra_ctx_store_sva.sv
+dv/formal/sva/pra_ctx_store_bind.sv

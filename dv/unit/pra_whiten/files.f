@@ -9,3 +9,7 @@ rtl/pra_whiten_buffers.sv
 rtl/pra_whiten.sv
 dv/unit/pra_whiten/tb_whiten_pkg.sv
 dv/unit/pra_whiten/tb_pra_whiten.sv
+dv/formal/sva/pra_whiten_rr_arb_sva.sv
+dv/formal/sva/pra_whiten_rr_arb_bind.sv
+dv/formal/sva/pra_ctx_store_sva.sv
+dv/formal/sva/pra_ctx_store_bind.sv
