@@ -1,0 +1,32 @@
+bind pra_rob pra_rob_sva #(
+    .Cfg  (Cfg),
+    .rec_t(rec_t)
+) u_sva (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .rob_alloc_i   (rob_alloc_i),
+    .rob_tag_i     (rob_tag_o),
+    .wr_valid_i    (wr_valid_i),
+    .wr_rec_i      (wr_rec_i),
+    .out_valid_i   (out_valid_o),
+    .out_rec_i     (out_rec_o),
+    .out_ready_i   (out_ready_i),
+    .release_en_i  (release_en),
+    .alloc_ptr_i   (alloc_ptr_q),
+    .release_ptr_i (release_ptr_q),
+    .count_i       (count_q),
+    .full_i        (full_q),
+    .list_i        (list_q),
+    .list_head_i   (list_head_q),
+    .list_tail_i   (list_tail_q),
+    .list_count_i  (list_count_q),
+    .out_buffer_i  (out_q),
+    .out_count_i   (out_count_q),
+    .out_rd_i      (out_rd_q),
+    .out_wr_i      (out_wr_q),
+    .read_pending_i(read_pending_q),
+    .read_engine_i (read_engine_q),
+    .forward_i     (forward_q),
+    .forward_rec_i (forward_rec_q),
+    .bank_rdata_i  (bank_rdata)
+);
