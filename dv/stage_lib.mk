@@ -11,10 +11,14 @@
 STAGE_FILELIST := rtl/pra_inline.f
 STAGE_RTL := $(shell sed -e 's/[[:space:]]*\#.*//' $(STAGE_FILELIST))
 
+# Checkers bound into the stage, for the properties that the walker proof
+# holds beyond the walker's own assertions
+STAGE_SVA := dv/formal/sva/pra_asort_walk_sva.sv dv/formal/sva/pra_asort_walk_bind.sv
+
 define stage_library
-$(1)/Vpra_stage_lib.mk: $$(STAGE_RTL) $$(STAGE_FILELIST)
+$(1)/Vpra_stage_lib.mk: $$(STAGE_RTL) $$(STAGE_FILELIST) $$(STAGE_SVA)
 	@mkdir -p $$(@D)
-	$$(VERILATOR) --cc --lib-create pra_stage_lib $(2) -f $$(STAGE_FILELIST) \
+	$$(VERILATOR) --cc --lib-create pra_stage_lib $(2) -f $$(STAGE_FILELIST) $$(STAGE_SVA) \
 	  --top-module pra_stage --prefix Vpra_stage_lib -Mdir $(1) > $(1)/verilate.log 2>&1 \
 	  || { tail -30 $(1)/verilate.log; exit 1; }
 

@@ -122,6 +122,7 @@ GLS_TOP_STAGE := $(if $(gls_top_in_stage),$(GLS_TOP_DIR)/stage_lib,$(STAGE_OBJ))
 ifneq ($(gls_top_in_stage),)
 $(eval $(call stage_library,$(GLS_TOP_DIR)/stage_lib,$(GLS_TOP_VFLAGS),$(GLS_TOP_OPT)))
 $(GLS_TOP_DIR)/stage_lib/Vpra_stage_lib.mk: STAGE_FILELIST := $(GLS_TOP_DIR)/files.f
+$(GLS_TOP_DIR)/stage_lib/Vpra_stage_lib.mk: STAGE_SVA :=
 $(GLS_TOP_DIR)/stage_lib/Vpra_stage_lib.mk: $(GLS_TOP_DIR)/files.f
 endif
 endif
