@@ -10,3 +10,7 @@ rtl/pra_dma_write.sv
 rtl/pra_dma_count.sv
 rtl/pra_dma.sv
 dv/unit/pra_dma/tb_pra_dma.sv
+dv/formal/sva/pra_dma_read_sva.sv
+dv/formal/sva/pra_dma_read_bind.sv
+dv/formal/sva/pra_dma_write_sva.sv
+dv/formal/sva/pra_dma_write_bind.sv
