@@ -314,18 +314,4 @@ module pra_asort_formal (
     end
   end
 
-  // SIMULATION FORM
-`ifndef SYNTHESIS
-  logic sva_off;
-  assign sva_off = !rst_ni;
-
-  stored_in_range_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      write |-> s2_metric <= s2_radius && in_range);
-
-  drop_count_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      taken_q == stored_q + dropped_q + in_flight);
-`endif
-
 endmodule

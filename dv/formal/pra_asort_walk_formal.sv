@@ -212,22 +212,4 @@ module pra_asort_walk_formal #(
     end
   end
 
-  // SIMULATION FORM
-`ifndef SYNTHESIS
-  logic sva_off;
-  assign sva_off = !rst_ni;
-
-  fetch_once_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      (fetch_now & (fetched_q | ~stored)) == '0);
-
-  fetch_in_order_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      |lane_valid |-> (stored & ahead & ~fetched_q) == '0);
-
-  walk_complete_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      last |-> fetched_count_q + fetch_now_count == expected_total);
-`endif
-
 endmodule

@@ -159,24 +159,4 @@ module pra_ctx_store_formal (
     end
   end
 
-  // SIMULATION FORM
-`ifndef SYNTHESIS
-  logic sva_off;
-  assign sva_off = !rst_ni;
-
-  rsp_latency_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off) 1'b1 |-> ##2 rsp_valid == $past(
-      req_ready, 2
-  ));
-
-  load_free_slot_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      u_ctx.load_row |-> owned_q[u_ctx.row_slot] == '0);
-
-  for (genvar s = 0; s < Slots; s++) begin : gen_count
-    count_sva :
-    assert property (@(posedge clk_i) disable iff (sva_off) u_ctx.count_q[s] == owned_q[s]);
-  end
-`endif
-
 endmodule

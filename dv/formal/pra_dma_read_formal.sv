@@ -694,17 +694,4 @@ module pra_dma_read_formal (
     end
   end
 
-  // SIMULATION FORM
-`ifndef SYNTHESIS
-  logic sva_off;
-  assign sva_off = !rst_ni;
-
-  space_reserved_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      32'(u_read.free_q) + 32'(occupancy) + 32'(owed) == BufferDepth);
-
-  restart_clean_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off) slot_start |-> !slot_busy[start_slot]);
-`endif
-
 endmodule

@@ -247,18 +247,4 @@ module pra_dma_write_formal (
     end
   end
 
-  // SIMULATION FORM
-`ifndef SYNTHESIS
-  logic sva_off;
-  assign sva_off = !rst_ni;
-
-  status_after_llr_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      u_write.status_load |-> llr_open_q[u_write.status_slot] == '0);
-
-  no_llr_after_status_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      u_write.rec_write |-> !status_sent_q[u_write.llr_slot]);
-`endif
-
 endmodule

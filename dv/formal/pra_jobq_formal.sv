@@ -130,28 +130,4 @@ module pra_jobq_formal (
     end
   end
 
-  // SIMULATION FORM
-`ifndef SYNTHESIS
-  logic sva_off;
-  assign sva_off = !rst_ni;
-
-  next_seq_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off) push_ok |=> next_seq == $past(
-      next_seq
-  ) + 1'b1);
-
-  for (genvar i = 1; i < JobQueueDepth; i++) begin : gen_order
-    seq_order_sva :
-    assert property (@(posedge clk_i) disable iff (sva_off)
-        view.valid[i] |-> view.job[i].seq == view.job[i-1].seq + 1'b1);
-  end
-
-  tail_seq_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      view.valid[0] |-> view.job[0].seq + SeqW'(level) == next_seq);
-
-  level_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off) level == count_q);
-`endif
-
 endmodule

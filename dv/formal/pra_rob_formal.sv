@@ -318,37 +318,4 @@ module pra_rob_formal (
   end
 `endif
 
-  // SIMULATION FORM
-`ifndef SYNTHESIS
-  logic sva_off;
-  assign sva_off = !rst_ni;
-
-  pop_order_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      out_pop |-> out_rec.serial == pop_serial_q && serial_state_q[out_rec.serial] == SlotWritten);
-
-  out_stable_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      out_valid && !out_ready_i |=> out_valid && $stable(
-      out_rec
-  ));
-
-  head_progress_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off) 32'(head_wait_q) < ReleaseBound);
-
-  head_issue_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      u_rob.head_ready && !u_rob.issue && out_ready_i |=> u_rob.issue || !out_ready_i);
-
-  for (genvar e = 0; e < Engines; e++) begin : gen_slot
-    alloc_free_sva :
-    assert property (@(posedge clk_i) disable iff (sva_off)
-        rob_alloc_i[e] |-> slot_state_q[e][rob_tag[e][SlotIdxW-1:0]] == SlotFree);
-
-    release_written_sva :
-    assert property (@(posedge clk_i) disable iff (sva_off)
-        u_rob.release_en[e] |-> slot_state_q[e][u_rob.release_ptr_q[e][SlotIdxW-1:0]] == SlotWritten);
-  end
-`endif
-
 endmodule

@@ -70,18 +70,4 @@ module pra_whiten_rr_arb_formal (
     end
   end
 
-  // SIMULATION FORM
-`ifndef SYNTHESIS
-  logic sva_off;
-  assign sva_off = !rst_ni;
-
-  grant_is_request_sva :
-  assert property (@(posedge clk_i) disable iff (sva_off) grant_valid |-> req_i[grant_idx]);
-
-  for (genvar i = 0; i < N; i++) begin : gen_fair
-    fair_sva :
-    assert property (@(posedge clk_i) disable iff (sva_off) 32'(passed_q[i]) < N);
-  end
-`endif
-
 endmodule
