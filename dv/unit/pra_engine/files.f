@@ -20,6 +20,8 @@ rtl/pra_stage_ctrl.sv
 rtl/pra_stage.sv
 rtl/pra_engine.sv
 dv/unit/pra_engine/tb_pra_engine.sv
+dv/formal/sva/pra_asort_walk_sva.sv
+dv/formal/sva/pra_asort_walk_bind.sv
 model/pra_detect_model.cpp
 model/pra_group_model.cpp
 model/pra_qam.cpp
