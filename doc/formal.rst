@@ -8,21 +8,25 @@ that drives free inputs, assumes the contract of the neighbouring units and
 keeps ghost state for the checks. The harness reads internal signals by
 hierarchical name where a property is about a unit's own state.
 
-Yosys takes immediate assertions only, so each property is written twice in
-the harness: as an immediate assertion for the proof and as a concurrent
-assertion under ``ifndef SYNTHESIS`` for Verilator. Every run starts with
-reset asserted in the first step, and reset can be asserted again in any
-later step. The harnesses of the ``pra_rob`` order proof, the sorter, the
-walker and both DMA units also hold the strengthening invariants that
-make the k-induction close. They are
+Yosys takes immediate assertions only, so the harness states each property
+as an immediate assertion. Every run starts with reset asserted in the first
+step, and reset can be asserted again in any later step. The harnesses of
+the ``pra_rob`` order proof, the sorter, the walker and both DMA units also
+hold the strengthening invariants that make the k-induction close. They are
 immediate assertions like the properties, so a wrong invariant fails the run.
 
-Each property of the sorter, the walker and the DMA that a unit can state
-from its own signals is also a concurrent assertion in the unit's assertion
-section, so it runs in every unit and top test that contains the unit. The
-invariants of the DMA read path are concurrent assertions too. Those that
-tie the read unit, the pairing unit and the outstanding count together sit
-in ``pra_dma``, which holds all three. The table below pairs them.
+Every property also has a concurrent twin that Verilator runs. Where the
+unit can state the property from its own signals, the twin sits in the
+unit's assertion section and runs in every test that contains the unit.
+Where the property needs state that the unit does not keep (a payload
+recorded at the push, a count of grants passed over, a record of the bursts
+in AR order), the twin sits in a checker under ``dv/formal/sva`` that is
+bound into the unit with ``bind`` and keeps that state itself. The checkers
+read internal signals through the bind ports, in the same way as the
+harnesses, so the RTL carries no code for them. The invariants of the DMA
+read path are concurrent assertions in the RTL too. Those that tie the read
+unit, the pairing unit and the outstanding count together sit in
+``pra_dma``, which holds all three.
 
 ``make formal`` runs every proof with ``sby`` and writes to ``build/formal/``.
 A proof passes only if sby reports PASS within ``FORMAL_TIMEOUT`` (1,800
@@ -229,36 +233,103 @@ status write has been issued.
 Concurrent assertions
 ---------------------
 
-=======================  ===================================  ===========================================
-Unit                     Property                             Assertion in the unit
-=======================  ===================================  ===========================================
-``pra_asort``            below radius, in range, reach        ``stored_below_radius_a``, ``stored_in_range_a``, ``reach_exact_a``
-``pra_asort``            drop count, drop only when full      ``store_or_drop_a``, ``drop_only_when_full_a``
-``pra_asort``            counts within the segment size       ``count_in_size_a``, ``count_in_width_a``
-``pra_asort_walk``       read once, in order, all read        ``read_stored_a``, ``read_once_a``, ``read_in_order_a``, ``read_all_a``
-``pra_dma_read``         space reserved before each AR        ``space_reserved_a``, ``beat_owed_a``
-``pra_dma_read``         R never held                         ``r_never_stalled_a``
-``pra_dma_read``         outstanding bursts                   ``bursts_counted_a``, ``tags_in_range_a``
-``pra_dma_read``         rest of an aborted job dropped       ``aborted_dropped_a``, ``restart_after_bursts_a``
-``pra_dma_pair``         no overflow, head order              ``buffer_no_overflow_a``, ``foreign_head_only_after_abort_a``
-``pra_dma_read``         issue and tag order invariants       ``ar_len_in_range_a``, ``issue_state_a``, ``tags_in_job_order_a``
-``pra_dma_pair``         pairing and buffer invariants        ``halves_counted_a``, ``idle_pipeline_empty_a``, ``last_flag_a``, ``job_from_table_a``, ``buffer_in_job_order_a``, ``buffer_runs_a``
-``pra_dma``              read path invariants                 ``reads_match_tags_a``, ``buffer_space_exact_a``, ``descriptor_reads_counted_a``, ``issue_ahead_of_fetch_a``, ``data_behind_buffer_a``, ``job_beats_a``
-``pra_dma_write``        status after the LLR responses       ``status_after_llr_responses_a``, ``status_after_llr_b_a``
-=======================  ===================================  ===========================================
+The table pairs every property with its twin. A twin marked "unit" is in
+the assertion section of the unit, and one marked "checker" is in the
+unit's checker in ``dv/formal/sva``. The bind files of the checkers are in
+the file lists of the unit tests named in the last column. The walker
+checker is bound into the stage library, which holds the one-lane walker of
+the fetch unit, and into the ``pra_engine`` unit test, which also holds the
+two-lane walker of the LLR unit. The top-level harness runs it on the fetch
+walkers only, where the lane check has nothing to compare.
 
-The walker assertion follows its row and the sorters read in it instead of a
-map of every path, so it costs a few flops in simulation. These assertions
-run in every unit and top-level test that holds the unit, so ``make test``
-of both builds runs them (verification note, "Results"). The inline build
-has no DMA.
+===================================  =====================  =========================================================================  =======  ========================================
+Property                             Proof                  Twin                                                                       In       Runs in
+===================================  =====================  =========================================================================  =======  ========================================
+allocation into a free slot          ``pra_rob``            ``alloc_free_slot_a``                                                      checker  ``pra_rob``
+release of a written slot            ``pra_rob``            ``release_written_slot_a``                                                 checker  ``pra_rob``
+unit view of reserved and written    ``pra_rob``            ``slot_view_a``, ``pointers_a``                                            checker  ``pra_rob``
+serial free at allocation            ``pra_rob_order``      ``serial_free_a``                                                          checker  ``pra_rob``
+records leave in order, once each    ``pra_rob_order``      ``pop_in_order_a``, ``release_order_a``                                    both     ``pra_rob``
+output held under backpressure       ``pra_rob_order``      ``out_stable_a``                                                           unit     ``pra_rob``, top level
+written head leaves within 3 cycles  ``pra_rob_order``      ``head_progress_a``                                                        checker  ``pra_rob``
+stuck head issues in the next cycle  ``pra_rob_order``      ``head_issue_a``                                                           unit     ``pra_rob``, top level
+records in flight (invariants)       ``pra_rob_order``      ``in_flight_a``, ``list_serials_a``, ``out_records_a``, ``read_record_a``  checker  ``pra_rob``
+level is pushes less pops            ``pra_jobq``           ``level_is_count_a``                                                       checker  ``pra_csr``
+level within the depth               ``pra_jobq``           ``level_in_range_a``                                                       unit     ``pra_csr``, top level
+full exactly at the depth            ``pra_jobq``           ``full_at_depth_a``                                                        checker  ``pra_csr``
+entry valid below the level          ``pra_jobq``           ``valid_matches_level_a``                                                  unit     ``pra_csr``, top level
+entry sequence numbers               ``pra_jobq``           ``entry_seq_a``, ``seq_order_a``, ``seq_tail_a``                           both     ``pra_csr``
+entry payloads                       ``pra_jobq``           ``entry_payload_a``                                                        checker  ``pra_csr``
+next sequence number                 ``pra_jobq``           ``next_seq_counts_pushes_a``                                               checker  ``pra_csr``
+rows written only into a free slot   ``pra_ctx_store``      ``load_free_slot_a``, ``load_into_free_slot_a``                            both     ``pra_whiten``, ``pra_group``
+count is loads less releases         ``pra_ctx_store``      ``count_is_reference_a``                                                   checker  ``pra_whiten``, ``pra_group``
+response two cycles after the grant  ``pra_ctx_store``      ``rsp_latency_a``                                                          unit     ``pra_whiten``, ``pra_group``, top level
+grant only to a requester            ``pra_whiten_rr_arb``  ``grant_is_request_a``                                                     unit     ``pra_whiten``, ``pra_group``, top level
+grant whenever a request is up       ``pra_whiten_rr_arb``  ``grant_when_request_a``                                                   checker  ``pra_whiten``, ``pra_group``
+at most N - 1 grants pass a waiter   ``pra_whiten_rr_arb``  ``passed_bound_a``                                                         checker  ``pra_whiten``, ``pra_group``
+stored below the radius, in range    ``pra_asort``          ``stored_below_radius_a``, ``stored_in_range_a``                           unit     ``pra_asort``, ``pra_engine``, top level
+reach from the thresholds            ``pra_asort``          ``reach_exact_a``                                                          unit     ``pra_asort``, ``pra_engine``, top level
+drop only when full                  ``pra_asort``          ``drop_only_when_full_a``, ``store_or_drop_a``                             unit     ``pra_asort``, ``pra_engine``, top level
+write to an open bank of the owner   ``pra_asort``          ``no_write_closed_a``, ``write_by_owner_a``                                unit     ``pra_asort``, ``pra_engine``, top level
+paths taken, stored and dropped      ``pra_asort``          ``nothing_lost_a``                                                         checker  ``pra_asort``
+bank counts equal the paths stored   ``pra_asort``          ``bank_count_a``                                                           checker  ``pra_asort``
+counts within the segment size       ``pra_asort``          ``count_in_size_a``, ``count_in_width_a``                                  unit     ``pra_asort``, ``pra_engine``, top level
+read of a stored path                ``pra_asort_walk``     ``read_stored_a``                                                          unit     ``pra_engine``, top level
+read once, segments in order         ``pra_asort_walk``     ``read_once_a``, ``read_in_order_a``                                       unit     ``pra_engine``, top level
+two lanes never read one path        ``pra_asort_walk``     ``lanes_apart_a``                                                          checker  ``pra_engine``, top level
+at most K reads                      ``pra_asort_walk``     ``reads_within_k_a``                                                       checker  ``pra_engine``, top level
+last read completes the walk         ``pra_asort_walk``     ``read_all_a``                                                             unit     ``pra_engine``, top level
+reads only while active              ``pra_asort_walk``     ``read_only_active_a``                                                     checker  ``pra_engine``, top level
+R never held                         ``pra_dma_read``       ``r_never_stalled_a``                                                      unit     ``pra_dma``, lookaside top level
+read buffer never overflows          ``pra_dma_read``       ``buffer_no_overflow_a``                                                   unit     ``pra_dma``, lookaside top level
+space reserved before each AR        ``pra_dma_read``       ``space_reserved_a``, ``buffer_space_exact_a``, ``beat_owed_a``            unit     ``pra_dma``, lookaside top level
+reads outstanding                    ``pra_dma_read``       ``reads_match_tags_a``, ``tags_outstanding_a``                             both     ``pra_dma``
+data bursts outstanding              ``pra_dma_read``       ``bursts_counted_a``, ``tags_in_range_a``                                  unit     ``pra_dma``, lookaside top level
+beat routed to its burst             ``pra_dma_read``       ``beat_routed_a``                                                          checker  ``pra_dma``
+rest of an aborted job dropped       ``pra_dma_read``       ``aborted_dropped_a``                                                      unit     ``pra_dma``, lookaside top level
+no burst issued after an abort       ``pra_dma_read``       ``no_issue_after_abort_a``                                                 checker  ``pra_dma``
+slot restarts with no burst left     ``pra_dma_read``       ``restart_after_bursts_a``                                                 unit     ``pra_dma``, lookaside top level
+next job behind the current one      ``pra_dma_read``       ``foreign_head_only_after_abort_a``                                        unit     ``pra_dma``, lookaside top level
+issue and tag order (invariants)     ``pra_dma_read``       ``ar_len_in_range_a``, ``issue_state_a``, ``tags_in_job_order_a``          unit     ``pra_dma``, lookaside top level
+pairing and buffer (invariants)      ``pra_dma_read``       ``halves_counted_a``, ``idle_pipeline_empty_a``, ``last_flag_a``,          unit     ``pra_dma``, lookaside top level
+                                                            ``job_from_table_a``, ``buffer_in_job_order_a``, ``buffer_runs_a``
+read path (invariants)               ``pra_dma_read``       ``descriptor_reads_counted_a``, ``issue_ahead_of_fetch_a``,                unit     ``pra_dma``, lookaside top level
+                                                            ``data_behind_buffer_a``, ``job_beats_a``
+status after the LLR responses       ``pra_dma_write``      ``status_after_llr_a``, ``status_after_llr_responses_a``,                  both     ``pra_dma``
+                                                            ``status_after_llr_b_a``
+no LLR write after the status word   ``pra_dma_write``      ``no_llr_after_status_a``                                                  checker  ``pra_dma``
+open LLR writes per slot             ``pra_dma_write``      ``pending_exact_a``                                                        checker  ``pra_dma``
+B matches the kind and slot          ``pra_dma_write``      ``b_in_order_a``, ``writes_in_flight_a``                                   checker  ``pra_dma``
+BREADY high after reset              ``pra_dma_write``      ``b_never_stalled_a``                                                      unit     ``pra_dma``, lookaside top level
+===================================  =====================  =========================================================================  =======  ========================================
 
-The ROB, the job queue, the context store and the arbiter carry only part of
-their properties as assertions of their own (for example the arbiter's
-grant check, but not its bound on waiting, and the job queue's sequence
-numbers, but not its payloads). The rest are checked by the proofs alone.
-The concurrent forms in the harnesses are compiled and run by no make
-target.
+Three parts of the proofs have no twin. The ``pra_rob`` invariant on the
+bank word of every written slot is checked only when the word is read
+(``read_record_a``), because the bank sits behind the RAM wrapper. The table
+group of the DMA read path is about the harness model of the fetch unit,
+and the sorter, walker and DMA invariants that only close the induction
+(the S2 register and ownership invariants, the map of paths read) are left
+to the proofs.
+
+The ROB checker compares records by value where the proof compares dispatch
+serials, because the unit test writes its own record type. The unit test
+gives each record random LLRs, so two records in flight are never equal in
+practice. The walker checker costs a few flops for each walker, and its
+assertions, like the walker's own, follow the row and the sorters read in it
+instead of a map of every path. The sorter checker is bound only in the
+``pra_asort`` unit test, because the stage holds 8 sorters and Verilator
+repeats the scheduled code of every concurrent assertion for each instance.
+
+The cover properties of the checkers show that the unit tests reach the
+antecedents. A coverage build (``COVERAGE=1``) of each unit test hit every
+one of them: a requester passed over (both arbiters, in ``pra_whiten`` and
+``pra_group``), a slot freed and loaded again, a full job queue, a head held
+for two cycles, a forwarded bank read, a drop, a descriptor beat right after
+a data beat, a status word that waited for LLR responses, and both lanes of
+the LLR walker in one cycle. The job queue of the lookaside instance in the
+``pra_csr`` test never fills, because that build refuses every push. The
+report of ``make coverage`` counts only the cover points in
+``dv/coverage``, so these covers are read from the coverage data by hand.
 
 Results
 -------
@@ -340,3 +411,22 @@ issued when the output buffer and the read under way already fill its three
 entries, and against the write stage without its forwarding register. In
 both the induction step fails, and the base case at depth 2 does not reach
 the fault.
+
+Each checker was run once against a one-line fault in a copy of its unit,
+with the unit test that binds it. Every fault fired the checker assertion
+named below. In ``pra_whiten`` the testbench models the grant order of both
+arbiters and stops at the first wrong grant, before a waiting requester can
+be passed over a fourth time, so the arbiter fault was run in ``pra_group``.
+
+=========================  ===============================================================  ==============  =========================
+Checker                    Fault                                                            Test            Assertion
+=========================  ===============================================================  ==============  =========================
+``pra_jobq_sva``           a push keeps the old payload of its entry                        ``pra_csr``     ``entry_payload_a``
+``pra_whiten_rr_arb_sva``  the search pointer held after every grant                        ``pra_group``   ``passed_bound_a``
+``pra_ctx_store_sva``      a load sets the count one above ``load_count_i``                 ``pra_whiten``  ``count_is_reference_a``
+``pra_rob_sva``            the forwarding register never set                                ``pra_rob``     ``read_record_a``
+``pra_asort_sva``          S2 loses a child that directly follows another one               ``pra_asort``   ``nothing_lost_a``
+``pra_asort_walk_sva``     a second lane picks the sorter of the first                      ``pra_engine``  ``lanes_apart_a``
+``pra_dma_read_sva``       the tag FIFO records the slot after the one of the burst         ``pra_dma``     ``beat_routed_a``
+``pra_dma_write_sva``      the B response of an LLR write leaves the count of its slot      ``pra_dma``     ``pending_exact_a``
+=========================  ===============================================================  ==============  =========================
