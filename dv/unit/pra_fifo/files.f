@@ -1,0 +1,2 @@
+rtl/pra_fifo.sv
+dv/unit/pra_fifo/tb_pra_fifo.sv
