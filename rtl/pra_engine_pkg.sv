@@ -48,4 +48,28 @@ package pra_engine_pkg;
     return (rob_depth + 16) * vector_bound(max_k, max_segments, max_layers, 2 * max_layers);
   endfunction
 
+  // EVENT BACKLOG
+  // Each stage raises at most one retry or fallback a cycle, and two events
+  // of one vector are at least gap cycles apart, so over n cycles at most
+  // min(stages * n, vectors * (n + gap - 1) / gap) events arrive while n - 1
+  // leave. The backlog is the largest difference, which is reached within
+  // stages * gap cycles when vectors is below gap.
+  function automatic int unsigned event_backlog(int unsigned stages, int unsigned vectors,
+                                                int unsigned gap);
+    int unsigned most;
+    int unsigned by_rate;
+    int unsigned by_vectors;
+    int unsigned arrivals;
+    most = 0;
+    for (int unsigned n = 1; n <= stages * gap; n++) begin
+      by_rate = stages * n;
+      by_vectors = vectors * (n + gap - 1) / gap;
+      arrivals = (by_rate < by_vectors) ? by_rate : by_vectors;
+      if (arrivals + 1 > n + most) begin
+        most = arrivals + 1 - n;
+      end
+    end
+    return most;
+  endfunction
+
 endpackage
