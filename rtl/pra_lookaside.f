@@ -5,6 +5,8 @@ rtl/pra_extend_pkg.sv
 rtl/pra_dma_pkg.sv
 rtl/pra_ram_1p.sv
 rtl/pra_ram_1r1w.sv
+rtl/pra_fifo.sv
+rtl/pra_event_queue.sv
 rtl/pra_job_check.sv
 rtl/pra_jobq.sv
 rtl/pra_csr.sv

@@ -31,10 +31,8 @@ module pra_rob #(
 
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned BankAddrW = $clog2(Depth);
-  localparam int unsigned ListIdxW = $clog2(ListDepth);
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam int unsigned OutIdxW = $clog2(OutDepth);
   localparam logic [31:0] WaitCycles = 32'(wait_bound(
       Cfg.rob_depth, Cfg.max_k, Cfg.max_segments, Cfg.max_layers
   ));
@@ -120,19 +118,13 @@ module pra_rob #(
   end
 
   // DISPATCH-ORDER LIST
-  logic [ListDepth-1:0][EngineW-1:0] list_q;
-  logic [ListIdxW-1:0] list_head_q;
-  logic [ListIdxW-1:0] list_tail_q;
-  logic [ListCountW-1:0] list_count_q;
+  logic [ListCountW-1:0] list_count;
+  logic list_empty;
   logic alloc_any;
   logic [EngineW-1:0] alloc_engine;
   logic [EngineW-1:0] head_engine;
   logic head_ready;
   logic issue;
-
-  function automatic logic [ListIdxW-1:0] next_entry(logic [ListIdxW-1:0] entry);
-    return (32'(entry) == ListDepth - 1) ? '0 : entry + 1'b1;
-  endfunction
 
   always_comb begin
     alloc_any = 1'b0;
@@ -145,30 +137,23 @@ module pra_rob #(
     end
   end
 
-  assign head_engine = list_q[list_head_q];
-  assign head_ready  = (list_count_q != '0) && full_q[head_engine][release_ptr_q[head_engine]];
+  // Every allocation has a bank slot, so the list never fills.
+  pra_fifo #(
+      .data_t(logic [EngineW-1:0]),
+      .Depth (ListDepth)
+  ) u_list (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (alloc_any),
+      .data_i (alloc_engine),
+      .pop_i  (issue),
+      .data_o (head_engine),
+      .empty_o(list_empty),
+      .full_o (),
+      .level_o(list_count)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_head_q  <= '0;
-      list_tail_q  <= '0;
-      list_count_q <= '0;
-    end else begin
-      if (alloc_any) begin
-        list_tail_q <= next_entry(list_tail_q);
-      end
-      if (issue) begin
-        list_head_q <= next_entry(list_head_q);
-      end
-      list_count_q <= list_count_q + ListCountW'(alloc_any) - ListCountW'(issue);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (alloc_any) begin
-      list_q[list_tail_q] <= alloc_engine;
-    end
-  end
+  assign head_ready = !list_empty && full_q[head_engine][release_ptr_q[head_engine]];
 
   // WRITE STAGE
   // The banks are written one cycle after the port, from flops that can be
@@ -237,51 +222,46 @@ module pra_rob #(
   // OUTPUT BUFFER
   // Three entries let a read be issued every cycle without a path from
   // out_ready_i to the bank read enables.
-  rec_t [OutDepth-1:0] out_q;
-  logic [OutCountW-1:0] out_count_q;
-  logic [OutIdxW-1:0] out_rd_q;
-  logic [OutIdxW-1:0] out_wr_q;
+  logic [OutCountW-1:0] out_count;
+  logic out_empty;
   logic read_pending_q;
   logic [EngineW-1:0] read_engine_q;
   logic out_pop;
+  rec_t read_rec;
 
-  function automatic logic [OutIdxW-1:0] next_out(logic [OutIdxW-1:0] entry);
-    return (32'(entry) == OutDepth - 1) ? '0 : entry + 1'b1;
-  endfunction
-
-  assign issue   = head_ready && (32'(out_count_q) + 32'(read_pending_q) < OutDepth);
+  assign issue   = head_ready && (32'(out_count) + 32'(read_pending_q) < OutDepth);
   assign out_pop = out_valid_o && out_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_pending_q <= 1'b0;
-      read_engine_q <= '0;
-      out_count_q <= '0;
-      out_rd_q <= '0;
-      out_wr_q <= '0;
+      read_engine_q  <= '0;
     end else begin
       read_pending_q <= issue;
       if (issue) begin
         read_engine_q <= head_engine;
       end
-      if (read_pending_q) begin
-        out_wr_q <= next_out(out_wr_q);
-      end
-      if (out_pop) begin
-        out_rd_q <= next_out(out_rd_q);
-      end
-      out_count_q <= out_count_q + OutCountW'(read_pending_q) - OutCountW'(out_pop);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read_pending_q) begin
-      out_q[out_wr_q] <= forward_q ? forward_rec_q : bank_rdata[read_engine_q];
-    end
-  end
+  assign read_rec = forward_q ? forward_rec_q : bank_rdata[read_engine_q];
 
-  assign out_valid_o = (out_count_q != '0);
-  assign out_rec_o   = out_q[out_rd_q];
+  pra_fifo #(
+      .data_t(rec_t),
+      .Depth (OutDepth)
+  ) u_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (read_pending_q),
+      .data_i (read_rec),
+      .pop_i  (out_pop),
+      .data_o (out_rec_o),
+      .empty_o(out_empty),
+      .full_o (),
+      .level_o(out_count)
+  );
+
+  assign out_valid_o = !out_empty;
 
   // HIGH-WATER MARK
   logic [ListCountW-1:0] high_water_q;
@@ -289,8 +269,8 @@ module pra_rob #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       high_water_q <= '0;
-    end else if (list_count_q > high_water_q) begin
-      high_water_q <= list_count_q;
+    end else if (list_count > high_water_q) begin
+      high_water_q <= list_count;
     end
   end
 
@@ -403,10 +383,6 @@ module pra_rob #(
   assert property (@(posedge clk_i) disable iff (sva_off) $onehot0(rob_alloc_i))
   else $error("pra_rob: more than one allocation in a cycle");
 
-  list_bound_a :
-  assert property (@(posedge clk_i) disable iff (sva_off) 32'(list_count_q) <= ListDepth)
-  else $error("pra_rob: dispatch list overflow");
-
   release_order_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
       issue |-> (serial_q[head_engine][release_ptr_q[head_engine]] == release_serial_q))
@@ -418,10 +394,6 @@ module pra_rob #(
       out_rec_o
   ))
   else $error("pra_rob: output changed while stalled");
-
-  out_bound_a :
-  assert property (@(posedge clk_i) disable iff (sva_off) 32'(out_count_q) <= OutDepth)
-  else $error("pra_rob: output buffer overflow");
 
   latency_a :
   assert property (@(posedge clk_i) disable iff (sva_off)~|late_d)

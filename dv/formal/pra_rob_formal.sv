@@ -242,15 +242,15 @@ module pra_rob_formal (
     logic [1:0] entry;
     logic [0:0] engine;
     logic [Engines-1:0][1:0] rank;
-    in_flight = SerialW'(u_rob.list_count_q) + SerialW'(u_rob.out_count_q) +
+    in_flight = SerialW'(u_rob.u_list.level_q) + SerialW'(u_rob.u_out.level_q) +
         SerialW'(u_rob.read_pending_q);
-    list_serial = pop_serial_q + SerialW'(u_rob.out_count_q) + SerialW'(u_rob.read_pending_q);
+    list_serial = pop_serial_q + SerialW'(u_rob.u_out.level_q) + SerialW'(u_rob.read_pending_q);
     rank = '0;
     list_ok = '1;
     for (int k = 0; k < ListDepth; k++) begin
-      entry  = 2'(u_rob.list_head_q + 2'(k));
-      engine = u_rob.list_q[entry];
-      if (32'(k) < 32'(u_rob.list_count_q)) begin
+      entry  = 2'(u_rob.u_list.head_q + 2'(k));
+      engine = u_rob.u_list.data_q[entry];
+      if (32'(k) < 32'(u_rob.u_list.level_q)) begin
         list_ok[k] = (slot_serial_q[engine][1'(u_rob.release_ptr_q[engine] + rank[engine])] ==
             SerialW'(list_serial + SerialW'(k))) &&
             (slot_state_q[engine][1'(u_rob.release_ptr_q[engine] + rank[engine])] != SlotFree) &&
@@ -264,7 +264,7 @@ module pra_rob_formal (
 
   always_comb begin
     if (rst_ni) begin
-      assert (32'(u_rob.list_count_q) + 32'(u_rob.out_count_q) + 32'(u_rob.read_pending_q) <
+      assert (32'(u_rob.u_list.level_q) + 32'(u_rob.u_out.level_q) + 32'(u_rob.read_pending_q) <
           Serials);
       assert (SerialW'(alloc_serial_q - pop_serial_q) == in_flight);
       for (int s = 0; s < Serials; s++) begin
@@ -272,7 +272,7 @@ module pra_rob_formal (
             (SerialW'(SerialW'(s) - pop_serial_q) < in_flight));
       end
       assert (list_ok == '1);
-      assert (32'(u_rob.list_count_q) <= ListDepth);
+      assert (32'(u_rob.u_list.level_q) <= ListDepth);
       for (int e = 0; e < Engines; e++) begin
         assert (32'(list_per_engine[e]) == 32'(u_rob.count_q[e]));
         for (int s = 0; s < Depth; s++) begin
@@ -282,8 +282,8 @@ module pra_rob_formal (
         end
       end
       for (int k = 0; k < OutDepth; k++) begin
-        if (32'(k) < 32'(u_rob.out_count_q)) begin
-          assert (u_rob.out_q[2'((32'(u_rob.out_rd_q) + k) % OutDepth)].serial ==
+        if (32'(k) < 32'(u_rob.u_out.level_q)) begin
+          assert (u_rob.u_out.data_q[2'((32'(u_rob.u_out.head_q) + k) % OutDepth)].serial ==
               SerialW'(pop_serial_q + SerialW'(k)));
           assert (serial_state_q[SerialW'(pop_serial_q+SerialW'(k))] == SlotWritten);
         end
@@ -291,19 +291,19 @@ module pra_rob_formal (
       if (u_rob.read_pending_q) begin
         assert ((u_rob.forward_q ? u_rob.forward_rec_q.serial :
             u_rob.bank_rdata[u_rob.read_engine_q].serial) ==
-            SerialW'(pop_serial_q + SerialW'(u_rob.out_count_q)));
-        assert (serial_state_q[SerialW'(pop_serial_q+SerialW'(u_rob.out_count_q))] == SlotWritten);
+            SerialW'(pop_serial_q + SerialW'(u_rob.u_out.level_q)));
+        assert (serial_state_q[SerialW'(pop_serial_q+SerialW'(u_rob.u_out.level_q))] == SlotWritten);
       end
-      assert (32'(u_rob.out_wr_q) == (32'(u_rob.out_rd_q) + 32'(u_rob.out_count_q)) % OutDepth);
-      assert (32'(u_rob.out_rd_q) < OutDepth);
-      assert (32'(u_rob.list_tail_q) == (32'(u_rob.list_head_q) + 32'(u_rob.list_count_q)) %
+      assert (32'(u_rob.u_out.tail_q) == (32'(u_rob.u_out.head_q) + 32'(u_rob.u_out.level_q)) % OutDepth);
+      assert (32'(u_rob.u_out.head_q) < OutDepth);
+      assert (32'(u_rob.u_list.tail_q) == (32'(u_rob.u_list.head_q) + 32'(u_rob.u_list.level_q)) %
           ListDepth);
-      assert (!out_held_q || ((u_rob.out_count_q != '0) &&
-          (out_rec_q == u_rob.out_q[u_rob.out_rd_q])));
+      assert (!out_held_q || ((u_rob.u_out.level_q != '0) &&
+          (out_rec_q == u_rob.u_out.data_q[u_rob.u_out.head_q])));
       assert (!head_stuck_q || (u_rob.head_ready &&
-          (32'(u_rob.out_count_q) + 32'(u_rob.read_pending_q) < OutDepth)));
-      assert ((head_wait_q == '0) || u_rob.read_pending_q || (u_rob.out_count_q != '0));
-      assert ((32'(head_wait_q) < 2) || (u_rob.out_count_q != '0));
+          (32'(u_rob.u_out.level_q) + 32'(u_rob.read_pending_q) < OutDepth)));
+      assert ((head_wait_q == '0) || u_rob.read_pending_q || (u_rob.u_out.level_q != '0));
+      assert ((32'(head_wait_q) < 2) || (u_rob.u_out.level_q != '0));
     end
   end
 
@@ -311,7 +311,7 @@ module pra_rob_formal (
   always_comb begin
     if (rst_ni) begin
       cover ((32'(u_rob.count_q[0]) == Depth) && (32'(u_rob.count_q[1]) == Depth));
-      cover (u_rob.out_count_q == 2'd3);
+      cover (u_rob.u_out.level_q == 2'd3);
       cover (out_pop && (pop_serial_q == '1));
       cover (32'(head_wait_q) == ReleaseBound - 1);
     end
