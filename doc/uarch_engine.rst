@@ -72,8 +72,8 @@ whitening unit copies K from the job into every vector, because the context
 is read only after admission. Vectors are admitted in dispatch order, one
 per cycle at most. The deadlock section below derives the limits of 7 and 3.
 
-``vec_ready_o`` is high when the queue has room. The queue is a flop FIFO, so
-a vector can be admitted in the cycle after it was taken.
+``vec_ready_o`` is high when the queue has room. The queue is a flop FIFO
+(``pra_fifo``), so a vector can be admitted in the cycle after it was taken.
 
 Stage sequencer
 ---------------
@@ -555,7 +555,7 @@ so each bank is used as a ring, with an allocation pointer and a release
 pointer. A slot is reserved at dispatch (``rob_alloc_i[e]``) and the ROB tag
 handed to the engine is the slot index. A separate dispatch-order list holds
 the engine index of every reserved slot, ``Cfg.num_engines`` x
-``Cfg.rob_depth`` entries in flops.
+``Cfg.rob_depth`` entries in a flop FIFO (``pra_fifo``).
 
 * ``rob_free_o[e]`` is high when bank e has a free slot, and ``rob_tag_o[e]``
   is its allocation pointer. At most one allocation is made per cycle.
@@ -632,11 +632,53 @@ drops of the previous cycle (0 to 32). Retries or fallbacks that meet in one
 cycle are queued and given out one per cycle. The other event fields are
 zero.
 
+Event backlog
+~~~~~~~~~~~~~
+
+Retries and fallbacks each have a counter (``pra_event_queue``) that takes
+the pulses of the four stages and gives out one per cycle while it is not
+zero. The counters are sized for the largest backlog that can build up,
+which we bound as follows.
+
+* A stage raises at most one retry or fallback per cycle, because only one
+  of its contexts takes an attempt report in a cycle. So at most 4 events
+  arrive in a cycle, and one leaves while any is pending.
+* An event comes from an empty attempt, after which the vector makes at
+  least one more attempt. That attempt starts after the report and reports
+  no earlier than G = 19 cycles after its start (``PcStages``, the depth of
+  the PC block), in the same stage or the next. Two events of one vector
+  are therefore more than G cycles apart, and the vector stays in the
+  stages for more than G cycles after each of its events.
+* We charge each event with the G cycles that follow it. These cycles
+  belong to the event's vector, they do not overlap for one vector, and at
+  most V = ``Cfg.engine_max_vectors`` (11) vectors are in the stages in any
+  cycle. Over any n consecutive cycles at most
+  A(n) = min(4n, floor(V * (n + G - 1) / G)) events arrive.
+* A backlog that started from zero n cycles ago holds at most
+  A(n) - (n - 1) events. With V = 11 and G = 19 this is largest at n = 3,
+  where A(3) = 12, so at most 10 events of both kinds together are pending.
+
+``pra_engine_pkg::event_backlog`` computes the bound from the stage count,
+V and G, and the counters take its width (4 bits in the full build). The
+bound needs V below G, and elaboration stops with an error otherwise.
+``report_gap_a`` in ``pra_stage_ctrl`` checks the start-to-report gap of
+every attempt, and ``pending_bound_a`` in ``pra_engine`` checks the bound in
+every run. The unit test of ``pra_event_queue`` drives the worst burst (four
+events in each of three cycles, then as many as A(n) allows) and random
+bursts within A(n), and checks that the backlog reaches 10 and that no
+event is lost.
+
 Ports
 -----
 
 ``pra_engine`` takes ``Cfg`` and the payload types as parameters with their
-``pra_pkg`` defaults. R = 5 is the requester count, 0 to 3 for the stages and
+``pra_pkg`` defaults. The stages and the fetch size their sorter ports from
+``Cfg.max_segments`` and ``Cfg.bank_depth``, but ``pra_llr`` sizes its own
+from the package constants ``MaxSegments`` and ``BankDepth``, so
+``pra_engine`` stops elaboration with an error for a ``Cfg`` whose sizes
+differ from them. ``make lint`` elaborates one engine off each size in
+``dv/lint/pra_engine_size_check.sv`` and passes only when slang reports
+exactly those two errors. R = 5 is the requester count, 0 to 3 for the stages and
 4 for the LLR unit.
 
 ==========================  ===  ===========================================
@@ -765,19 +807,25 @@ Each rule below is checked by a concurrent assertion in the unit named.
   stages, at most ``Cfg.engine_loop_vectors`` while one of them has more than
   four layers, and at most 3 while there is also one with K above 43. The K
   of a vector agrees with the K of its context, the drops of a cycle fit the
-  event field, and the contexts in use over the four stages never exceed the
-  vectors in the stages.
+  event field, the contexts in use over the four stages never exceed the
+  vectors in the stages, and the retries and fallbacks pending stay within
+  the event backlog bound.
 * ``pra_stage_ctrl``: contexts are taken in turn, at most one started vector
   waits for its bank, a first attempt starts only when the start rule holds,
   a fetch starts only on a readable bank, the input bank is released after a
   pass and the last survivor of the same attempt and only once, a fallback
-  starts only after its best path was copied, and a nearest-point attempt
-  reports exactly one child. Every sorter is ready whenever its stage offers
+  starts only after its best path was copied, a nearest-point attempt
+  reports exactly one child, and an attempt reports more than 19 cycles after
+  its start. Every sorter is ready whenever its stage offers
   it a configuration (``sort_cfg_ready_a``).
 * ``pra_asort``: a child is written only by the owner of its bank, a bank
   never gets a third owner context, and a next owner exists only beside an
   owner.
 * ``pra_stage``: the eight sorters agree on the owner of every bank.
+* ``pra_fifo`` (input queue, fetch FIFO, ROB dispatch-order list and output
+  buffer): no push when full, no pop when empty, the level stays within the
+  depth and agrees with the pointers, and entries leave in the order they
+  were pushed.
 * Payloads are stable while valid is high and ready is low, on the token
   ports, the stage vector, the ROB output and the stream.
 

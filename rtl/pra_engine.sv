@@ -42,15 +42,26 @@ module pra_engine #(
   import pra_engine_pkg::*;
 
   localparam int unsigned Sorters = Cfg.ps_blocks;
-  localparam int unsigned Segments = MaxSegments;
-  localparam int unsigned CountW = $clog2(BankDepth + 1);
-  localparam int unsigned AddrW = $clog2(BankDepth);
+  localparam int unsigned Segments = Cfg.max_segments;
+  localparam int unsigned CountW = $clog2(Cfg.bank_depth + 1);
+  localparam int unsigned AddrW = $clog2(Cfg.bank_depth);
   localparam int unsigned ReportW = pra_extend_pkg::CountW;
   localparam int unsigned DropW = $clog2(Sorters + 1);
   localparam int unsigned QueueDepth = Cfg.engine_queue_depth;
-  localparam int unsigned QueueIdxW = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
-  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned StageIdxW = $clog2(Stages);
+
+  // CONFIGURATION CHECK
+  // The stages take the sorter sizes from Cfg, but pra_llr sizes its bank
+  // ports from the package, so the two must agree.
+  if (Cfg.max_segments != MaxSegments || Cfg.bank_depth != BankDepth) begin : gen_sorter_size_check
+    $error(
+        "pra_engine: Cfg sorter size of %0d segments and %0d paths differs from the package's %0d and %0d",
+        Cfg.max_segments,
+        Cfg.bank_depth,
+        MaxSegments,
+        BankDepth
+    );
+  end
 
   // RESET RELEASE
   logic open_q;
@@ -64,43 +75,29 @@ module pra_engine #(
   end
 
   // INPUT QUEUE
-  vec_t [QueueDepth-1:0] queue_q;
-  logic [QueueIdxW-1:0] queue_head_q;
-  logic [QueueIdxW-1:0] queue_tail_q;
-  logic [QueueCountW-1:0] queue_count_q;
   logic push;
   logic admit;
+  logic queue_empty;
+  logic queue_full;
   vec_t head_vec;
 
-  function automatic logic [QueueIdxW-1:0] next_entry(logic [QueueIdxW-1:0] entry);
-    return (32'(entry) == QueueDepth - 1) ? '0 : entry + 1'b1;
-  endfunction
-
-  assign vec_ready_o = open_q && (32'(queue_count_q) < QueueDepth);
+  assign vec_ready_o = open_q && !queue_full;
   assign push = vec_valid_i && vec_ready_o;
-  assign head_vec = queue_q[queue_head_q];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_head_q  <= '0;
-      queue_tail_q  <= '0;
-      queue_count_q <= '0;
-    end else begin
-      if (push) begin
-        queue_tail_q <= next_entry(queue_tail_q);
-      end
-      if (admit) begin
-        queue_head_q <= next_entry(queue_head_q);
-      end
-      queue_count_q <= queue_count_q + QueueCountW'(push) - QueueCountW'(admit);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[queue_tail_q] <= vec_i;
-    end
-  end
+  pra_fifo #(
+      .data_t(vec_t),
+      .Depth (QueueDepth)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (push),
+      .data_i (vec_i),
+      .pop_i  (admit),
+      .data_o (head_vec),
+      .empty_o(queue_empty),
+      .full_o (queue_full),
+      .level_o()
+  );
 
   // ADMISSION
   // A vector of n layers enters at stage 4 - n, or 8 - n when it recirculates.
@@ -129,7 +126,7 @@ module pra_engine #(
   assign head_wide = (32'(head_vec.k) > HeldSurvivors);
   assign loop_open = head_long || (long_q != '0);
   assign wide_open = loop_open && (head_wide || (wide_q != '0));
-  assign room = (queue_count_q != '0) && (32'(in_stages_q) < Cfg.engine_max_vectors)
+  assign room = !queue_empty && (32'(in_stages_q) < Cfg.engine_max_vectors)
       && (!loop_open || (32'(in_stages_q) < Cfg.engine_loop_vectors))
       && (!wide_open || (32'(in_stages_q) < WideLoopVectors));
   assign entry_stage = (head_vec.n_layers <= LayerW'(Stages))
@@ -329,10 +326,21 @@ module pra_engine #(
 
   // EVENTS
   // Retries and fallbacks that meet in one cycle are handed out one per
-  // cycle. Every sorter can drop a path in every cycle, so the drops of a
-  // cycle go out whole in the next one.
-  logic [3:0] retry_pending_q;
-  logic [3:0] fallback_pending_q;
+  // cycle, from counters sized for the backlog bound of the engine note.
+  // Every sorter can drop a path in every cycle, so the drops of a cycle go
+  // out whole in the next one.
+  localparam int unsigned EventGap = pra_extend_pkg::PcStages;
+  localparam int unsigned EventBacklog = event_backlog(Stages, Cfg.engine_max_vectors, EventGap);
+  localparam int unsigned PendingW = $clog2(EventBacklog + 1);
+
+  if (Cfg.engine_max_vectors >= EventGap) begin : gen_event_rate_check
+    $error(
+        "pra_engine: %0d vectors can raise events faster than one a cycle", Cfg.engine_max_vectors
+    );
+  end
+
+  logic [PendingW-1:0] retry_pending;
+  logic [PendingW-1:0] fallback_pending;
   logic [$bits(event_o.paths_dropped)-1:0] drop_q;
   logic [2:0] retry_sum;
   logic [2:0] fallback_sum;
@@ -351,17 +359,32 @@ module pra_engine #(
     end
   end
 
-  assign retry_out = (retry_pending_q != '0);
-  assign fallback_out = (fallback_pending_q != '0);
+  pra_event_queue #(
+      .Sources(Stages),
+      .Backlog(EventBacklog)
+  ) u_retry_queue (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .event_i  (retry),
+      .event_o  (retry_out),
+      .pending_o(retry_pending)
+  );
+
+  pra_event_queue #(
+      .Sources(Stages),
+      .Backlog(EventBacklog)
+  ) u_fallback_queue (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .event_i  (fallback),
+      .event_o  (fallback_out),
+      .pending_o(fallback_pending)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retry_pending_q <= '0;
-      fallback_pending_q <= '0;
       drop_q <= '0;
     end else begin
-      retry_pending_q <= retry_pending_q + 4'(retry_sum) - 4'(retry_out);
-      fallback_pending_q <= fallback_pending_q + 4'(fallback_sum) - 4'(fallback_out);
       drop_q <= ($bits(drop_q))'(drop_sum);
     end
   end
@@ -425,10 +448,6 @@ module pra_engine #(
       32'(in_stages_q) <= Cfg.engine_max_vectors)
   else $error("pra_engine: %0d vectors in the stages", in_stages_q);
 
-  queue_bound_a :
-  assert property (@(posedge clk_i) disable iff (sva_off) 32'(queue_count_q) <= QueueDepth)
-  else $error("pra_engine: input queue overflow");
-
   loop_limit_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
       (long_q != '0) |-> (32'(in_stages_q) <= Cfg.engine_loop_vectors))
@@ -474,8 +493,8 @@ module pra_engine #(
 
   pending_bound_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      (retry_pending_q != 4'hf) && (fallback_pending_q != 4'hf))
-  else $error("pra_engine: event queue saturated");
+      (32'(retry_pending) <= EventBacklog) && (32'(fallback_pending) <= EventBacklog))
+  else $error("pra_engine: %0d retries and %0d fallbacks pending", retry_pending, fallback_pending);
 
   drop_fits_a :
   assert property (@(posedge clk_i) disable iff (sva_off) 32'(drop_sum) < (32'd1 << $bits(drop_q)))

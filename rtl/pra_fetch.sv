@@ -4,9 +4,9 @@ module pra_fetch #(
     parameter type path_t = pra_pkg::pra_path_t,
     parameter type surv_t = pra_pkg::pra_surv_t,
     localparam int unsigned Sorters = Cfg.ps_blocks,
-    localparam int unsigned Segments = pra_pkg::MaxSegments,
-    localparam int unsigned CountW = $clog2(pra_pkg::BankDepth + 1),
-    localparam int unsigned AddrW = $clog2(pra_pkg::BankDepth)
+    localparam int unsigned Segments = Cfg.max_segments,
+    localparam int unsigned CountW = $clog2(Cfg.bank_depth + 1),
+    localparam int unsigned AddrW = $clog2(Cfg.bank_depth)
 ) (
     input  logic                                                          clk_i,
     input  logic                                                          rst_ni,
@@ -38,7 +38,6 @@ module pra_fetch #(
 
   localparam int unsigned SorterIdxW = (Sorters > 1) ? $clog2(Sorters) : 1;
   localparam int unsigned FifoDepth = 4;
-  localparam int unsigned FifoIdxW = $clog2(FifoDepth);
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
 
   typedef enum logic [1:0] {
@@ -130,16 +129,15 @@ module pra_fetch #(
   // FIFO
   // Four entries cover the request and data registers, so the read issue
   // looks only at registered counts and never at surv_ready_i.
-  entry_t [FifoDepth-1:0] fifo_q;
-  logic [FifoIdxW-1:0] fifo_head_q;
-  logic [FifoIdxW-1:0] fifo_tail_q;
-  logic [FifoCountW-1:0] fifo_count_q;
+  logic [FifoCountW-1:0] fifo_level;
+  logic fifo_empty;
   logic fifo_push;
   logic fifo_pop;
   entry_t fifo_in;
+  entry_t fifo_head;
   logic best_push;
 
-  assign walk_advance = (32'(fifo_count_q) + 32'(req_valid_q) + 32'(data_valid_q)) < FifoDepth;
+  assign walk_advance = (32'(fifo_level) + 32'(req_valid_q) + 32'(data_valid_q)) < FifoDepth;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,31 +186,24 @@ module pra_fetch #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fifo_head_q  <= '0;
-      fifo_tail_q  <= '0;
-      fifo_count_q <= '0;
-    end else begin
-      if (fifo_push) begin
-        fifo_tail_q <= fifo_tail_q + 1'b1;
-      end
-      if (fifo_pop) begin
-        fifo_head_q <= fifo_head_q + 1'b1;
-      end
-      fifo_count_q <= fifo_count_q + FifoCountW'(fifo_push) - FifoCountW'(fifo_pop);
-    end
-  end
+  pra_fifo #(
+      .data_t(entry_t),
+      .Depth (FifoDepth)
+  ) u_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (fifo_push),
+      .data_i (fifo_in),
+      .pop_i  (fifo_pop),
+      .data_o (fifo_head),
+      .empty_o(fifo_empty),
+      .full_o (),
+      .level_o(fifo_level)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (fifo_push) begin
-      fifo_q[fifo_tail_q] <= fifo_in;
-    end
-  end
-
-  assign surv_valid_o = (fifo_count_q != '0);
-  assign surv_o.path  = fifo_q[fifo_head_q].path;
-  assign surv_o.last  = fifo_q[fifo_head_q].last;
+  assign surv_valid_o = !fifo_empty;
+  assign surv_o.path  = fifo_head.path;
+  assign surv_o.last  = fifo_head.last;
   assign surv_o.vid   = vid_q;
 
   // ATTEMPT SEQUENCE
@@ -247,7 +238,7 @@ module pra_fetch #(
           end
         end
         default: begin
-          if (!req_valid_q && !data_valid_q && (fifo_count_q == '0)) begin
+          if (!req_valid_q && !data_valid_q && fifo_empty) begin
             state_q <= FetchIdle;
           end
         end
@@ -333,11 +324,6 @@ module pra_fetch #(
       {start_bank_i, start_vid_i, start_k_i, start_best_only_i}
   ))
   else $error("pra_fetch: start changed while held");
-
-  fifo_bound_a :
-  assert property (@(posedge clk_i) disable iff (sva_off)
-      32'(fifo_count_q) <= FifoDepth && !(fifo_pop && fifo_count_q == '0))
-  else $error("pra_fetch: FIFO overflow or underflow");
 
   best_only_has_best_a :
   assert property (@(posedge clk_i) disable iff (sva_off) best_push |-> best_valid_o)

@@ -6,9 +6,9 @@ module pra_stage #(
     parameter type ctx_rsp_t = pra_pkg::pra_ctx_rsp_t,
     parameter type path_t = pra_pkg::pra_path_t,
     localparam int unsigned Sorters = Cfg.ps_blocks,
-    localparam int unsigned Segments = pra_pkg::MaxSegments,
-    localparam int unsigned CountW = $clog2(pra_pkg::BankDepth + 1),
-    localparam int unsigned AddrW = $clog2(pra_pkg::BankDepth),
+    localparam int unsigned Segments = Cfg.max_segments,
+    localparam int unsigned CountW = $clog2(Cfg.bank_depth + 1),
+    localparam int unsigned AddrW = $clog2(Cfg.bank_depth),
     localparam int unsigned ReportW = pra_extend_pkg::CountW,
     localparam int unsigned DropW = $clog2(Sorters + 1)
 ) (

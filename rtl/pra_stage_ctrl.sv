@@ -593,6 +593,36 @@ module pra_stage_ctrl #(
     end
   end
 
+  // Cycles since each context's attempt started, saturating. The engine
+  // sizes its event counters on two reports of one vector being at least
+  // the PC block's depth apart.
+  localparam int unsigned ReportGap = pra_extend_pkg::PcStages;
+  logic [Contexts-1:0][7:0] since_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_start_q <= '0;
+    end else begin
+      for (int c = 0; c < int'(Contexts); c++) begin
+        if (start_done && (start_ctx == CtxW'(c))) begin
+          since_start_q[c] <= '0;
+        end else if (since_start_q[c] != '1) begin
+          since_start_q[c] <= since_start_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < Contexts; c++) begin : gen_report_gap
+    report_gap_a :
+    assert property (@(posedge clk_i) disable iff (sva_off)
+        report_hit[c] |-> (32'(since_start_q[c]) >= ReportGap))
+    else
+      $error(
+          "pra_stage_ctrl: report of context %0d %0d cycles after its start", c, since_start_q[c]
+      );
+  end
+
   stage_vec_stable_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
       stage_vec_valid_o && !stage_vec_ready_i |=> stage_vec_valid_o && $stable(

@@ -3,6 +3,8 @@ rtl/pra_engine_pkg.sv
 rtl/pra_extend_pkg.sv
 rtl/pra_ram_1p.sv
 rtl/pra_ram_1r1w.sv
+rtl/pra_fifo.sv
+rtl/pra_event_queue.sv
 rtl/pra_ring_table.sv
 rtl/pra_cordic.sv
 rtl/pra_pc.sv
