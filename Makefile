@@ -106,7 +106,8 @@ lint_files = $(or $(LINT_FILES_$(1)),-f rtl/pra_$(1).f)
 lint_top = $(or $(LINT_TOP_$(1)),pra_$(1))
 
 # The runs are independent, and each is one single-threaded process.
-LINT_RUNS := $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build))
+LINT_RUNS := $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build)) \
+	lint-size-check
 
 .PHONY: lint lint-verilator lint-slang
 lint:
@@ -123,6 +124,25 @@ lint-verilator-%:
 lint-slang-%:
 	@echo "slang: $(call lint_top,$*)"
 	@$(SLANG) -q $(call lint_files,$*) --top $(call lint_top,$*) -Werror
+
+# pra_engine refuses a Cfg whose sorter sizes differ from the package. The
+# wrapper elaborates one engine off each size, and the check passes only when
+# slang stops with exactly those two errors.
+SIZE_CHECK_TOP := pra_engine_size_check
+SIZE_CHECK_ERROR := error: $$error encountered: pra_engine: Cfg sorter size
+
+.PHONY: lint-size-check
+lint-size-check:
+	@echo "slang: $(SIZE_CHECK_TOP) must fail"
+	@mkdir -p $(BUILD)
+	@log=$(BUILD)/$(SIZE_CHECK_TOP).log; \
+	if $(SLANG) -q -Wnone -f rtl/pra_inline.f dv/lint/$(SIZE_CHECK_TOP).sv --top $(SIZE_CHECK_TOP) \
+	    >$$log 2>&1; then \
+	  echo "slang accepted sorter sizes off the package"; exit 1; \
+	fi; \
+	if [ "$$(grep -c 'error:' $$log)" != 2 ] || [ "$$(grep -cF '$(SIZE_CHECK_ERROR)' $$log)" != 2 ]; then \
+	  grep 'error:' $$log | head -10; exit 1; \
+	fi
 
 # Each run reads its top at the full configuration with the hierarchy kept,
 # empties the units listed in ELAB_EMPTY_<top>, flattens the rest and asserts
