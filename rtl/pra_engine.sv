@@ -326,7 +326,7 @@ module pra_engine #(
 
   // EVENTS
   // Retries and fallbacks that meet in one cycle are handed out one per
-  // cycle, from counters sized for the backlog bound of the engine note.
+  // cycle, from counters sized for the largest backlog the stages can build.
   // Every sorter can drop a path in every cycle, so the drops of a cycle go
   // out whole in the next one.
   localparam int unsigned EventGap = pra_extend_pkg::PcStages;
