@@ -301,6 +301,13 @@ RTL_ALIASES = {
 # Sources of the read mux that live outside pra_csr, as module and flop
 OUTSIDE_FLOPS = {"next_seq": ("pra_jobq.sv", "next_seq_q"), "queue_level": ("pra_jobq.sv", "level_q")}
 
+# Fields that a write acts on without storing them, so they read as zero
+NO_STORAGE_FIELDS = {("RING_CTRL", "RESTART")}
+
+# Registers that show an input whose value from reset the note gives. The
+# register tests read that value in simulation.
+INPUT_RESETS = {"RING_STATUS"}
+
 
 def snake(name):
     return re.sub(r"(?<=[a-z0-9])(?=[A-Z])", "_", name).upper()
@@ -527,11 +534,16 @@ def compare_rtl(registers, extra, descriptor, rtl, problems):
             problems.append(f"{name}: offset {register.offset:#05x} in the note, {hardware['offset']:#05x} in pra_csr")
         if hardware["access"] != register.access:
             problems.append(f"{name}: access {register.access} in the note, {hardware['access']} in pra_csr")
-        if hardware["reset"] is not None and hardware["reset"] != register.reset:
+        input_reset = name in INPUT_RESETS and hardware["reset"] == "input"
+        if hardware["reset"] is not None and hardware["reset"] != register.reset and not input_reset:
             problems.append(f"{name}: reset {register.reset} in the note, {hardware['reset']} in pra_csr")
         if "mask" in hardware:
-            if hardware["mask"] != register.mask():
-                problems.append(f"{name}: fields {register.mask():#010x} in the note, writable bits "
+            stored = register.mask()
+            for field_name, lsb, width in register.fields:
+                if (name, field_name) in NO_STORAGE_FIELDS:
+                    stored &= ~(((1 << width) - 1) << lsb)
+            if hardware["mask"] != stored:
+                problems.append(f"{name}: stored fields {stored:#010x} in the note, writable bits "
                                 f"{hardware['mask']:#010x} in pra_csr")
             if hardware.get("read_flop") != hardware["flop"]:
                 problems.append(f"{name}: pra_csr reads {hardware.get('read_flop')} and writes {hardware['flop']}")

@@ -224,18 +224,22 @@ void RegisterCheck::check_read_write() {
   check_ring();
 }
 
-// The ring rules from reset, with RING_HEAD at 0 throughout. A refused write
-// ends with PSLVERR and leaves the register as it was. The tail can only move
-// forward, and with the head at 0 it never comes back to 0, so the nonzero
-// tail is written last, with the ring disabled.
+// The ring rules from reset, with RING_HEAD at 0 and RING_STATUS.IDLE at 1
+// throughout, because no descriptor is ever handed over. A refused write ends
+// with PSLVERR and leaves the register as it was. The tail can only move
+// forward, and with the head at 0 only a restart brings it back to 0.
 void RegisterCheck::check_ring() {
   const uint32_t base = find("RING_BASE_LO").offset;
   const uint32_t size = find("RING_SIZE").offset;
   const uint32_t tail = find("RING_TAIL").offset;
+  const uint32_t head = find("RING_HEAD").offset;
   const uint32_t control = find("RING_CTRL").offset;
+  const uint32_t ring_status = find("RING_STATUS").offset;
   const uint32_t status = find("STATUS").offset;
   const uint32_t size_mask = find("RING_SIZE").mask();
   const uint32_t enable = field("RING_CTRL", "ENABLE", 1);
+  const uint32_t restart = field("RING_CTRL", "RESTART", 1);
+  const uint32_t idle = field("RING_STATUS", "IDLE", 1);
   const uint32_t refused_bit = field("STATUS", "RING_REFUSED", 1);
   auto refused = [this](uint32_t address, uint32_t data, uint32_t strobe, uint32_t after, const std::string& what) {
     write(address, data, strobe, true);
@@ -251,7 +255,9 @@ void RegisterCheck::check_ring() {
     expect(status, 0, false, "STATUS after clearing RING_REFUSED");
   };
 
-  // Size 0 from reset
+  // Size 0 from reset. A restart is taken with any size.
+  accepted(control, restart, 0xF, 0, "RING_CTRL after RESTART with a size of 0");
+  expect(status, 0, false, "STATUS after RESTART with a size of 0");
   refused(control, enable, 0xF, 0, "RING_CTRL after setting ENABLE with a size of 0");
   refused(tail, 0, 0xF, 0, "RING_TAIL after a write with a size of 0");
   refused(size, 1, 0xF, 0, "RING_SIZE after a write of 1");
@@ -269,8 +275,14 @@ void RegisterCheck::check_ring() {
   accepted(tail, 0, 0xF, 0, "RING_TAIL after a write of 0");
   clear_status("refused size and tail writes");
 
-  // Enabled with nothing handed over
-  accepted(control, ~0u, 0xF, enable, "RING_CTRL after a write of all ones");
+  // Enabled with nothing handed over. A write of all ones sets RESTART, so
+  // it is refused whether it sets ENABLE or finds it set.
+  refused(control, ~0u, 0xF, 0, "RING_CTRL after a write of all ones while disabled");
+  accepted(control, enable, 0xF, enable, "RING_CTRL after setting ENABLE");
+  refused(control, ~0u, 0xF, enable, "RING_CTRL after a write of all ones while enabled");
+  refused(control, restart, 0xF, enable, "RING_CTRL after RESTART clearing ENABLE while enabled");
+  expect(ring_status, idle, false, "RING_STATUS while enabled with nothing to fetch");
+  accepted(control, ~0u, 0xE, enable, "RING_CTRL after a write of all ones without byte 0");
   refused(size, 4, 0xF, 2, "RING_SIZE after a write while enabled");
   refused(base, 0x40, 0xF, 0, "RING_BASE_LO after a write while enabled");
   accepted(control, 0, 0x0, enable, "RING_CTRL after a write without strobes");
@@ -285,7 +297,31 @@ void RegisterCheck::check_ring() {
   // A tail that moves back is refused
   accepted(tail, 1, 0x3, 1, "RING_TAIL after a write of 1");
   refused(tail, 0, 0xF, 1, "RING_TAIL after a write of 0 behind it");
-  clear_status("a tail moved back");
+
+  // RESTART on the idle, disabled ring returns the tail to 0 and keeps the
+  // base, the size and STATUS
+  accepted(base, 0x40, 0xF, 0x40, "RING_BASE_LO after a write of 0x40");
+  accepted(control, restart, 0xF, 0, "RING_CTRL after RESTART");
+  expect(tail, 0, false, "RING_TAIL after RESTART");
+  expect(head, 0, false, "RING_HEAD after RESTART");
+  expect(size, 2, false, "RING_SIZE after RESTART");
+  expect(base, 0x40, false, "RING_BASE_LO after RESTART");
+  expect(ring_status, idle, false, "RING_STATUS after RESTART");
+  clear_status("a tail moved back and a restart");
+  accepted(tail, 0, 0xF, 0, "RING_TAIL after a write of 0 after RESTART");
+
+  // Setting ENABLE with RESTART is refused, and PSTRB[0] clear requests no
+  // restart. RESTART lies in byte 0, so PSTRB 0x1 is enough for it.
+  accepted(tail, 1, 0x3, 1, "RING_TAIL after a write of 1");
+  refused(control, restart | enable, 0xF, 0, "RING_CTRL after RESTART setting ENABLE");
+  expect(tail, 1, false, "RING_TAIL after a refused RESTART");
+  clear_status("RESTART setting ENABLE");
+  accepted(control, restart, 0x2, 0, "RING_CTRL after RESTART without PSTRB[0]");
+  expect(tail, 1, false, "RING_TAIL after RESTART without PSTRB[0]");
+  accepted(control, restart, 0x1, 0, "RING_CTRL after RESTART with PSTRB 0x1");
+  expect(tail, 0, false, "RING_TAIL after RESTART with PSTRB 0x1");
+  accepted(base, 0, 0xF, 0, "RING_BASE_LO cleared");
+  expect(status, 0, false, "STATUS after the accepted restarts");
 }
 
 // Every word offset outside the map, then the status bit it sets and its
