@@ -33,7 +33,9 @@ int main(int argc, char** argv) {
   if (options.bus_errors > 0) std::printf(" x %d on drawn descriptors", options.bus_errors);
   for (lookaside::BadDescriptor bad : options.bad) std::printf(", bad %s", lookaside::bad_descriptor_name(bad));
   if (options.near_4k) std::printf(", buffers below 4 KB boundaries");
-  if (options.reset_at != lookaside::ResetPoint::kNone) {
+  if (options.reset_at == lookaside::ResetPoint::kDrain) {
+    std::printf(", reset in the %s", lookaside::reset_point_name(options.reset_at));
+  } else if (options.reset_at != lookaside::ResetPoint::kNone) {
     std::printf(", reset in the %s of a drawn job", lookaside::reset_point_name(options.reset_at));
   } else if (point.reset_mid) {
     std::printf(", reset in mid-job");
@@ -48,6 +50,9 @@ int main(int argc, char** argv) {
   if (options.doorbell_full) std::printf(", doorbells on a full ring");
   if (options.ring_refusal != lookaside::RingRefusal::kNone) {
     std::printf(", refused ring writes: %s", lookaside::ring_refusal_name(options.ring_refusal));
+  }
+  if (options.restart != lookaside::Restart::kNone) {
+    std::printf(", ring restart %s", lookaside::restart_name(options.restart));
   }
   std::printf("\n");
 

@@ -14,6 +14,8 @@ namespace {
 constexpr int kResetCycles = 4;
 constexpr int kDrainCycles = 300;
 constexpr int kPollGap = 8;
+constexpr int kLateReads = 2;  // descriptor reads that may follow the write clearing ENABLE
+constexpr long kQuietSlack = 2;
 
 // Reaction to an error response, counted from the cycle of its handshake
 constexpr long kAbortCycles = 1;  // last cycle in which a request of the job may rise
@@ -21,6 +23,7 @@ constexpr long kIrqCycles = 2;    // irq_o rises in this cycle
 constexpr double kTargetCycles = 45.0;
 constexpr uint32_t kBuildValue = 0x01408440u;
 constexpr uint64_t kRingBase = 0x80000000ull;
+constexpr uint64_t kMovedRingBase = 0x80040000ull;
 constexpr uint64_t kBufferBase = 0x100000000ull;
 constexpr uint64_t kBufferStride = 0x10000;
 constexpr int kWordsPerBeat = 2;  // 512-bit words per 1024-bit stream beat
@@ -58,6 +61,7 @@ Bench::Bench(const Options& options, top::Stimulus& stimulus, VerilatedContext* 
   if (!options.stimulus.watchdog_given) {
     watchdog_ = std::max(watchdog_, top::engine_quiet_cycles(stimulus.plans()) + options.mem_latency);
   }
+  ring_ = options.ring;
   plan_descriptors();
   if (options.stimulus.reset_mid) draw_reset_point();
 }
@@ -71,11 +75,17 @@ void Bench::fail(const std::string& text) {
 // Good descriptors follow the stimulus plans of each phase. Refused ones are
 // placed after the first, third and fifth good one of the last phase, and
 // the bus error goes to the good descriptor in the middle of that phase
-// unless --bus-errors draws the errors.
+// unless --bus-errors draws the errors. A restart after a bus error takes
+// the error in the first phase instead.
+int Bench::ring_of_phase(int phase) const {
+  return phase > 0 && options_.restart == Restart::kResize ? options_.restart_ring : options_.ring;
+}
+
 void Bench::plan_descriptors() {
   const top::Options& stimulus = options_.stimulus;
   const int blocks = (stimulus.rx + top::kLanes - 1) / top::kLanes;
-  const int phases = stimulus.reset_mid ? 2 : 1;
+  const int phases = stimulus.reset_mid || stimulus.two_batches ? 2 : 1;
+  const int error_phase = options_.restart == Restart::kBusError ? 0 : phases - 1;
   int field_cases = 0;
   int align_cases = 0;
 
@@ -91,7 +101,7 @@ void Bench::plan_descriptors() {
       const size_t bad = position / 2;
       if (last && position % 2 == 0 && bad < options_.bad.size()) order.push_back(-1 - static_cast<int>(bad));
     }
-    const bool fixed_error = last && options_.bus_errors == 0 && options_.bus_error != BusError::kNone;
+    const bool fixed_error = phase == error_phase && options_.bus_errors == 0 && options_.bus_error != BusError::kNone;
     const int error_plan = fixed_error ? plans[plans.size() / 2] : -1;
 
     int slot = 0;
@@ -101,7 +111,7 @@ void Bench::plan_descriptors() {
       descriptor.phase = phase;
       descriptor.slot = slot;
       descriptor.seq = slot % 16;
-      slot = (slot + 1) % options_.ring;
+      slot = (slot + 1) % ring_of_phase(phase);
 
       // A refused descriptor copies the fields of a good one and breaks one rule
       const top::GroupPlan& model = stimulus_.plans()[entry >= 0 ? entry : plans.front()];
@@ -214,6 +224,10 @@ void Bench::plan_descriptors() {
 
   ring_base_ = kRingBase + 64ull * (rng_() % 64);
   add_region(ring_base_, 64ull * options_.ring, Kind::kRing, -1);
+  if (options_.restart == Restart::kResize) {
+    moved_base_ = kMovedRingBase + 64ull * (rng_() % 64);
+    add_region(moved_base_, 64ull * options_.restart_ring, Kind::kRing, -1);
+  }
 }
 
 // Each error takes its own good descriptor of the last batch. A read error
@@ -339,14 +353,36 @@ void Bench::read_burst(uint64_t address, int beats, long first_valid) {
     ++descriptor_reads_;
     if (beats != 1) fail("descriptor read of " + std::to_string(beats) + " beats at " + hex(address));
     const int slot = static_cast<int>((address - start) / 64);
+    const long handshake = dut_.cycle() - 1;
     if ((address - start) % 64 != 0) fail("descriptor read at " + hex(address) + ", off the 64-byte slots");
+    if (start != ring_base_ || slot >= ring_) {
+      fail("descriptor read at " + hex(address) + ", outside the ring at " + hex(ring_base_) + " of " +
+           std::to_string(ring_) + " slots");
+      return;
+    }
+    if (window_open_ >= 0 && handshake > window_open_ && (window_close_ < 0 || handshake <= window_close_)) {
+      ++window_reads_;
+      most_window_reads_ = std::max(most_window_reads_, window_reads_);
+      if (window_reads_ > kLateReads) {
+        fail("descriptor read of slot " + std::to_string(slot) + " taken on AR in cycle " + std::to_string(handshake) +
+             ", the " + std::to_string(window_reads_) + "th after the write that cleared ENABLE in cycle " +
+             std::to_string(window_open_) + ", at most " + std::to_string(kLateReads) + " allowed");
+      }
+    }
+    if (idle_read_cycle_ >= 0) {
+      fail("descriptor read in cycle " + std::to_string(handshake) + " after RING_STATUS.IDLE read 1 in cycle " +
+           std::to_string(idle_read_cycle_) + " with ENABLE clear");
+    }
+    quiet_busy_cycle_ = -1;
     if (slot_owner_[slot] < 0) {
       fail("descriptor read of ring slot " + std::to_string(slot) + ", which firmware has not handed over");
       return;
     }
     Descriptor& fetched = descriptors_[slot_owner_[slot]];
+    if (fetched.fetched) fail("descriptor " + std::to_string(fetched.index) + " read twice");
     fetched.fetched = true;
-    fetched.fetch_cycle = dut_.cycle() - 1;
+    ++in_flight_descriptors_;
+    fetched.fetch_cycle = handshake;
     fetched.fetch_rise = first_valid;
     if (fetched.plan >= 0) bound_.start_group(fetched.seq, fetched.plan);
     int held = 0;
@@ -444,6 +480,7 @@ void Bench::read_beat(uint64_t address, int response, bool last) {
     descriptor.skipped = true;
     descriptor.status_issued = true;
     descriptor.status_done = true;
+    --in_flight_descriptors_;
     error_response(descriptor);
     return;
   }
@@ -590,6 +627,7 @@ void Bench::write_done(uint64_t address, int response) {
     }
   } else if (region->kind == Kind::kStatus) {
     if (response != kOkay) error_response(descriptor);
+    if (!descriptor.status_done) --in_flight_descriptors_;
     descriptor.status_done = true;
     last_status_cycle_ = dut_.cycle();
   }
@@ -752,9 +790,8 @@ void Bench::update_bus_error_model() {
 
 // Firmware clears RING_CTRL.ENABLE while descriptors it has handed over are
 // still unread. Every other time it sets the bit again at once. Otherwise it
-// clears it with a descriptor read in flight, waits until the descriptors
-// already read have finished and the bus has been idle for a while, checks
-// that the rest stayed unread, and then sets it.
+// clears it with a descriptor read in flight, polls RING_STATUS until IDLE
+// is 1, checks that the rest stayed unread, and then sets it.
 bool Bench::toggle_enable() {
   if (options_.disable_mid == 0 || toggles_ >= options_.disable_mid) return false;
   int finished = 0;
@@ -772,6 +809,7 @@ bool Bench::toggle_enable() {
       const bool wait = toggles_ % 2 == 0;
       if (wait && descriptor_reads_ == 0) return false;
       disable_cycle_ = -1;
+      idle_seen_ = false;
       apb_.write(PRA_REG_RING_CTRL, 0, [this](const top::ApbResponse& write) {
         if (write.error) fail("PSLVERR on the RING_CTRL write");
         disable_cycle_ = dut_.cycle() - 1;
@@ -791,12 +829,11 @@ bool Bench::toggle_enable() {
       ++toggles_;
       return true;
     case Toggle::kDisabled: {
-      bool drained = true;
-      for (int index : phase_descriptors_) {
-        const Descriptor& descriptor = descriptors_[index];
-        drained = drained && (!descriptor.fetched || descriptor.status_done);
+      if (!idle_seen_) {
+        if (dut_.cycle() < next_poll_) return false;
+        poll_idle([this]() { idle_seen_ = true; });
+        return true;
       }
-      if (!drained || dut_.cycle() - last_busy_cycle_ < kDrainCycles) return false;
       check_disabled();
       apb_.write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE);
       toggle_ = Toggle::kRun;
@@ -816,9 +853,9 @@ void Bench::check_disabled() {
     const Descriptor& descriptor = descriptors_[index];
     if (!descriptor.fetched) continue;
     ++fetched;
+    if (!descriptor.status_done) fail("descriptor " + std::to_string(index) + " still in flight when IDLE read 1");
     if (descriptor.fetch_cycle > disable_cycle_) {
       ++fetched_after_disable_;
-      latest_fetch_after_ = std::max(latest_fetch_after_, descriptor.fetch_rise - disable_cycle_);
       std::printf("descriptor %d read after the clearing write: ARVALID rose %+ld cycles from it, taken %+ld\n",
                   index, descriptor.fetch_rise - disable_cycle_, descriptor.fetch_cycle - disable_cycle_);
     }
@@ -830,13 +867,262 @@ void Bench::check_disabled() {
     fail("every descriptor handed over was read after RING_CTRL.ENABLE was cleared in cycle " +
          std::to_string(disable_cycle_));
   }
-  const int expected = fetched % options_.ring;
+  const int expected = fetched % ring_;
   apb_.read(PRA_REG_RING_HEAD, [this, expected](const top::ApbResponse& read) {
     if (read.data != static_cast<uint32_t>(expected)) {
       fail("RING_HEAD read " + std::to_string(read.data) + " with the ring disabled and idle, expected " +
            std::to_string(expected) + ", the slot after the last descriptor read");
     }
     poll_head(read.data);
+  });
+}
+
+// RING TAKEDOWN
+// In the first batch firmware clears ENABLE in mid-traffic, with descriptors
+// handed over and unread and a descriptor read in flight, or once a bus
+// error has aborted a job. It polls RING_STATUS until IDLE is 1, checks what
+// ran, writes RESTART and checks the ring at index 0. The second batch then
+// starts from slot 0. With --reset-at drain the reset falls in the drain.
+bool Bench::takedown() {
+  const bool active = options_.restart != Restart::kNone || options_.reset_at == ResetPoint::kDrain;
+  if (!active || phase_ != 0) return false;
+  const long cycle = dut_.cycle();
+
+  switch (takedown_) {
+    case Takedown::kRun: {
+      if (options_.restart == Restart::kBusError) {
+        bool errored = false;
+        for (int index : phase_descriptors_) errored = errored || descriptors_[index].error_cycle >= 0;
+        if (!errored) return false;
+        takedown_ = Takedown::kWaitError;
+        return true;
+      }
+      int finished = 0;
+      int fetched = 0;
+      for (int index : phase_descriptors_) {
+        finished += descriptors_[index].status_done;
+        fetched += descriptors_[index].fetched;
+      }
+      if (finished < 2 || handed_ - fetched < 2 || descriptor_reads_ == 0) return false;
+
+      // RESTART while enabled, alone and with ENABLE, leaves the ring running
+      if (options_.restart == Restart::kRefused) {
+        const uint32_t tail = static_cast<uint32_t>(tail_);
+        ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE | PRA_RING_CTRL_RESTART, 0xF, true, PRA_RING_CTRL_ENABLE,
+                   "RESTART with ENABLE while enabled");
+        ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_RESTART, 0xF, true, PRA_RING_CTRL_ENABLE,
+                   "RESTART clearing ENABLE while enabled");
+        expect_register(PRA_REG_RING_TAIL, "RING_TAIL", tail, "after RESTART while enabled");
+        expect_ring_refused("RESTART while enabled");
+      }
+      disable_ring();
+      return true;
+    }
+
+    // STATUS.BUS_ERROR is set at the edge that ends the cycle after the
+    // error response
+    case Takedown::kWaitError:
+      if (cycle < next_poll_) return true;
+      next_poll_ = cycle + kPollGap;
+      apb_.read(PRA_REG_STATUS, [this](const top::ApbResponse& read) {
+        if (takedown_ == Takedown::kWaitError && (read.data & PRA_ST_BUS_ERROR)) disable_ring();
+      });
+      return true;
+
+    case Takedown::kDisabled:
+      if (cycle < next_poll_ || disable_cycle_ < 0) return true;
+      poll_idle([this]() {
+        if (takedown_ != Takedown::kDisabled) return;
+        if (options_.reset_at == ResetPoint::kDrain) {
+          takedown_ = Takedown::kDone;
+          return;
+        }
+        takedown_ = Takedown::kRestart;
+        drained();
+      });
+      return true;
+
+    case Takedown::kRestart:
+    case Takedown::kDone:
+      return true;
+  }
+  return true;
+}
+
+// The clearing write opens the window of late descriptor reads. A refused
+// restart then finds the DMA still busy, and one with PSTRB[0] clear is
+// taken as a write that keeps ENABLE.
+void Bench::disable_ring() {
+  takedown_ = Takedown::kDisabled;
+  disable_cycle_ = -1;
+  apb_.write(PRA_REG_RING_CTRL, 0, [this](const top::ApbResponse& write) {
+    if (write.error) fail("PSLVERR on the RING_CTRL write that clears ENABLE");
+    disable_cycle_ = dut_.cycle() - 1;
+    int fetched = 0;
+    for (int index : phase_descriptors_) fetched += descriptors_[index].fetched;
+    std::printf("RING_CTRL.ENABLE cleared in cycle %ld: %d of %d descriptors handed over were read, %d in flight, "
+                "%d descriptor reads outstanding\n",
+                disable_cycle_, fetched, handed_, in_flight_descriptors_, descriptor_reads_);
+  });
+  if (options_.restart != Restart::kRefused) return;
+
+  const uint32_t tail = static_cast<uint32_t>(tail_);
+  ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE | PRA_RING_CTRL_RESTART, 0xF, true, 0,
+             "RESTART with ENABLE while disabled");
+  top::ApbOp restart;
+  restart.write = true;
+  restart.address = PRA_REG_RING_CTRL;
+  restart.data = PRA_RING_CTRL_RESTART;
+  restart.done = [this](const top::ApbResponse& write) {
+    const long access = dut_.cycle() - 1;
+    if (!busy_) {
+      fail("the RESTART meant to meet a busy DMA found it idle in cycle " + std::to_string(access));
+      return;
+    }
+    if (!write.error) return;  // observe_apb reports an accepted restart
+    ++restarts_refused_busy_;
+    std::printf("RESTART refused in cycle %ld while disabled, with %d descriptors in flight\n", access,
+                in_flight_descriptors_);
+  };
+  apb_.queue(std::move(restart));
+  expect_register(PRA_REG_RING_CTRL, "RING_CTRL", 0, "after RESTART while draining");
+  ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_RESTART, 0x2, false, 0, "RESTART with PSTRB[0] clear");
+  expect_register(PRA_REG_RING_TAIL, "RING_TAIL", tail, "after RESTART while draining");
+  apb_.read(PRA_REG_STATUS, [this](const top::ApbResponse& read) {
+    if (!(read.data & PRA_ST_RING_REFUSED)) fail("STATUS.RING_REFUSED clear after RESTART while draining");
+  });
+}
+
+void Bench::poll_idle(std::function<void()> idle) {
+  next_poll_ = dut_.cycle() + kPollGap;
+  apb_.read(PRA_REG_RING_STATUS, [this, idle](const top::ApbResponse& read) {
+    next_poll_ = dut_.cycle() + kPollGap;
+    if (read.data & PRA_RING_STATUS_IDLE) idle();
+  });
+}
+
+// IDLE read 1 after the clearing write: every descriptor read has retired,
+// RING_HEAD is the slot after the last one read, and the rest stay unread.
+// The ring is not empty, so a new size is refused until the restart.
+void Bench::drained() {
+  int fetched = 0;
+  for (int index : phase_descriptors_) {
+    const Descriptor& descriptor = descriptors_[index];
+    if (!descriptor.fetched) continue;
+    ++fetched;
+    if (!descriptor.status_done) fail("descriptor " + std::to_string(index) + " still in flight when IDLE read 1");
+  }
+  drained_head_ = fetched % ring_;
+  std::printf("ring idle in cycle %ld, %ld cycles after ENABLE was cleared: %d of %d descriptors handed over were "
+              "read, %d of them after the write\n",
+              dut_.cycle(), dut_.cycle() - disable_cycle_, fetched, handed_, window_reads_);
+  apb_.read(PRA_REG_RING_HEAD, [this](const top::ApbResponse& read) {
+    if (read.data != static_cast<uint32_t>(drained_head_)) {
+      fail("RING_HEAD read " + std::to_string(read.data) + " on the drained ring, expected " +
+           std::to_string(drained_head_) + ", the slot after the last descriptor read");
+    }
+    poll_head(read.data);
+  });
+  expect_register(PRA_REG_RING_TAIL, "RING_TAIL", static_cast<uint32_t>(tail_), "on the drained ring");
+  if (options_.restart == Restart::kResize && drained_head_ != tail_) {
+    ring_write(PRA_REG_RING_SIZE, static_cast<uint32_t>(options_.restart_ring), 0xF, true,
+               static_cast<uint32_t>(ring_), "RING_SIZE on a drained ring with descriptors unread");
+    expect_ring_refused("a size written before the restart");
+  }
+  restart_ring();
+}
+
+// RESTART returns the tail, the head and the fetch index to 0 and keeps the
+// base, the size, STATUS and the counters. A second one changes nothing.
+void Bench::restart_ring() {
+  const uint32_t base_low = static_cast<uint32_t>(ring_base_);
+  const uint32_t base_high = static_cast<uint32_t>(ring_base_ >> 32);
+  top::ApbOp restart;
+  restart.write = true;
+  restart.address = PRA_REG_RING_CTRL;
+  restart.data = PRA_RING_CTRL_RESTART;
+  restart.done = [this](const top::ApbResponse& write) {
+    if (write.error) fail("RESTART refused on the drained ring");
+    int dropped = 0;
+    for (int index : phase_descriptors_) {
+      Descriptor& descriptor = descriptors_[index];
+      descriptor.dropped = !descriptor.fetched;
+      dropped += descriptor.dropped && slot_owner_[descriptor.slot] == index;
+    }
+    std::printf("RESTART taken in cycle %ld, %d descriptors handed over and dropped unread\n", dut_.cycle() - 1,
+                dropped);
+  };
+  apb_.queue(std::move(restart));
+
+  int done = 0;
+  for (int index : phase_descriptors_) done += descriptors_[index].status_writes;
+  const uint32_t size = static_cast<uint32_t>(ring_);
+  const bool refused_left = options_.restart == Restart::kRefused;
+  auto expect = [this](uint32_t address, const std::string& name, uint32_t value) {
+    expect_register(address, name, value, "after RESTART");
+  };
+  expect(PRA_REG_RING_TAIL, "RING_TAIL", 0);
+  expect(PRA_REG_RING_HEAD, "RING_HEAD", 0);
+  expect(PRA_REG_RING_CTRL, "RING_CTRL", 0);
+  expect(PRA_REG_RING_STATUS, "RING_STATUS", PRA_RING_STATUS_IDLE);
+  expect(PRA_REG_RING_SIZE, "RING_SIZE", size);
+  expect(PRA_REG_RING_BASE_LO, "RING_BASE_LO", base_low);
+  expect(PRA_REG_RING_BASE_HI, "RING_BASE_HI", base_high);
+  expect(PRA_REG_DMA_RD_OUT, "DMA_RD_OUT", 0);
+  expect(PRA_REG_DMA_WR_OUT, "DMA_WR_OUT", 0);
+  expect(PRA_REG_CNT_DESC_DONE, "CNT_DESC_DONE", static_cast<uint32_t>(done));
+  apb_.read(PRA_REG_DMA_RD_HWM, [this](const top::ApbResponse& read) {
+    const uint32_t high_water = static_cast<uint32_t>(memory_.read_high_water());
+    if (read.data != high_water) {
+      fail("DMA_RD_HWM read " + std::to_string(read.data) + " after RESTART, expected " + std::to_string(high_water));
+    }
+  });
+  apb_.read(PRA_REG_STATUS, [this, refused_left](const top::ApbResponse& read) {
+    if (((read.data & PRA_ST_RING_REFUSED) != 0) != refused_left) {
+      fail("STATUS read " + hex(read.data) + " after RESTART, RING_REFUSED expected " + (refused_left ? "set" : "clear"));
+    }
+    if (!(read.data & PRA_ST_DESC_DONE)) fail("STATUS.DESC_DONE clear after RESTART");
+  });
+  if (refused_left) expect_ring_refused("RESTART while draining");
+
+  // A restart at index 0, then a tail of 0, which an empty ring at 0 takes
+  ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_RESTART, 0xF, false, 0, "RESTART at index 0");
+  expect(PRA_REG_RING_TAIL, "RING_TAIL", 0);
+  expect(PRA_REG_RING_HEAD, "RING_HEAD", 0);
+  ring_write(PRA_REG_RING_TAIL, 0, 0xF, false, 0, "RING_TAIL of 0 after RESTART");
+
+  if (options_.restart == Restart::kResize) {
+    const uint32_t moved_low = static_cast<uint32_t>(moved_base_);
+    const uint32_t moved_high = static_cast<uint32_t>(moved_base_ >> 32);
+    const uint32_t new_size = static_cast<uint32_t>(options_.restart_ring);
+    ring_write(PRA_REG_RING_BASE_LO, moved_low, 0xF, false, moved_low, "RING_BASE_LO after RESTART");
+    ring_write(PRA_REG_RING_BASE_HI, moved_high, 0xF, false, moved_high, "RING_BASE_HI after RESTART");
+    ring_write(PRA_REG_RING_SIZE, new_size, 0xF, false, new_size, "RING_SIZE after RESTART");
+  }
+  apb_.read(PRA_REG_ID, [this](const top::ApbResponse&) { takedown_ = Takedown::kDone; });
+}
+
+// The second batch runs on the restarted ring without a reset, from slot 0
+// and sequence number 0
+void Bench::resume_phase(int phase) {
+  phase_ = phase;
+  phase_descriptors_.clear();
+  for (const Descriptor& descriptor : descriptors_) {
+    if (descriptor.phase == phase) phase_descriptors_.push_back(descriptor.index);
+  }
+  next_ = 0;
+  tail_ = 0;
+  head_ = 0;
+  ring_ = ring_of_phase(phase);
+  if (options_.restart == Restart::kResize) ring_base_ = moved_base_;
+  slot_owner_.assign(ring_, -1);
+  handed_ = 0;
+  first_read_cycle_ = -1;
+  last_status_cycle_ = -1;
+  engine_start_ = dut_.engine_counts();
+  progress_cycle_ = dut_.cycle();
+  apb_.write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE, [this](const top::ApbResponse& write) {
+    if (write.error) fail("PSLVERR on the RING_CTRL write that enables the restarted ring");
   });
 }
 
@@ -849,7 +1135,8 @@ void Bench::step() {
   // response it shows in this cycle.
   const AxiResponse response = memory_.drive(dut_.cycle());
   if (options_.collide != Collide::kNone) time_collision(response);
-  dut_.set_apb(apb_.drive());
+  const top::ApbRequest apb_request = apb_.drive();
+  dut_.set_apb(apb_request);
   dut_.set_axi(response);
   dut_.settle();
   bound_.observe(dut_.engine_ports(), dut_.cycle());
@@ -858,10 +1145,19 @@ void Bench::step() {
   const top::ApbResponse apb = dut_.apb();
   const AxiRequest request = dut_.axi();
   check_interrupt();
-  if (request.ar_valid || request.aw_valid || request.w_valid || memory_.reads_in_flight() > 0 ||
-      memory_.writes_in_flight() > 0) {
-    last_busy_cycle_ = dut_.cycle();
+  busy_ = bus_busy(request) || in_flight_descriptors_ > 0;
+  if (busy_) {
+    quiet_since_ = -1;
+  } else if (quiet_since_ < 0) {
+    quiet_since_ = dut_.cycle();
   }
+  if (idle_read_cycle_ >= 0 && (request.ar_valid || request.aw_valid || request.w_valid)) {
+    fail(std::string(request.ar_valid ? "ARVALID" : request.aw_valid ? "AWVALID" : "WVALID") + " high in cycle " +
+         std::to_string(dut_.cycle()) + " after RING_STATUS.IDLE read 1 in cycle " + std::to_string(idle_read_cycle_) +
+         " with ENABLE clear");
+    idle_read_cycle_ = -1;
+  }
+  observe_apb(apb_request, apb);
   if (drain_ && (request.ar_valid || request.aw_valid || request.w_valid)) {
     fail("AXI request after the ring went idle");
     drain_ = false;
@@ -888,9 +1184,9 @@ void Bench::step() {
 // idle before each refill.
 void Bench::firmware() {
   if (!setup_done_ || !apb_.idle()) return;
-  if (toggle_enable() || tail_back_refusals()) return;
+  if (toggle_enable() || tail_back_refusals() || takedown()) return;
   const long cycle = dut_.cycle();
-  const int outstanding = (tail_ - head_ + options_.ring) % options_.ring;
+  const int outstanding = (tail_ - head_ + ring_) % ring_;
 
   if (starving_) {
     if (outstanding > 0 || cycle < next_poll_) {
@@ -903,7 +1199,7 @@ void Bench::firmware() {
     refill_cycle_ = 0;
   }
 
-  const int room = options_.ring - 1 - outstanding;
+  const int room = ring_ - 1 - outstanding;
   const int limit = options_.batch > 0 ? std::min(room, options_.batch) : room;
   int added = 0;
   while (added < limit && next_ < phase_descriptors_.size()) {
@@ -914,12 +1210,12 @@ void Bench::firmware() {
   }
   if (added > 0) {
     const int first = tail_;
-    tail_ = (tail_ + added) % options_.ring;
+    tail_ = (tail_ + added) % ring_;
     const size_t handed = next_;
     apb_.write(PRA_REG_RING_TAIL, static_cast<uint32_t>(tail_), [this, first, added, handed](const top::ApbResponse& write) {
       if (write.error) fail("PSLVERR on the RING_TAIL write");
       for (int count = 0; count < added; ++count) {
-        slot_owner_[(first + count) % options_.ring] = phase_descriptors_[handed - added + count];
+        slot_owner_[(first + count) % ring_] = phase_descriptors_[handed - added + count];
       }
       handed_ += added;
     });
@@ -942,18 +1238,86 @@ void Bench::firmware() {
   }
 }
 
+// Work on the bus at the start of the cycle: a request waiting on AR, AW or
+// W, or a burst without its last R beat or B response
+bool Bench::bus_busy(const AxiRequest& request) const {
+  return request.ar_valid || request.aw_valid || request.w_valid || memory_.reads_in_flight() > 0 ||
+         memory_.writes_in_flight() > 0;
+}
+
+// Every completed access to RING_CTRL and RING_STATUS, whoever made it.
+// IDLE = 1 needs every descriptor read to have retired and the bus to be
+// quiet. IDLE = 0 with nothing in flight can only be a fetch that started
+// before ENABLE was cleared and has not reached AR yet, so a descriptor read
+// must follow before IDLE reads 1. We allow kQuietSlack cycles of quiet for
+// that check, because the bench retires a skipped descriptor at its error
+// response, which can be before the DMA does.
+void Bench::observe_apb(const top::ApbRequest& request, const top::ApbResponse& response) {
+  if (!request.select || !request.enable || !response.ready) return;
+  const long cycle = dut_.cycle();
+
+  if (!request.write && request.address == PRA_REG_RING_STATUS) {
+    ++idle_reads_;
+    const bool idle = response.data & PRA_RING_STATUS_IDLE;
+    if (response.error || (response.data & ~PRA_RING_STATUS_IDLE) != 0) {
+      fail("RING_STATUS read " + hex(response.data) + (response.error ? " with PSLVERR" : "") + " in cycle " +
+           std::to_string(cycle));
+    }
+    if (idle && busy_) {
+      fail("RING_STATUS.IDLE read 1 in cycle " + std::to_string(cycle) + " with " +
+           std::to_string(in_flight_descriptors_) + " descriptors in flight, " +
+           std::to_string(memory_.reads_in_flight()) + " reads and " + std::to_string(memory_.writes_in_flight()) +
+           " writes outstanding");
+    }
+    if (idle && quiet_busy_cycle_ >= 0) {
+      fail("RING_STATUS.IDLE read 0 in cycle " + std::to_string(quiet_busy_cycle_) +
+           " with nothing in flight, and 1 in cycle " + std::to_string(cycle) + " without a descriptor read between");
+    }
+    quiet_busy_cycle_ = -1;
+    const bool quiet = !busy_ && quiet_since_ >= 0 && cycle - quiet_since_ >= kQuietSlack;
+    if (!idle && quiet && !enable_ && window_open_ >= 0 && cycle > window_open_) quiet_busy_cycle_ = cycle;
+    if (!idle && !enable_ && idle_read_cycle_ >= 0) {
+      fail("RING_STATUS.IDLE read 0 in cycle " + std::to_string(cycle) + " after 1 in cycle " +
+           std::to_string(idle_read_cycle_) + ", with ENABLE clear throughout");
+    }
+    if (idle && !enable_ && idle_read_cycle_ < 0) idle_read_cycle_ = cycle;
+    return;
+  }
+
+  if (!request.write || request.address != PRA_REG_RING_CTRL || (request.strobe & 1) == 0) return;
+  const bool enable = request.data & PRA_RING_CTRL_ENABLE;
+  const bool restart = request.data & PRA_RING_CTRL_RESTART;
+  if (restart && (enable_ || enable || busy_) && !response.error) {
+    fail("RESTART accepted in cycle " + std::to_string(cycle) + " with ENABLE " + std::to_string(enable_) + " before, " +
+         std::to_string(enable) + " after and " + (busy_ ? "work in flight" : "the DMA idle"));
+  }
+  if (response.error) return;
+  if (enable_ && !enable) {
+    window_open_ = cycle;
+    window_close_ = -1;
+    window_reads_ = 0;
+    ++windows_;
+  }
+  if (!enable_ && enable) {
+    window_close_ = cycle;
+    idle_read_cycle_ = -1;
+    quiet_busy_cycle_ = -1;
+  }
+  enable_ = enable;
+}
+
 void Bench::poll_head(uint32_t value) {
   next_poll_ = dut_.cycle() + kPollGap;
   const int head = static_cast<int>(value & PRA_RING_PTR_MASK);
-  const int outstanding = (tail_ - head_ + options_.ring) % options_.ring;
-  const int advance = (head - head_ + options_.ring) % options_.ring;
-  if (head >= options_.ring || advance > outstanding) {
+  const int outstanding = (tail_ - head_ + ring_) % ring_;
+  const int advance = (head - head_ + ring_) % ring_;
+  if (head >= ring_ || advance > outstanding) {
     fail("RING_HEAD read " + std::to_string(head) + " with head " + std::to_string(head_) + " and tail " +
          std::to_string(tail_));
     return;
   }
   for (int count = 0; count < advance; ++count) {
-    const int slot = (head_ + count) % options_.ring;
+    const int slot = (head_ + count) % ring_;
     const int owner = slot_owner_[slot];
     if (owner >= 0 && !descriptors_[owner].status_done) {
       fail("RING_HEAD passed descriptor " + std::to_string(owner) + " before its status write had a response");
@@ -1030,6 +1394,9 @@ void Bench::draw_reset_point() {
       reset_count_ = static_cast<int>(draw() % options_.mem_latency);
       break;
     }
+    case ResetPoint::kDrain:
+      reset_count_ = 1 + static_cast<int>(draw() % std::max(1, options_.mem_latency / 2));
+      break;
     case ResetPoint::kStatus:
     case ResetPoint::kNone:
       reset_count_ = 0;
@@ -1057,6 +1424,8 @@ bool Bench::reset_point_reached() const {
       return target.status_issued && !target.status_done;
     case ResetPoint::kAbort:
       return target.error_cycle >= 0 && dut_.cycle() - 1 - target.error_cycle >= reset_count_;
+    case ResetPoint::kDrain:
+      return takedown_ == Takedown::kDone || (disable_cycle_ >= 0 && dut_.cycle() - 1 - disable_cycle_ >= reset_count_);
     case ResetPoint::kNone:
       break;
   }
@@ -1066,7 +1435,8 @@ bool Bench::reset_point_reached() const {
 // Reset, with an APB access whose access phase falls in the first cycle after
 // reset. Its setup phase is driven in the last reset cycle. The access is a
 // read of ID, or with --first-write a write of IRQ_ENABLE or RING_BASE_LO
-// that the setup of the phase then reads back instead of writing.
+// that the setup of the phase then reads back instead of writing, or a
+// RESTART, which must be taken without effect.
 void Bench::reset() {
   apb_.clear();
   bound_.clear();
@@ -1081,6 +1451,16 @@ void Bench::reset() {
   status_clear_cycle_ = -1;
   counter_clear_cycle_ = -1;
   collide_setup_ = -1;
+  enable_ = false;
+  window_open_ = -1;
+  window_close_ = -1;
+  window_reads_ = 0;
+  in_flight_descriptors_ = 0;
+  busy_ = false;
+  quiet_since_ = -1;
+  idle_read_cycle_ = -1;
+  quiet_busy_cycle_ = -1;
+  disable_cycle_ = -1;
   memory_.set_reset(true);
   dut_.set_reset(true);
 
@@ -1094,6 +1474,10 @@ void Bench::reset() {
     setup.strobe = 0xF;
     setup.address = first_write == "ring-base" ? PRA_REG_RING_BASE_LO : PRA_REG_IRQ_ENABLE;
     setup.data = first_write == "ring-base" ? static_cast<uint32_t>(ring_base_) : irq_enable() | ~PRA_ST_ALL;
+    if (first_write == "ring-restart") {
+      setup.address = PRA_REG_RING_CTRL;
+      setup.data = PRA_RING_CTRL_RESTART;
+    }
   }
   for (int cycle = 0; cycle < kResetCycles; ++cycle) {
     dut_.set_apb(cycle == kResetCycles - 1 ? setup : top::ApbRequest{});
@@ -1148,10 +1532,13 @@ void Bench::start_phase(int phase) {
   next_ = 0;
   tail_ = 0;
   head_ = 0;
-  slot_owner_.assign(options_.ring, -1);
+  ring_ = ring_of_phase(phase);
+  slot_owner_.assign(ring_, -1);
   tail_back_first_ = -1;
   handed_ = 0;
   toggle_ = Toggle::kRun;
+  takedown_ = Takedown::kRun;
+  first_counted_phase_ = phase;
   setup_done_ = false;
   starving_ = false;
   refill_cycle_ = 0;
@@ -1168,6 +1555,10 @@ void Bench::start_phase(int phase) {
     expect_written(PRA_REG_IRQ_ENABLE, "IRQ_ENABLE", irq_enable());
   } else {
     apb_.write(PRA_REG_IRQ_ENABLE, irq_enable());
+  }
+  if (first_write == "ring-restart") expect_written(PRA_REG_RING_CTRL, "RING_CTRL", 0);
+  if (options_.restart != Restart::kNone || options_.reset_at == ResetPoint::kDrain) {
+    expect_register(PRA_REG_RING_STATUS, "RING_STATUS", PRA_RING_STATUS_IDLE, "after reset");
   }
 
   // The lookaside build has no job queue, so a push is refused with cause 12
@@ -1312,12 +1703,12 @@ bool Bench::tail_back_refusals() {
   if (tail_back_first_ < 0) return false;
   int fetched = 0;
   for (int count = 0; count < 3; ++count) {
-    const int owner = slot_owner_[(tail_back_first_ + count) % options_.ring];
+    const int owner = slot_owner_[(tail_back_first_ + count) % ring_];
     fetched += owner >= 0 && descriptors_[owner].fetched;
   }
   if (fetched < 3) return true;
   const uint32_t tail = static_cast<uint32_t>(tail_);
-  const uint32_t behind = static_cast<uint32_t>((tail_back_first_ + 1) % options_.ring);
+  const uint32_t behind = static_cast<uint32_t>((tail_back_first_ + 1) % ring_);
   tail_back_first_ = -1;
   ring_write(PRA_REG_RING_TAIL, behind, 0xF, true, tail, "RING_TAIL moved back behind the fetch index");
   expect_ring_refused("a tail moved back behind the fetch index");
@@ -1334,6 +1725,15 @@ void Bench::drained_resize() {
 }
 
 uint32_t Bench::irq_enable() const { return options_.irq_bus_error ? PRA_ST_BUS_ERROR : PRA_ST_ALL; }
+
+void Bench::expect_register(uint32_t address, const std::string& name, uint32_t value, const std::string& when) {
+  apb_.read(address, [this, name, value, when](const top::ApbResponse& read) {
+    if (read.data != value || read.error) {
+      fail(name + " read " + hex(read.data) + (read.error ? " with PSLVERR" : "") + " " + when + ", expected " +
+           hex(value));
+    }
+  });
+}
 
 void Bench::expect_written(uint32_t address, const char* name, uint32_t value) {
   apb_.read(address, [this, name, value](const top::ApbResponse& read) {
@@ -1352,14 +1752,23 @@ bool Bench::phase_done() const {
   return true;
 }
 
+// The counters cover every batch since the last reset, because a restart
+// keeps them
 void Bench::check_registers() {
+  std::vector<int> counted;
+  for (const Descriptor& descriptor : descriptors_) {
+    if (descriptor.phase >= first_counted_phase_ && descriptor.phase <= phase_ && !descriptor.dropped) {
+      counted.push_back(descriptor.index);
+    }
+  }
+
   // A sample error delivers the REs whose beats all came before it
   top::StatTotals expected;
   int refused = 0;
   int errors = 0;
   int desc_errors = 0;
   int skipped = 0;
-  for (int index : phase_descriptors_) {
+  for (int index : counted) {
     const Descriptor& descriptor = descriptors_[index];
     if (descriptor.plan < 0) {
       ++refused;
@@ -1391,7 +1800,7 @@ void Bench::check_registers() {
       }
     });
   };
-  const long descriptors = static_cast<long>(phase_descriptors_.size());
+  const long descriptors = static_cast<long>(counted.size());
   expect_value(PRA_REG_CNT_VECTORS, "CNT_VECTORS", expected.vectors);
   expect_value(PRA_REG_CNT_RETRY, "CNT_RETRY", expected.retries);
   expect_value(PRA_REG_CNT_FALLBACK, "CNT_FALLBACK", expected.fallbacks);
@@ -1433,10 +1842,21 @@ void Bench::check_registers() {
 
 // Every good descriptor has its status and records, and each data word was
 // read once. The memory holds what the DMA wrote.
-void Bench::check_buffers() {
-  for (int index : phase_descriptors_) {
+void Bench::check_buffers(const std::vector<int>& batch) {
+  for (int index : batch) {
     const Descriptor& descriptor = descriptors_[index];
     const std::string name = "descriptor " + std::to_string(index);
+    if (descriptor.dropped) {
+      int reads = 0;
+      for (int count : descriptor.h_reads) reads += count;
+      for (int count : descriptor.y_reads) reads += count;
+      if (descriptor.status_writes > 0 || reads > 0 || descriptor.next_record > 0) {
+        fail(name + " was dropped by the restart but has data reads or writes");
+      }
+      const uint32_t stored = memory_.read32(descriptor.status_addr);
+      if (stored != descriptor.old_status) fail(name + " was dropped but its status buffer changed to " + hex(stored));
+      continue;
+    }
     const int status_writes = descriptor.skipped ? 0 : 1;
     if (descriptor.status_writes != status_writes) {
       fail(name + " has " + std::to_string(descriptor.status_writes) + " status writes, expected " +
@@ -1536,11 +1956,22 @@ void Bench::report() {
   }
   if (options_.disable_mid > 0) {
     std::printf("RING_CTRL.ENABLE cleared %d times, %d with a wait until idle; descriptor reads taken after the "
-                "clearing write: %d, the latest ARVALID rise %s cycles after it\n",
-                toggles_, long_disables_, fetched_after_disable_,
-                latest_fetch_after_ < 0 ? "-" : std::to_string(latest_fetch_after_).c_str());
+                "clearing write: %d\n",
+                toggles_, long_disables_, fetched_after_disable_);
     if (toggles_ < options_.disable_mid) fail("ENABLE was cleared " + std::to_string(toggles_) + " times, fewer than " +
                                               std::to_string(options_.disable_mid));
+  }
+  if (windows_ > 0) {
+    std::printf("writes clearing ENABLE: %d, at most %d descriptor reads taken on AR after one of them (at most %d "
+                "allowed), RING_STATUS read %d times\n",
+                windows_, most_window_reads_, kLateReads, idle_reads_);
+  }
+  if (options_.restart != Restart::kNone) {
+    std::printf("ring restart %s: %d RESTART writes refused while the DMA was busy\n", restart_name(options_.restart),
+                restarts_refused_busy_);
+    if (options_.restart == Restart::kRefused && restarts_refused_busy_ == 0) {
+      fail("no RESTART was refused while the DMA was busy");
+    }
   }
   if (options_.doorbell_full) {
     std::printf("RING_TAIL rewritten with its own value while the ring was full: %d times\n", doorbells_);
@@ -1610,6 +2041,12 @@ void Bench::check_reset_point() {
     case ResetPoint::kAbort:
       inside = inside && !target.status_issued;
       break;
+    case ResetPoint::kDrain:
+      inside = takedown_ != Takedown::kDone && disable_cycle_ >= 0 &&
+               (in_flight_descriptors_ > 0 || memory_.reads_in_flight() > 0 || memory_.writes_in_flight() > 0);
+      std::printf("reset %ld cycles after the write that cleared ENABLE in cycle %ld, %d descriptors in flight\n",
+                  dut_.cycle() - disable_cycle_, disable_cycle_, in_flight_descriptors_);
+      break;
     case ResetPoint::kStatus:
     case ResetPoint::kNone:
       break;
@@ -1617,12 +2054,14 @@ void Bench::check_reset_point() {
 
   int finished = 0;
   for (int index : phase_descriptors_) finished += descriptors_[index].status_done;
-  const char* where = reset_point_name(options_.reset_at);
-  std::printf("reset in the %s of descriptor %d at cycle %ld: %d of %zu descriptors finished, %ld records checked, "
+  const bool drain = options_.reset_at == ResetPoint::kDrain;
+  const std::string where = std::string(reset_point_name(options_.reset_at)) +
+                            (drain ? "" : " of descriptor " + std::to_string(reset_target_));
+  std::printf("reset in the %s at cycle %ld: %d of %zu descriptors finished, %ld records checked, "
               "%d read and %d write bursts in flight\n",
-              where, reset_target_, dut_.cycle(), finished, phase_descriptors_.size(), scoreboard_.records(),
+              where.c_str(), dut_.cycle(), finished, phase_descriptors_.size(), scoreboard_.records(),
               memory_.reads_in_flight(), memory_.writes_in_flight());
-  if (!inside) fail("the reset missed the " + std::string(where) + " of descriptor " + std::to_string(reset_target_));
+  if (!inside) fail("the reset missed the " + where);
 }
 
 // Every register from reset. No AXI request may rise, because the ring is
@@ -1645,12 +2084,27 @@ int Bench::run_register_check() {
 
 int Bench::run() {
   if (!options_.stimulus.register_map.empty()) return run_register_check();
-  const int phases = options_.stimulus.reset_mid ? 2 : 1;
+  const bool restarts = options_.restart != Restart::kNone;
+  const int phases = options_.stimulus.reset_mid || restarts ? 2 : 1;
   for (int phase = 0; phase < phases && !stopped_; ++phase) {
-    // Nothing of an earlier batch may be touched after the reset
+    // Nothing of an earlier batch may be touched after the reset or restart
     for (Descriptor& descriptor : descriptors_) descriptor.dead = descriptor.phase < phase;
-    reset();
-    start_phase(phase);
+    if (phase > 0 && restarts) {
+      resume_phase(phase);
+    } else {
+      reset();
+      start_phase(phase);
+    }
+    if (phase + 1 < phases && restarts) {
+      run_until([this]() { return (takedown_ == Takedown::kDone && apb_.idle()) || phase_done(); });
+      if (stopped_) break;
+      if (takedown_ != Takedown::kDone) {
+        fail("the first batch finished before the ring was taken down");
+        break;
+      }
+      check_buffers(phase_descriptors_);
+      continue;
+    }
     if (phase + 1 < phases) {
       run_until([this]() { return reset_point_reached() || phase_done(); });
       if (stopped_) break;
@@ -1663,7 +2117,7 @@ int Bench::run() {
     drained_resize();
     check_registers();
     run_until([this]() { return apb_.idle(); });
-    check_buffers();
+    check_buffers(phase_descriptors_);
     drain_ = true;
     const long drain_end = dut_.cycle() + kDrainCycles;
     progress_cycle_ = dut_.cycle();

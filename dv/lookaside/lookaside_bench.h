@@ -65,6 +65,7 @@ struct Descriptor {
   std::vector<int> y_reads;
   int status_writes = 0;
   bool status_done = false;
+  bool dropped = false;  // handed over or planned, and left unread by a restart
 };
 
 class Bench : public MemoryObserver {
@@ -103,6 +104,8 @@ class Bench : public MemoryObserver {
   void firmware();
   void poll_head(uint32_t head);
   void run_until(const std::function<bool()>& stop);
+  bool bus_busy(const AxiRequest& request) const;
+  void observe_apb(const top::ApbRequest& request, const top::ApbResponse& response);
 
   // PHASES
   void draw_reset_point();
@@ -113,6 +116,7 @@ class Bench : public MemoryObserver {
   void start_phase(int phase);
   uint32_t irq_enable() const;
   void expect_written(uint32_t address, const char* name, uint32_t value);
+  void expect_register(uint32_t address, const std::string& name, uint32_t value, const std::string& when);
   bool phase_done() const;
 
   // REFUSED RING WRITES
@@ -123,7 +127,7 @@ class Bench : public MemoryObserver {
   bool tail_back_refusals();
   void drained_resize();
   void check_registers();
-  void check_buffers();
+  void check_buffers(const std::vector<int>& batch);
 
   // ERROR RESPONSES
   void error_response(Descriptor& descriptor);
@@ -135,6 +139,15 @@ class Bench : public MemoryObserver {
   void update_bus_error_model();
   bool toggle_enable();
   void check_disabled();
+
+  // RING TAKEDOWN
+  int ring_of_phase(int phase) const;
+  bool takedown();
+  void disable_ring();
+  void poll_idle(std::function<void()> idle);
+  void drained();
+  void restart_ring();
+  void resume_phase(int phase);
 
   // RESULTS
   void fail(const std::string& text);
@@ -152,6 +165,9 @@ class Bench : public MemoryObserver {
   std::vector<Descriptor> descriptors_;
   std::map<uint64_t, Region> regions_;
   uint64_t ring_base_ = 0;
+  uint64_t moved_base_ = 0;  // ring base after a resizing restart
+  int ring_ = 0;             // ring size of the current batch
+  int first_counted_phase_ = 0;  // first batch since the last reset
 
   // Firmware
   int phase_ = 0;
@@ -217,10 +233,31 @@ class Bench : public MemoryObserver {
   int fetched_at_disable_ = 0;
   int reads_at_disable_ = 0;      // descriptor reads in flight then
   int fetched_after_disable_ = 0;
-  long latest_fetch_after_ = -1;  // cycles from the write to the latest ARVALID rise of such a read
-  long last_busy_cycle_ = 0;
   int long_disables_ = 0;
   int doorbells_ = 0;
+  bool idle_seen_ = false;
+
+  // ENABLE and IDLE as the bench sees them. Every access that clears ENABLE
+  // opens a window that the next access setting it closes, and at most
+  // kLateReads descriptor reads may have their AR handshake inside it.
+  bool enable_ = false;
+  long window_open_ = -1;          // access cycle a of the clearing write
+  long window_close_ = -1;         // access cycle of the write that set ENABLE again, -1 while disabled
+  int window_reads_ = 0;
+  int most_window_reads_ = 0;
+  int windows_ = 0;
+  int in_flight_descriptors_ = 0;  // fetched and not retired
+  bool busy_ = false;              // work left at the start of the current cycle
+  long quiet_since_ = -1;
+  long idle_read_cycle_ = -1;      // RING_STATUS read IDLE = 1 in this cycle, ENABLE 0 since
+  long quiet_busy_cycle_ = -1;     // IDLE read 0 with nothing in flight that the bench can see
+  int idle_reads_ = 0;
+
+  // Ring takedown between the two batches
+  enum class Takedown { kRun, kWaitError, kDisabled, kRestart, kDone };
+  Takedown takedown_ = Takedown::kRun;
+  int restarts_refused_busy_ = 0;
+  int drained_head_ = -1;
 
   // Refused ring writes
   bool refusal_due_ = false;  // the running refusals wait for a batch of at least two

@@ -17,12 +17,13 @@ namespace {
                "               [--error-response slverr|decerr]\n"
                "               [--bad-descriptor field|align|downlink]\n"
                "               [--batch N] [--starve N] [--near-4k] [--min-in-flight N] [--reset-mid]\n"
-               "               [--reset-at descriptor|columns|samples|llr|status|abort] [--irq-bus-error]\n"
-               "               [--first-write irq-enable|ring-base] [--status-error-after-abort]\n"
+               "               [--reset-at descriptor|columns|samples|llr|status|abort|drain] [--irq-bus-error]\n"
+               "               [--first-write irq-enable|ring-base|ring-restart] [--status-error-after-abort]\n"
                "               [--register-map FILE] [--collide status|counter] [--disable-mid N]\n"
                "               [--doorbell-full]\n"
                "               [--ring-refusal tail-size|tail-back|size-enabled|size-busy|size-small|strobe|\n"
                "                               enable-small|base-low]\n"
+               "               [--restart plain|resize|refused|bus-error] [--restart-ring N]\n"
                "               [--rx N] [--layers N] [--qam q0,q1,..] [--k K] [--segments L] [--alpha A]\n"
                "               [--esn0 dB] [--group G] [--seed S] [--mmse] [--fill clamped|worst] [--gain G]\n"
                "               [--watchdog N]\n");
@@ -61,6 +62,7 @@ const char* reset_point_name(ResetPoint point) {
     case ResetPoint::kLlr: return "LLR writes";
     case ResetPoint::kStatus: return "status write";
     case ResetPoint::kAbort: return "abort after a read error";
+    case ResetPoint::kDrain: return "drain after ENABLE was cleared";
   }
   return "?";
 }
@@ -99,6 +101,17 @@ constexpr RefusalName kRefusalNames[] = {
 const char* ring_refusal_name(RingRefusal refusal) {
   for (const RefusalName& name : kRefusalNames) {
     if (name.refusal == refusal) return name.text;
+  }
+  return "?";
+}
+
+const char* restart_name(Restart restart) {
+  switch (restart) {
+    case Restart::kNone: return "none";
+    case Restart::kPlain: return "after a drain";
+    case Restart::kResize: return "after a drain, with the ring moved and resized";
+    case Restart::kRefused: return "refused while enabled and while draining, then taken";
+    case Restart::kBusError: return "after a bus error abort";
   }
   return "?";
 }
@@ -180,8 +193,10 @@ Options parse_options(int argc, char** argv) {
         options.reset_at = ResetPoint::kStatus;
       } else if (point == "abort") {
         options.reset_at = ResetPoint::kAbort;
+      } else if (point == "drain") {
+        options.reset_at = ResetPoint::kDrain;
       } else {
-        usage("--reset-at takes descriptor, columns, samples, llr, status or abort");
+        usage("--reset-at takes descriptor, columns, samples, llr, status, abort or drain");
       }
       options.stimulus.reset_mid = true;
     } else if (flag == "--irq-bus-error") {
@@ -213,6 +228,22 @@ Options parse_options(int argc, char** argv) {
         usage("--ring-refusal takes tail-size, tail-back, size-enabled, size-busy, size-small, strobe, enable-small "
               "or base-low");
       }
+    } else if (flag == "--restart") {
+      const std::string kind = value();
+      if (kind == "plain") {
+        options.restart = Restart::kPlain;
+      } else if (kind == "resize") {
+        options.restart = Restart::kResize;
+      } else if (kind == "refused") {
+        options.restart = Restart::kRefused;
+      } else if (kind == "bus-error") {
+        options.restart = Restart::kBusError;
+      } else {
+        usage("--restart takes plain, resize, refused or bus-error");
+      }
+      options.stimulus.two_batches = true;
+    } else if (flag == "--restart-ring") {
+      options.restart_ring = std::atoi(value().c_str());
     } else if (flag == "--vectors") {
       usage("--vectors follows from --jobs and --group in the lookaside build");
     } else if (!top::parse_flag(options.stimulus, flag, value)) {
@@ -234,6 +265,23 @@ Options parse_options(int argc, char** argv) {
   }
   if (options.ring_refusal != RingRefusal::kNone && (options.ring < 4 || options.batch == 1)) {
     usage("--ring-refusal needs a ring of at least 4 and batches of at least 2");
+  }
+  const bool takedown = options.restart != Restart::kNone || options.reset_at == ResetPoint::kDrain;
+  if (takedown && (options.disable_mid > 0 || options.doorbell_full || options.starve > 0 ||
+                   options.ring_refusal != RingRefusal::kNone || options.ring < 4)) {
+    usage("--restart and --reset-at drain need a ring of at least 4 and exclude --disable-mid, --doorbell-full, "
+          "--starve and --ring-refusal");
+  }
+  if (options.restart != Restart::kNone && options.stimulus.reset_mid) usage("--restart excludes resets");
+  if ((options.restart == Restart::kResize) != (options.restart_ring != 0)) {
+    usage("--restart resize needs --restart-ring, and only it takes one");
+  }
+  if (options.restart_ring != 0 && (options.restart_ring < 2 || options.restart_ring > 65535)) {
+    usage("--restart-ring must be 2 to 65535");
+  }
+  if (options.restart == Restart::kBusError && (options.bus_errors > 0 || !options.bus_error_given ||
+                                                options.bus_error == BusError::kNone)) {
+    usage("--restart bus-error needs one named --bus-error");
   }
 
   // One bus error per run unless told otherwise, its kind drawn from the seed.

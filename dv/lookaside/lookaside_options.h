@@ -9,7 +9,7 @@ namespace lookaside {
 
 enum class BusError { kNone, kColumns, kSamples, kWrite, kDescriptor, kStatus };
 enum class BadDescriptor { kField, kAlign, kDownlink };
-enum class ResetPoint { kNone, kDescriptor, kColumns, kSamples, kLlr, kStatus, kAbort };
+enum class ResetPoint { kNone, kDescriptor, kColumns, kSamples, kLlr, kStatus, kAbort, kDrain };
 enum class Collide { kNone, kStatus, kCounter };
 enum class RingRefusal {
   kNone,
@@ -21,6 +21,13 @@ enum class RingRefusal {
   kStrobe,       // size and tail written without both low byte strobes
   kEnableSmall,  // ENABLE set with a size of 0
   kBaseLow       // base written with bits 5:0 set, which read as zero
+};
+enum class Restart {
+  kNone,
+  kPlain,     // ENABLE cleared in mid-traffic, RESTART once idle
+  kResize,    // as plain, then the ring moves and shrinks
+  kRefused,   // RESTART refused while enabled and while draining first
+  kBusError   // ENABLE cleared after a bus error has aborted a job
 };
 
 struct Options {
@@ -44,6 +51,8 @@ struct Options {
   int disable_mid = 0;     // times RING_CTRL.ENABLE is cleared in mid-traffic and set again
   bool doorbell_full = false;  // RING_TAIL rewritten with its own value while the ring is full
   RingRefusal ring_refusal = RingRefusal::kNone;  // ring register writes that break the ring rules
+  Restart restart = Restart::kNone;  // ring taken down between two batches instead of a reset
+  int restart_ring = 0;  // ring size after a resizing restart
 };
 
 Options parse_options(int argc, char** argv);
@@ -53,5 +62,6 @@ const char* bad_descriptor_name(BadDescriptor bad);
 const char* reset_point_name(ResetPoint point);
 const char* collide_name(Collide collide);
 const char* ring_refusal_name(RingRefusal refusal);
+const char* restart_name(Restart restart);
 
 }  // namespace lookaside

@@ -259,9 +259,9 @@ void check_options(Options& options) {
     usage("--full-queue takes uplink groups without framing cases or resets");
   }
   const bool lookaside = options.variant == "lookaside";
-  if (!options.first_write.empty() && options.first_write != "irq-enable" &&
-      !(lookaside && options.first_write == "ring-base")) {
-    usage(lookaside ? "--first-write takes irq-enable or ring-base" : "--first-write takes irq-enable");
+  const bool ring_write = options.first_write == "ring-base" || options.first_write == "ring-restart";
+  if (!options.first_write.empty() && options.first_write != "irq-enable" && !(lookaside && ring_write)) {
+    usage(lookaside ? "--first-write takes irq-enable, ring-base or ring-restart" : "--first-write takes irq-enable");
   }
 }
 

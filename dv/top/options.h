@@ -46,6 +46,7 @@ struct Options {
 
   std::vector<Scenario> scenarios;
   bool reset_mid = false;
+  bool two_batches = false;  // groups split as for reset_mid, for a bench that restarts between the batches
   std::string register_map;  // table of dv/py/regmap.py, checked from reset with no traffic
   std::string first_write;  // irq-enable or ring-base, written in the first cycle after reset
   bool rank_deficient = false;

@@ -154,10 +154,11 @@ Stimulus::Stimulus(const Options& options) : options_(options) {
 
   std::mt19937_64 rng(options.seed * 0x9e3779b97f4a7c15ull + 1);
   const int groups = static_cast<int>((options.vectors + options.group - 1) / options.group);
-  const int phases = options.reset_mid ? 2 : 1;
+  const bool split = options.reset_mid || options.two_batches;
+  const int phases = split ? 2 : 1;
 
   for (int phase = 0; phase < phases; ++phase) {
-    const int count = (phase == 0 && options.reset_mid) ? std::max(2, groups / 2) : groups;
+    const int count = (phase == 0 && split) ? std::max(2, groups / 2) : groups;
     const size_t first = plans_.size();
     int pushes = 0;
 

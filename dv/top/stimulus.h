@@ -43,7 +43,7 @@ struct ExpectedDl {
 // One entry of the stream: a group as sent, with the job it was pushed with
 struct GroupPlan {
   int index = 0;          // position in the plan
-  int phase = 0;          // 0 before a mid-traffic reset, 1 after it
+  int phase = 0;          // 0 before a mid-traffic reset or ring restart, 1 after it
   bool push = true;       // firmware pushes a job for it
   int wait_pushes = 0;    // pushes of its phase done before its first beat
   pra::Job job;
