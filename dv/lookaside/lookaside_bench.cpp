@@ -17,6 +17,10 @@ constexpr int kPollGap = 8;
 constexpr int kLateReads = 2;  // descriptor reads that may follow the write clearing ENABLE
 constexpr long kQuietSlack = 2;
 
+// The terms of RING_STATUS.IDLE as the bench sees them
+constexpr const char* kBusyTerms[] = {"a descriptor in flight", "ARVALID", "a read outstanding", "AWVALID or WVALID",
+                                      "a write outstanding"};
+
 // Reaction to an error response, counted from the cycle of its handshake
 constexpr long kAbortCycles = 1;  // last cycle in which a request of the job may rise
 constexpr long kIrqCycles = 2;    // irq_o rises in this cycle
@@ -906,7 +910,7 @@ bool Bench::takedown() {
       if (finished < 2 || handed_ - fetched < 2 || descriptor_reads_ == 0) return false;
 
       // RESTART while enabled, alone and with ENABLE, leaves the ring running
-      if (options_.restart == Restart::kRefused) {
+      if (options_.restart == Restart::kBusy) {
         const uint32_t tail = static_cast<uint32_t>(tail_);
         ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE | PRA_RING_CTRL_RESTART, 0xF, true, PRA_RING_CTRL_ENABLE,
                    "RESTART with ENABLE while enabled");
@@ -930,7 +934,11 @@ bool Bench::takedown() {
       return true;
 
     case Takedown::kDisabled:
-      if (cycle < next_poll_ || disable_cycle_ < 0) return true;
+      if (disable_cycle_ < 0) return true;
+      if (cycle < next_poll_) {
+        if (options_.restart == Restart::kBusy) busy_restart();
+        return true;
+      }
       poll_idle([this]() {
         if (takedown_ != Takedown::kDisabled) return;
         if (options_.reset_at == ResetPoint::kDrain) {
@@ -949,9 +957,9 @@ bool Bench::takedown() {
   return true;
 }
 
-// The clearing write opens the window of late descriptor reads. A refused
-// restart then finds the DMA still busy, and one with PSTRB[0] clear is
-// taken as a write that keeps ENABLE.
+// The clearing write opens the window of late descriptor reads. A restart
+// that sets ENABLE is refused whatever IDLE reads, and one with PSTRB[0]
+// clear is taken as a write that keeps ENABLE.
 void Bench::disable_ring() {
   takedown_ = Takedown::kDisabled;
   disable_cycle_ = -1;
@@ -964,33 +972,42 @@ void Bench::disable_ring() {
                 "%d descriptor reads outstanding\n",
                 disable_cycle_, fetched, handed_, in_flight_descriptors_, descriptor_reads_);
   });
-  if (options_.restart != Restart::kRefused) return;
+  if (options_.restart != Restart::kBusy) return;
 
   const uint32_t tail = static_cast<uint32_t>(tail_);
   ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE | PRA_RING_CTRL_RESTART, 0xF, true, 0,
              "RESTART with ENABLE while disabled");
+  ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_RESTART, 0x2, false, 0, "RESTART with PSTRB[0] clear");
+  expect_register(PRA_REG_RING_TAIL, "RING_TAIL", tail, "after RESTART while draining");
+}
+
+// RESTART through the drain, each refused and changing nothing. An attempt
+// goes out only while a descriptor read has not yet issued its status write,
+// because that descriptor cannot retire before the access phase, so the DMA
+// is surely busy then.
+void Bench::busy_restart() {
+  bool unwritten = false;
+  for (int index : phase_descriptors_) {
+    const Descriptor& descriptor = descriptors_[index];
+    unwritten = unwritten || (descriptor.fetched && !descriptor.status_issued);
+  }
+  if (!unwritten) return;
   top::ApbOp restart;
   restart.write = true;
   restart.address = PRA_REG_RING_CTRL;
   restart.data = PRA_RING_CTRL_RESTART;
   restart.done = [this](const top::ApbResponse& write) {
-    const long access = dut_.cycle() - 1;
-    if (!busy_) {
-      fail("the RESTART meant to meet a busy DMA found it idle in cycle " + std::to_string(access));
-      return;
-    }
     if (!write.error) return;  // observe_apb reports an accepted restart
     ++restarts_refused_busy_;
-    std::printf("RESTART refused in cycle %ld while disabled, with %d descriptors in flight\n", access,
-                in_flight_descriptors_);
+    for (size_t term = 0; term < refused_terms_.size(); ++term) refused_terms_[term] += busy_terms_ >> term & 1;
   };
   apb_.queue(std::move(restart));
-  expect_register(PRA_REG_RING_CTRL, "RING_CTRL", 0, "after RESTART while draining");
-  ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_RESTART, 0x2, false, 0, "RESTART with PSTRB[0] clear");
-  expect_register(PRA_REG_RING_TAIL, "RING_TAIL", tail, "after RESTART while draining");
-  apb_.read(PRA_REG_STATUS, [this](const top::ApbResponse& read) {
-    if (!(read.data & PRA_ST_RING_REFUSED)) fail("STATUS.RING_REFUSED clear after RESTART while draining");
-  });
+  if (++busy_attempts_ % 16 == 0) {
+    expect_register(PRA_REG_RING_TAIL, "RING_TAIL", static_cast<uint32_t>(tail_), "after RESTART while draining");
+    apb_.read(PRA_REG_STATUS, [this](const top::ApbResponse& read) {
+      if (!(read.data & PRA_ST_RING_REFUSED)) fail("STATUS.RING_REFUSED clear after RESTART while draining");
+    });
+  }
 }
 
 void Bench::poll_idle(std::function<void()> idle) {
@@ -1054,15 +1071,17 @@ void Bench::restart_ring() {
   };
   apb_.queue(std::move(restart));
 
+  // RING_HEAD is cleared one cycle after RING_TAIL, still in time for the
+  // first access after the restart
   int done = 0;
   for (int index : phase_descriptors_) done += descriptors_[index].status_writes;
   const uint32_t size = static_cast<uint32_t>(ring_);
-  const bool refused_left = options_.restart == Restart::kRefused;
+  const bool refused_left = options_.restart == Restart::kBusy;
   auto expect = [this](uint32_t address, const std::string& name, uint32_t value) {
     expect_register(address, name, value, "after RESTART");
   };
-  expect(PRA_REG_RING_TAIL, "RING_TAIL", 0);
   expect(PRA_REG_RING_HEAD, "RING_HEAD", 0);
+  expect(PRA_REG_RING_TAIL, "RING_TAIL", 0);
   expect(PRA_REG_RING_CTRL, "RING_CTRL", 0);
   expect(PRA_REG_RING_STATUS, "RING_STATUS", PRA_RING_STATUS_IDLE);
   expect(PRA_REG_RING_SIZE, "RING_SIZE", size);
@@ -1085,10 +1104,19 @@ void Bench::restart_ring() {
   });
   if (refused_left) expect_ring_refused("RESTART while draining");
 
-  // A restart at index 0, then a tail of 0, which an empty ring at 0 takes
-  ring_write(PRA_REG_RING_CTRL, PRA_RING_CTRL_RESTART, 0xF, false, 0, "RESTART at index 0");
-  expect(PRA_REG_RING_TAIL, "RING_TAIL", 0);
-  expect(PRA_REG_RING_HEAD, "RING_HEAD", 0);
+  // A tail handed over with ENABLE clear and taken back by a restart, then a
+  // restart at index 0, each followed at once by a read
+  const uint32_t last = static_cast<uint32_t>(ring_ - 1);
+  ring_write(PRA_REG_RING_TAIL, last, 0xF, false, last, "RING_TAIL after RESTART");
+  auto restart_then = [this](uint32_t address, const std::string& name, uint32_t value) {
+    apb_.write(PRA_REG_RING_CTRL, PRA_RING_CTRL_RESTART, [this](const top::ApbResponse& write) {
+      if (write.error) fail("RESTART refused on the idle ring");
+    });
+    expect_register(address, name, value, "in the access after RESTART");
+  };
+  restart_then(PRA_REG_RING_TAIL, "RING_TAIL", 0);
+  restart_then(PRA_REG_RING_STATUS, "RING_STATUS", PRA_RING_STATUS_IDLE);
+  restart_then(PRA_REG_RING_HEAD, "RING_HEAD", 0);
   ring_write(PRA_REG_RING_TAIL, 0, 0xF, false, 0, "RING_TAIL of 0 after RESTART");
 
   if (options_.restart == Restart::kResize) {
@@ -1145,7 +1173,10 @@ void Bench::step() {
   const top::ApbResponse apb = dut_.apb();
   const AxiRequest request = dut_.axi();
   check_interrupt();
-  busy_ = bus_busy(request) || in_flight_descriptors_ > 0;
+  busy_terms_ = (in_flight_descriptors_ > 0 ? 1 : 0) | (request.ar_valid ? 2 : 0) |
+                (memory_.reads_in_flight() > 0 ? 4 : 0) | (request.aw_valid || request.w_valid ? 8 : 0) |
+                (memory_.writes_in_flight() > 0 ? 16 : 0);
+  busy_ = busy_terms_ != 0;
   if (busy_) {
     quiet_since_ = -1;
   } else if (quiet_since_ < 0) {
@@ -1274,6 +1305,7 @@ void Bench::observe_apb(const top::ApbRequest& request, const top::ApbResponse& 
            " with nothing in flight, and 1 in cycle " + std::to_string(cycle) + " without a descriptor read between");
     }
     quiet_busy_cycle_ = -1;
+    for (size_t term = 0; term < idle_zero_terms_.size(); ++term) idle_zero_terms_[term] += !idle && (busy_terms_ >> term & 1);
     const bool quiet = !busy_ && quiet_since_ >= 0 && cycle - quiet_since_ >= kQuietSlack;
     if (!idle && quiet && !enable_ && window_open_ >= 0 && cycle > window_open_) quiet_busy_cycle_ = cycle;
     if (!idle && !enable_ && idle_read_cycle_ >= 0) {
@@ -1969,8 +2001,12 @@ void Bench::report() {
   if (options_.restart != Restart::kNone) {
     std::printf("ring restart %s: %d RESTART writes refused while the DMA was busy\n", restart_name(options_.restart),
                 restarts_refused_busy_);
-    if (options_.restart == Restart::kRefused && restarts_refused_busy_ == 0) {
-      fail("no RESTART was refused while the DMA was busy");
+    std::printf("  busy term at the access          refused RESTART  RING_STATUS read 0\n");
+    for (size_t term = 0; term < refused_terms_.size(); ++term) {
+      std::printf("  %-32s %15d  %18d\n", kBusyTerms[term], refused_terms_[term], idle_zero_terms_[term]);
+      if (options_.restart == Restart::kBusy && refused_terms_[term] == 0) {
+        fail(std::string("no RESTART was refused with ") + kBusyTerms[term]);
+      }
     }
   }
   if (options_.doorbell_full) {

@@ -144,6 +144,7 @@ class Bench : public MemoryObserver {
   int ring_of_phase(int phase) const;
   bool takedown();
   void disable_ring();
+  void busy_restart();
   void poll_idle(std::function<void()> idle);
   void drained();
   void restart_ring();
@@ -248,6 +249,7 @@ class Bench : public MemoryObserver {
   int windows_ = 0;
   int in_flight_descriptors_ = 0;  // fetched and not retired
   bool busy_ = false;              // work left at the start of the current cycle
+  int busy_terms_ = 0;             // which of kBusyTerms hold
   long quiet_since_ = -1;
   long idle_read_cycle_ = -1;      // RING_STATUS read IDLE = 1 in this cycle, ENABLE 0 since
   long quiet_busy_cycle_ = -1;     // IDLE read 0 with nothing in flight that the bench can see
@@ -257,6 +259,9 @@ class Bench : public MemoryObserver {
   enum class Takedown { kRun, kWaitError, kDisabled, kRestart, kDone };
   Takedown takedown_ = Takedown::kRun;
   int restarts_refused_busy_ = 0;
+  int busy_attempts_ = 0;
+  std::array<int, 5> refused_terms_{};  // refused restarts by the busy terms of their access cycle
+  std::array<int, 5> idle_zero_terms_{};  // RING_STATUS reads of 0 likewise
   int drained_head_ = -1;
 
   // Refused ring writes

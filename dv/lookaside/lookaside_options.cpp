@@ -23,7 +23,7 @@ namespace {
                "               [--doorbell-full]\n"
                "               [--ring-refusal tail-size|tail-back|size-enabled|size-busy|size-small|strobe|\n"
                "                               enable-small|base-low]\n"
-               "               [--restart plain|resize|refused|bus-error] [--restart-ring N]\n"
+               "               [--restart plain|resize|busy|bus-error] [--restart-ring N]\n"
                "               [--rx N] [--layers N] [--qam q0,q1,..] [--k K] [--segments L] [--alpha A]\n"
                "               [--esn0 dB] [--group G] [--seed S] [--mmse] [--fill clamped|worst] [--gain G]\n"
                "               [--watchdog N]\n");
@@ -110,7 +110,7 @@ const char* restart_name(Restart restart) {
     case Restart::kNone: return "none";
     case Restart::kPlain: return "after a drain";
     case Restart::kResize: return "after a drain, with the ring moved and resized";
-    case Restart::kRefused: return "refused while enabled and while draining, then taken";
+    case Restart::kBusy: return "refused while enabled and through the drain, then taken";
     case Restart::kBusError: return "after a bus error abort";
   }
   return "?";
@@ -234,12 +234,12 @@ Options parse_options(int argc, char** argv) {
         options.restart = Restart::kPlain;
       } else if (kind == "resize") {
         options.restart = Restart::kResize;
-      } else if (kind == "refused") {
-        options.restart = Restart::kRefused;
+      } else if (kind == "busy") {
+        options.restart = Restart::kBusy;
       } else if (kind == "bus-error") {
         options.restart = Restart::kBusError;
       } else {
-        usage("--restart takes plain, resize, refused or bus-error");
+        usage("--restart takes plain, resize, busy or bus-error");
       }
       options.stimulus.two_batches = true;
     } else if (flag == "--restart-ring") {

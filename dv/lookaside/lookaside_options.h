@@ -26,7 +26,7 @@ enum class Restart {
   kNone,
   kPlain,     // ENABLE cleared in mid-traffic, RESTART once idle
   kResize,    // as plain, then the ring moves and shrinks
-  kRefused,   // RESTART refused while enabled and while draining first
+  kBusy,      // RESTART refused while enabled, while setting ENABLE and through the drain first
   kBusError   // ENABLE cleared after a bus error has aborted a job
 };
 
