@@ -1098,7 +1098,8 @@ void Bench::restart_ring() {
   });
   apb_.read(PRA_REG_STATUS, [this, refused_left](const top::ApbResponse& read) {
     if (((read.data & PRA_ST_RING_REFUSED) != 0) != refused_left) {
-      fail("STATUS read " + hex(read.data) + " after RESTART, RING_REFUSED expected " + (refused_left ? "set" : "clear"));
+      fail("STATUS read " + hex(read.data) + " after RESTART, RING_REFUSED expected " +
+           (refused_left ? "set" : "clear"));
     }
     if (!(read.data & PRA_ST_DESC_DONE)) fail("STATUS.DESC_DONE clear after RESTART");
   });
@@ -1305,7 +1306,9 @@ void Bench::observe_apb(const top::ApbRequest& request, const top::ApbResponse& 
            " with nothing in flight, and 1 in cycle " + std::to_string(cycle) + " without a descriptor read between");
     }
     quiet_busy_cycle_ = -1;
-    for (size_t term = 0; term < idle_zero_terms_.size(); ++term) idle_zero_terms_[term] += !idle && (busy_terms_ >> term & 1);
+    for (size_t term = 0; term < idle_zero_terms_.size(); ++term) {
+      idle_zero_terms_[term] += !idle && (busy_terms_ >> term & 1);
+    }
     const bool quiet = !busy_ && quiet_since_ >= 0 && cycle - quiet_since_ >= kQuietSlack;
     if (!idle && quiet && !enable_ && window_open_ >= 0 && cycle > window_open_) quiet_busy_cycle_ = cycle;
     if (!idle && !enable_ && idle_read_cycle_ >= 0) {
@@ -1320,8 +1323,8 @@ void Bench::observe_apb(const top::ApbRequest& request, const top::ApbResponse& 
   const bool enable = request.data & PRA_RING_CTRL_ENABLE;
   const bool restart = request.data & PRA_RING_CTRL_RESTART;
   if (restart && (enable_ || enable || busy_) && !response.error) {
-    fail("RESTART accepted in cycle " + std::to_string(cycle) + " with ENABLE " + std::to_string(enable_) + " before, " +
-         std::to_string(enable) + " after and " + (busy_ ? "work in flight" : "the DMA idle"));
+    fail("RESTART accepted in cycle " + std::to_string(cycle) + " with ENABLE " + std::to_string(enable_) +
+         " before, " + std::to_string(enable) + " after and " + (busy_ ? "work in flight" : "the DMA idle"));
   }
   if (response.error) return;
   if (enable_ && !enable) {
