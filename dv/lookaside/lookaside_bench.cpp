@@ -1309,6 +1309,7 @@ void Bench::observe_apb(const top::ApbRequest& request, const top::ApbResponse& 
     for (size_t term = 0; term < idle_zero_terms_.size(); ++term) {
       idle_zero_terms_[term] += !idle && (busy_terms_ >> term & 1);
     }
+    bus_only_idle_zero_ += !idle && busy_terms_ > 1 && (busy_terms_ & 1) == 0;
     const bool quiet = !busy_ && quiet_since_ >= 0 && cycle - quiet_since_ >= kQuietSlack;
     if (!idle && quiet && !enable_ && window_open_ >= 0 && cycle > window_open_) quiet_busy_cycle_ = cycle;
     if (!idle && !enable_ && idle_read_cycle_ >= 0) {
@@ -2010,6 +2011,13 @@ void Bench::report() {
       if (options_.restart == Restart::kBusy && refused_terms_[term] == 0) {
         fail(std::string("no RESTART was refused with ") + kBusyTerms[term]);
       }
+    }
+    std::printf("RING_STATUS read 0 with every descriptor retired and the bus still busy: %d times\n",
+                bus_only_idle_zero_);
+
+    // With one job at a time the aborted job retires with its reads still open
+    if (options_.restart == Restart::kBusError && options_.starve > 0 && bus_only_idle_zero_ == 0) {
+      fail("RING_STATUS was never read with every descriptor retired and reads of the aborted job open");
     }
   }
   if (options_.doorbell_full) {

@@ -262,6 +262,7 @@ class Bench : public MemoryObserver {
   int busy_attempts_ = 0;
   std::array<int, 5> refused_terms_{};  // refused restarts by the busy terms of their access cycle
   std::array<int, 5> idle_zero_terms_{};  // RING_STATUS reads of 0 likewise
+  int bus_only_idle_zero_ = 0;
   int drained_head_ = -1;
 
   // Refused ring writes

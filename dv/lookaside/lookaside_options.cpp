@@ -266,11 +266,13 @@ Options parse_options(int argc, char** argv) {
   if (options.ring_refusal != RingRefusal::kNone && (options.ring < 4 || options.batch == 1)) {
     usage("--ring-refusal needs a ring of at least 4 and batches of at least 2");
   }
+  // A bus error restart takes the ring down on its own error, so it can run one job at a time
   const bool takedown = options.restart != Restart::kNone || options.reset_at == ResetPoint::kDrain;
-  if (takedown && (options.disable_mid > 0 || options.doorbell_full || options.starve > 0 ||
+  const bool starve = options.starve > 0 && options.restart != Restart::kBusError;
+  if (takedown && (options.disable_mid > 0 || options.doorbell_full || starve ||
                    options.ring_refusal != RingRefusal::kNone || options.ring < 4)) {
     usage("--restart and --reset-at drain need a ring of at least 4 and exclude --disable-mid, --doorbell-full, "
-          "--starve and --ring-refusal");
+          "--starve (except --restart bus-error) and --ring-refusal");
   }
   if (options.restart != Restart::kNone && options.stimulus.reset_mid) usage("--restart excludes resets");
   if ((options.restart == Restart::kResize) != (options.restart_ring != 0)) {
