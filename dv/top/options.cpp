@@ -275,9 +275,9 @@ void check_options(Options& options) {
   }
   if (options.expect_build > 0xFFFFFFFFL) usage("--expect-build takes a 32-bit value");
   const bool lookaside = options.variant == "lookaside";
-  if (!options.first_write.empty() && options.first_write != "irq-enable" &&
-      !(lookaside && options.first_write == "ring-base")) {
-    usage(lookaside ? "--first-write takes irq-enable or ring-base" : "--first-write takes irq-enable");
+  const bool ring_write = options.first_write == "ring-base" || options.first_write == "ring-restart";
+  if (!options.first_write.empty() && options.first_write != "irq-enable" && !(lookaside && ring_write)) {
+    usage(lookaside ? "--first-write takes irq-enable, ring-base or ring-restart" : "--first-write takes irq-enable");
   }
 }
 
