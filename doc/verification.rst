@@ -157,6 +157,13 @@ from ``--seed``, and ``make`` passes ``+verilator+rand+reset+2
 starts at a value drawn from the seed. ``SEED`` defaults to 3. The stimulus
 is drawn from the same seed, so a test repeats exactly.
 
+Every testbench holds ``rst_ni`` low from time 0, before the first clock
+edge, so no assertion sees a clock edge out of reset. The SystemVerilog
+benches of ``dv/unit`` and ``dv/gls`` drive it low at time 0. The C++
+benches evaluate the model once with the clock low and then drive
+``rst_ni`` low at the same time 0. The formal harnesses assume reset in
+their first step.
+
 Each unit testbench has its own cycle watchdog, and ``dv/run_one.sh`` stops
 any test after ``TEST_TIMEOUT`` seconds (900 by default), which fails it.
 
@@ -305,7 +312,17 @@ Test                            Drives                                          
 ``all_fail``                    alpha = 1/256                                     fallback records written
 ``bad_descriptors``             field, alignment and downlink descriptors         causes 3, 11, 9, no data read (DR-22)
 ``bad_fields``                  seven refused among 14 good descriptors           causes 3, 5, 8 and 11 (DR-22)
-``ring_disable_mid``            ``ENABLE`` cleared four times                     read descriptors finish, the rest wait
+``ring_disable_mid``            ``ENABLE`` cleared four times, ``IDLE`` polled    read descriptors finish, the rest wait, at
+                                                                                  most two descriptor reads after each clear
+``ring_restart``                a drain, ``IDLE`` polled, ``RESTART``              jobs from index 0 with sequence numbers from 0
+``ring_restart_resize``         the same, with the ring moved and shrunk to 4     a size write before the restart refused
+``ring_restart_busy``           ``RESTART`` while enabled, while setting          each refused with PSLVERR and
+                                ``ENABLE`` and in every busy state of a drain     ``RING_REFUSED``, then accepted when idle
+``ring_restart_idle``           a restart with memory latency 2                   head, tail and ``RING_STATUS`` in the first
+                                                                                  access after it (RR-13)
+``ring_restart_bus_error``      a sample read error, then ``RESTART``             the abort, ``IDLE``, more jobs after it
+``ring_restart_abort_reads``    a channel read error with one job at a time       ``IDLE`` held at 0 by the aborted job's
+                                                                                  open reads
 ``doorbell_full``               the tail rewritten while the ring is full         no descriptor read
 ``register_map``                the register check from reset                     every register of the lookaside build, no AXI
                                                                                   request
@@ -365,6 +382,10 @@ Test                                      Drives                                
 ``reset_llr_writes_first_write``          ``reset_llr_writes`` with                         the base used by every read
                                           ``--first-write ring-base``
 ``reset_status_write_first_write``        ``reset_status_write`` with the same option       the same
+``reset_ring_drain``                      reset alone in the drain after ``ENABLE`` is      an ``ID`` read after reset, then a normal
+                                          cleared                                           run
+``reset_ring_drain_first_restart``        the same, with ``RESTART`` in the first cycle     accepted with no effect
+                                          after reset
 ========================================  ================================================  ==============================================
 
 Unit tests
@@ -383,8 +404,9 @@ testbench and the top-level tests cover them.
 Test                            Drives, and the reference
 ==============================  ==========================================================================================
 ``unit-pra_csr``                every register with random strobes, pushes until full, each refusal cause, set and clear
-                                in one cycle, counter saturation, the ring rules with a random head, against a register
-                                model (RR-01 to RR-08)
+                                in one cycle, counter saturation, the ring rules with a random head, every outcome of
+                                ``RING_CTRL.RESTART``, ``RING_STATUS``, the tail at a + 1 and the restart in the first
+                                cycle after reset, against a register model (RR-01 to RR-13)
 ``unit-pra_ingress``            groups at full rate and with backpressure, every framing fault, a group closed by
                                 ``abort_i``, against a framer model (DR-12, DR-20)
 ``unit-pra_gram``               random groups, against an integer model of the Gram unit
@@ -396,7 +418,10 @@ Test                            Drives, and the reference
 ``unit-pra_group``              the Gram, factorization and whitening chain with cut groups and every slot held, against
                                 the group model
 ``unit-pra_extend``             every order, root dealing, rings inside the radius, nearest-point mode, against the
-                                detection model, with the 9-cycle table set-up (DR-14)
+                                detection model, with the 9-cycle table set-up (DR-14). At the saturated radius every
+                                examined point must pass, and the examined count must lie within the points of the
+                                rings that r - Gamma reaches, from a double-precision reach estimate with a margin of
+                                2^-8
 ``unit-pra_asort``              every segment count, hand-over chains, drops, nearest mode, retries, against the detection
                                 model
 ``unit-pra_engine``             every order noise-free, mixed orders, loading, failing children in both fill modes,
@@ -406,10 +431,16 @@ Test                            Drives, and the reference
                                 model (DR-11)
 ``unit-pra_egress``             back-to-back records, backpressure and sparse input, against a beat model
 ``unit-pra_dma``                the tail moved in random steps, read and LLR write errors, refused descriptors, 4 KB
-                                boundaries, against memory and core models (DR-13, DR-22)
+                                boundaries, three drains that check ``IDLE`` (after a drain, a full ring dropped unread
+                                and restarted at index 0, a lone job aborted on its first beat with its reads still
+                                open), against memory and core models (DR-13, DR-22, RR-06, RR-09)
 ``unit-pra_precode``            directed shapes, one RE per group, random groups with gaps and backpressure, against the
                                 precoder model
 ``unit-pra_precode_reduced``    the same at the reduced configuration
+``unit-pra_fifo``               random push and pop with backpressure at depths 1, 3, 4 and 64, eight resets in
+                                mid-traffic with a push in the first cycle after each, against a queue model
+``unit-pra_event_queue``        the worst burst of the engine's backlog bound (4 events a cycle for 3 cycles, a backlog
+                                of 10) and random bursts within it, with a reset in mid-traffic, against a count model
 ==============================  ==========================================================================================
 
 Python and model checks
@@ -438,21 +469,42 @@ Check                       Runs, and the reference
                             strobes, errors and its own checks
 ==========================  ==============================================================================================
 
-Features being added
-~~~~~~~~~~~~~~~~~~~~
+Reduced build
+~~~~~~~~~~~~~
 
-====================================  ==========================================================
-Feature                               Tests
-====================================  ==========================================================
-shared FIFO ``pra_fifo``              The unit test ``dv/unit/pra_fifo`` is described here once
-                                      it lands.
-reduced build                         The top-level list of ``make test VARIANT=inline
-                                      CONFIG=reduced`` (16 antennas, two engines) is
-                                      described here once it lands.
-descriptor ring idle and restart      The new lookaside tests are described here once they land.
-resets from time 0                    The reset of every testbench from time 0 is described here
-                                      once it lands.
-====================================  ==========================================================
+``make test VARIANT=inline CONFIG=reduced SEED=3`` builds the inline harness
+around ``pra_inline_reduced`` (16 antennas, two engines) as
+``build/pra_sim_reduced`` and runs the 11 tests of ``dv/top/tests_reduced``
+only, since the unit and Python checks run in the full list. The harness
+finds the engines in the model, reads ``BUILD`` after the first reset and
+fails when its engine count differs, when an option exceeds ``MAX_RX``,
+``MAX_LAYERS`` or ``MAX_K``, or, under ``--expect-build``, when ``BUILD``
+differs from the register note's value. Each test compares with the models
+as the full-size tests do.
+
+=========================  ====================================================  ==========================================
+Test                       Drives                                                Shows
+=========================  ====================================================  ==========================================
+``four_layers_mixed``      4 layers of QPSK to 256-QAM, 16 antennas, 24 dB        LLRs equal to the model
+``eight_layers_mixed``     8 layers of QPSK to 256-QAM, 16 antennas, 24 dB        the same with recirculation
+``layer_counts``           12 antennas, 1 to 8 layers, QPSK and 256-QAM           every layer count at the reduced size
+``rank_deficient``         equal channel columns                                 the rank-deficient flag and the LLRs
+``group_overlap``          4 and 8 layers, K of 32 and 64, 10 % backpressure     groups overlapping in flight
+``llr_backpressure``       60 % backpressure on the LLR stream, gaps at input    held beats unchanged
+``reset_mid``              resets in mid-traffic with the first beat held in     the beat taken after reset
+                           the first cycle after each, 30 % backpressure
+``mix_reset_mid``          uplink and downlink mixed, resets in mid-traffic,     the access and the beat after reset,
+                           an ``IRQ_ENABLE`` write and a held beat in the        precoded samples equal to the model
+                           first cycle after each
+``dl_sqnr_cond100``        downlink, 16 antennas, 8 layers, condition 100        SQNR at least 45 dB (``--min-sqnr 45``)
+``refused_antennas``       jobs of 17, 32, 64 and 127 antennas among good jobs   ``JOB_PUSH`` 0x100 with PSLVERR,
+                                                                                 ``PUSH_CAUSE`` 1, the sequence kept,
+                                                                                 ``CNT_REFUSED`` and ``PUSH_REFUSED``
+``register_map``           the register check                                    ``BUILD`` 0x0040_8210
+=========================  ====================================================  ==========================================
+
+The full-size list has a ``refused_antennas`` test of its own (jobs of 65,
+127 and 100 antennas).
 
 Corner cases
 ~~~~~~~~~~~~
@@ -587,10 +639,13 @@ read path and the DMA write ordering. A proof passes only if sby reports
 PASS within ``FORMAL_TIMEOUT`` seconds (1,800 by default). The sizes,
 assumptions, properties and depths, and the faults that each harness was
 shown to catch, are in the formal note ("Sizes", "Environment",
-"Properties" and "Results"). The properties of the sorter, the walker and
-the DMA that a unit can state from its own signals are also concurrent
-assertions of the unit, and the other four units carry part of theirs
-(formal note, "Concurrent assertions").
+"Properties" and "Results"). Every property that a proof checks also runs as a
+concurrent assertion in Verilator, either in the unit's assertion section
+or in a checker under ``dv/formal/sva`` bound into the unit tests of
+``pra_csr``, ``pra_whiten``, ``pra_group``, ``pra_rob``, ``pra_asort``,
+``pra_engine`` and ``pra_dma`` and into the stage library (formal note,
+"Concurrent assertions"). Three parts of the proofs have no twin, and that
+section names them.
 
 Mutants
 -------
@@ -767,6 +822,16 @@ unpacked array ports of ``pra_ctx_store`` and ``pra_whiten``, and
 unit another ``Cfg`` than the top's. Every LLR and sample is checked against
 the models as in the RTL run.
 
+A unit placed inside the stage library (``pra_extend`` only) is wrapped in a
+copy whose clock and reset processes trigger on edges alone. Verilator runs
+an ``always @(clk_i or rst_ni)`` process once at start-up, while the
+library's clock and reset inputs still hold random values, which gave the
+unit a clock edge with ``rst_ni`` high and fired the assertions of the PC,
+PS and PSK blocks at time 0. With the edge-only copy, ``make gls-top
+UNIT=pra_extend`` with the RTL of the unit in place of its netlist and the
+assertions in prints the output of the RTL run line for line. The build
+fails if the line to rewrite is not found.
+
 Macro models
 ~~~~~~~~~~~~
 
@@ -845,6 +910,18 @@ asserts that those reach no input of an emptied unit. A variable that is
 never assigned reads as a constant in slang, which ``check`` accepts, so
 Verilator's ``UNDRIVEN`` warning in ``make lint`` covers it.
 
+``VARIANT=inline`` also runs ``pra_inline_reduced`` (the wrapper of the
+reduced build) with its engines emptied, and ``pra_engine`` and
+``pra_stage`` again with ``-G Cfg=pra_pkg::ReducedCfg``, because the reduced
+top passes its ``Cfg`` down. The whole tops of a build run one after
+another, because each takes up to 9 GB.
+
+``make lint`` also runs ``lint-size-check``. ``pra_engine`` stops
+elaboration with ``$error`` when ``Cfg.max_segments`` or ``Cfg.bank_depth``
+differ from ``MaxSegments`` and ``BankDepth``, which ``pra_llr`` still uses.
+The check elaborates ``dv/lint/pra_engine_size_check.sv``, one engine off
+each size, and passes only when slang reports exactly those two errors.
+
 Latches, loops, undriven nets, double drivers and input-to-output paths
 planted in copies of ``pra_psk``, ``pra_asort``, ``pra_stage_ctrl``,
 ``pra_fetch``, ``pra_llr``, ``pra_stage`` and ``pra_engine`` each failed the
@@ -865,7 +942,7 @@ latency bounds                the token of group 2, RE 5 held 5,000 cycles on   
                               library, run by ``make throughput`` and by          mismatches and the throughput
                               ``build/pra_sim --seed 3 --vectors 64 --gap 60``    target met
 ``make gls`` reset check      the reset pin of ``out_count_q[0]`` in the          FAIL, ``out_valid_o`` X from the
-                              ``pra_rob`` netlist tied high                       first reset cycle
+                              ``pra_rob`` netlist of d4017dc tied high            first reset cycle
 ``make gls-top``              TLAST of the ``pra_egress`` netlist tied low        FAIL, 8 LLR stream protocol errors
 ring write rules              the tail check of ``pra_csr`` taking any tail at    FAIL, a slot not handed over read
                               or above the head, run by lookaside                 and a descriptor run twice
