@@ -545,12 +545,11 @@ case was worked by hand, without simulation. The rows below are its findings and
        ``RING_HEAD`` at the fetch index, which firmware cannot read, so it
        cannot tell when the DMA has drained.
      - low
-     - The interface note gives the drain sequence. An idle bit from the
-       DMA is not built (README known issues).
-     - none, the bit is not built
-     - not run, a known issue. The interface note (Ring idle and restart)
-       now specifies ``RING_STATUS.IDLE`` as the fix, and it is not yet
-       built
+     - ``RING_STATUS.IDLE`` shows that the DMA has drained (interface
+       note, "Ring idle and restart"), and the drain sequence waits on it.
+     - ``ring_disable_mid``, ``ring_restart``, ``ring_restart_abort_reads``,
+       ``unit-pra_dma``
+     - passed: all four (seed 3)
    * - RR-07
      - The proposal gave no outcome for a size or tail write in a
        retirement cycle, an ``ENABLE`` clear as a fetch starts, or a
@@ -575,13 +574,14 @@ case was worked by hand, without simulation. The rows below are its findings and
        refused until the size is written. A ring that must restart at
        index 0, or shrink to ``RING_HEAD`` or below, needs a block reset.
      - low
-     - The note states the reset values and the refusals after them. A
-       restart of the indices is not built (README known issues).
+     - The note states the reset values and the refusals after them.
+       ``RING_CTRL.RESTART`` returns the head, tail and fetch index of a
+       disabled, idle ring to 0 without a reset (interface note, "Ring idle
+       and restart").
      - ``ring_refusal_enable_small``, ``register_map``, the
-       ``--first-write ring-base`` tests
-     - passed: ``ring_refusal_enable_small`` and ``register_map`` (seed
-       3). The interface note (Ring idle and restart) now specifies
-       ``RING_CTRL.RESTART`` as the fix, and it is not yet built
+       ``--first-write ring-base`` tests, ``ring_restart``,
+       ``ring_restart_resize``, ``ring_restart_bus_error``
+     - passed: all of them (seed 3)
    * - RR-10
      - ``register_map`` of both builds, the ``pra_csr`` unit test and the
        lookaside GLS bench write ring values that the rules refuse, so
@@ -640,9 +640,8 @@ shown.
        from an input. The table is written again with ``regmap.py
        --write``.
      - ``test_register_map``, ``register_map`` of both builds
-     - not run: RTL not yet written. On the specification alone
-       ``test_register_map`` was run and fails with the three messages
-       above
+     - passed: ``test_register_map`` and ``register_map`` of both builds
+       (seed 3)
    * - RR-12
      - ``register_map`` of both builds sets size 2 and tail 0, then writes
        0xFFFF_FFFF to ``RING_CTRL`` with PSTRB 0xF and expects it to be
@@ -659,7 +658,7 @@ shown.
      - ``register_map`` of both builds, ``unit-pra_csr``,
        ``ring_restart_busy`` (restart refused while enabled, with IDLE at
        0 in each bus state and while setting ``ENABLE``)
-     - not run: RTL not yet written
+     - passed: all four (seed 3)
    * - RR-13
      - The note had ``RING_HEAD`` and the fetch index at 0 from cycle
        a + 1 after a restart in cycle a, so the clear would reach the
