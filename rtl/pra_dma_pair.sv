@@ -362,15 +362,22 @@ module pra_dma_pair #(
 
   // Beats written per slot since its job started, and the index within its
   // job of every buffered beat. The count of the slot that starts next is
-  // held at zero, because the old job of that slot writes no more beats.
+  // held at zero while that slot is free, because its old job writes no more
+  // beats. Once all eight jobs have started, the slot at the start pointer is
+  // the one being delivered, so its count is kept.
   logic [Slots-1:0][HalfW-1:0] sva_written_q;
   logic [BufferDepth-1:0][HalfW-1:0] sva_index_q;
+  logic [PtrW-1:0] sva_waiting;
+
+  assign sva_waiting = start_ptr_i - deliver_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sva_written_q <= '0;
     end else begin
-      sva_written_q[slot_of(start_ptr_i)] <= '0;
+      if (32'(sva_waiting) < Slots) begin
+        sva_written_q[slot_of(start_ptr_i)] <= '0;
+      end
       if (buffer_write_i) begin
         sva_written_q[buffer_slot_i] <= sva_written_q[buffer_slot_i] + 1'b1;
       end
@@ -393,7 +400,6 @@ module pra_dma_pair #(
   endfunction
 
   logic [BufferIdxW:0] sva_occupancy;
-  logic [PtrW-1:0] sva_waiting;
   logic [Slots-1:0][HalfW-1:0] sva_read;
   logic [Slots-1:0] sva_buffered;
   logic [SlotIdxW-1:0] sva_last_slot;  // slot of the newest buffered beat
@@ -401,7 +407,6 @@ module pra_dma_pair #(
   logic sva_runs_ok;
 
   assign sva_occupancy = write_ptr_q - read_ptr_q;
-  assign sva_waiting   = start_ptr_i - deliver_ptr_q;
 
   always_comb begin
     logic [BufferIdxW-1:0] index;
