@@ -374,7 +374,7 @@ module pra_dma #(
 
   logic [TagPtrW-1:0] sva_tags;
 
-  assign sva_tags = u_read.tag_wr_q - u_read.tag_rd_q;
+  assign sva_tags = u_read.tag_level;
 
   reads_match_tags_a :
   assert property (@(posedge clk_i) disable iff (sva_off) 32'(rd_out_o) == 32'(sva_tags))

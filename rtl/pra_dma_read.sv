@@ -206,10 +206,14 @@ module pra_dma_read #(
   // TAG FIFO
   // R returns in AR order on the one ID, so a FIFO of the issued bursts
   // tells each beat where it goes.
-  logic [TagDepth-1:0] tag_desc_q;
-  logic [TagDepth-1:0][SlotIdxW-1:0] tag_slot_q;
-  logic [TagIdxW:0] tag_wr_q;
-  logic [TagIdxW:0] tag_rd_q;
+  typedef struct packed {
+    logic                desc;  // descriptor read
+    logic [SlotIdxW-1:0] slot;
+  } tag_t;
+
+  tag_t ar_tag;
+  tag_t head_tag;
+  logic [TagIdxW:0] tag_level;
   logic ar_fire;
   logic r_fire;
   logic r_end;
@@ -217,31 +221,27 @@ module pra_dma_read #(
   logic [SlotIdxW-1:0] head_slot;
 
   assign ar_fire = ar_valid_q && ar_ready_i;
-  assign r_fire = r_valid_i && r_ready_o;
-  assign r_end = r_fire && r_last_i;
-  assign head_desc = tag_desc_q[tag_rd_q[TagIdxW-1:0]];
-  assign head_slot = tag_slot_q[tag_rd_q[TagIdxW-1:0]];
+  assign r_fire  = r_valid_i && r_ready_o;
+  assign r_end   = r_fire && r_last_i;
+  assign ar_tag  = '{desc: ar_desc_q, slot: ar_slot_q};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_wr_q <= '0;
-      tag_rd_q <= '0;
-    end else begin
-      if (ar_fire) begin
-        tag_wr_q <= tag_wr_q + 1'b1;
-      end
-      if (r_end) begin
-        tag_rd_q <= tag_rd_q + 1'b1;
-      end
-    end
-  end
+  pra_fifo #(
+      .data_t(tag_t),
+      .Depth (TagDepth)
+  ) u_tag_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (ar_fire),
+      .data_i (ar_tag),
+      .pop_i  (r_end),
+      .data_o (head_tag),
+      .empty_o(),
+      .full_o (),
+      .level_o(tag_level)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (ar_fire) begin
-      tag_desc_q[tag_wr_q[TagIdxW-1:0]] <= ar_desc_q;
-      tag_slot_q[tag_wr_q[TagIdxW-1:0]] <= ar_slot_q;
-    end
-  end
+  assign head_desc = head_tag.desc;
+  assign head_slot = head_tag.slot;
 
   assign r_ready_o = alive_q;
 
@@ -333,17 +333,26 @@ module pra_dma_read #(
   else $error("pra_dma_read: %0d data bursts outstanding", data_bursts_q);
 
   r_expected_a :
-  assert property (@(posedge clk_i) disable iff (sva_off) r_valid_i |-> (tag_rd_q != tag_wr_q))
+  assert property (@(posedge clk_i) disable iff (sva_off) r_valid_i |-> (tag_level != '0))
   else $error("pra_dma_read: R beat without an outstanding burst");
 
   tags_in_range_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      32'((TagIdxW + 1)'(tag_wr_q - tag_rd_q)) <= MaxBursts + MaxDescReads)
+      32'(tag_level) <= MaxBursts + MaxDescReads)
   else $error("pra_dma_read: tag FIFO overrun");
 
   r_never_stalled_a :
   assert property (@(posedge clk_i) disable iff (sva_off) alive_q |-> r_ready_o)
   else $error("pra_dma_read: RREADY low outside reset");
+
+  // Entries of the tag FIFO, read from inside the instance
+  logic [ TagIdxW-1:0] sva_tag_head;
+  logic [ TagIdxW-1:0] sva_tag_tail;
+  tag_t [TagDepth-1:0] sva_tag_entries;
+
+  assign sva_tag_head = u_tag_fifo.head_q;
+  assign sva_tag_tail = u_tag_fifo.tail_q;
+  assign sva_tag_entries = u_tag_fifo.data_q;
 
   // Beats owed to the data bursts issued, including one waiting for ARREADY.
   // Their space is reserved, so free space and owed beats never exceed the
@@ -364,12 +373,11 @@ module pra_dma_read #(
     sva_data_tags = '0;
     sva_slot_in_flight = ar_valid_q && !ar_desc_q && (ar_slot_q == slot_of(start_ptr_q));
     for (int i = 0; i < int'(TagDepth); i++) begin
-      if (((TagIdxW + 1)'(TagIdxW'(TagIdxW'(i) - tag_rd_q[TagIdxW-1:0])) <
-           (TagIdxW + 1)'(tag_wr_q - tag_rd_q)) ||
-          ((tag_wr_q - tag_rd_q) == (TagIdxW + 1)'(TagDepth))) begin
-        if (!tag_desc_q[i]) begin
+      if (((TagIdxW + 1)'(TagIdxW'(TagIdxW'(i) - sva_tag_head)) < tag_level) ||
+          (tag_level == (TagIdxW + 1)'(TagDepth))) begin
+        if (!sva_tag_entries[i].desc) begin
           sva_data_tags = sva_data_tags + 1'b1;
-          if (tag_slot_q[i] == slot_of(start_ptr_q)) begin
+          if (sva_tag_entries[i].slot == slot_of(start_ptr_q)) begin
             sva_slot_in_flight = 1'b1;
           end
         end
@@ -435,7 +443,7 @@ module pra_dma_read #(
 
   always_ff @(posedge clk_i) begin
     if (ar_fire) begin
-      sva_tag_len_q[tag_wr_q[TagIdxW-1:0]] <= BurstLenW'(ar_len_q) + 1'b1;
+      sva_tag_len_q[sva_tag_tail] <= BurstLenW'(ar_len_q) + 1'b1;
     end
   end
 
@@ -479,20 +487,20 @@ module pra_dma_read #(
     sva_tag_order_ok = 1'b1;
     sva_slot_owed = '0;
     for (int p = 0; p < int'(TagDepth); p++) begin
-      index = tag_rd_q[TagIdxW-1:0] + TagIdxW'(p);
-      if (32'(p) < 32'((TagIdxW + 1)'(tag_wr_q - tag_rd_q))) begin
-        if (tag_desc_q[index]) begin
+      index = sva_tag_head + TagIdxW'(p);
+      if (32'(p) < 32'(tag_level)) begin
+        if (sva_tag_entries[index].desc) begin
           sva_desc_tags = sva_desc_tags + 1'b1;
         end else begin
           if (!sva_data_out) begin
-            sva_oldest_slot = tag_slot_q[index];
+            sva_oldest_slot = sva_tag_entries[index].slot;
           end
           sva_data_out = 1'b1;
-          place = sva_place(tag_slot_q[index], start_ptr_q);
+          place = sva_place(sva_tag_entries[index].slot, start_ptr_q);
           sva_tag_order_ok &= (place <= newest);
           sva_tag_order_ok &= (32'(place) + 32'(sva_desc_tags) + 32'(filled) < Slots);
           newest = place;
-          sva_slot_owed[tag_slot_q[index]] = sva_slot_owed[tag_slot_q[index]] +
+          sva_slot_owed[sva_tag_entries[index].slot] = sva_slot_owed[sva_tag_entries[index].slot] +
               FreeW'(sva_tag_len_q[index]) - ((p == 0) ? FreeW'(sva_beat_q) : '0);
         end
       end

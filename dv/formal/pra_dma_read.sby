@@ -30,7 +30,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS pra_pkg.sv pra_dma_pkg.sv pra_ram_1r1w.sv pra_dma_read.sv pra_dma_pair.sv pra_dma_count.sv pra_dma_read_formal.sv --top pra_dma_read_formal
+read_slang -DSYNTHESIS pra_pkg.sv pra_dma_pkg.sv pra_ram_1r1w.sv pra_fifo.sv pra_dma_read.sv pra_dma_pair.sv pra_dma_count.sv pra_dma_read_formal.sv --top pra_dma_read_formal
 prep -top pra_dma_read_formal
 properties: select -set checked t:$check c:inv_* c:gen_* %u %d
 stages: select -set checked c:inv_stages
@@ -61,6 +61,7 @@ chformal -assert -assert2assume t:$check @checked %d
 ../../rtl/pra_pkg.sv
 ../../rtl/pra_dma_pkg.sv
 ../../rtl/pra_ram_1r1w.sv
+../../rtl/pra_fifo.sv
 ../../rtl/pra_dma_read.sv
 ../../rtl/pra_dma_pair.sv
 ../../rtl/pra_dma_count.sv

@@ -366,7 +366,7 @@ module pra_dma_read_formal (
 
       // Outstanding reads
       reads_outstanding : assert (rd_out == DmaOutW'(bursts));
-      tags_outstanding : assert (u_read.tag_wr_q - u_read.tag_rd_q == bursts);
+      tags_outstanding : assert (u_read.tag_level == bursts);
       data_outstanding : assert (32'(u_read.data_bursts_q) == 32'(data_queued) + 32'(ar_data));
 
       // Beats reach the job of their burst
@@ -435,8 +435,9 @@ module pra_dma_read_formal (
   always_comb begin
     stages_ok = 1'b1;
     stages_ok &= (32'(delivered) + 32'(waiting) + 32'(filled) + 32'(fetching) <= JobSlots);
-    stages_ok &= (u_read.tag_wr_q == burst_wr_q);
-    stages_ok &= (u_read.tag_rd_q == burst_rd_q);
+    stages_ok &= (u_read.u_tag_fifo.head_q == burst_rd_q[BurstIdxW-1:0]);
+    stages_ok &= (u_read.u_tag_fifo.tail_q == burst_wr_q[BurstIdxW-1:0]);
+    stages_ok &= (u_read.u_tag_fifo.level_q == bursts);
     stages_ok &= (32'(bursts) <= Bursts);
     stages_ok &= (32'(u_read.data_bursts_q) <= MaxBursts);
     stages_ok &= (32'(data_queued) <= MaxBursts);
@@ -449,18 +450,18 @@ module pra_dma_read_formal (
     if (data_queued != '0) begin
       stages_ok &= (head_order_at < bursts);
       stages_ok &= (!burst_desc_q[data_head.order[BurstIdxW-1:0]]);
-      stages_ok &= (u_read.tag_slot_q[data_head.order[BurstIdxW-1:0]] == data_head.slot);
+      stages_ok &= (u_read.u_tag_fifo.data_q[data_head.order[BurstIdxW-1:0]].slot == data_head.slot);
       stages_ok &= (head_desc || (head_order_at == '0));
     end
     if (32'(data_queued) == 2) begin
       stages_ok &= (next_order_at < bursts);
       stages_ok &= (head_order_at < next_order_at);
       stages_ok &= (!burst_desc_q[data_next.order[BurstIdxW-1:0]]);
-      stages_ok &= (u_read.tag_slot_q[data_next.order[BurstIdxW-1:0]] == data_next.slot);
+      stages_ok &= (u_read.u_tag_fifo.data_q[data_next.order[BurstIdxW-1:0]].slot == data_next.slot);
     end
     for (int i = 0; i < FifoDepth; i++) begin
       if (32'(BurstIdxW'(BurstIdxW'(i) - burst_rd_q[BurstIdxW-1:0])) < 32'(bursts)) begin
-        stages_ok &= (u_read.tag_desc_q[i] == burst_desc_q[i]);
+        stages_ok &= (u_read.u_tag_fifo.data_q[i].desc == burst_desc_q[i]);
         stages_ok &= (burst_desc_q[i] ||
             ((data_queued != '0) && (data_head.order[BurstIdxW-1:0] == BurstIdxW'(i))) ||
             ((32'(data_queued) == 2) && (data_next.order[BurstIdxW-1:0] == BurstIdxW'(i))));

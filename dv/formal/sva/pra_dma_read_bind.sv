@@ -10,8 +10,7 @@ bind pra_dma_read pra_dma_read_sva #(
     .r_fire_i   (r_fire),
     .head_desc_i(head_desc),
     .head_slot_i(head_slot),
-    .tag_wr_i   (tag_wr_q),
-    .tag_rd_i   (tag_rd_q),
+    .tag_level_i(tag_level),
     .issue_i    (issue),
     .slot_i     (slot_q),
     .aborted_i  (aborted_o)

@@ -14,8 +14,7 @@ module pra_dma_read_sva #(
     input logic                r_fire_i,
     input logic                head_desc_i,
     input logic [SlotIdxW-1:0] head_slot_i,
-    input logic [   TagIdxW:0] tag_wr_i,
-    input logic [   TagIdxW:0] tag_rd_i,
+    input logic [   TagIdxW:0] tag_level_i,
     input logic                issue_i,
     input logic [SlotIdxW-1:0] slot_i,
     input logic [   Slots-1:0] aborted_i
@@ -74,13 +73,8 @@ module pra_dma_read_sva #(
   // ASSERTIONS
   tags_outstanding_a :
   assert property (@(posedge clk_i) disable iff (sva_off)
-      32'((TagIdxW + 1)'(tag_wr_i - tag_rd_i)) == burst_wr_q - burst_rd_q)
-  else
-    $error(
-        "pra_dma_read: %0d tags held, %0d bursts owed",
-        (TagIdxW + 1)'(tag_wr_i - tag_rd_i),
-        burst_wr_q - burst_rd_q
-    );
+      32'(tag_level_i) == burst_wr_q - burst_rd_q)
+  else $error("pra_dma_read: %0d tags held, %0d bursts owed", tag_level_i, burst_wr_q - burst_rd_q);
 
   beat_routed_a :
   assert property (@(posedge clk_i) disable iff (sva_off)

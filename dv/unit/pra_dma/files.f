@@ -1,6 +1,7 @@
 rtl/pra_pkg.sv
 rtl/pra_dma_pkg.sv
 rtl/pra_ram_1r1w.sv
+rtl/pra_fifo.sv
 rtl/pra_job_check.sv
 rtl/pra_framer.sv
 rtl/pra_dma_fetch.sv
