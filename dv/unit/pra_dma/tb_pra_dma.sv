@@ -254,6 +254,9 @@ module tb_pra_dma;
     j.search[12:8] = 5'd16;
     j.alpha = 32'd1;
     j.n0 = 32'd1;
+    // The job drawn first may carry a misaligned sample address for a cause
+    // 11 refusal, so it is aligned again here.
+    j.y_addr[5:0] = '0;
     j.cause = 0;
     j.desc_error = 1'b0;
     j.read_error_addr = j.h_addr;
