@@ -1134,21 +1134,8 @@ void Bench::restart_ring() {
 // The second batch runs on the restarted ring without a reset, from slot 0
 // and sequence number 0
 void Bench::resume_phase(int phase) {
-  phase_ = phase;
-  phase_descriptors_.clear();
-  for (const Descriptor& descriptor : descriptors_) {
-    if (descriptor.phase == phase) phase_descriptors_.push_back(descriptor.index);
-  }
-  next_ = 0;
-  tail_ = 0;
-  head_ = 0;
-  ring_ = ring_of_phase(phase);
+  enter_phase(phase);
   if (options_.restart == Restart::kResize) ring_base_ = moved_base_;
-  slot_owner_.assign(ring_, -1);
-  handed_ = 0;
-  first_read_cycle_ = -1;
-  last_status_cycle_ = -1;
-  engine_start_ = dut_.engine_counts();
   progress_cycle_ = dut_.cycle();
   apb_.write(PRA_REG_RING_CTRL, PRA_RING_CTRL_ENABLE, [this](const top::ApbResponse& write) {
     if (write.error) fail("PSLVERR on the RING_CTRL write that enables the restarted ring");
@@ -1559,7 +1546,8 @@ void Bench::reset() {
   progress_cycle_ = dut_.cycle();
 }
 
-void Bench::start_phase(int phase) {
+// Ring state of a phase that starts at slot 0
+void Bench::enter_phase(int phase) {
   phase_ = phase;
   phase_descriptors_.clear();
   for (const Descriptor& descriptor : descriptors_) {
@@ -1570,17 +1558,21 @@ void Bench::start_phase(int phase) {
   head_ = 0;
   ring_ = ring_of_phase(phase);
   slot_owner_.assign(ring_, -1);
-  tail_back_first_ = -1;
   handed_ = 0;
+  first_read_cycle_ = -1;
+  last_status_cycle_ = -1;
+  engine_start_ = dut_.engine_counts();
+}
+
+void Bench::start_phase(int phase) {
+  enter_phase(phase);
+  tail_back_first_ = -1;
   toggle_ = Toggle::kRun;
   takedown_ = Takedown::kRun;
   first_counted_phase_ = phase;
   setup_done_ = false;
   starving_ = false;
   refill_cycle_ = 0;
-  first_read_cycle_ = -1;
-  last_status_cycle_ = -1;
-  engine_start_ = dut_.engine_counts();
 
   // SETUP
   apb_.read(PRA_REG_BUILD, [this](const top::ApbResponse& read) {

@@ -113,6 +113,7 @@ class Bench : public MemoryObserver {
   void check_reset_point();
   void reset();
   int run_register_check();
+  void enter_phase(int phase);
   void start_phase(int phase);
   uint32_t irq_enable() const;
   void expect_written(uint32_t address, const char* name, uint32_t value);
