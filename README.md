@@ -46,11 +46,13 @@ Jobs are programmed over APB4. Two builds come from one configuration struct:
 
 ## Features
 
-- A reduced configuration (16 antennas, 2 engines) of `pra_pkg::pra_cfg_t`
-  for synthesis.
+- A reduced configuration (16 antennas, 2 engines) of `pra_pkg::pra_cfg_t`,
+  which is elaborated, tested with a top-level list of its own and
+  synthesized.
 - AXI4-Stream framing with group sequence numbers and recovery from framing
   errors, or a lookaside DMA with a checked descriptor ring, 32 read bursts of
-  256 bytes in flight and abort on a bus error.
+  256 bytes in flight, abort on a bus error, an idle status and a restart of
+  the ring at index 0.
 - Gram matrix and whitening with 32 complex MACs each, and a pivoted
   fixed-point Cholesky in V-BLAST order with a rank-deficient flag.
 - Four relaxed K-best engines: PSK enumeration, distributed approximate
@@ -74,10 +76,13 @@ installs the missing ones). The tests of each build run with
 ```
 make test VARIANT=inline SEED=3
 make test VARIANT=lookaside SEED=3
+make test VARIANT=inline CONFIG=reduced SEED=3
 ```
 
-Each runs every unit testbench, the Python checks, a short accuracy sweep and
-every top-level test of its build, and ends with `N passed, N failed`. Tests
+The first two run every unit testbench, the Python checks, a short accuracy
+sweep and every top-level test of their build. The third runs the top-level
+list of the reduced build (`dv/top/tests_reduced`) on `build/pra_sim_reduced`.
+Each ends with `N passed, N failed`. Tests
 listed in `dv/known_failures.txt` are reported apart. The harness takes the
 options of the requirements:
 
