@@ -276,7 +276,10 @@ path from or to the port in the block's own run with its budget, and the
 slack in the parent is that of the same path in ``pra_llr`` or in the
 whole-unit timing of ``pra_chol``. Every budget is above the delay outside,
 and every slack in the parent exceeds the 150 ps of wire, so the budget and
-the path inside the block fit the cycle in the parent as well.
+the path inside the block fit the cycle in the parent as well. The delays
+and slacks of this table were measured when the budgets were set, on earlier
+commits. The present worst slack of each block with its budgets is its row
+under "Results".
 
 Hold at the macro pins
 ----------------------
@@ -398,7 +401,7 @@ is part of ``pra_pc``, and the ring tables are functions inside ``pra_psk``
 and ``pra_pc``, so neither has a row of its own. The engine total adds the
 engine's own run, four extend runs, 32 sorter runs and the LLR unit with its
 table and scaling. Areas are in square micrometres, summed over the
-instances, from the runs listed under "Top totals".
+instances, from the runs of "Results".
 
 ======================================================  =========  ========
 part                                                    instances  area
@@ -407,16 +410,16 @@ PC block and dealer (``pra_pc`` without its CORDIC)     1          11,648.2
 CORDIC (``pra_cordic``)                                 1          1,422.0
 PS blocks (survivor slots, merger, attempt reports)     8          5,330.9
 PSK units (ring setup and tables, queues, walk)         16         18,169.4
-attempt report sums                                     1          169.4
-``pra_extend``                                                     36,739.9
+attempt report sums                                     1          180.3
+``pra_extend``                                                     36,750.8
 sorter logic                                            1          806.4
 sorter banks (4 ``fakeram_64x22`` each)                 2          473.0
 ``pra_asort``                                                      1,279.4
-engine logic (``pra_engine`` run)                       1          20,256.2
-``pra_extend``                                          4          146,959.6
+engine logic (``pra_engine`` run)                       1          20,320.2
+``pra_extend``                                          4          147,003.2
 ``pra_asort``                                           32         40,940.8
 ``pra_llr`` with its table and scaling                  1          19,105.4
-engine                                                             227,262.0
+engine                                                             227,369.6
 ======================================================  =========  ========
 
 The PSK units and the PC block are 81 percent of ``pra_extend``. The PC
@@ -473,14 +476,20 @@ Paths near the limit
   flops or from macro read data, well inside the 666 ps budget.
 * ``pra_chol_rows_lane`` (50.5 ps) runs from ``b_i`` through a partial
   product into ``rr_q``. In ``pra_chol`` these inputs have at least 340.1 ps.
-* ``pra_chol_matrix`` (62.4 ps) runs from ``swept_i`` through the conjugate, a
-  saturating negation mapped as a chain of ``OR5x1``, into ``x_q``. In
-  ``pra_chol`` the input comes from the ``swept_q`` flops.
-* ``pra_csr`` (378.3 ps) runs from PSTRB through the ring write checks to
-  ``pslverr``, which takes 509.7 ps of the 888 ps between an input and an
-  output.
-* ``pra_precode`` timed whole (296.4 ps) is limited by the first level of the
-  norm sum, from the square outputs of a former lane into ``quad_q``. The
+* ``pra_chol_matrix`` runs from ``swept_i`` through the conjugate, a
+  saturating negation, into ``x_q``. It had 62.4 ps in an earlier run and
+  has 423.4 ps in the run of "Results" with the same logic, so its mapping
+  varies widely between runs. In ``pra_chol`` the input comes from the
+  ``swept_q`` flops.
+* ``pra_csr`` (402.5 ps) and ``pra_lookaside`` (124.0 ps) are limited by the
+  APB path from ``apb_req_i`` through the decode, the ring write checks and
+  the restart terms to ``apb_rsp_o``, which has 888 ps between an input and
+  an output. The same path is 278.5 ps slower in the lookaside top than in
+  the unit run at its default parameters. It is the path most likely to fail
+  in a layout of the lookaside top's own logic.
+* ``pra_precode`` timed whole (97.9 ps) is limited by ``w_bank_o`` of the
+  former, which feeds back to itself through an inverter that drives 53
+  loads before placement. The
   first adder levels behind the lanes of ``pra_gram``, ``pra_whiten_mac`` and
   ``pra_precode_form`` are timed in their parents, through the lane
   models.
@@ -488,15 +497,16 @@ Paths near the limit
 Results
 -------
 
-The tables hold the latest figures of each run, so their rows are of
-different commits, and they will be replaced by the figures of one commit.
-The RTL has changed since the run for these rows: ``pra_llr`` and
-``pra_engine`` (sorter and walker sizing from the configuration),
-``pra_precode`` at both sizes (factor store reads), ``pra_precode_form`` and
-``pra_precode_apply`` reduced (resets), ``pra_whiten_reduced``, and the own
-logic of the three tops (ROB bank writes, DMA and register file). The
-factorization has taken its saturating helpers from one package since commit
-1dbd5b8, with the same logic.
+Every figure below is of the RTL of commit 3f74e44. The units that did not
+change between commits 5c02a09 and 3f74e44 were synthesized on 5c02a09.
+Between the two commits only ``pra_csr``, the DMA, ``pra_engine``, its
+stage control and fetch unit, ``pra_rob``, the tops, the new modules
+``pra_fifo`` and ``pra_event_queue``, the file lists and the wrapper
+``pra_csr_inline`` changed (``git diff --stat 5c02a09 3f74e44 -- rtl syn``),
+and none of these is inside the hierarchy of a unit run on 5c02a09, so those
+runs read the same design. ``pra_engine``, ``pra_rob``, ``pra_dma``,
+``pra_csr``, ``pra_psk`` and the three tops ran on 3f74e44, each after the
+runs of its black boxes.
 
 Slacks are in ps. Setup is the worst slack at the slow corner over the
 ``clk_i``, ``unit_inputs`` and ``macro_pins`` groups, with its
@@ -504,224 +514,213 @@ register-to-register part beside it. Hold is the worst slack at the fast
 corner over ``clk_i`` and ``unit_inputs``, and the hold of ``macro_pins`` is
 given apart. Area is in square micrometres and includes the macros. A unit
 with black boxes counts only its own logic, and each black box as one cell of
-no area.
+no area. No run has an unconstrained endpoint other than those of the tops,
+and every run meets recovery and removal at the reset pins.
 
 Units
 ~~~~~
 
-=============================  =======  ======  ======  ==========  =========  ==========  =======  ==================================================================
-unit                           cells    area    setup   reg to reg  hold       macro hold  commit   make target
-=============================  =======  ======  ======  ==========  =========  ==========  =======  ==================================================================
-``pra_gram_lane``              7,126    863     194.6   none        43.2       no macros   1dbd5b8  ``make synth UNIT=pra_gram_lane SYNTH_CORES=2``
-``pra_gram``                   104,907  18,287  527.2   527.2       12.1       1.1         53cac4c  ``make synth UNIT=pra_gram``
-``pra_chol_pivot``             65,780   7,770   250.6   564.5       12.1       no macros   1dbd5b8  ``make synth UNIT=pra_chol_pivot SYNTH_CORES=2``
-``pra_chol_column``            239,830  29,707  -395.2  242.4       21.6       no macros   1dbd5b8  ``make synth UNIT=pra_chol_column SYNTH_CORES=2``
-``pra_chol_matrix``            73,015   8,792   62.4    611.5       10.0       no macros   1dbd5b8  ``make synth UNIT=pra_chol_matrix SYNTH_CORES=2``
-``pra_chol_subst_lane``        36,763   4,513   143.7   727.8       32.8       no macros   1dbd5b8  ``make synth UNIT=pra_chol_subst_lane SYNTH_CORES=2``
-``pra_chol_subst``             130,537  16,056  -228.1  370.0       10.0       no macros   1dbd5b8  ``make synth UNIT=pra_chol_subst SYNTH_CORES=2``
-``pra_chol_rows_lane``         50,052   6,140   50.5    673.2       12.1       no macros   1dbd5b8  ``make synth UNIT=pra_chol_rows_lane SYNTH_CORES=2``
-``pra_chol_rows``              57       13      -4.4    2,081.3     10.0       no macros   1dbd5b8  ``make synth UNIT=pra_chol_rows SYNTH_CORES=2``
-``pra_chol_scalars``           21,543   2,641   290.8   827.3       10.0       no macros   1dbd5b8  ``make synth UNIT=pra_chol_scalars SYNTH_CORES=2``
-``pra_chol``                   83,386   11,211  793.7   793.7       24.9       no macros   02f5db0  ``make synth UNIT=pra_chol``
-``pra_whiten_lane``            17,343   2,073   429.9   429.9       35.7       no macros   1dbd5b8  ``make synth UNIT=pra_whiten_lane SYNTH_CORES=2``
-``pra_whiten_mac``             36,204   4,761   457.1   764.0       10.0       no macros   1dbd5b8  ``make synth UNIT=pra_whiten_mac SYNTH_CORES=2``
-``pra_ctx_store``              14,144   2,682   185.6   1,104.9     22.9       -11.8       1dbd5b8  ``make synth UNIT=pra_ctx_store SYNTH_CORES=2``
-``pra_whiten``                 20,413   14,477  359.8   1,010.2     -11.8      -30.0       1dbd5b8  ``make synth UNIT=pra_whiten SYNTH_CORES=2``
-``pra_extend``                 278,321  36,751  160.8   160.8       30.8       no macros   1dbd5b8  ``make synth UNIT=pra_extend SYNTH_CORES=2``
-``pra_psk``                    8,988    1,169   307.7   943.5       17.8       no macros   aecb20a  ``make synth UNIT=pra_psk``
-``pra_asort``                  6,397    1,279   534.5   972.0       14.4       1.1         1dbd5b8  ``make synth UNIT=pra_asort SYNTH_CORES=2``
-``pra_llr_table``              66,508   8,415   604.5   804.6       10.0       no macros   1dbd5b8  ``make synth UNIT=pra_llr_table SYNTH_CORES=2``
-``pra_llr_scale``              47,358   5,714   264.9   679.7       10.0       no macros   1dbd5b8  ``make synth UNIT=pra_llr_scale SYNTH_CORES=2``
-``pra_llr``                    40,983   4,977   172.1   332.1       21.0       no macros   53cac4c  ``make synth UNIT=pra_llr``
-``pra_engine``                 163,860  20,256  967.8   967.8       36.2       no macros   f681b1d  ``make synth UNIT=pra_engine``
-``pra_precode_lane``           9,048    1,102   183.0   793.8       43.6       no macros   1dbd5b8  ``make synth UNIT=pra_precode_lane SYNTH_CORES=2``
-``pra_precode_apply``          49,937   7,675   309.1   860.3       12.1       no macros   1dbd5b8  ``make synth UNIT=pra_precode_apply SYNTH_CORES=2``
-``pra_precode_form_lane``      24,870   2,985   416.4   416.4       12.1       no macros   1dbd5b8  ``make synth UNIT=pra_precode_form_lane SYNTH_CORES=2``
-``pra_precode_form``           112,866  16,637  338.4   338.4       24.6       not timed   1dbd5b8  ``make synth UNIT=pra_precode_form SYNTH_CORES=2``
-``pra_precode``                2,067    16,508  815.2   1,176.0     not given  -30.0       544d466  ``make synth UNIT=pra_precode SYNTH_CORES=2``
-``pra_ingress``                22,767   3,566   159.1   1,258.2     26.7       no macros   f681b1d  ``make synth UNIT=pra_ingress``
-``pra_rob``                    35,897   9,172   127.7   471.8       10.0       -1.9        1dbd5b8  ``make synth UNIT=pra_rob SYNTH_CORES=2``
-``pra_dma``                    33,315   6,978   699.0   976.4       15.7       -30.0       1dbd5b8  ``make synth UNIT=pra_dma SYNTH_CORES=2``
-``pra_csr``                    12,749   1,647   378.3   1,400.2     10.0       no macros   04a7698  ``make synth UNIT=pra_csr``
-``pra_gram_reduced``           106,911  18,451  571.3   571.3       21.1       1.1         523e558  ``make synth UNIT=pra_gram CONFIG=reduced``
-``pra_ctx_store_reduced``      13,876   2,641   501.4   1,184.8     not given  -11.8       523e558  ``make synth UNIT=pra_ctx_store CONFIG=reduced``
-``pra_whiten_reduced``         19,654   10,095  501.4   1,057.3     -11.8      -30.0       523e558  ``make synth UNIT=pra_whiten CONFIG=reduced``
-``pra_precode_apply_reduced``  14,364   2,065   777.6   1,734.6     12.1       no macros   544d466  ``make synth UNIT=pra_precode_apply CONFIG=reduced SYNTH_CORES=2``
-``pra_precode_form_reduced``   107,604  14,798  307.2   307.2       30.1       not timed   544d466  ``make synth UNIT=pra_precode_form CONFIG=reduced SYNTH_CORES=2``
-``pra_precode_reduced``        1,431    10,564  982.0   1,405.0     not given  -30.0       544d466  ``make synth UNIT=pra_precode CONFIG=reduced SYNTH_CORES=2``
-=============================  =======  ======  ======  ==========  =========  ==========  =======  ==================================================================
+=============================  =======  ======  ======  ==========  =====  ==========  =======  ==========================================
+unit                           cells    area    setup   reg to reg  hold   macro hold  commit   make target
+=============================  =======  ======  ======  ==========  =====  ==========  =======  ==========================================
+``pra_gram_lane``              7,126    863     194.6   none        43.2   no macros   5c02a09  ``make synth UNIT=pra_gram_lane``
+``pra_gram``                   104,907  18,286  527.2   527.2       12.1   1.1         5c02a09  ``make synth UNIT=pra_gram``
+``pra_chol_pivot``             65,780   7,770   250.6   564.5       12.1   no macros   5c02a09  ``make synth UNIT=pra_chol_pivot``
+``pra_chol_column``            239,830  29,707  -395.2  242.4       21.6   no macros   5c02a09  ``make synth UNIT=pra_chol_column``
+``pra_chol_matrix``            73,422   8,836   423.4   869.6       10.0   no macros   5c02a09  ``make synth UNIT=pra_chol_matrix``
+``pra_chol_subst_lane``        36,763   4,513   143.7   727.8       32.8   no macros   5c02a09  ``make synth UNIT=pra_chol_subst_lane``
+``pra_chol_subst``             130,537  16,056  -228.1  370.0       10.0   no macros   5c02a09  ``make synth UNIT=pra_chol_subst``
+``pra_chol_rows_lane``         50,052   6,140   50.5    673.2       12.1   no macros   5c02a09  ``make synth UNIT=pra_chol_rows_lane``
+``pra_chol_rows``              57       13      -4.4    2,081.3     10.0   no macros   5c02a09  ``make synth UNIT=pra_chol_rows``
+``pra_chol_scalars``           21,543   2,641   290.8   827.3       10.0   no macros   5c02a09  ``make synth UNIT=pra_chol_scalars``
+``pra_chol``                   83,010   11,163  119.3   119.3       21.9   no macros   5c02a09  ``make synth UNIT=pra_chol``
+``pra_whiten_lane``            17,343   2,073   429.9   429.9       35.7   no macros   5c02a09  ``make synth UNIT=pra_whiten_lane``
+``pra_whiten_mac``             36,204   4,761   457.1   764.0       10.0   no macros   5c02a09  ``make synth UNIT=pra_whiten_mac``
+``pra_ctx_store``              14,144   2,682   185.6   1,104.9     22.9   -11.8       5c02a09  ``make synth UNIT=pra_ctx_store``
+``pra_whiten``                 20,413   14,477  359.8   1,010.2     -11.8  -30.0       5c02a09  ``make synth UNIT=pra_whiten``
+``pra_extend``                 278,321  36,751  160.8   160.8       30.8   no macros   5c02a09  ``make synth UNIT=pra_extend``
+``pra_psk``                    8,988    1,170   307.7   943.5       17.8   no macros   3f74e44  ``make synth UNIT=pra_psk``
+``pra_asort``                  6,397    1,279   534.5   972.0       14.4   1.1         5c02a09  ``make synth UNIT=pra_asort``
+``pra_llr_table``              66,508   8,415   604.5   804.6       10.0   no macros   5c02a09  ``make synth UNIT=pra_llr_table``
+``pra_llr_scale``              47,358   5,714   264.9   679.7       10.0   no macros   5c02a09  ``make synth UNIT=pra_llr_scale``
+``pra_llr``                    40,983   4,977   172.1   332.1       21.0   no macros   5c02a09  ``make synth UNIT=pra_llr``
+``pra_engine``                 163,975  20,320  325.3   325.3       21.0   no macros   3f74e44  ``make synth UNIT=pra_engine``
+``pra_precode_lane``           9,048    1,102   183.0   793.8       43.6   no macros   5c02a09  ``make synth UNIT=pra_precode_lane``
+``pra_precode_apply``          49,937   7,675   309.1   860.3       12.1   no macros   5c02a09  ``make synth UNIT=pra_precode_apply``
+``pra_precode_form_lane``      24,870   2,985   416.4   416.4       12.1   no macros   5c02a09  ``make synth UNIT=pra_precode_form_lane``
+``pra_precode_form``           112,866  16,637  338.4   338.4       24.6   43.2        5c02a09  ``make synth UNIT=pra_precode_form``
+``pra_precode``                2,069    16,508  97.9    97.9        25.3   -30.0       5c02a09  ``make synth UNIT=pra_precode``
+``pra_ingress``                22,767   3,566   159.1   1,258.2     26.7   no macros   5c02a09  ``make synth UNIT=pra_ingress``
+``pra_rob``                    36,214   9,199   188.3   446.1       10.0   -1.9        3f74e44  ``make synth UNIT=pra_rob``
+``pra_dma``                    33,306   6,984   669.2   771.2       15.7   -30.0       3f74e44  ``make synth UNIT=pra_dma``
+``pra_csr``                    12,641   1,688   402.5   1,358.5     10.0   no macros   3f74e44  ``make synth UNIT=pra_csr``
+``pra_gram_reduced``           106,911  18,451  571.3   571.3       21.1   1.1         5c02a09  ``make synth UNIT=pra_gram CONFIG=reduced``
+``pra_ctx_store_reduced``      13,876   2,641   501.4   1,184.8     20.9   -11.8       5c02a09  ``make synth UNIT=pra_ctx_store CONFIG=reduced``
+``pra_whiten_reduced``         19,654   10,095  501.4   1,010.2     -11.8  -30.0       5c02a09  ``make synth UNIT=pra_whiten CONFIG=reduced``
+``pra_precode_apply_reduced``  14,118   2,063   654.1   1,678.2     12.1   no macros   5c02a09  ``make synth UNIT=pra_precode_apply CONFIG=reduced``
+``pra_precode_form_reduced``   108,134  14,856  457.6   457.6       24.6   43.2        5c02a09  ``make synth UNIT=pra_precode_form CONFIG=reduced``
+``pra_precode_reduced``        1,433    10,564  457.6   457.6       25.3   -30.0       5c02a09  ``make synth UNIT=pra_precode CONFIG=reduced``
+=============================  =======  ======  ======  ==========  =====  ==========  =======  ==========================================
 
-The cells and area of ``pra_chol`` are also those of its model-only run of
-commit 1dbd5b8 (``SYNTH_MODEL_ONLY=1``, 999 s, 3.1 GB), which wrote the models
-that its parents read but no report of its paths. ``pra_psk`` is one PSK unit
-on its own, so the cost of a change inside it can be seen in a few minutes.
+Every run was made with ``SYNTH_CORES=2``. ``pra_psk`` is one PSK unit on its
+own, so the cost of a change inside it can be seen in a few minutes.
 ``pra_csr`` is the register block at its default parameters, where
-``ring_head_i`` is a port. The reduced rows run through the wrappers of the
-same name.
+``ring_head_i`` and ``ring_idle_i`` are ports. The reduced rows run through
+the wrappers of the same name. The longest runs were ``pra_chol_column`` (56
+minutes), ``pra_chol`` (30 minutes), ``pra_extend`` (28 minutes),
+``pra_chol_subst`` (23 minutes) and ``pra_engine`` (21 minutes), with at
+most 3.4 GB in one process, on a machine shared with other builds.
 
 ``pra_whiten`` misses hold on its data pins by 11.8 ps, from the input
-``fact_i`` into ``load_l_i`` of the context store model. This is the hold that
-the context store misses at its own macro pins against the 20 ps input
-budget. In the reduced top the same pins are driven from ``whiten_fact_q``
-and have 12.4 ps. ``pra_precode_form`` writes its B store from the lane
-outputs, so those macro pins are timed only in the whole-unit timing of
-``pra_precode``.
+``fact_i`` into ``load_l_i`` of the context store model. This is the hold
+that the context store misses at its own macro pins against the 20 ps input
+budget. ``pra_precode_form`` writes its B store from the lane outputs, so
+those macro pins are timed in the whole-unit timing of ``pra_precode``.
 
 Blocks in their parents
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Six blocks fail setup at their own ports against the flat 666 ps budget.
-Each passes in its parent, timed from the real start and end points (``TIMING
-block ports`` of the parent, over every instance), and three of them pass
-their own runs with the budgets of "Block port budgets".
+Three blocks fail setup at their own ports against the flat 666 ps budget.
+Each passes in ``pra_chol``, timed from the real start and end points
+(``TIMING block ports`` of the parent). Three more blocks pass their own runs
+only with the budgets of "Block port budgets", and pass in their parents.
 
 ======================  =================  ================  =============  ==============
 block                   own run at 666 ps  with its budgets  in the parent  parent
 ======================  =================  ================  =============  ==============
-``pra_chol_column``     -395.2             no budget         140.8          ``pra_chol``
-``pra_chol_subst``      -228.1             no budget         171.8          ``pra_chol``
-``pra_llr_scale``       -145.1             264.9             415.2          ``pra_engine``
-``pra_chol_pivot``      -34.2              250.6             193.0          ``pra_chol``
-``pra_chol_rows_lane``  -4.4               50.5              385.1          ``pra_chol``
-``pra_chol_rows``       -4.4               no budget         385.1          ``pra_chol``
+``pra_chol_column``     -395.2             no budget         119.3          ``pra_chol``
+``pra_chol_subst``      -228.1             no budget         195.5          ``pra_chol``
+``pra_chol_rows``       -4.4               no budget         377.5          ``pra_chol``
+``pra_chol_rows_lane``  not run            50.5              325.1          ``pra_chol``
+``pra_chol_pivot``      not run            250.6             198.3          ``pra_chol``
+``pra_llr_scale``       not run            264.9             415.2          ``pra_engine``
 ======================  =================  ================  =============  ==============
 
 ``pra_chol_column`` fails from the step token ``subst_i`` through the
-operand select of its scale lanes, and ``pra_chol_subst`` from ``qam_i``
-through the layer permutation into the conversion to L. In ``pra_chol`` both
-inputs come from flops. ``pra_chol_rows`` fails at ``x_o``, which its lanes
-drive under the 427 ps budget that ``pra_chol`` gives them.
-
-The column figure at 666 ps is of its runs of commits 1b930f9 and 1dbd5b8,
-and its figure in the parent is of the whole-unit timing with the column of
-commit f681b1d (-381.8 ps on its own). At 666 ps the substitution, pivot and
-row lane were run on commit 523e558, the scaling on d4017dc and
-``pra_chol_rows`` on 1dbd5b8. The figures with budgets are the rows under
-"Units".
+operand select of its scale lanes into ``u_scale.part_q``, and
+``pra_chol_subst`` from ``qam_i`` through the layer permutation into the
+conversion to L (``conv_part_q``). In ``pra_chol`` both inputs come from
+flops. ``pra_chol_rows`` fails at ``x_o``, which its lanes drive under the
+427 ps budget that ``pra_chol`` gives them. The column path is also the
+worst path of ``pra_chol`` (119.3 ps, from ``tok_q``).
 
 Units timed whole
 ~~~~~~~~~~~~~~~~~
 
-===============  =====  ====  ==================  ===========  =======  =======  ======================================
-unit             setup  hold  hold at macro pins  peak memory  time     commit   make target
-===============  =====  ====  ==================  ===========  =======  =======  ======================================
-``pra_engine``   332.1  21.0  no macros           1.5 GB       341 s    0bc39f6  ``make synth-timing UNIT=pra_engine``
-``pra_chol``     140.8  24.9  no macros           3.4 GB       2,299 s  0bc39f6  ``make synth UNIT=pra_chol``
-``pra_precode``  296.4  25.3  -30.0               1.3 GB       949 s    0bc39f6  ``make synth-timing UNIT=pra_precode``
-===============  =====  ====  ==================  ===========  =======  =======  ======================================
+A unit timed whole links the netlists of its blocks (``SYNTH_LINKED``) or
+their models, so its row under "Units" is already the whole-unit timing.
 
-Peak memory and time are those of OpenSTA. The ``pra_chol`` run was
-stopped in its summary after every figure above had been reported, and its
-models were written by ``make synth-timing UNIT=pra_chol SYNTH_MODEL_ONLY=1``
-(473 s, 3.1 GB). These runs used the unit netlists made before commit
-0bc39f6, which predate the rows of commit 1dbd5b8. The model of
-``pra_extend`` in the engine is of commit d4017dc, which lacks only the resets
-of ``group_vid_q`` and ``report_vid_o``.
+===============  =====  ====  ==================  =======  ========================================
+unit             setup  hold  hold at macro pins  commit   make target
+===============  =====  ====  ==================  =======  ========================================
+``pra_engine``   325.3  21.0  no macros           3f74e44  ``make synth UNIT=pra_engine``
+``pra_chol``     119.3  21.9  no macros           5c02a09  ``make synth UNIT=pra_chol``
+``pra_precode``  97.9   25.3  -30.0               5c02a09  ``make synth-timing UNIT=pra_precode``
+===============  =====  ====  ==================  =======  ========================================
 
 ``pra_engine`` is limited by the LLR unit, from the survivor read
-``r_path_q`` through the bit labels and the bias product into
-``b1_product_q``. ``pra_chol`` is limited by the step token path into the
-column's scale lanes, and ``pra_precode`` misses hold at the macro pins where
-the input ``fact_i`` drives the factor store write data.
+``r_path_q`` through the bit labels and the bias product. ``pra_chol`` is
+limited by the step token path into the column's scale lanes.
+``pra_precode`` is limited by ``w_bank_o`` of the former, which feeds back to
+itself through an unbuffered inverter with 53 loads before placement. It
+misses hold at the macro pins where the input ``fact_i`` drives the factor
+store write data.
 
 Tops
 ~~~~
 
-======================  ==================  =====  ====  ==================  =======================  =========================  ====================================================
-top                     cells of own logic  setup  hold  hold at macro pins  unconstrained endpoints  commit                     make target
-======================  ==================  =====  ====  ==================  =======================  =========================  ====================================================
-``pra_inline``          90,452              296.4  1.4   -1.6                22                       cd6a6ac (netlist 53cac4c)  ``make synth-timing UNIT=pra_inline``
-``pra_lookaside``       73,616              423.1  1.4   -30.0               16                       cd6a6ac (netlist 523e558)  ``make synth-timing UNIT=pra_lookaside``
-``pra_inline_reduced``  78,293              307.2  1.4   -1.6                13                       cd6a6ac (netlist 523e558)  ``make synth-timing UNIT=pra_inline CONFIG=reduced``
-======================  ==================  =====  ====  ==================  =======================  =========================  ====================================================
+======================  ==================  =====  ====  ==================  =======================  =======  ==================================================
+top                     cells of own logic  setup  hold  hold at macro pins  unconstrained endpoints  commit   make target
+======================  ==================  =====  ====  ==================  =======================  =======  ==================================================
+``pra_inline``          96,484              97.9   1.4   -2.3                22                       3f74e44  ``make synth UNIT=pra_inline``
+``pra_lookaside``       80,835              124.0  1.4   -30.0               16                       3f74e44  ``make synth UNIT=pra_lookaside``
+``pra_inline_reduced``  82,800              112.8  1.4   -2.3                13                       3f74e44  ``make synth UNIT=pra_inline CONFIG=reduced``
+======================  ==================  =====  ====  ==================  =======================  =======  ==================================================
 
-The tops were timed on commit cd6a6ac with the models and netlists of the
-unit runs made before it, and have not been timed on the present RTL. No
-path between units failed setup or hold on the data pins.
-
-* ``pra_inline`` is limited by the first level of the norm sum in the
-  precoder, and ``pra_inline_reduced`` by the clamp of N2 / n in the reduced
-  precoder. In both the thinnest hold (1.4 ps) runs from the beat register
-  ``beat_o[1155]`` of ``pra_beat_route`` into ``beat_i`` of ``pra_whiten``,
-  and the macro pins miss hold by 1.6 ps from the same register into the
-  write data of the precoder's symbol store.
-* ``pra_lookaside`` is limited by the APB address through the register
-  decode into a counter of the register file. Its macro pins miss hold by
-  30.0 ps at the write data of the DMA read buffer, which takes the R data
-  straight from ``axi_rsp_i``.
+The worst setup path of ``pra_inline`` is the ``w_bank_o`` loop of
+``pra_precode``, whose netlist it links. That of ``pra_lookaside`` and of the
+reduced top is the APB path from ``apb_req_i`` to ``apb_rsp_o`` through the
+register decode, with 666 ps outside each port. Register to register, the
+reduced top is limited by the Newton step of the former's reciprocal square
+root (457.6 ps). The thinnest hold on data pins is +1.4 ps, into
+``pra_whiten`` in all three tops (``TIMING block ports``). The worst hold
+at macro pins of the inline tops is -2.3 ps, from the write register of
+``pra_rob`` into its bank macros, and hold into ``pra_precode`` is -1.6 ps.
+These are among the macro pin failures that only the layout's hold repair
+clears ("Hold at the macro pins"). The unconstrained endpoints are
+fed by unit outputs that the netlists tie low. The timing took 153 s and
+2.1 GB (``pra_inline``), 53 s and 1.0 GB (``pra_lookaside``) and 116 s and
+1.7 GB (reduced) in OpenSTA.
 
 Top totals
 ~~~~~~~~~~
 
 A top's total adds its own run and the runs of all its black boxes, each once
-per instance, down to the lanes. The table gives one instance of each part,
-its instances in each top and the commit of its run. ``full`` is
-``pra_inline`` at 64 antennas and four engines, ``reduced`` is
-``pra_inline_reduced`` and ``lookaside`` is ``pra_lookaside``. These runs
-are earlier than some rows of "Units".
+per instance, down to the lanes. The table gives one instance of each part
+and its instances in each top. ``full`` is ``pra_inline`` at 64 antennas and
+four engines, ``reduced`` is ``pra_inline_reduced`` with the reduced runs of
+the Gram, whitening and precoder units, and ``lookaside`` is
+``pra_lookaside``.
 
-=========================  =======  ========  ====  =======  =========  =======
-part                         cells      area  full  reduced  lookaside  run
-=========================  =======  ========  ====  =======  =========  =======
-``pra_inline``              90,452  17,446.1     1                      53cac4c
-``pra_inline_reduced``      78,293  14,009.4              1             8e777a8
-``pra_lookaside``           73,616  16,617.5                         1  53cac4c
-``pra_engine``             163,860  20,256.2     4        2          4  f681b1d
-``pra_extend``             278,208  36,739.9    16        8         16  d4017dc
-``pra_asort``                6,389   1,279.4   128       64        128  523e558
-``pra_llr``                 40,983   4,976.8     4        2          4  53cac4c
-``pra_llr_table``           66,508   8,415.0     4        2          4  d4017dc
-``pra_llr_scale``           47,358   5,713.6     4        2          4  d4017dc
-``pra_chol``                83,386  11,211.0     1        1          1  02f5db0
-``pra_chol_pivot``          65,173   7,707.0     1        1          1  f681b1d
-``pra_chol_column``        238,964  29,669.1     1        1          1  f681b1d
-``pra_chol_matrix``         73,015   8,792.3     1        1          1  f681b1d
-``pra_chol_subst``         130,537  16,056.3     1        1          1  f681b1d
-``pra_chol_subst_lane``     36,763   4,513.3     7        7          7  30425f5
-``pra_chol_rows``               57      13.0     1        1          1  0c12403
-``pra_chol_rows_lane``      50,052   6,140.4     8        8          8  f681b1d
-``pra_chol_scalars``        21,543   2,641.0     1        1          1  f681b1d
-``pra_gram``               104,907  18,286.5     1                   1  53cac4c
-``pra_gram_reduced``        88,788  15,577.6              1             b75684c
-``pra_gram_lane``            7,126     862.8    32       32         32  53cac4c
-``pra_whiten``              20,413  14,476.8     1                   1  53cac4c
-``pra_whiten_reduced``      19,677  10,096.8              1             8e777a8
-``pra_ctx_store``           14,144   2,681.7     1                   1  53cac4c
-``pra_ctx_store_reduced``   13,876   2,640.8              1             b75684c
-``pra_whiten_mac``          37,486   4,880.2     1        1          1  53cac4c
-``pra_whiten_lane``         17,343   2,073.0    32       32         32  d4017dc
-``pra_precode``              2,078  16,524.9     1        1             86b33bb
-``pra_precode_form``       113,094  16,659.9     1        1             a899a8e
-``pra_precode_form_lane``   24,870   2,985.2    32       32             a899a8e
-``pra_precode_apply``       50,460   7,676.7     1        1             86b33bb
-``pra_precode_lane``         9,048   1,102.4    64       64             a899a8e
-=========================  =======  ========  ====  =======  =========  =======
+=============================  =======  ========  ====  =======  =========
+part                             cells      area  full  reduced  lookaside
+=============================  =======  ========  ====  =======  =========
+``pra_inline``                  96,484  18,790.2     1                    
+``pra_inline_reduced``          82,800  14,822.9              1           
+``pra_lookaside``               80,835  18,004.3                         1
+``pra_engine``                 163,975  20,320.2     4        2          4
+``pra_extend``                 278,321  36,750.8    16        8         16
+``pra_asort``                    6,397   1,279.4   128       64        128
+``pra_llr``                     40,983   4,976.8     4        2          4
+``pra_llr_table``               66,508   8,415.0     4        2          4
+``pra_llr_scale``               47,358   5,713.6     4        2          4
+``pra_chol``                    83,010  11,163.4     1        1          1
+``pra_chol_pivot``              65,780   7,770.1     1        1          1
+``pra_chol_column``            239,830  29,707.3     1        1          1
+``pra_chol_matrix``             73,422   8,835.6     1        1          1
+``pra_chol_subst``             130,537  16,056.3     1        1          1
+``pra_chol_subst_lane``         36,763   4,513.3     7        7          7
+``pra_chol_rows``                   57      12.9     1        1          1
+``pra_chol_rows_lane``          50,052   6,140.4     8        8          8
+``pra_chol_scalars``            21,543   2,641.0     1        1          1
+``pra_gram``                   104,907  18,286.5     1                   1
+``pra_gram_reduced``           106,911  18,451.0              1           
+``pra_gram_lane``                7,126     862.8    32       32         32
+``pra_whiten``                  20,413  14,476.8     1                   1
+``pra_whiten_reduced``          19,654  10,094.8              1           
+``pra_ctx_store``               14,144   2,681.7     1                   1
+``pra_ctx_store_reduced``       13,876   2,640.8              1           
+``pra_whiten_mac``              36,204   4,761.4     1        1          1
+``pra_whiten_lane``             17,343   2,073.0    32       32         32
+``pra_precode``                  2,069  16,508.2     1                    
+``pra_precode_reduced``          1,433  10,564.3              1           
+``pra_precode_form``           112,866  16,636.7     1                    
+``pra_precode_form_reduced``   108,134  14,855.9              1           
+``pra_precode_form_lane``       24,870   2,985.2    32       16           
+``pra_precode_apply``           49,937   7,674.8     1                    
+``pra_precode_apply_reduced``   14,118   2,062.8              1           
+``pra_precode_lane``             9,048   1,102.4    64       16           
+=============================  =======  ========  ====  =======  =========
 
 ======================  ==========  ===========
 top                          cells         area
 ======================  ==========  ===========
-``pra_inline``          10,405,342  1,424,512.4
-``pra_inline_reduced``   7,104,082    959,421.9
-``pra_lookaside``        8,847,962  1,216,742.3
+``pra_inline``          10,414,128  1,426,223.3
+``pra_inline_reduced``   6,254,386    849,243.3
+``pra_lookaside``        8,858,695  1,218,537.7
 ======================  ==========  ===========
-
-The reduced total counts the full-size precoder and the Gram unit of commit
-b75684c. With the 16-antenna precoder runs of "Units" in their place the
-reduced top comes to about 6.2 million cells and 845,308 square micrometres,
-and the Gram unit of commit 523e558 adds 18,123 cells and 2,873.4 square
-micrometres.
 
 Area by unit, in square micrometres and in percent of the top:
 
 =============  ================  ================  ================
 unit                       full           reduced         lookaside
 =============  ================  ================  ================
-top logic        17,446.1 (1.2)    14,009.4 (1.5)    16,617.5 (1.4)
-engines        909,048.0 (63.8)  454,524.0 (47.4)  909,048.0 (74.7)
-factorization  156,806.0 (11.0)  156,806.0 (16.3)  156,806.0 (12.9)
-Gram             45,896.1 (3.2)    43,187.2 (4.5)    45,896.1 (3.8)
-whitening        88,374.7 (6.2)    83,953.8 (8.8)    88,374.7 (7.3)
-precoder       206,941.5 (14.5)  206,941.5 (21.6)              none
+top logic        18,790.2 (1.3)    14,822.9 (1.7)    18,004.3 (1.5)
+engines        909,478.5 (63.8)  454,739.3 (53.5)  909,478.5 (74.6)
+factorization  156,902.9 (11.0)  156,902.9 (18.5)  156,902.9 (12.9)
+Gram             45,896.1 (3.2)    46,060.6 (5.4)    45,896.1 (3.8)
+whitening        88,255.9 (6.2)    83,833.0 (9.9)    88,255.9 (7.2)
+precoder       206,899.7 (14.5)   92,884.6 (10.9)              none
 =============  ================  ================  ================
 
 No timing is added up in these totals. The reduced top has half the engines,
