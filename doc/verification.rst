@@ -964,79 +964,80 @@ testbench, because a flat top holds sixteen stages.
 Results
 -------
 
-Each row gives the latest figure of a check, the commit it ran on and the
-command that gives it. The runs were made on a shared 8-core machine, so
-wall times are longer than on an idle one.
+Each row gives the figure of a check, the commit it ran on and the command
+that gives it. The runs were made on a shared 8-core machine, so wall times
+are longer than on an idle one. Commit 3f74e44 holds the release RTL, and
+the later commits change the notes and one harness fold (``enter_phase`` of
+the lookaside bench), after which the lookaside list passed again.
 
-======================================  ============  ============================  ========  ======================================
+======================================  ============  ============================  ========  ===========================================
 Figure                                  Target        Measured                      Commit    Command
-======================================  ============  ============================  ========  ======================================
-inline test list                        all pass      80 of 80                      a6b4d2b   ``make test VARIANT=inline SEED=3``
-lookaside test list                     all pass      76 of 76                      a6b4d2b   ``make test VARIANT=lookaside SEED=3``
-lint of three builds                    clean         clean                         a6b4d2b   ``make lint``
-elaboration runs                        all pass      4 of 4                        a6b4d2b   ``make elab`` of both variants
-proofs                                  all pass      33 of 33                      a6b4d2b   ``make formal``
-mutants                                 no survivor   46 killed, 5 proved, 2        a6b4d2b   ``make mutants``
+======================================  ============  ============================  ========  ===========================================
+inline test list                        all pass      83 of 83                      3f74e44   ``make test VARIANT=inline SEED=3``
+lookaside test list                     all pass      86 of 86                      3f74e44   ``make test VARIANT=lookaside SEED=3``
+reduced test list                       all pass      11 of 11                      3f74e44   ``make test VARIANT=inline CONFIG=reduced``
+lint of three builds and size check     clean         clean                         3f74e44   ``make lint``
+elaboration runs                        all pass      7 of 7                        3f74e44   ``make elab`` of both variants
+proofs                                  all pass      33 of 33                      3f74e44   ``make formal``
+mutants                                 no survivor   46 killed, 5 proved, 2        3f74e44   ``make mutants``
                                                       waived, 0 open
-proof of M23 on the package             PASS          PASS (8 s)                    5c02a09   ``dv/mutants/run.sh --prove M23``
-line coverage                           90 %          98.7 %                        a6b4d2b   ``make coverage``
-branch coverage                         90 %          97.7 %                        a6b4d2b   ``make coverage``
-cover points                            all hit       66 of 66                      a6b4d2b   ``make coverage``
-CI wall time                            30 min        48.5 min                      a6b4d2b   ``.ci/run``
-======================================  ============  ============================  ========  ======================================
+line coverage                           90 %          99.0 %                        3f74e44   ``make coverage``
+branch coverage                         90 %          98.1 %                        3f74e44   ``make coverage``
+cover points                            all hit       66 of 66                      3f74e44   ``make coverage``
+CI wall time                            30 min        32.3 min                      3f74e44   ``.ci/run``
+======================================  ============  ============================  ========  ===========================================
 
-In the coverage run of a6b4d2b both exclusions named lines that the default
-arms had left, so they removed other points (a case arm of the
-factorization state and a line of the Gram unit) and left the default arms
-counted. The exclusions now name the default arms, and coverage has not
-been measured with them.
+The wall time of each check in the ``.ci/run`` of 3f74e44 on a clean clone
+with ``CI=true`` and an empty ``HOME``, where every check exited with 0. The
+run shared the machine with the synthesis of the tops.
 
-The wall time of each check in the ``.ci/run`` of a6b4d2b, where every check
-exited with 0:
-
-==========================================  ============
-Check                                       Wall time
-==========================================  ============
-``make lint``                               17.4 min
-``make elab VARIANT=inline``                26.2 min
-``make elab VARIANT=lookaside``             6.0 min
-``make formal``                             15.9 min
-``make test-build``                         21.5 min
-``make test VARIANT=inline SEED=3``         6.3 min
-``make test VARIANT=lookaside SEED=3``      2.3 min
-``make mutants``                            26.6 min
-``make coverage``                           24.7 min
-==========================================  ============
+==============================================  ============
+Check                                           Wall time
+==============================================  ============
+``make lint``                                   10.2 min
+``make elab VARIANT=inline``                    18.0 min
+``make elab VARIANT=lookaside``                 3.3 min
+``make formal``                                 7.9 min
+``make test-build``                             12.5 min
+``make test VARIANT=inline SEED=3``             3.3 min
+``make test VARIANT=lookaside SEED=3``          1.4 min
+``make test VARIANT=inline CONFIG=reduced``     0.3 min
+``make mutants``                                19.6 min
+``make coverage``                               18.8 min
+==============================================  ============
 
 Targets of the requirements:
 
 ======================================  ============  ============================  ========  ======================================
 Figure                                  Target        Measured                      Commit    Command
 ======================================  ============  ============================  ========  ======================================
-cycles per vector per engine, inline    at most 45    39.02 average and worst, 0    be5194c   ``make throughput``
+cycles per vector per engine, inline    at most 45    39.02 average and worst, 0    3f74e44   ``make throughput``
                                                       LLR mismatches in 4,096
                                                       records
-the same through the DMA                at most 45    39.26, 0 LLR mismatches       be5194c   ``make throughput-lookaside``
-hard-decision BER at 20 dB              none          9.70e-3 (model 9.56e-3)       be5194c   ``make throughput``
-ROB high-water mark                     at most 64    53                            be5194c   ``make throughput``
-largest latency over B(v), E(v)         at most 1     0.213, 0.301                  be5194c   ``make throughput``
-data read bursts in flight              at least 32   32 (``DMA_RD_HWM`` 33 with    be5194c   ``make throughput-lookaside``
+the same through the DMA                at most 45    39.26, 0 LLR mismatches       3f74e44   ``make throughput-lookaside``
+hard-decision BER at 20 dB              none          9.70e-3 (model 9.56e-3)       3f74e44   ``make throughput``
+ROB high-water mark                     at most 64    53                            3f74e44   ``make throughput``
+largest latency over B(v), E(v)         at most 1     0.213, 0.301                  3f74e44   ``make throughput``
+data read bursts in flight              at least 32   32 (``DMA_RD_HWM`` 33 with    3f74e44   ``make throughput-lookaside``
                                                       descriptor reads)
 BER gap to strict sort at 1e-3          0.3 dB        0.000 dB (22.728 and 22.727   1dbd5b8   ``make ber``
                                                       dB)
-the same, short sweep                   0.3 dB        0.000 dB (22.709 and 22.708   be5194c   ``make ber-quick``
+the same, short sweep                   0.3 dB        0.000 dB (22.709 and 22.708   3f74e44   ``make ber-quick``
                                                       dB)
-L and M against double precision        2^-10         L 4.11e-6, M 3.01e-6          be5194c   ``make unit-pra_chol SEED=3``
-L and A of the RTL against NumPy        2^-10         L 6.23e-6, A 3.19e-6          be5194c   ``test_factor_rtl``
-L and z at the engines against NumPy    2^-10         L 2.86e-6, z 1.9e-5           be5194c   ``test_top_factor``
-precoder SQNR, condition number 100     45 dB         75.26 dB, 0 sample            be5194c   ``make precode-sqnr``
+L and M against double precision        2^-10         L 4.11e-6, M 3.01e-6          3f74e44   ``make unit-pra_chol SEED=3``
+L and A of the RTL against NumPy        2^-10         L 6.23e-6, A 3.19e-6          3f74e44   ``test_factor_rtl``
+L and z at the engines against NumPy    2^-10         L 2.86e-6, z 1.9e-5           3f74e44   ``test_top_factor``
+precoder SQNR, condition number 100     45 dB         75.26 dB, 0 sample            3f74e44   ``make precode-sqnr``
                                                       mismatches in 2,048 REs
-W against NumPy, worst run              2^-10         6.91e-4 (one layer, 16        be5194c   ``test_precode_weights``
+W against NumPy, worst run              2^-10         6.91e-4 (one layer, 16        3f74e44   ``test_precode_weights``
                                                       antennas)
-H^T W identity, phase, gain and power   10^-2         1.95e-4, 1.5e-5 rad, 1.4e-3   be5194c   ``test_precode_weights``
+H^T W identity, phase, gain and power   10^-2         1.95e-4, 1.5e-5 rad, 1.4e-3   3f74e44   ``test_precode_weights``
 ======================================  ============  ============================  ========  ======================================
 
-The engine input queues of the ``make throughput`` run of be5194c were
+The full accuracy sweep ran on 1dbd5b8. It runs only ``model/pra_ber``, and
+no file of ``model/`` has changed since that commit.
+
+The engine input queues of the ``make throughput`` run of 3f74e44 were
 never full, so the engines did not set the rate. The per-stage figures of
 that run follow, against 90 bank-cycles per vector for a bank pair at 45
 cycles per vector.
