@@ -334,7 +334,7 @@ report of ``make coverage`` counts only the cover points in
 Results
 -------
 
-Every proof passed in the CI run of commit a6b4d2b (verification note,
+Every proof passed in the CI run of commit 3f74e44 (verification note,
 "Results"). The run times in the table are those of ``make formal JOBS=2`` at
 commit d2a2ec5 on the shared 8-core machine while other jobs ran, so an idle
 machine is faster. A k-induction result holds at every depth at the size

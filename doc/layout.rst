@@ -288,7 +288,7 @@ synthesis note ("Units" and "Top totals").
 ======================  ======================  =====================================
 unit                    cells of its own logic  cells flat, with its blocks and lanes
 ======================  ======================  =====================================
-``pra_chol_matrix``     73,015                  73,015
+``pra_chol_matrix``     73,422                  73,422
 ``pra_llr``             40,983                  154,849
 ``pra_chol_column``     239,830                 239,830
 ``pra_extend``          278,321                 278,321
@@ -297,16 +297,16 @@ unit                    cells of its own logic  cells flat, with its blocks and 
 ``pra_chol_rows``       57                      400,473
 ``pra_whiten``          20,413                  625,737
 ``pra_precode_form``    112,866                 908,706
-``pra_chol``            83,386                  1,271,905
-``pra_precode``         2,067                   1,539,782
-``pra_engine``          163,860                 1,636,697
-``pra_inline_reduced``  78,293                  7,104,082
-``pra_lookaside``       73,616                  8,847,962
-``pra_inline``          90,452                  10,405,342
+``pra_chol``            83,010                  1,271,936
+``pra_precode``         2,069                   1,539,784
+``pra_engine``          163,975                 1,636,812
+``pra_inline_reduced``  82,800                  6,254,386
+``pra_lookaside``       80,835                  8,858,695
+``pra_inline``          96,484                  10,414,128
 ======================  ======================  =====================================
 
 The requirements' ``make pnr`` build, the inline top at 16 antennas and two
-engines (``pra_inline_reduced``), comes to about 7.1 million cells by the
+engines (``pra_inline_reduced``), comes to about 6.3 million cells by the
 synthesis totals. That is more than a hundred times the largest layout this
 machine can hold, so the build has no layout, and this is a miss of the
 release sign-off. Its synthesis also leaves five units as black boxes, which

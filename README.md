@@ -106,29 +106,31 @@ model/pra_ber --k 32 --qam 64 --esn0 14:24:0.5 --vectors 200000
 
 Uplink: four 64-QAM layers, 64 antennas, K = 32, 16 segments, i.i.d.
 Rayleigh channels. Downlink: eight layers, 64 antennas, condition number 100.
-Details are in the verification note, "Results".
+Commit 3f74e44 holds the release RTL. Details are in the verification note,
+"Results".
 
 | figure | target | measured | commit | make target |
 |---|---|---|---|---|
-| LLR mismatches against the model, 4,096 vectors at 20 dB | 0 | 0 | be5194c | `throughput` |
-| cycles per vector per engine, inline and through the DMA | at most 45 | 39.02, 39.26 | be5194c | `throughput`, `throughput-lookaside` |
-| read bursts of 256 bytes in flight | at least 32 | 32 | be5194c | `throughput-lookaside` |
-| ROB high-water mark | reported | 53 | be5194c | `throughput` |
-| gap to double-precision strict-sort K-best at BER 1e-3 | at most 0.3 dB | 0.000 dB | 1dbd5b8 | `ber` |
-| L and A against NumPy, condition 1 to 100 | 2^-10 | 6.23e-6, 3.19e-6 | be5194c | `test` |
-| precoder SQNR, 2,048 REs, no sample mismatch | at least 45 dB | 75.26 dB | be5194c | `precode-sqnr` |
-| mutants killed, proved, waived, open (53 rows) | at most 2 waived | 46, 5, 2, 0 | a6b4d2b | `mutants` |
-| RTL line and branch coverage | 90 % | 98.7 %, 97.7 % | a6b4d2b | `coverage` |
+| LLR mismatches against the model, 4,096 vectors at 20 dB | 0 | 0 | 3f74e44 | `throughput` |
+| cycles per vector per engine, inline and through the DMA | at most 45 | 39.02, 39.26 | 3f74e44 | `throughput`, `throughput-lookaside` |
+| read bursts of 256 bytes in flight | at least 32 | 32 | 3f74e44 | `throughput-lookaside` |
+| ROB high-water mark | reported | 53 | 3f74e44 | `throughput` |
+| gap to double-precision strict-sort K-best at BER 1e-3 | at most 0.3 dB | 0.000 dB | 1dbd5b8 (model unchanged since) | `ber` |
+| L and A against NumPy, condition 1 to 100 | 2^-10 | 6.23e-6, 3.19e-6 | 3f74e44 | `test` |
+| precoder SQNR, 2,048 REs, no sample mismatch | at least 45 dB | 75.26 dB | 3f74e44 | `precode-sqnr` |
+| precoder SQNR of the reduced build, 16 antennas | at least 45 dB | 78.3 dB | 3f74e44 | `test CONFIG=reduced` |
+| mutants killed, proved, waived, open (53 rows) | at most 2 waived | 46, 5, 2, 0 | 3f74e44 | `mutants` |
+| RTL line and branch coverage, cover points | 90 %, all | 99.0 %, 98.1 %, 66 of 66 | 3f74e44 | `coverage` |
 
 Synthesis at 2.22 ns on ASAP7, before placement, each top timed against the
 timing models of its units (synthesis note, "Results"). Cells and area are
-sums of the unit runs.
+sums of the unit runs, all of the release RTL.
 
 | top | cells | area (µm²) | setup | hold | hold at macro pins | commit | make target |
 |---|---|---|---|---|---|---|---|
-| `pra_inline` | 10.4 million | 1,424,512 | +296.4 ps | +1.4 ps | -1.6 ps | cd6a6ac | `synth-timing UNIT=pra_inline` |
-| `pra_lookaside` | 8.8 million | 1,216,742 | +423.1 ps | +1.4 ps | -30.0 ps | cd6a6ac | `synth-timing UNIT=pra_lookaside` |
-| `pra_inline`, reduced | 7.1 million | 959,422 | +307.2 ps | +1.4 ps | -1.6 ps | cd6a6ac | `synth-timing UNIT=pra_inline CONFIG=reduced` |
+| `pra_inline` | 10.4 million | 1,426,223 | +97.9 ps | +1.4 ps | -2.3 ps | 3f74e44 | `synth UNIT=pra_inline` |
+| `pra_lookaside` | 8.9 million | 1,218,538 | +124.0 ps | +1.4 ps | -30.0 ps | 3f74e44 | `synth UNIT=pra_lookaside` |
+| `pra_inline`, reduced | 6.3 million | 849,243 | +112.8 ps | +1.4 ps | -2.3 ps | 3f74e44 | `synth UNIT=pra_inline CONFIG=reduced` |
 
 Six blocks pass every layout check (`make pnr UNIT=...`, layout note,
 "Results"): `pra_egress`, `pra_asort`, `pra_psk` and `pra_precode_lane` on
@@ -140,36 +142,37 @@ simulation").
 
 ## Known issues
 
-- CI took 48.5 minutes on commit a6b4d2b, over its half-hour aim, on a loaded machine (best 21.2 minutes).
-- The requirements' `make pnr` build (reduced top, 7.1 million cells) has no layout, because 60,000 cells take 18 GB of the 23 GB here.
+- CI took 32.3 minutes on commit 3f74e44, over its half-hour aim, on a machine shared with synthesis runs (the mutants and the inline elaboration are the longest checks).
+- The requirements' `make pnr` build (reduced top, 6.3 million cells) has no layout, because 60,000 cells take 18 GB of the 23 GB here.
 - `make pnr` fails as a whole, because it refuses `pra_whiten_mac` and `pra_precode_apply` (black-box lanes).
 - The `pra_rob` and `pra_ctx_store` layouts miss hold at macro write data pins (best -76.6 and -10.0 ps), because the repair stops short.
 - The `pra_ingress` layout has not finished, because routing takes hours (best +10.3 ps setup, +16.5 ps hold).
-- The `pra_csr` layout predates the ring write checks, because it has not been run again.
+- The `pra_csr` layout predates the ring write checks and the ring restart, because it has not been run again on them.
 - Nine blocks of `PNR_UNITS` have no layout, because five did not finish or run and four need 14 to 20 GB (layout note).
 - Before placement, macro pins fed straight from a port or flop fail hold by up to 30 ps, because of the macros' flat 50 ps hold time.
-- The tops were last timed on commit cd6a6ac, because a rerun on 1dbd5b8 was stopped before every unit had run.
-- `pra_chol_column` (-395.2 ps), `pra_chol_subst` (-228.1 ps) and `pra_chol_rows` (-4.4 ps) fail their flat port budgets and pass only in an older `pra_chol` timing.
+- `pra_chol_column` (-395.2 ps), `pra_chol_subst` (-228.1 ps) and `pra_chol_rows` (-4.4 ps) fail their flat port budgets alone, because their inputs or outputs have no budget of their own, and pass in `pra_chol` (+119.3, +195.5 and +377.5 ps).
 - `pra_llr` has no timing model, because writing one did not finish in 17 minutes, so `pra_engine` links its netlist.
 - Whole-top hold from a unit output uses its longest clock-to-output delay, because a model keeps one delay per arc (thinnest +1.4 ps).
+- No gate-level run uses a netlist of the release RTL. The `make gls` and `make gls-top` runs are of earlier netlists (verification note, "Gate-level simulation").
 - No complete top netlist runs in a test, because it would need roughly 80 to 100 GB.
 - The gate-level reset check of `pra_chol_matrix` fails, because the cell models AND a bit with its own inverse to X (`make gls-reconverge`).
-- The gate-level runs of `pra_rob` alone predate b0cf8c8, because its present netlist ran only inside the two full tops.
-- The `make gls-top` run of `pra_precode_form` is of commit f2046b7, because the netlist of its present RTL has run only the reset check.
 - Only the `make gls-top` runs of `pra_gram_lane`, `pra_chol_column` and `pra_engine` started flops from random values, because the others predate 9f296f6.
-- With the RTL assertions in, the `pra_extend` library of `make gls-top` fires assertions of the PC, PS and PSK blocks in cycle 7, and the cause is not known. The RTL run passes with them, and the netlist has none.
-- The reduced build (16 antennas, two engines) is only synthesized and linted. No elaboration or top-level test runs it, because the harnesses build the full-size tops. Its precoder has a unit test (`make unit-pra_precode_reduced`).
-- The retry and fallback events of `pra_engine` wait in 4-bit pending counts that only an assertion keeps from wrapping, so a long burst could lose events.
+- The reduced build has no throughput target of its own (about 72 cycles per vector per engine at 16 antennas) and no coverage or gate-level run.
+- The engine's retry and fallback queues are sized from a backlog of 10 that the engine note argues from a 19-cycle gap between two events of one vector, and that gap is checked by an assertion in simulation, not proved.
 - The latency checks are loose, because at full load E(v) is 3,300 to 4,400 cycles against latencies near 500.
 - An engine holding a vector with K above 43 and one of more than four layers admits at most three vectors, to avoid a survivor-slot deadlock.
 - `make gls` uses macro models that hold their read data, because nothing here shows whether the real macros do.
 - The slow-group check of `unit-pra_whiten` fails when the fifth release comes within two cycles of the fourth, because it samples the count two cycles after the fourth.
-- After `RING_CTRL.ENABLE` is cleared with descriptors still to fetch, no register shows the fetch index or an idle DMA, so firmware must set ENABLE again and wait for `RING_HEAD` to equal `RING_TAIL` before it resizes the ring (design review RR-06).
-- The ring indices cannot be restarted. A ring that must start again at index 0, or shrink to `RING_HEAD` or below, needs a reset of the block, which also abandons the descriptors in flight (design review RR-09).
 - `cfg_ready_o` of `pra_asort` goes X in `make gls` when `cfg_i` is X with its valid low, because it depends on the context in `cfg_i`.
 - Mutants M25 and M42 are proved equivalent only under assertions, and `slot_only_on_load_a` would not see a slot rewritten with its own value.
 - Only the top-level tests check the ingress skid buffer, because the ingress testbench feeds its model from the skid buffer output.
 - Lookaside resets in the write phases seldom meet a read in flight, because the DMA reads far ahead, and an aborted job gets no second error.
 - Registers that show an input are checked only for 0 and a counter write with PSTRB 0 is not tested, because the register check runs from reset without traffic.
 - The identity, phase and gain checks of the precoder weights stop at condition number 3, because the loading moves H^T W from the identity above it.
-- A `Cfg` with other segment counts or bank depths than the shipped builds is not supported. Some ports are sized by the package constants `MaxSegments` and `BankDepth`, and no elaboration check ties them to `Cfg`.
+- A `Cfg` whose segment count or bank depth differs from `MaxSegments` or `BankDepth` is refused at elaboration, because `pra_llr` still sizes its ports from these constants.
+- At a saturated radius (2^24 - 1) the PSK walk skips the rings outside the reach interval, so an attempt can examine fewer points than the constellation holds. The model does the same, and only the unit test's stimulus reaches this case.
+- The checkers of `dv/formal/sva` are bound into unit tests and, for the walker, the stage library, but not into the top-level harness. Three parts of the proofs have no concurrent twin, `pra_fifo` has no proof of its own, and the ROB checker compares records by value.
+- Restarts refused while busy are tried only while a descriptor is between its read and its status write. The end of a drain is covered by `IDLE` reads, not by restarts.
+- CI runs each unit testbench at seed 3 only. A fault of the DMA testbench showed at seed 18 and is fixed, and other seeds are not run in CI.
+- Direct `pra_sim` runs check `BUILD` only against the model, and the register note gives no `ROB_HWM` bound for the reduced build.
+- The duplicate-child check of design review row DR-14 is a check of the extend testbench, not an RTL assertion.
