@@ -42,7 +42,7 @@ CCACHE_BASEDIR := $(CURDIR)
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
-.PHONY: all lint test elab unit-tests py-tests model sim clean help
+.PHONY: all lint test elab sim clean help
 all: lint test elab
 
 help:

@@ -682,4 +682,6 @@ shown.
        ``RING_STATUS`` read in the first access after a restart, then
        descriptors from index 0 with sequence numbers from 0), ``make
        synth UNIT=pra_csr`` and ``make synth UNIT=pra_dma``
-     - not run: RTL not yet written
+     - passed: ``ring_restart_idle`` (seed 3), and on 3f74e44 ``make synth
+       UNIT=pra_csr`` (+402.5 ps), ``make synth UNIT=pra_dma`` (+669.2 ps)
+       and the lookaside top (+124.0 ps, synthesis note, "Results")
