@@ -203,17 +203,17 @@ unit                  cells after placement  core area  utilization  setup WC  h
 ``pra_gram_lane``     7,573                  2,141.6    40.9 %       52.6      36.7     66.2       0    83 min     2.6 GB       cebadf3  ``make pnr UNIT=pra_gram_lane``
 ``pra_psk``           9,660                  2,901.4    41.6 %       157.8     23.4     25.1       0    35 min     6.3 GB       0a0985c  ``make pnr UNIT=pra_psk PNR_CORES=3``
 ``pra_precode_lane``  9,555                  2,732.3    40.5 %       45.9      47.6     81.4       0    31 min     3.2 GB       0a0985c  ``make pnr UNIT=pra_precode_lane PNR_CORES=3``
-``pra_csr``           15,259                 4,283.4    43.1 %       201.7     18.1     17.6       0    121 min    5.1 GB       92cdb6b  ``make pnr UNIT=pra_csr PNR_CORES=3``
+``pra_csr``           15,759                 4,426.0    43.0 %       149.6     24.7     39.0       0    32 min     5.4 GB       3f74e44  ``make pnr UNIT=pra_csr PNR_CORES=4``
 ``pra_ctx_store``     17,757                 7,114.6    46.0 %       107.1     -10.0    not given  0    166 min    6.4 GB       92cdb6b  ``make pnr UNIT=pra_ctx_store PNR_CORES=3``
 ====================  =====================  =========  ===========  ========  =======  =========  ===  =========  ===========  =======  ==============================================
 
 * ``pra_egress``, ``pra_asort``, ``pra_gram_lane``, ``pra_psk`` and
   ``pra_precode_lane`` pass every check (``PNR PASS``), and none of their
   modules has changed since their commits.
-* ``pra_csr`` passes every check, at 939.1 ps register to register, 1,130.0 ps
-  recovery and 35.6 ps removal. Its RTL is that of commit 92cdb6b, and the
-  ring write checks of commit 04a7698 have changed the block since, so this
-  layout no longer stands for it.
+* ``pra_csr`` passes every check on the release RTL, through its wrapper
+  ``pra_csr_inline`` as the inline top places it, at 786.3 ps register to
+  register, 1,112.3 ps recovery and 26.0 ps removal. Its worst setup path is
+  the APB path from an input to an output port, which has both port budgets.
 * ``pra_ctx_store`` routed every net without a DRC violation and met setup,
   but misses hold at the fast corner by 10.0 ps. The worst path runs from the
   port ``load_l_i[3007]`` through three gates into a ``wdata_in`` pin of a row
