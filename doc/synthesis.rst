@@ -505,8 +505,8 @@ stage control and fetch unit, ``pra_rob``, the tops, the new modules
 ``pra_csr_inline`` changed (``git diff --stat 5c02a09 3f74e44 -- rtl syn``),
 and none of these is inside the hierarchy of a unit run on 5c02a09, so those
 runs read the same design. ``pra_engine``, ``pra_rob``, ``pra_dma``,
-``pra_csr``, ``pra_psk`` and the three tops ran on 3f74e44, each after the
-runs of its black boxes.
+``pra_csr``, ``pra_psk``, ``pra_egress`` and the three tops ran on 3f74e44,
+each after the runs of its black boxes.
 
 Slacks are in ps. Setup is the worst slack at the slow corner over the
 ``clk_i``, ``unit_inputs`` and ``macro_pins`` groups, with its
@@ -552,6 +552,7 @@ unit                           cells    area    setup   reg to reg  hold   macro
 ``pra_precode``                2,069    16,508  97.9    97.9        25.3   -30.0       5c02a09  ``make synth UNIT=pra_precode``
 ``pra_ingress``                22,767   3,566   159.1   1,258.2     26.7   no macros   5c02a09  ``make synth UNIT=pra_ingress``
 ``pra_rob``                    36,214   9,199   188.3   446.1       10.0   -1.9        3f74e44  ``make synth UNIT=pra_rob``
+``pra_egress``                 2,678    406     825.3   1,745.8     23.0   no macros   3f74e44  ``make synth UNIT=pra_egress``
 ``pra_dma``                    33,306   6,984   669.2   771.2       15.7   -30.0       3f74e44  ``make synth UNIT=pra_dma``
 ``pra_csr``                    12,641   1,688   402.5   1,358.5     10.0   no macros   3f74e44  ``make synth UNIT=pra_csr``
 ``pra_gram_reduced``           106,911  18,451  571.3   571.3       21.1   1.1         5c02a09  ``make synth UNIT=pra_gram CONFIG=reduced``

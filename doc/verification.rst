@@ -1097,59 +1097,62 @@ Other results:
   cause of the changed timing was not found.
 * ``make gls-macros`` and ``make gls-reconverge`` passed on 5c02a09.
 
-The gate-level runs follow. The commit is that of the RTL synthesized into
-the netlist. "Tied" means the unit's blocks or lanes were black boxes tied
-to 0, which its own run leaves unchecked. The ``make gls-top`` runs marked *
-started their netlist flops from random values. The others were made before
-the cell models did so, and most likely started them at 0.
+The gate-level runs follow. ``make gls`` ran on the netlists of the release
+RTL (commit 3f74e44, or 5c02a09 for the units that 3f74e44 does not change,
+synthesis note, "Results"). A ``make gls-top`` result marked "on" a commit is
+an earlier run on the netlist of that commit. "Tied" means the unit's blocks
+or lanes were black boxes tied to 0, which its own run leaves unchecked.
 
-=========================  ===============================  ================  ================
-Unit                       ``make gls``                     ``make gls-top``  Netlist commit
-                                                                              (gls, gls-top)
-=========================  ===============================  ================  ================
-``pra_ingress``            PASS, framing test               PASS              d4017dc, f681b1d
-``pra_rob``                PASS, traffic test               PASS              d4017dc, f681b1d
-``pra_asort``              PASS, placement test             PASS              d4017dc, 8e777a8
-``pra_dma``                PASS, descriptor test            PASS              d4017dc, f681b1d
-``pra_egress``             PASS                             PASS              d4017dc
-``pra_csr_inline``         PASS, register test              PASS              d4017dc
-``pra_ctx_store``          PASS                             PASS              d4017dc
-``pra_chol_scalars``       PASS                             PASS              d4017dc
-``pra_llr_table``          PASS                             PASS              d4017dc
-``pra_llr_scale``          PASS                             PASS              d4017dc
-``pra_llr``                PASS, tied                       PASS              f2046b7
-``pra_engine``             PASS, tied                       PASS *            f0df057
-``pra_extend``             PASS                             PASS              f0df057
-``pra_psk``                PASS, from ``pra_extend``        not run           f0df057
-``pra_gram_lane``          PASS, product test               PASS *            d4017dc, f0df057
-``pra_precode_lane``       PASS, sum test                   PASS              d4017dc
-``pra_whiten_lane``        PASS                             PASS              d4017dc
-``pra_precode_form_lane``  PASS                             PASS              d4017dc
-``pra_chol_rows_lane``     PASS                             PASS              d4017dc
-``pra_chol_subst_lane``    PASS                             PASS              d4017dc
-``pra_gram``               PASS, tied                       PASS              30425f5
-``pra_whiten``             PASS, tied                       PASS              f0df057
-``pra_whiten_mac``         PASS, tied                       PASS              c87eb60
-``pra_precode``            PASS, tied                       PASS              523e558
-``pra_precode_apply``      PASS, tied                       PASS              f2046b7
-``pra_precode_form``       PASS, tied                       PASS              c87eb60, f2046b7
-``pra_chol``               PASS, tied                       PASS              523e558
-``pra_chol_rows``          PASS, tied                       PASS              523e558
-``pra_chol_subst``         PASS, tied                       PASS              523e558
-``pra_chol_pivot``         PASS                             PASS              c87eb60
-``pra_chol_column``        PASS                             PASS *            1b930f9
-``pra_chol_matrix``        FAIL, X pessimism of ``x_o``     PASS              c87eb60
-``pra_inline``             PASS, register test, tied        PASS              f0df057
-``pra_lookaside``          PASS, register and descriptor    PASS              f0df057
+=========================  ===============================  ================  =======
+Unit                       ``make gls``                     ``make gls-top``  Netlist
+=========================  ===============================  ================  =======
+``pra_ingress``            PASS, framing test               PASS on f681b1d   5c02a09
+``pra_rob``                PASS, traffic test               PASS              3f74e44
+``pra_asort``              PASS, placement test             PASS on 8e777a8   5c02a09
+``pra_dma``                PASS, descriptor test            PASS              3f74e44
+``pra_egress``             PASS                             PASS on d4017dc   3f74e44
+``pra_csr_inline``         PASS, register test              PASS              3f74e44
+``pra_ctx_store``          PASS                             PASS on d4017dc   5c02a09
+``pra_chol_scalars``       PASS                             PASS on d4017dc   5c02a09
+``pra_llr_table``          PASS                             PASS on d4017dc   5c02a09
+``pra_llr_scale``          PASS                             PASS on d4017dc   5c02a09
+``pra_llr``                PASS, tied                       PASS on f2046b7   5c02a09
+``pra_engine``             PASS, tied                       PASS              3f74e44
+``pra_extend``             PASS                             PASS on f0df057   5c02a09
+``pra_psk``                PASS, from ``pra_extend``        not run           5c02a09
+``pra_gram_lane``          PASS, product test               PASS on f0df057   5c02a09
+``pra_precode_lane``       PASS, sum test                   PASS on d4017dc   5c02a09
+``pra_whiten_lane``        PASS                             PASS on d4017dc   5c02a09
+``pra_precode_form_lane``  PASS                             PASS on d4017dc   5c02a09
+``pra_chol_rows_lane``     PASS                             PASS on d4017dc   5c02a09
+``pra_chol_subst_lane``    PASS                             PASS on d4017dc   5c02a09
+``pra_gram``               PASS, tied                       PASS on 30425f5   5c02a09
+``pra_whiten``             PASS, tied                       PASS on f0df057   5c02a09
+``pra_whiten_mac``         PASS, tied                       PASS on c87eb60   5c02a09
+``pra_precode``            PASS, tied                       PASS on 523e558   5c02a09
+``pra_precode_apply``      PASS, tied                       PASS on f2046b7   5c02a09
+``pra_precode_form``       PASS, tied                       PASS on f2046b7   5c02a09
+``pra_chol``               PASS, tied                       PASS on 523e558   5c02a09
+``pra_chol_rows``          PASS, tied                       PASS on 523e558   5c02a09
+``pra_chol_subst``         PASS, tied                       PASS on 523e558   5c02a09
+``pra_chol_pivot``         PASS                             PASS on c87eb60   5c02a09
+``pra_chol_column``        PASS                             PASS on 1b930f9   5c02a09
+``pra_chol_matrix``        FAIL, X pessimism of ``x_o``     PASS on c87eb60   5c02a09
+``pra_inline``             PASS, register test, tied        PASS              3f74e44
+``pra_lookaside``          PASS, register and descriptor    PASS              3f74e44
                            tests, tied
-``pra_inline_reduced``     PASS, register test, tied        not run           f0df057
-=========================  ===============================  ================  ================
+``pra_inline_reduced``     PASS, register test, tied        not run           3f74e44
+=========================  ===============================  ================  =======
 
-The ``pra_lookaside`` testbench now wraps its ring tail to 0 where it wrote a
-tail of 4 before the ring write rules, and that step has not run on a
-netlist. The ``make gls-top`` runs of the inline harness printed the output
-of the RTL run line for line, except the largest dispatch-to-write latency
-of the ROB, which synthesis removes because it drives no port.
+The register block ran from the netlist of ``make pnr UNIT=pra_csr``
+(through ``pra_csr_inline``), because ``make synth UNIT=pra_csr`` maps the
+module at its defaults. ``pra_psk`` ran from its place in the ``pra_extend``
+netlist. The ``make gls-top`` runs were judged by pass or fail, not compared
+line by line with the RTL run. Run with ``+x_payload``, which drives every
+payload X while its valid is low, 26 of 28 units kept their control outputs
+known. ``cfg_ready_o`` of ``pra_asort`` and ``beat_ready_o`` of
+``pra_whiten`` went X, because both read a field of the payload
+(``beat_i.kind`` in ``pra_whiten``) while its valid is low.
 
 Not run:
 

@@ -9,7 +9,7 @@ SYNTH_UNITS ?= pra_gram_lane pra_gram pra_chol_pivot pra_chol_column pra_chol_ma
 	pra_chol_subst_lane pra_chol_subst pra_chol_rows_lane pra_chol_rows pra_chol_scalars pra_chol \
 	pra_whiten_lane pra_whiten_mac pra_ctx_store pra_whiten pra_extend pra_asort \
 	pra_llr_table pra_llr_scale pra_llr pra_engine pra_precode_lane pra_precode_apply \
-	pra_precode_form_lane pra_precode_form pra_precode pra_ingress pra_rob pra_dma \
+	pra_precode_form_lane pra_precode_form pra_precode pra_ingress pra_rob pra_egress pra_dma \
 	pra_inline pra_lookaside
 SYNTH_TOPS := pra_inline pra_lookaside
 SYNTH_CORES ?= 4

@@ -135,7 +135,7 @@ sums of the unit runs, all of the release RTL.
 Six blocks pass every layout check (`make pnr UNIT=...`, layout note,
 "Results"): `pra_egress`, `pra_asort`, `pra_psk` and `pra_precode_lane` on
 commit 0a0985c, `pra_gram_lane` on cebadf3 and `pra_csr` on the release
-commit 3f74e44, with at least +45.9 ps of setup and +9.8 ps of hold. Every unit netlist but
+commit 3f74e44, with at least +45.9 ps of setup and +9.8 ps of hold. Every unit netlist of the release RTL but
 `pra_chol_matrix` passes `make gls`, and every unit has passed `make gls-top`,
 with the limits given under the known issues (verification note, "Gate-level
 simulation").
@@ -152,7 +152,7 @@ simulation").
 - `pra_chol_column` (-395.2 ps), `pra_chol_subst` (-228.1 ps) and `pra_chol_rows` (-4.4 ps) fail their flat port budgets alone, because their inputs or outputs have no budget of their own, and pass in `pra_chol` (+119.3, +195.5 and +377.5 ps).
 - `pra_llr` has no timing model, because writing one did not finish in 17 minutes, so `pra_engine` links its netlist.
 - Whole-top hold from a unit output uses its longest clock-to-output delay, because a model keeps one delay per arc (thinnest +1.4 ps).
-- No gate-level run uses a netlist of the release RTL. The `make gls` and `make gls-top` runs are of earlier netlists (verification note, "Gate-level simulation").
+- Only the `make gls-top` runs of `pra_csr`, `pra_rob`, `pra_dma`, `pra_engine` and the own logic of the two full tops are of release netlists. The others are of earlier netlists, because the runs take up to 20 minutes each (verification note, "Gate-level simulation").
 - No complete top netlist runs in a test, because it would need roughly 80 to 100 GB.
 - The gate-level reset check of `pra_chol_matrix` fails, because the cell models AND a bit with its own inverse to X (`make gls-reconverge`).
 - Only the `make gls-top` runs of `pra_gram_lane`, `pra_chol_column` and `pra_engine` started flops from random values, because the others predate 9f296f6.
@@ -162,7 +162,8 @@ simulation").
 - An engine holding a vector with K above 43 and one of more than four layers admits at most three vectors, to avoid a survivor-slot deadlock.
 - `make gls` uses macro models that hold their read data, because nothing here shows whether the real macros do.
 - The slow-group check of `unit-pra_whiten` fails when the fifth release comes within two cycles of the fourth, because it samples the count two cycles after the fourth.
-- `cfg_ready_o` of `pra_asort` goes X in `make gls` when `cfg_i` is X with its valid low, because it depends on the context in `cfg_i`.
+- `cfg_ready_o` of `pra_asort` and `beat_ready_o` of `pra_whiten` go X at gate level when their payload is X with its valid low, because each reads a payload field.
+- `make synth UNIT=pra_csr` maps the register block at its module defaults, which neither top uses, so its gate-level runs take the netlist of `make pnr UNIT=pra_csr`.
 - Mutants M25 and M42 are proved equivalent only under assertions, and `slot_only_on_load_a` would not see a slot rewritten with its own value.
 - Only the top-level tests check the ingress skid buffer, because the ingress testbench feeds its model from the skid buffer output.
 - Lookaside resets in the write phases seldom meet a read in flight, because the DMA reads far ahead, and an aborted job gets no second error.
