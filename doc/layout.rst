@@ -204,12 +204,13 @@ unit                  cells after placement  core area  utilization  setup WC  h
 ``pra_psk``           9,660                  2,901.4    41.6 %       157.8     23.4     25.1       0    35 min     6.3 GB       0a0985c  ``make pnr UNIT=pra_psk PNR_CORES=3``
 ``pra_precode_lane``  9,555                  2,732.3    40.5 %       45.9      47.6     81.4       0    31 min     3.2 GB       0a0985c  ``make pnr UNIT=pra_precode_lane PNR_CORES=3``
 ``pra_csr``           15,759                 4,426.0    43.0 %       149.6     24.7     39.0       0    32 min     5.4 GB       3f74e44  ``make pnr UNIT=pra_csr PNR_CORES=4``
+``pra_whiten_lane``   17,839                 5,165.9    40.1 %       167.8     38.3     62.8       0    29 min     5.8 GB       3f74e44  ``make pnr UNIT=pra_whiten_lane PNR_CORES=4``
 ``pra_ctx_store``     17,757                 7,114.6    46.0 %       107.1     -10.0    not given  0    166 min    6.4 GB       92cdb6b  ``make pnr UNIT=pra_ctx_store PNR_CORES=3``
 ====================  =====================  =========  ===========  ========  =======  =========  ===  =========  ===========  =======  ==============================================
 
-* ``pra_egress``, ``pra_asort``, ``pra_gram_lane``, ``pra_psk`` and
-  ``pra_precode_lane`` pass every check (``PNR PASS``), and none of their
-  modules has changed since their commits.
+* ``pra_egress``, ``pra_asort``, ``pra_gram_lane``, ``pra_psk``,
+  ``pra_precode_lane`` and ``pra_whiten_lane`` pass every check (``PNR
+  PASS``), and none of their modules has changed since their commits.
 * ``pra_csr`` passes every check on the release RTL, through its wrapper
   ``pra_csr_inline`` as the inline top places it, at 786.3 ps register to
   register, 1,112.3 ps recovery and 26.0 ps removal. Its worst setup path is
@@ -249,7 +250,6 @@ block                      cells in synthesis  state
 ``pra_dma``                33,315              stopped in the pin access of detailed routing. Both hold
                                                repairs had cleared every violation, and no setup
                                                violation was found.
-``pra_whiten_lane``        17,343              stopped in synthesis
 ``pra_chol_scalars``       21,543              not run, because two layouts at a time each took two to
                                                three hours
 ``pra_precode_form_lane``  24,870              not run, as ``pra_chol_scalars``

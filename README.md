@@ -132,10 +132,11 @@ sums of the unit runs, all of the release RTL.
 | `pra_lookaside` | 8.9 million | 1,218,538 | +124.0 ps | +1.4 ps | -30.0 ps | 3f74e44 | `synth UNIT=pra_lookaside` |
 | `pra_inline`, reduced | 6.3 million | 849,243 | +112.8 ps | +1.4 ps | -2.3 ps | 3f74e44 | `synth UNIT=pra_inline CONFIG=reduced` |
 
-Six blocks pass every layout check (`make pnr UNIT=...`, layout note,
+Seven blocks pass every layout check (`make pnr UNIT=...`, layout note,
 "Results"): `pra_egress`, `pra_asort`, `pra_psk` and `pra_precode_lane` on
-commit 0a0985c, `pra_gram_lane` on cebadf3 and `pra_csr` on the release
-commit 3f74e44, with at least +45.9 ps of setup and +9.8 ps of hold. Every unit netlist of the release RTL but
+commit 0a0985c, `pra_gram_lane` on cebadf3, and `pra_csr` and
+`pra_whiten_lane` on the release commit 3f74e44, with at least +45.9 ps of
+setup and +9.8 ps of hold. Every unit netlist of the release RTL but
 `pra_chol_matrix` passes `make gls`, and every unit has passed `make gls-top`,
 with the limits given under the known issues (verification note, "Gate-level
 simulation").
@@ -147,7 +148,7 @@ simulation").
 - `make pnr` fails as a whole, because it refuses `pra_whiten_mac` and `pra_precode_apply` (black-box lanes).
 - The `pra_rob` and `pra_ctx_store` layouts miss hold at macro write data pins (best -76.6 and -10.0 ps), because the repair stops short.
 - The `pra_ingress` layout has not finished, because routing takes hours (best +10.3 ps setup, +16.5 ps hold).
-- Nine blocks of `PNR_UNITS` have no layout, because five did not finish or run and four need 14 to 20 GB (layout note).
+- Eight blocks of `PNR_UNITS` have no layout, because four did not finish or run and four need 14 to 20 GB (layout note).
 - Before placement, macro pins fed straight from a port or flop fail hold by up to 30 ps, because of the macros' flat 50 ps hold time.
 - `pra_chol_column` (-395.2 ps), `pra_chol_subst` (-228.1 ps) and `pra_chol_rows` (-4.4 ps) fail their flat port budgets alone, because their inputs or outputs have no budget of their own, and pass in `pra_chol` (+119.3, +195.5 and +377.5 ps).
 - `pra_llr` has no timing model, because writing one did not finish in 17 minutes, so `pra_engine` links its netlist.
