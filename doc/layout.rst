@@ -221,9 +221,11 @@ unit                  cells after placement  core area  utilization  setup WC  h
   macro. The macro's clock arrives 84 ps after the reference flop of the port
   delays, and the 50 ps hold time of the macro does the rest. After global
   routing the repair had met hold with 10.1 ps on the global route
-  parasitics, so the 10 ps margin is about 20 ps short at these pins. A run
-  with ``PNR_SETTINGS_pra_ctx_store="HOLD_SLACK_MARGIN=30"`` has not been
-  made.
+  parasitics, so the 10 ps margin is about 20 ps short at these pins. A
+  second attempt on commit 3f74e44 with
+  ``PNR_SETTINGS="HOLD_SLACK_MARGIN=30"`` was stopped in detailed routing,
+  with 22 violations left in its optimization passes, before it finished,
+  so its hold is not known.
 
 In ``pra_asort`` the repairs inserted 176 hold buffers after the clock tree
 and 77 after global routing, at the data pins of the bank macros, and its
@@ -250,8 +252,8 @@ block                      cells in synthesis  state
 ``pra_dma``                33,315              stopped in the pin access of detailed routing. Both hold
                                                repairs had cleared every violation, and no setup
                                                violation was found.
-``pra_chol_scalars``       21,543              not run, because two layouts at a time each took two to
-                                               three hours
+``pra_chol_scalars``       21,543              started on commit 3f74e44 and stopped in global routing
+                                               before it finished
 ``pra_precode_form_lane``  24,870              not run, as ``pra_chol_scalars``
 ``pra_chol_subst_lane``    36,763              not run, as ``pra_chol_scalars``
 ``pra_llr_scale``          47,358              not run, needs about 14 GB, so only alone on an idle
