@@ -123,13 +123,16 @@ module pra_dma_write #(
   end
 
   // STATUS WORDS
-  // A skipped descriptor has no status address. It retires once every
-  // descriptor ahead of it has retired, so the head moves in ring order.
+  // A descriptor whose own read failed has no status address, and one whose
+  // STATUS_ADDR is not 64-byte aligned has no legal status write. Both are
+  // skipped and retire once every descriptor ahead of them has retired, so
+  // the head moves in ring order.
   logic [PtrW-1:0] status_ptr_q;
   logic [PtrW-1:0] retire_ptr_q;
   entry_t status_entry;
   logic [SlotIdxW-1:0] status_slot;
   logic status_job;
+  logic status_none;
   logic status_skip;
   logic [StatusW-1:0] status_word;
   logic status_bus_error;
@@ -137,8 +140,10 @@ module pra_dma_write #(
   assign status_slot = slot_of(status_ptr_q);
   assign status_entry = table_i[status_slot];
   assign status_job = alive_q && (status_ptr_q != llr_ptr_q) && (pending_q[status_slot] == '0);
-  assign status_skip = status_job && status_entry.read_error && (retire_ptr_q == status_ptr_q);
-  assign status_load = status_job && !status_entry.read_error && write_free;
+  assign status_none = status_entry.read_error ||
+      (status_entry.desc.status_addr[BeatShift-1:0] != '0);
+  assign status_skip = status_job && status_none && (retire_ptr_q == status_ptr_q);
+  assign status_load = status_job && !status_none && write_free;
   assign status_bus_error = aborted_i[status_slot] || llr_error_q[status_slot];
 
   always_comb begin
@@ -345,6 +350,16 @@ module pra_dma_write #(
   status_after_llr_b_a :
   assert property (@(posedge clk_i) disable iff (sva_off) status_load |-> !sva_llr_open)
   else $error("pra_dma_write: status word of slot %0d with LLR writes open", status_slot);
+
+  // Strobes only on the lanes from the start address up
+  logic [StrbW-1:0] sva_lanes_below;
+
+  assign sva_lanes_below = (StrbW'(1) << aw_addr_o[BeatShift-1:0]) - 1'b1;
+
+  w_strb_in_lanes_a :
+  assert property (@(posedge clk_i) disable iff (sva_off)
+      w_valid_o |-> ((w_strb_o & sva_lanes_below) == '0))
+  else $error("pra_dma_write: WSTRB %h below the lane of address %h", w_strb_o, aw_addr_o);
 
   b_expected_a :
   assert property (@(posedge clk_i) disable iff (sva_off) b_valid_i |-> (b_wr_q != b_rd_q))
