@@ -1052,6 +1052,10 @@ int Bench::run() {
     fail("groups started with older vectors on every engine " + std::to_string(bound_.overlaps()) +
          " times, fewer than " + std::to_string(options_.require_overlap));
   }
+  if (bound_.retries_beside() < options_.require_retry_overlap) {
+    fail(std::to_string(bound_.retries_beside()) + " retries with another vector in the stages, fewer than " +
+         std::to_string(options_.require_retry_overlap));
+  }
   if (loop_full_ < options_.require_full) {
     fail("engines reached the loop limit " + std::to_string(loop_full_) + " times, fewer than " +
          std::to_string(options_.require_full));
@@ -1072,6 +1076,8 @@ int Bench::run() {
   std::printf("watchdog: %ld cycles without progress (%s), longest stretch seen %ld cycles\n", watchdog_,
               options_.watchdog_given ? "given" : "derived from the jobs", longest_quiet_);
   std::printf("groups started with older vectors in flight on every engine: %ld\n", bound_.overlaps());
+  std::printf("retries of vectors that never had the stages of their engine to themselves: %ld\n",
+              bound_.retries_beside());
   std::printf("latency bound: %ld vectors checked, largest latency %ld cycles, largest latency / bound %.3f\n",
               bound_.checked(), bound_.largest_latency(), bound_.largest_ratio());
   std::printf("               %ld vectors of up to four layers with a longer one reserved behind them,\n"

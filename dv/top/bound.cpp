@@ -54,6 +54,9 @@ void LatencyBound::allocate(int engine, const EnginePorts& port, long cycle) {
     const PassTimes times = pass_times(plans_[entry.plan], re);
     entry.passes = times.passes;
     entry.passes.push_back(times.llr);
+    for (int depth = 0; depth < plans_[entry.plan].job.n_layers; ++depth) {
+      entry.retries += plans_[entry.plan].detected[re].stages[depth].retries;
+    }
   }
   for (const Entry& other : entries_[engine]) {
     if (!other.written) entry.older += other.own;
@@ -99,6 +102,7 @@ void LatencyBound::write(int engine, const EnginePorts& port, long cycle) {
   }
 
   check_stage_bound(engine, *self, self + 1, cycle, charge_all);
+  if (self->admitted && !self->alone) retries_beside_ += self->retries;
 
   const long latency = cycle - self->alloc;
   ++checked_;
@@ -206,6 +210,13 @@ LatencyBound::Kinds LatencyBound::kinds_among(int engine, int count) const {
 void LatencyBound::observe(const std::array<EnginePorts, kMaxEngines>& ports, long cycle) {
   for (int engine = 0; engine < engines_; ++engine) {
     admit(engine, ports[engine].in_stages, cycle);
+
+    // A retry happens after admission and before the record, so a vector
+    // that never has the stages to itself retries beside another one.
+    if (ports[engine].in_stages < 2) {
+      for (Entry& entry : entries_[engine]) entry.alone = entry.alone || (entry.admitted && !entry.written);
+    }
+
     if (ports[engine].llr_valid) {
       write(engine, ports[engine], cycle);
       ++writes_[engine];

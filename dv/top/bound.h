@@ -43,6 +43,7 @@ class LatencyBound {
   long over_without_rule() const { return over_without_rule_; }
   long largest_latency() const { return largest_latency_; }
   long overlaps() const { return overlaps_; }
+  long retries_beside() const { return retries_beside_; }
   double largest_ratio() const { return largest_ratio_; }
   const std::vector<std::string>& problems() const { return problems_; }
 
@@ -58,6 +59,8 @@ class LatencyBound {
     bool long_vector = false;
     bool large_k = false;
     bool extra = false;
+    int retries = 0;     // of the model, over its depths
+    bool alone = false;  // no other vector in the stages in some cycle of its stay
     bool written = false;
     long write = 0;
     std::vector<long> passes;  // each stage pass and the LLR unit
@@ -90,6 +93,7 @@ class LatencyBound {
   long largest_latency_ = 0;
   int newest_plan_ = -1;
   long overlaps_ = 0;  // groups whose first vector met older vectors on every engine
+  long retries_beside_ = 0;  // retries of vectors never alone in the stages
   double largest_ratio_ = 0.0;
   std::vector<std::string> problems_;
 };

@@ -17,7 +17,7 @@ namespace top {
                "               [--reset-mid] [--rank-deficient] [--all-fail] [--agree] [--noise-free]\n"
                "               [--slow-group] [--full-queue] [--scribble-staging] [--require-throughput] [--require-full N] [--watchdog N]\n"
                "               [--require-stage-full N] [--require-overlap N] [--first-beat] [--refuse-rx N[/N..]]\n"
-               "               [--expect-build VALUE]\n"
+               "               [--expect-build VALUE] [--require-retry-overlap N]\n"
                "               [--dump FILE] [--first-write irq-enable] [--register-map FILE]\n"
                "               [--dl | --mix] [--tx N] [--cond C] [--dl-backpressure P] [--unit-symbols]\n"
                "               [--example-channel] [--min-sqnr DB] [--check-precoded] [--dump-dl FILE]\n"
@@ -195,6 +195,8 @@ bool parse_flag(Options& options, const std::string& flag, const std::function<s
     options.require_stage_full = std::atoi(value().c_str());
   } else if (flag == "--require-overlap") {
     options.require_overlap = std::atoi(value().c_str());
+  } else if (flag == "--require-retry-overlap") {
+    options.require_retry_overlap = std::atoi(value().c_str());
   } else if (flag == "--watchdog") {
     options.watchdog = std::atol(value().c_str());
     options.watchdog_given = true;

@@ -77,6 +77,7 @@ struct Options {
   int require_full = 0;        // times the engines must reach their loop limit
   int require_stage_full = 0;  // times the engines must reach their stage limit
   int require_overlap = 0;  // groups that must start with older vectors on every engine
+  int require_retry_overlap = 0;  // retries that must happen with another vector in the stages
   long watchdog = 20000;  // cycles without progress, raised for long jobs unless given
   int show = 5;           // mismatches printed as cases
   std::string dump;       // JSON lines of the contexts seen at the engines
