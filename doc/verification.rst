@@ -60,6 +60,12 @@ outputs and takes the rising edge.
   those also has K above 43. ``--require-full``, ``--require-stage-full`` and
   ``--require-overlap`` make the number of times a limit is reached, or of
   groups started while every engine holds an older group, a pass mark.
+* ``--require-retry-overlap`` makes a pass mark of the retries made beside
+  another vector. A retry counts when ``in_stages_o`` of its engine stays at
+  2 or more from the admission of its vector to the record, because the
+  retry falls in between. The harness reads no retry at the engine ports, so
+  the retries of each vector are taken from the model, and ``CNT_RETRY``
+  must match their sum.
 * After the last record the harness reads the counters, ``QUEUE``,
   ``STATUS`` and ``irq_o`` and compares them with values derived from the
   stimulus and the models.
@@ -249,7 +255,7 @@ Test                            Drives                                          
 ``engine_eight_four_long``      2,048 vectors of eight, four and four layers      the loop limit reached 200 times or more
 ``engine_limits_long``          2,048 vectors, one eight-layer group to five of   loop and stage limits each reached 200 times
                                 four                                              or more
-``engine_retry_overlap``        alpha 1/256, 0.25, 0.03 and 0.25 by turns         retries beside other vectors
+``engine_retry_overlap``        alpha 1/256, 0.25, 0.03 and 0.25 by turns         200 or more retries beside other vectors
 ``engine_group_overlap``        four layers at K = 32 and eight at K = 64 by      16 or more groups started while every engine
                                 turns                                             holds an older one
 ``engine_wide_drops``           K = 64, alpha 4, 10 dB                            the limit of 3 (ER-04), dropped paths counted
