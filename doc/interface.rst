@@ -305,7 +305,8 @@ ring index modulo 16.
 The DMA fetches descriptors ahead of the job that is running. A descriptor
 is in flight from the cycle its fetch starts until it retires, which is when
 its status write has its B response, or for a descriptor skipped after a
-read error, when every descriptor ahead of it has retired. At most 8 are in
+read error or refused for its ``STATUS_ADDR``, when every descriptor ahead of
+it has retired. At most 8 are in
 flight, so their sequence numbers are distinct. Descriptors retire, and
 ``RING_HEAD`` advances, in ring order. The LLR writes of a descriptor can be
 issued before the status write of the one ahead of it.
@@ -439,8 +440,10 @@ Every fetched descriptor passes the field check of a pushed job (causes 1 to
 9 of the register note, so a downlink descriptor is refused with cause 9)
 and an alignment check of its four addresses (cause 11). A descriptor that
 fails is not run: no data read is issued and only its status word is
-written. When a field and an address both fail, the field cause is
-reported. A K of 0 or a group size of 0 can therefore never reach an engine
+written. A descriptor whose ``STATUS_ADDR`` is not aligned gets no write
+at all. It retires as a skipped descriptor does and counts in
+``CNT_DESC_ERROR`` only. When a field and an address both fail, the field
+cause is reported. A K of 0 or a group size of 0 can therefore never reach an engine
 or a context.
 
 The DMA reads with INCR bursts of at most 256 bytes (AWSIZE and ARSIZE of 64
@@ -467,7 +470,7 @@ The LLR record of RE r is written as one 64-byte beat (a burst of length 1)
 at ``LLR_ADDR`` + 64 r, with LLR n of the record in byte n and WSTRB set on
 bytes 0 to bits - 1 only. Records are written in RE order. After the last
 record of a job has its B response, the DMA writes the 32-bit status word at
-``STATUS_ADDR`` with WSTRB 0xF, waits for its B response and then advances
+an aligned ``STATUS_ADDR`` with WSTRB 0xF, waits for its B response and then advances
 ``RING_HEAD``.
 
 .. list-table::
@@ -561,8 +564,8 @@ The outcome of an error depends only on where it falls in the job's data:
   issued, and the records that the core still produces for it are dropped.
   ``RECORDS`` counts the job's LLR writes that had an OKAY response, including
   writes issued before the error response arrived.
-* Each aborted job, each skipped descriptor and each status write with an
-  error response counts one in ``CNT_BUS_ERROR``. Further error responses on
+* Each aborted job, each descriptor skipped after a read error and each
+  status write with an error response counts one in ``CNT_BUS_ERROR``. Further error responses on
   the reads and LLR writes of a job that is already aborted are not counted.
 * The status write of an aborted job is treated as any other status write.
   An error response on it counts one more in ``CNT_BUS_ERROR`` and sets
@@ -576,10 +579,13 @@ cycle r in which its B response is taken, whatever the response. ``RING_HEAD``
 reads the new index from cycle r + 1. ``CNT_DESC_DONE`` and
 ``STATUS.DESC_DONE``, and for a refused or aborted job ``CNT_DESC_ERROR`` and
 ``STATUS.DESC_ERROR``, are updated at the clock edge that ends cycle r + 1,
-one cycle after ``RING_HEAD``. A skipped descriptor retires in the cycle r
-after the last descriptor ahead of it, with the same timing, and counts in
+one cycle after ``RING_HEAD``. A descriptor skipped after an error response
+in cycle t retires in cycle t + 4, or in the cycle after the descriptor ahead
+of it retires if that is later, with the same timing, and counts in
 ``CNT_DESC_ERROR`` but not in ``CNT_DESC_DONE``. Its ``CNT_BUS_ERROR`` count
-has the timing of its error response.
+has the timing of its error response. A descriptor refused for its
+``STATUS_ADDR`` retires once every descriptor ahead of it has retired, with
+the same timing, and counts in ``CNT_DESC_ERROR`` only.
 
 Ring idle and restart
 ---------------------
@@ -669,16 +675,22 @@ with the descriptors that were not read.
 Reset
 -----
 
-There is one clock domain, so reset is one event. Reset clears every control
-state and valid bit but not RAM contents. While ``rst_ni`` is low and in the
-first cycle after it rises, ``tready`` of ``s_axis_rx``, ``pready`` of the
-APB port and the AXI4 master's ``rready`` and ``bready`` are low, and
-``tvalid`` of the output streams, every AXI4 ``valid`` output and ``irq_o``
-are low. The first transfer on any port can be taken in the second cycle
-after reset ends, and an APB access whose access phase falls in the first
-cycle is extended by one cycle. Jobs, contexts, vectors in flight and
-counters are lost, every register takes the reset value of the register
-map, and the sequence numbers start again at 0.
+There is one clock domain, so reset is one event. ``rst_ni`` can be
+asserted at any time and must be released synchronously to ``clk_i``,
+shortly after a rising edge, for example from a reset synchronizer on
+``clk_i``. Reset clears every control state and valid bit but not RAM
+contents.
+
+Let E be the first rising edge of ``clk_i`` at which ``rst_ni`` is high.
+Until E, ``tready`` of ``s_axis_rx``, ``pready`` and the AXI4 master's
+``rready`` and ``bready`` are low, and ``tvalid`` of the output streams,
+every AXI4 ``valid`` output and ``irq_o`` are low. The first transfer on any
+port completes at edge E + 1 at the earliest, and an APB access whose access
+phase ends at E is extended by one cycle. Jobs, contexts, vectors in flight
+and counters are lost, every register takes the reset value of the register
+map, and the sequence numbers start again at 0. A reset cuts a record or a
+group on ``m_axis_llr`` and ``m_axis_dl`` without ``tlast``, so their
+consumers are reset with the block, as the memory system is.
 
 Payload outputs that carry no control are not reset. ``tdata`` and ``tkeep``
 of ``m_axis_llr``, ``tdata`` of ``m_axis_dl`` and WDATA are undefined while
@@ -691,8 +703,8 @@ Combinational paths
 
 Every output of ``pra_inline`` and ``pra_lookaside`` is driven from flops
 except the APB response fields below. Nothing else depends on an input in
-the same cycle, and ``pready`` is high in every cycle outside reset and the
-first cycle after it, whatever ``psel``.
+the same cycle, and ``pready`` is high in every cycle after edge E (see
+Reset), whatever ``psel``.
 
 .. list-table::
    :header-rows: 1
@@ -775,8 +787,8 @@ Register timing is given in the register note (Event timing).
    * - restart and reset
      - a reset in the access phase ends the access without a response and
        clears the ring registers, ``RING_HEAD`` and the fetch index. A
-       restart whose access phase falls in the first cycle after reset is
-       extended by one cycle and then accepted, with no effect
+       restart whose access phase ends at edge E (see Reset) is extended
+       by one cycle and then accepted, with no effect
    * - ring write whose PSTRB does not cover the field, while the ring is
        enabled
      - a ``RING_BASE`` or ``RING_SIZE`` write is refused even with PSTRB 0,

@@ -12,9 +12,9 @@ Bus behaviour
 -------------
 
 An access completes in its access phase, with PREADY high, so every transfer
-takes two cycles. PREADY is low while ``rst_ni`` is asserted and in the first
-cycle after it is released, so an access that reaches its access phase in that
-cycle is extended by one cycle. Outside those cycles PREADY is high whatever
+takes two cycles. PREADY is low until E, the first rising edge of ``clk_i``
+at which ``rst_ni`` is high (interface note, Reset), so an access whose access
+phase ends at E is extended by one cycle. After E, PREADY is high whatever
 PSEL. PPROT is ignored, and so is PSTRB on a read.
 
 * A write updates only the bytes whose PSTRB bit is set. The exceptions are
@@ -121,7 +121,7 @@ build all three read 0.
 ``CNT_DESC_DONE`` counts descriptors whose status write has had its B
 response, whatever the response, and ``CNT_DESC_ERROR`` those among them with
 a nonzero ``CAUSE`` or with ``BUS_ERROR`` set, as well as descriptors skipped
-after a read error. Both count when the descriptor retires, as given in the
+after a read error and descriptors refused for their ``STATUS_ADDR``. Both count when the descriptor retires, as given in the
 interface note (Lookaside bus errors).
 
 Jobs
@@ -230,6 +230,8 @@ Each counter is 32 bits wide and saturates at 0xFFFF_FFFF. The events of all
 ``events_i`` entries are summed every cycle, so ``CNT_DROPPED`` adds the
 ``paths_dropped`` values and the other counters add the number of entries
 with their flag set. ``CNT_REFUSED`` counts refused pushes.
+``CNT_VECTORS`` counts the LLR records that the engines produce, one per RE,
+also those of an aborted lookaside job that are never written.
 
 Event timing
 ------------

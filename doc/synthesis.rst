@@ -97,7 +97,8 @@ variable                            value                       reason
 ``ADDITIONAL_LEFS``, ``_LIBS``      all fake macros             every ``fakeram`` and ``fakeregfile`` of the platform, for the
                                                                 RAM wrappers to choose from
 ``CORNER``, ``CORNERS``             ``WC``, ``WC BC``           synthesis maps at the slow corner, and the timing uses both
-``WC_LIB_FILES``, ``BC_LIB_FILES``  cells and macros            the macros are timed at both corners
+``WC_LIB_FILES``, ``BC_LIB_FILES``  cells and macros            the platform gives the macros one typical library (0.7 V, 25 C),
+                                                                which both corners use
 ``GDS_ALLOW_EMPTY``                 ``fake.*``                  the macros have no GDS
 ==================================  ==========================  ==============================================================
 
@@ -232,6 +233,8 @@ Constraints
   unchanged. The reason is given in the layout note, "Port constraints". A
   unit without flops keeps the ideal edge.
 * No false paths and no multicycle paths.
+* The SDC sets no clock uncertainty, input transition, driving cell or output
+  load, so every slack is against an ideal clock and ideal ports.
 
 The netlist has ideal clocks and no wires, so every slack here is an upper
 bound. ``rst_ni`` is not buffered before placement and drives every flop of

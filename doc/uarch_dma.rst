@@ -67,8 +67,8 @@ holds ``axi_max_bursts`` x 4 = 128 beats, which is 64 kbit in one
 can be waiting for buffer space that only the core frees.
 
 R beats come back in AR order on the one ID, so a FIFO of 64 entries records
-for each burst whether it is a descriptor read and its slot. RREADY is high
-from the second cycle after reset. A data beat is written into the buffer
+for each burst whether it is a descriptor read and its slot. RREADY is low
+until edge E of the interface note (Reset) and high after it. A data beat is written into the buffer
 with its slot tag, a descriptor beat goes to the fetch unit.
 
 The pair unit reads the buffer one 512-bit word per cycle. A low half goes
@@ -166,7 +166,7 @@ Reset
 
 Every pointer, count, valid bit and flag is reset, and the read buffer and
 the slot table are not. ARVALID, AWVALID, WVALID, RREADY and BREADY are low
-in reset and in the first cycle after it. A request waiting in the AR or AW
+until edge E of the interface note (Reset). A request waiting in the AR or AW
 register is dropped by reset, as AXI4 allows. A response to a request issued
 before the reset cannot be matched after it, so the memory system must be
 reset with the block.
@@ -237,7 +237,7 @@ channel or sample part, and LLR write errors. Every framer beat is compared
 with memory, every status word, record byte and strobe with the rules of the
 interface specification, and the done, error and bus error events are
 counted. A reset is applied at a random point after a third of the jobs,
-with AXI handshakes checked to stay off in it and in the first cycle after,
+with AXI handshakes checked to stay off until edge E,
 and no access of an abandoned job is allowed after it.
 
 Two restarts follow the reset. The first hands over a full ring while

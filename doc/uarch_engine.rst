@@ -604,8 +604,8 @@ Reset clears the queue, the stage sequencers with their contexts and start
 state, the state, counts, owner, next owner and close request of every
 sorter bank, the mode, nearest-done flag and segment count of every sorter
 context, the counters, the ROB pointers, list, full bits and write-register
-valid bits, and the egress state. RAM contents are kept. During reset and in
-the first cycle after it ``vec_ready_o``, ``rob_free_o``, ``rec_ready_o``,
+valid bits, and the egress state. RAM contents are kept. Until edge E of the
+interface note (Reset) ``vec_ready_o``, ``rob_free_o``, ``rec_ready_o``,
 every ``tok_ready_o`` and the sorter ready outputs are low and ``tvalid`` is
 low.
 

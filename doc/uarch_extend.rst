@@ -45,8 +45,8 @@ vectors can be sent while the current one is still being extended. A vector for 
 survivor of an attempt of v and that attempt's report (an assertion checks
 this). ``vec_ready_o`` is low for 9 cycles after each accepted vector while
 the per-vector tables are formed, and a survivor of v waits at the input
-until the tables of v are ready. All ready outputs are low in reset and in
-the first cycle after it.
+until the tables of v are ready. All ready outputs are low until edge E of
+the interface note (Reset).
 
 Survivors of one attempt arrive in fetch order and end with ``last``. The
 root of an entry stage is one survivor with ``last`` set. Children leave with

@@ -64,7 +64,7 @@ queued for the MAC and filling moves to the other buffer.
 
 ``beat_ready_o`` is high while the buffer being filled is not waiting for the
 MAC, so the next group streams in while the current one is computed. It is
-low in reset and in the first cycle after it, and both buffers are free
+low until edge E of the interface note (Reset), and both buffers are free
 after reset.
 
 Each of the two RAMs is cut by lane into two slices, and every slice takes its
@@ -164,7 +164,7 @@ Ports
 
 ``event_o.rank_deficient`` is asserted for one cycle when a flagged group
 leaves on the output handshake. ``gram_ready_o`` is high while no group is
-being factored. It is low in reset and in the first cycle after it.
+being factored. It is low until edge E of the interface note (Reset).
 
 Method
 ~~~~~~

@@ -155,8 +155,8 @@ entry without an error is all zero.
 Latency and rate
 ----------------
 
-TREADY is low in reset and in the first cycle after it, and the first beat
-can be taken in the cycle after that. TREADY is a flop output. It is high
+TREADY is low until edge E of the interface note (Reset), and the first
+beat can be taken at edge E + 1. TREADY is a flop output. It is high
 while the spare entry of the skid buffer is empty, so it never depends on
 TVALID, TUSER or the queue view in the same cycle. A beat taken in cycle t
 reaches the framer in cycle t + 1 and its output register in cycle t + 2.

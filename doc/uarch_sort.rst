@@ -10,7 +10,7 @@ split into ``pra_llr_leaf``, ``pra_llr_table`` and ``pra_llr_scale``.
 
 All three units run on ``clk_i`` with the asynchronous reset ``rst_ni``.
 Reset clears every bank state, count, valid bit and pipeline stage but not
-the bank RAMs. While in reset and in the first cycle after it, every ready
+the bank RAMs. Until edge E of the interface note (Reset), every ready
 output is low.
 
 In the tables below N is ``Cfg.ps_blocks`` (8), a count is 7 bits
