@@ -318,6 +318,8 @@ Test                            Drives                                          
 ``all_fail``                    alpha = 1/256                                     fallback records written
 ``bad_descriptors``             field, alignment and downlink descriptors         causes 3, 11, 9, no data read (DR-22)
 ``bad_fields``                  seven refused among 14 good descriptors           causes 3, 5, 8 and 11 (DR-22)
+``bad_status_address``          four misaligned ``STATUS_ADDR`` among good ones   no write in their lines, head passes, error count only
+``bad_status_address_field``    misaligned ``STATUS_ADDR`` with a field cause     as above, with the field cause, 20 % backpressure
 ``ring_disable_mid``            ``ENABLE`` cleared four times, ``IDLE`` polled    read descriptors finish, the rest wait, at
                                                                                   most two descriptor reads after each clear
 ``ring_restart``                a drain, ``IDLE`` polled, ``RESTART``              jobs from index 0 with sequence numbers from 0

@@ -92,6 +92,30 @@ void Bench::plan_descriptors() {
   const int error_phase = options_.restart == Restart::kBusError ? 0 : phases - 1;
   int field_cases = 0;
   int align_cases = 0;
+  int status_cases = 0;
+  int status_field_cases = 0;
+
+  // K of 0, group size of 0, a reserved QAM code, then K and group size together
+  auto break_field = [](Descriptor& descriptor, int variant) {
+    const uint32_t k_mask = PRA_JOB_SEARCH_K_MASK << PRA_JOB_SEARCH_K_SHIFT;
+    const uint32_t group_mask = PRA_JOB_DIM_GROUP_SIZE_MASK << PRA_JOB_DIM_GROUP_SIZE_SHIFT;
+    if (variant == 0 || variant == 3) descriptor.words.search &= ~k_mask;
+    if (variant == 1 || variant == 3) descriptor.words.dim &= ~group_mask;
+    if (variant == 2) descriptor.words.qam |= 5u << PRA_JOB_QAM_SHIFT(0);
+    const char* names[] = {"K of 0", "group size of 0", "reserved QAM code 5", "K and group size of 0"};
+    const int causes[] = {PRA_CAUSE_K, PRA_CAUSE_GROUP_SIZE, PRA_CAUSE_QAM, PRA_CAUSE_K};
+    descriptor.fault = names[variant];
+    descriptor.cause = causes[variant];
+  };
+
+  // Offset 4 puts the word above lanes 0 to 3, and 60 puts it in the last lane
+  auto misalign_status = [](Descriptor& descriptor, int variant) {
+    const int offsets[] = {4, 32, 1, 60};
+    descriptor.status_addr += offsets[variant];
+    descriptor.status_misaligned = true;
+    descriptor.fault += std::string(descriptor.fault.empty() ? "" : " and ") + "STATUS_ADDR + " +
+                        std::to_string(offsets[variant]);
+  };
 
   for (int phase = 0; phase < phases; ++phase) {
     std::vector<int> plans;
@@ -143,20 +167,9 @@ void Bench::plan_descriptors() {
       if (entry < 0) {
         const BadDescriptor bad = options_.bad[-1 - entry];
         switch (bad) {
-          case BadDescriptor::kField: {
-            // K of 0, group size of 0, a reserved QAM code, then K and group size together
-            const int variant = field_cases++ % 4;
-            const uint32_t k_mask = PRA_JOB_SEARCH_K_MASK << PRA_JOB_SEARCH_K_SHIFT;
-            const uint32_t group_mask = PRA_JOB_DIM_GROUP_SIZE_MASK << PRA_JOB_DIM_GROUP_SIZE_SHIFT;
-            if (variant == 0 || variant == 3) descriptor.words.search &= ~k_mask;
-            if (variant == 1 || variant == 3) descriptor.words.dim &= ~group_mask;
-            if (variant == 2) descriptor.words.qam |= 5u << PRA_JOB_QAM_SHIFT(0);
-            const char* names[] = {"K of 0", "group size of 0", "reserved QAM code 5", "K and group size of 0"};
-            const int causes[] = {PRA_CAUSE_K, PRA_CAUSE_GROUP_SIZE, PRA_CAUSE_QAM, PRA_CAUSE_K};
-            descriptor.fault = names[variant];
-            descriptor.cause = causes[variant];
+          case BadDescriptor::kField:
+            break_field(descriptor, field_cases++ % 4);
             break;
-          }
           case BadDescriptor::kAlign: {
             const int variant = align_cases++ % 3;
             const char* names[] = {"H_ADDR + 32", "Y_ADDR + 16", "LLR_ADDR + 8"};
@@ -170,6 +183,14 @@ void Bench::plan_descriptors() {
             descriptor.words.dim |= 1u << PRA_JOB_DIM_DOWNLINK_SHIFT;
             descriptor.fault = "downlink";
             descriptor.cause = PRA_CAUSE_DOWNLINK;
+            break;
+          case BadDescriptor::kStatusAlign:
+            misalign_status(descriptor, status_cases++ % 4);
+            descriptor.cause = PRA_CAUSE_ALIGN;
+            break;
+          case BadDescriptor::kStatusField:
+            break_field(descriptor, status_field_cases % 4);
+            misalign_status(descriptor, status_field_cases++ % 4);
             break;
         }
       }
@@ -206,10 +227,11 @@ void Bench::plan_descriptors() {
       add_region(descriptor.h_addr & align, 64ull * descriptor.h_words + 64, Kind::kChannel, descriptor.index);
       add_region(descriptor.y_addr & align, 64ull * descriptor.y_words + 64, Kind::kSamples, descriptor.index);
       add_region(descriptor.llr_addr & align, 64ull * descriptor.records + 64, Kind::kLlr, descriptor.index);
-      add_region(descriptor.status_addr, 64, Kind::kStatus, descriptor.index);
+      add_region(descriptor.status_addr & align, 64, Kind::kStatus, descriptor.index);
       descriptors_.push_back(descriptor);
       fill_buffers(descriptors_.back());
       descriptors_.back().old_status = memory_.read32(descriptor.status_addr);
+      memory_.read(descriptor.status_addr & align, descriptors_.back().old_status_line.data(), kBeatBytes);
     }
   }
 
@@ -324,6 +346,11 @@ void Bench::fill_buffers(const Descriptor& descriptor) {
   for (uint8_t& byte : junk) byte = static_cast<uint8_t>(rng_());
   memory_.write(descriptor.llr_addr, junk.data(), junk.size());
   memory_.write(descriptor.status_addr, junk.data(), 4);
+  if (descriptor.status_misaligned) {
+    Beat line;
+    for (uint8_t& byte : line) byte = static_cast<uint8_t>(rng_());
+    memory_.write(descriptor.status_addr & ~63ull, line.data(), line.size());
+  }
 }
 
 void Bench::write_descriptor(const Descriptor& descriptor) {
@@ -480,12 +507,17 @@ void Bench::read_beat(uint64_t address, int response, bool last) {
     if (owner < 0) return;
     Descriptor& descriptor = descriptors_[owner];
     descriptor.fetch_answered = true;
-    if (response == kOkay) return;
+    if (response == kOkay) {
+      if (descriptor.status_misaligned) descriptor.status_issued = true;
+      retire_unwritten();
+      return;
+    }
     descriptor.skipped = true;
     descriptor.status_issued = true;
     descriptor.status_done = true;
     --in_flight_descriptors_;
     error_response(descriptor);
+    retire_unwritten();
     return;
   }
   if (region == nullptr || region->descriptor < 0) return;
@@ -528,6 +560,11 @@ void Bench::write_burst(uint64_t address, int beats, long first_valid) {
   }
 
   // Status word, in ring order
+  if (descriptor.status_misaligned) {
+    fail("write at " + hex(address) + " into the line of the misaligned STATUS_ADDR " + hex(descriptor.status_addr) +
+         " of " + name + " (" + descriptor.fault + ")");
+    return;
+  }
   if (address != descriptor.status_addr) fail("status write at " + hex(address) + " for " + name);
   if (descriptor.skipped) fail("status written for " + name + ", whose descriptor read failed");
   for (int index : phase_descriptors_) {
@@ -581,6 +618,10 @@ void Bench::write_beat(uint64_t address, const Beat& data, uint64_t strobe) {
   }
 
   if (region->kind != Kind::kStatus) return;
+  if (descriptor.status_misaligned) {
+    ++descriptor.status_writes;
+    return;
+  }
   if (strobe != 0xF) fail("status WSTRB " + hex(strobe) + " for " + name);
   const uint32_t value = data[0] | (data[1] << 8) | (data[2] << 16) | (static_cast<uint32_t>(data[3]) << 24);
   const bool bus_error = aborts(descriptor);
@@ -634,6 +675,21 @@ void Bench::write_done(uint64_t address, int response) {
     if (!descriptor.status_done) --in_flight_descriptors_;
     descriptor.status_done = true;
     last_status_cycle_ = dut_.cycle();
+    retire_unwritten();
+  }
+}
+
+// RETIREMENT WITHOUT A STATUS WRITE
+// A descriptor with a misaligned STATUS_ADDR retires once it has been read
+// and every descriptor ahead of it has retired. As for a skipped one, the
+// bench may retire it a few cycles before the DMA does.
+void Bench::retire_unwritten() {
+  for (int index : phase_descriptors_) {
+    Descriptor& descriptor = descriptors_[index];
+    if (descriptor.status_done) continue;
+    if (!descriptor.status_misaligned || !descriptor.fetch_answered || descriptor.dead) return;
+    descriptor.status_done = true;
+    --in_flight_descriptors_;
   }
 }
 
@@ -1343,8 +1399,12 @@ void Bench::poll_head(uint32_t value) {
     const int slot = (head_ + count) % ring_;
     const int owner = slot_owner_[slot];
     if (owner >= 0 && !descriptors_[owner].status_done) {
-      fail("RING_HEAD passed descriptor " + std::to_string(owner) + " before its status write had a response");
+      const std::string before = descriptors_[owner].status_misaligned
+                                     ? " before it was read and every descriptor ahead of it had retired"
+                                     : " before its status write had a response";
+      fail("RING_HEAD passed descriptor " + std::to_string(owner) + before);
     }
+    if (owner >= 0) descriptors_[owner].passed = true;
     slot_owner_[slot] = -1;
   }
   head_ = head;
@@ -1796,10 +1856,12 @@ void Bench::check_registers() {
   int errors = 0;
   int desc_errors = 0;
   int skipped = 0;
+  int unwritten = 0;
   for (int index : counted) {
     const Descriptor& descriptor = descriptors_[index];
     if (descriptor.plan < 0) {
       ++refused;
+      unwritten += descriptor.status_misaligned;
       continue;
     }
     const top::GroupPlan& plan = stimulus_.plans()[descriptor.plan];
@@ -1837,7 +1899,7 @@ void Bench::check_registers() {
   expect_value(PRA_REG_CNT_FRAMING, "CNT_FRAMING", 0);
   expect_value(PRA_REG_CNT_REFUSED, "CNT_REFUSED", 1);
   expect_value(PRA_REG_CNT_BUS_ERROR, "CNT_BUS_ERROR", options_.collide == Collide::kCounter ? bus_error_count_ : errors);
-  expect_value(PRA_REG_CNT_DESC_DONE, "CNT_DESC_DONE", descriptors - skipped);
+  expect_value(PRA_REG_CNT_DESC_DONE, "CNT_DESC_DONE", descriptors - skipped - unwritten);
   expect_value(PRA_REG_CNT_DESC_ERROR, "CNT_DESC_ERROR", refused + desc_errors);
   expect_value(PRA_REG_PUSH_CAUSE, "PUSH_CAUSE", PRA_CAUSE_NO_QUEUE);
   expect_value(PRA_REG_QUEUE, "QUEUE", 0);
@@ -1849,7 +1911,8 @@ void Bench::check_registers() {
   apb_.read(PRA_REG_DMA_RD_HWM, [this](const top::ApbResponse& read) { rd_hwm_register_ = read.data; });
 
   // STATUS against the events, and irq_o against STATUS
-  uint32_t status = PRA_ST_DESC_DONE | PRA_ST_PUSH_REFUSED;
+  uint32_t status = PRA_ST_PUSH_REFUSED;
+  if (descriptors - skipped - unwritten > 0) status |= PRA_ST_DESC_DONE;
   if (refused + desc_errors > 0) status |= PRA_ST_DESC_ERROR;
   if (errors > 0) status |= PRA_ST_BUS_ERROR;
   if (expected.retries > 0) status |= PRA_ST_RETRY;
@@ -1885,10 +1948,24 @@ void Bench::check_buffers(const std::vector<int>& batch) {
       if (stored != descriptor.old_status) fail(name + " was dropped but its status buffer changed to " + hex(stored));
       continue;
     }
-    const int status_writes = descriptor.skipped ? 0 : 1;
+    const int status_writes = descriptor.skipped || descriptor.status_misaligned ? 0 : 1;
     if (descriptor.status_writes != status_writes) {
       fail(name + " has " + std::to_string(descriptor.status_writes) + " status writes, expected " +
            std::to_string(status_writes));
+    }
+
+    // Not a byte of the line holding a misaligned STATUS_ADDR may change
+    if (descriptor.status_misaligned) {
+      const uint64_t line = descriptor.status_addr & ~63ull;
+      Beat stored;
+      memory_.read(line, stored.data(), stored.size());
+      for (int byte = 0; byte < kBeatBytes; ++byte) {
+        if (stored[byte] == descriptor.old_status_line[byte]) continue;
+        fail(name + " (" + descriptor.fault + ") had byte " + std::to_string(byte) + " of the line at " + hex(line) +
+             " changed from " + hex(descriptor.old_status_line[byte]) + " to " + hex(stored[byte]));
+        break;
+      }
+      if (descriptor.fetched && !descriptor.passed) fail("RING_HEAD was never read past " + name);
     }
     if (descriptor.plan < 0) continue;
 
@@ -1943,10 +2020,12 @@ void Bench::report() {
   int refused = 0;
   int aborted = 0;
   int skipped = 0;
+  int unwritten = 0;
   long vectors = 0;
   for (int index : phase_descriptors_) {
     const Descriptor& descriptor = descriptors_[index];
     done += descriptor.status_writes;
+    unwritten += descriptor.status_misaligned;
     refused += descriptor.plan < 0;
     aborted += aborts(descriptor);
     skipped += descriptor.skipped;
@@ -1958,8 +2037,9 @@ void Bench::report() {
                   descriptor.status_injected ? ", then on B of the status write" : "");
     }
   }
-  std::printf("descriptors: %zu, status written %d, refused %d, aborted %d, skipped %d\n", phase_descriptors_.size(),
-              done, refused, aborted, skipped);
+  std::printf("descriptors: %zu, status written %d, refused %d (%d with a misaligned STATUS_ADDR), aborted %d, "
+              "skipped %d\n",
+              phase_descriptors_.size(), done, refused, unwritten, aborted, skipped);
 
   // REACTION TO ERRORS
   auto reaction = [](long cycles) { return cycles < 0 ? std::string("none") : "+" + std::to_string(cycles); };

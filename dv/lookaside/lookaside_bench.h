@@ -44,6 +44,8 @@ struct Descriptor {
   int error_beat = 0;     // 0 first beat, 1 last beat, 2 a random beat of that burst
   int bursts_seen = 0;    // bursts of the erroring part issued so far
   uint32_t old_status = 0;  // status buffer contents before the run
+  bool status_misaligned = false;  // no write at all, retired behind the descriptors ahead
+  Beat old_status_line{};          // line holding STATUS_ADDR before the run
 
   bool fetched = false;
   long fetch_cycle = -1;  // AR handshake of the descriptor read
@@ -65,6 +67,7 @@ struct Descriptor {
   std::vector<int> y_reads;
   int status_writes = 0;
   bool status_done = false;
+  bool passed = false;  // RING_HEAD read past it
   bool dropped = false;  // handed over or planned, and left unread by a restart
 };
 
@@ -129,6 +132,9 @@ class Bench : public MemoryObserver {
   void drained_resize();
   void check_registers();
   void check_buffers(const std::vector<int>& batch);
+
+  // RETIREMENT WITHOUT A STATUS WRITE
+  void retire_unwritten();
 
   // ERROR RESPONSES
   void error_response(Descriptor& descriptor);

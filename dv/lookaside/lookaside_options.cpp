@@ -15,7 +15,7 @@ namespace {
                "usage: pra_sim --variant lookaside [--ring N] [--jobs N] [--backpressure P] [--mem-latency N]\n"
                "               [--bus-error columns|samples|write|descriptor|status|none] [--bus-errors N]\n"
                "               [--error-response slverr|decerr]\n"
-               "               [--bad-descriptor field|align|downlink]\n"
+               "               [--bad-descriptor field|align|downlink|status-align|status-field]\n"
                "               [--batch N] [--starve N] [--near-4k] [--min-in-flight N] [--reset-mid]\n"
                "               [--reset-at descriptor|columns|samples|llr|status|abort|drain] [--irq-bus-error]\n"
                "               [--first-write irq-enable|ring-base|ring-restart] [--status-error-after-abort]\n"
@@ -49,6 +49,8 @@ const char* bad_descriptor_name(BadDescriptor bad) {
     case BadDescriptor::kField: return "field";
     case BadDescriptor::kAlign: return "alignment";
     case BadDescriptor::kDownlink: return "downlink";
+    case BadDescriptor::kStatusAlign: return "STATUS_ADDR alignment";
+    case BadDescriptor::kStatusField: return "field and STATUS_ADDR alignment";
   }
   return "?";
 }
@@ -168,8 +170,12 @@ Options parse_options(int argc, char** argv) {
         options.bad.push_back(BadDescriptor::kAlign);
       } else if (kind == "downlink") {
         options.bad.push_back(BadDescriptor::kDownlink);
+      } else if (kind == "status-align") {
+        options.bad.push_back(BadDescriptor::kStatusAlign);
+      } else if (kind == "status-field") {
+        options.bad.push_back(BadDescriptor::kStatusField);
       } else {
-        usage("--bad-descriptor takes field, align or downlink");
+        usage("--bad-descriptor takes field, align, downlink, status-align or status-field");
       }
     } else if (flag == "--batch") {
       options.batch = std::atoi(value().c_str());

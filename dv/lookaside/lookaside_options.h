@@ -8,7 +8,13 @@
 namespace lookaside {
 
 enum class BusError { kNone, kColumns, kSamples, kWrite, kDescriptor, kStatus };
-enum class BadDescriptor { kField, kAlign, kDownlink };
+enum class BadDescriptor {
+  kField,
+  kAlign,
+  kDownlink,
+  kStatusAlign,  // STATUS_ADDR off its 64-byte line
+  kStatusField   // the same, with a field check failing as well
+};
 enum class ResetPoint { kNone, kDescriptor, kColumns, kSamples, kLlr, kStatus, kAbort, kDrain };
 enum class Collide { kNone, kStatus, kCounter };
 enum class RingRefusal {
