@@ -31,10 +31,13 @@ coverage:
 	  fi; \
 	done
 	@dv/coverage/report.py --data $(BUILD)/cov/data --out $(BUILD)/cov --target $(COVERAGE_TARGET) \
-	  --expect $(addprefix unit-,$(COV_UNITS)) $(addprefix top-,$(COV_TESTS_inline) $(COV_TESTS_lookaside))
+	  --expect $(addprefix unit-,$(COV_UNITS)) $(addprefix top-,$(COV_TESTS_inline)) \
+	  $(addprefix top-lookaside-,$(COV_TESTS_lookaside))
 
 # Same tests as make test, on the coverage builds. The Python checks and the
-# model sweep exercise no RTL of their own and are left out.
+# model sweep exercise no RTL of their own and are left out. Both builds have
+# a register_map test, so the lookaside runs carry the build in their name to
+# keep their results and data apart.
 coverage-runs: $(addprefix run-unit-,$(COV_UNITS)) \
 	$(addprefix cov-inline-,$(COV_TESTS_inline)) $(addprefix cov-lookaside-,$(COV_TESTS_lookaside))
 
@@ -43,5 +46,5 @@ cov-inline-%: sim
 	  +verilator+coverage+file+$(BUILD)/data/top-$*.dat
 
 cov-lookaside-%: sim sim-lookaside
-	@dv/run_one.sh top-$* $(BUILD)/pra_sim --variant lookaside --seed $(SEED) $$(cat dv/lookaside/tests/$*.args) \
-	  +verilator+coverage+file+$(BUILD)/data/top-$*.dat
+	@dv/run_one.sh top-lookaside-$* $(BUILD)/pra_sim --variant lookaside --seed $(SEED) \
+	  $$(cat dv/lookaside/tests/$*.args) +verilator+coverage+file+$(BUILD)/data/top-lookaside-$*.dat
