@@ -560,25 +560,55 @@ Coverage
 ``make coverage`` rebuilds every unit testbench and both harnesses with
 ``COVERAGE=1`` in ``build/cov`` (``--coverage-line`` and
 ``--coverage-user``), runs the unit tests and the top-level tests of both
-builds with seed 3, and merges the data with ``dv/coverage/report.py``. A
-line counts when any instance of its module hits it. A branch is an arm of
-an ``if``, a ``?:`` or a ``case``. Only files under ``rtl/`` count. The
-Python checks and the model sweep exercise no RTL of their own and are left
-out. A failing test, a missing data file, a failing tool or an exclusion
-without a reason fails the target, and a figure below its target prints
-MISS.
+builds with seed 3, and merges the data with ``dv/coverage/report.py``. The
+lookaside tests run as ``top-lookaside-NAME``, because both builds have a
+``register_map`` test. A line counts when any instance of its module hits
+it. A branch is an arm of an ``if``, a ``?:`` or a ``case``. Only files
+under ``rtl/`` count. The Python checks and the model sweep exercise no RTL
+of their own and are left out.
 
-``dv/coverage/exclusions.txt`` names one RTL line a row with its reason. The
-report prints the text of each excluded line, so a row that has drifted
-from its line is seen.
+The report gives four verdicts, and the target fails when any of them is
+MISS:
 
-===================  ========================================================
-Line                 Reason
-===================  ========================================================
-``pra_chol.sv:607``  default arm of a 2-bit state enum with three named
-                     states, which is reset and only assigned named states
-``pra_gram.sv:191``  the same for the MAC sequencer state
-===================  ========================================================
+* line coverage of at least 90 % (``COVERAGE_TARGET``);
+* branch coverage of at least 90 %;
+* every cover point declared in the two bind files hit at least once. A
+  point that is missing from the data counts as not hit;
+* line points in the merged data for every ``rtl/*.sv`` file, or a row for
+  the file in the exclusions. A file that no coverage build compiles has no
+  points at all and would otherwise drop out of the totals unseen.
+
+The target also fails with ERROR on a failing test, a missing data file, a
+data line that cannot be parsed (in each input as well as in the merged
+file, because ``verilator_coverage`` skips such lines), a failing
+``verilator_coverage``, an exclusion without a reason or whose file or line
+is gone, a file listed as without line points that has some, and a cover
+point in the data that no bind file declares. Only a test listed in
+``dv/known_failures.txt`` may leave no data.
+
+``dv/coverage/exclusions.txt`` holds a row for each excluded RTL line
+(``file:line``) and for each RTL file without line points (``file``), each
+with its reason. The report prints the text of each excluded line, so a row
+that has drifted from its line is seen. Verilator gives a package no line or
+branch points, so the functions of the six packages are not measured by
+these figures.
+
+=========================  ==================================================
+Line or file               Reason
+=========================  ==================================================
+``pra_chol.sv:607``        default arm of a 2-bit state enum with three named
+                           states, which is reset and only assigned named
+                           states
+``pra_gram.sv:191``        the same for the MAC sequencer state
+``pra_pkg.sv``             package of types, constants and functions, which
+                           Verilator gives no line or branch points
+``pra_chol_pkg.sv``        the same
+``pra_dma_pkg.sv``         the same
+``pra_engine_pkg.sv``      the same
+``pra_extend_pkg.sv``      the same
+``pra_ring_table.sv``      generated package of constant table functions,
+                           which Verilator gives no line or branch points
+=========================  ==================================================
 
 The 48 inline and 18 lookaside cover points are ``cover property``
 statements in ``dv/coverage/pra_cover_inline.sv`` and

@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Merges the Verilator coverage files of a coverage run and prints the
-line, branch and cover point figures against their targets.
-
-A missed target prints MISS and exits 0. A missing data file, a failing
-tool, an exclusion without a reason or a line that cannot be parsed exits 1.
-"""
 import argparse
 import collections
 import glob
@@ -14,6 +8,8 @@ import subprocess
 import sys
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+COVER_MODULE = re.compile(r"^\s*module\s+pra_cover_(\w+)")
+COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
 
 
 def fail(message):
@@ -29,23 +25,49 @@ def run(command):
 
 def read_exclusions(path):
     excluded = {}
+    silent_files = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             text = line.split("#", 1)[0].strip()
             if not text:
                 continue
-            match = re.match(r"^(rtl/\S+\.sv):(\d+)\s+(\S.*)$", text)
+            match = re.match(r"^(rtl/\S+\.sv)(?::(\d+))?\s+(\S.*)$", text)
             if not match:
-                fail(f"{path}:{number}: expected 'file:line reason', found {text!r}")
-            source, line_number = match.group(1), int(match.group(2))
+                fail(f"{path}:{number}: expected 'file:line reason' or 'file reason', found {text!r}")
+            source = match.group(1)
             if not os.path.isfile(source):
                 fail(f"{path}:{number}: {source} is missing")
+            if match.group(2) is None:
+                silent_files[source] = match.group(3)
+                continue
+            line_number = int(match.group(2))
             with open(source) as rtl:
                 lines = rtl.read().splitlines()
             if line_number > len(lines):
                 fail(f"{path}:{number}: {source} has no line {line_number}")
             excluded[(source, line_number)] = lines[line_number - 1].strip()
-    return excluded
+    return excluded, silent_files
+
+
+def read_cover_labels(paths):
+    expected = set()
+    for path in paths:
+        build = None
+        with open(path) as handle:
+            for line in handle:
+                match = COVER_MODULE.match(line)
+                if match:
+                    build = match.group(1)
+                match = COVER_LABEL.match(line)
+                if match:
+                    if build is None:
+                        fail(f"{path}: cover point {match.group(1)} outside a pra_cover_ module")
+                    expected.add(f"{build}.{match.group(1)}")
+        if build is None:
+            fail(f"{path}: no pra_cover_ module")
+    if not expected:
+        fail("no cover points in " + " ".join(paths))
+    return expected
 
 
 def line_numbers(spec):
@@ -56,6 +78,16 @@ def line_numbers(spec):
         low, _, high = part.partition("-")
         numbers.update(range(int(low), int(high or low) + 1))
     return numbers
+
+
+def check_points(path):
+    with open(path) as handle:
+        header = handle.readline().strip()
+        if header != "# SystemC::Coverage-3":
+            fail(f"{path}: unknown header {header!r}")
+        for number, line in enumerate(handle, 2):
+            if not POINT.match(line.rstrip("\n")):
+                fail(f"{path}:{number}: cannot parse {line.strip()!r}")
 
 
 def read_points(path, root):
@@ -92,11 +124,13 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--expect", nargs="+", required=True)
+    parser.add_argument("--covers", nargs="+", default=sorted(glob.glob("dv/coverage/pra_cover_*.sv")))
     args = parser.parse_args()
     root = os.getcwd()
 
     # INPUTS
-    excluded = read_exclusions(args.exclusions)
+    excluded, silent_files = read_exclusions(args.exclusions)
+    expected_covers = read_cover_labels(args.covers)
     known = set()
     if os.path.isfile("dv/known_failures.txt"):
         with open("dv/known_failures.txt") as handle:
@@ -112,6 +146,10 @@ def main():
             fail(f"no coverage data from {name} ({path})")
 
     # MERGE
+    # verilator_coverage skips a line that it cannot parse, so every input is
+    # checked here first.
+    for path in files:
+        check_points(path)
     os.makedirs(args.out, exist_ok=True)
     merged = os.path.join(args.out, "merged.dat")
     run(["verilator_coverage", "--write", merged] + files)
@@ -124,6 +162,7 @@ def main():
     lines = collections.defaultdict(lambda: collections.defaultdict(int))
     branches = collections.defaultdict(lambda: collections.defaultdict(int))
     covers = collections.defaultdict(int)
+    instrumented = set()
     for fields, count in points:
         source = fields["f"]
         if fields["t"] == "user":
@@ -136,6 +175,8 @@ def main():
             continue
         if fields["t"] not in ("line", "branch") or not source.startswith("rtl/"):
             continue
+        if fields["t"] == "line":
+            instrumented.add(source)
         if (source, int(fields["l"])) in excluded:
             continue
         kind = fields.get("o", "")
@@ -162,29 +203,52 @@ def main():
     branch_total = percent(totals[2], totals[3])
     print(f"{'total':36s} {totals[0]:5d}/{totals[1]:5d} {line_total:5.1f}% "
           f"{totals[2]:5d}/{totals[3]:5d} {branch_total:5.1f}%")
-    print(f"exclusions: {len(excluded)}")
+    print(f"exclusions: {len(excluded)} lines, {len(silent_files)} files")
     for (source, number), text in sorted(excluded.items()):
         print(f"  {source}:{number}: {text}")
-    silent = sorted(set(glob.glob("rtl/*.sv")) - set(lines))
-    print(f"RTL files without line points: {' '.join(os.path.basename(name) for name in silent) or 'none'}")
+    for source, reason in sorted(silent_files.items()):
+        print(f"  {source}: {reason}")
+
+    # RTL FILES WITHOUT LINE POINTS
+    # A file that no coverage build compiles has no points at all, so it is
+    # found by name here rather than by the totals.
+    stale = sorted(set(silent_files) & instrumented)
+    if stale:
+        fail(f"{args.exclusions} lists {' '.join(stale)} as without line points, but the data has some")
+    unlisted = sorted(set(glob.glob("rtl/*.sv")) - instrumented - set(silent_files))
 
     # COVER POINTS
     if not covers:
         fail("no cover points in the merged data")
+    unknown = sorted(set(covers) - expected_covers)
+    if unknown:
+        fail(f"cover points in the data but not in {' '.join(args.covers)}: {' '.join(unknown)}")
+    absent = sorted(expected_covers - set(covers))
     print()
     print(f"{'cover point':48s} {'hits':>10s}")
-    for name in sorted(covers):
-        print(f"{name:48s} {covers[name]:10d}")
-    missed = sorted(name for name, count in covers.items() if count == 0)
+    for name in sorted(expected_covers):
+        print(f"{name:48s} {covers[name] if name in covers else 'no data':>10}")
+    missed = sorted(name for name in expected_covers if covers.get(name, 0) == 0)
 
     # VERDICT
     print()
-    verdict = lambda ok: "PASS" if ok else "MISS"
-    print(f"line coverage {line_total:.1f}% against {args.target:.0f}%: {verdict(line_total >= args.target)}")
-    print(f"branch coverage {branch_total:.1f}% against {args.target:.0f}%: {verdict(branch_total >= args.target)}")
-    print(f"cover points {len(covers) - len(missed)} of {len(covers)} hit: {verdict(not missed)}")
+    checks = [
+        (f"line coverage {line_total:.1f}% against {args.target:g}%", line_total >= args.target),
+        (f"branch coverage {branch_total:.1f}% against {args.target:g}%", branch_total >= args.target),
+        (f"cover points {len(expected_covers) - len(missed)} of {len(expected_covers)} hit", not missed),
+        (f"{len(unlisted)} RTL files without line points or a listed reason", not unlisted),
+    ]
+    for text, ok in checks:
+        print(f"{text}: {'PASS' if ok else 'MISS'}")
     for name in missed:
-        print(f"  not hit: {name}")
+        print(f"  not hit: {name}{' (no data)' if name in absent else ''}")
+    for source in unlisted:
+        print(f"  no line points: {source}")
+    misses = sum(1 for _, ok in checks if not ok)
+    if misses:
+        print(f"coverage: FAIL, {misses} of {len(checks)} targets missed")
+        return 1
+    print("coverage: PASS")
     return 0
 
 
