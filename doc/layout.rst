@@ -6,7 +6,9 @@ scripts on ASAP7, with the flow configuration (``syn/orfs/config.mk``) and the
 constraints (``syn/orfs/constraints.sdc``) of synthesis, at 2220 ps. A layout
 passes when every net is routed, the detailed router reports no DRC
 violation, and no slack is negative at either corner on the extracted
-parasitics.
+parasitics. The platform gives the RAM macros one typical library (0.7 V,
+25 C), so paths to and from the macros are timed with typical macro arcs at
+both corners.
 
 Running
 -------

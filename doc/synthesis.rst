@@ -484,7 +484,7 @@ Paths near the limit
   has 423.4 ps in the run of "Results" with the same logic, so its mapping
   varies widely between runs. In ``pra_chol`` the input comes from the
   ``swept_q`` flops.
-* ``pra_csr`` (402.5 ps) and ``pra_lookaside`` (124.0 ps) are limited by the
+* ``pra_csr`` (402.5 ps) and ``pra_lookaside`` (181.3 ps) are limited by the
   APB path from ``apb_req_i`` through the decode, the ring write checks and
   the restart terms to ``apb_rsp_o``, which has 888 ps between an input and
   an output. The same path is 278.5 ps slower in the lookaside top than in
@@ -556,7 +556,7 @@ unit                           cells    area    setup   reg to reg  hold   macro
 ``pra_ingress``                22,767   3,566   159.1   1,258.2     26.7   no macros   5c02a09  ``make synth UNIT=pra_ingress``
 ``pra_rob``                    36,214   9,199   188.3   446.1       10.0   -1.9        3f74e44  ``make synth UNIT=pra_rob``
 ``pra_egress``                 2,678    406     825.3   1,745.8     23.0   no macros   3f74e44  ``make synth UNIT=pra_egress``
-``pra_dma``                    33,306   6,984   669.2   771.2       15.7   -30.0       3f74e44  ``make synth UNIT=pra_dma``
+``pra_dma``                    33,627   7,000   678.5   923.6       22.9   -30.0       3dcf6a7  ``make synth UNIT=pra_dma``
 ``pra_csr``                    12,641   1,688   402.5   1,358.5     10.0   no macros   3f74e44  ``make synth UNIT=pra_csr``
 ``pra_gram_reduced``           106,911  18,451  571.3   571.3       21.1   1.1         5c02a09  ``make synth UNIT=pra_gram CONFIG=reduced``
 ``pra_ctx_store_reduced``      13,876   2,641   501.4   1,184.8     20.9   -11.8       5c02a09  ``make synth UNIT=pra_ctx_store CONFIG=reduced``
@@ -637,7 +637,7 @@ Tops
 top                     cells of own logic  setup  hold  hold at macro pins  unconstrained endpoints  commit   make target
 ======================  ==================  =====  ====  ==================  =======================  =======  ==================================================
 ``pra_inline``          96,484              97.9   1.4   -2.3                22                       3f74e44  ``make synth UNIT=pra_inline``
-``pra_lookaside``       80,835              124.0  1.4   -30.0               16                       3f74e44  ``make synth UNIT=pra_lookaside``
+``pra_lookaside``       80,111              181.3  1.4   -30.0               16                       3dcf6a7  ``make synth UNIT=pra_lookaside``
 ``pra_inline_reduced``  82,800              112.8  1.4   -2.3                13                       3f74e44  ``make synth UNIT=pra_inline CONFIG=reduced``
 ======================  ==================  =====  ====  ==================  =======================  =======  ==================================================
 
@@ -671,7 +671,7 @@ part                             cells      area  full  reduced  lookaside
 =============================  =======  ========  ====  =======  =========
 ``pra_inline``                  96,484  18,790.2     1                    
 ``pra_inline_reduced``          82,800  14,822.9              1           
-``pra_lookaside``               80,835  18,004.3                         1
+``pra_lookaside``               80,111  17,975.9                         1
 ``pra_engine``                 163,975  20,320.2     4        2          4
 ``pra_extend``                 278,321  36,750.8    16        8         16
 ``pra_asort``                    6,397   1,279.4   128       64        128
@@ -711,7 +711,7 @@ top                          cells         area
 ======================  ==========  ===========
 ``pra_inline``          10,414,128  1,426,223.3
 ``pra_inline_reduced``   6,254,386    849,243.3
-``pra_lookaside``        8,858,695  1,218,537.7
+``pra_lookaside``        8,857,971  1,218,509.3
 ======================  ==========  ===========
 
 Area by unit, in square micrometres and in percent of the top:

@@ -104,7 +104,7 @@ model/pra_ber --k 32 --qam 64 --esn0 14:24:0.5 --vectors 200000
 
 ## Measured results
 
-Uplink: four 64-QAM layers, 64 antennas, K = 32, 16 segments, i.i.d.
+Uplink: four 64-QAM layers, 64 antennas, K = 32, 16 segments, alpha = 0.25, i.i.d.
 Rayleigh channels. Downlink: eight layers, 64 antennas, condition number 100.
 Commit 3f74e44 holds the release RTL. Details are in the verification note,
 "Results".
@@ -124,17 +124,20 @@ Commit 3f74e44 holds the release RTL. Details are in the verification note,
 
 Synthesis at 2.22 ns on ASAP7, before placement, each top timed against the
 timing models of its units (synthesis note, "Results"). Cells and area are
-sums of the unit runs, all of the release RTL.
+sums of the unit runs, of the release RTL and, for `pra_lookaside`, of 3dcf6a7,
+which changes only the DMA write unit. Paths to and from the RAM macros are
+timed with typical macro arcs at both corners, and every slack is against an
+ideal clock and ideal ports.
 
 | top | cells | area (µm²) | setup | hold | hold at macro pins | commit | make target |
 |---|---|---|---|---|---|---|---|
 | `pra_inline` | 10.4 million | 1,426,223 | +97.9 ps | +1.4 ps | -2.3 ps | 3f74e44 | `synth UNIT=pra_inline` |
-| `pra_lookaside` | 8.9 million | 1,218,538 | +124.0 ps | +1.4 ps | -30.0 ps | 3f74e44 | `synth UNIT=pra_lookaside` |
+| `pra_lookaside` | 8.9 million | 1,218,509 | +181.3 ps | +1.4 ps | -30.0 ps | 3dcf6a7 | `synth UNIT=pra_lookaside` |
 | `pra_inline`, reduced | 6.3 million | 849,243 | +112.8 ps | +1.4 ps | -2.3 ps | 3f74e44 | `synth UNIT=pra_inline CONFIG=reduced` |
 
 Seven blocks pass every layout check (`make pnr UNIT=...`, layout note,
 "Results"): `pra_egress`, `pra_asort`, `pra_psk` and `pra_precode_lane` on
-commit 0a0985c, `pra_gram_lane` on cebadf3, and `pra_csr` and
+commit 0a0985c, `pra_gram_lane` on cebadf3, and `pra_csr` in the inline configuration and
 `pra_whiten_lane` on the release commit 3f74e44, with at least +45.9 ps of
 setup and +9.8 ps of hold. Every unit netlist of the release RTL but
 `pra_chol_matrix` passes `make gls`, and every unit has passed `make gls-top`,
@@ -143,6 +146,11 @@ simulation").
 
 ## Known issues
 
+- `make throughput` and `make throughput-lookaside` print PASS or MISS against 45 cycles per vector per engine but do not fail on a miss, and no CI test checks the target, because that change was not finished.
+- `engine_bank_wait` does not check that a child waits for a bank held by an older vector, because no port or probe shows that wait.
+- The lookaside register block (`pra_csr` with the ring registers) has no layout.
+- The `pra_lookaside` figures are of 3dcf6a7 and the other rows of 3f74e44, and the summed cells and area take the unit runs of 3f74e44, which 3dcf6a7 does not change.
+- The unit testbench of the DMA does not draw descriptors with a misaligned `STATUS_ADDR`, and the DMA write proof does not cover the new strobe assertion; only the top-level tests `bad_status_address` and `bad_status_address_field` check the skip.
 - CI took 32.3 minutes on commit 3f74e44, over its half-hour aim, on a machine shared with synthesis runs (the mutants and the inline elaboration are the longest checks).
 - The requirements' `make pnr` build (reduced top, 6.3 million cells) has no layout, because 60,000 cells take 18 GB of the 23 GB here.
 - `make pnr` fails as a whole, because it refuses `pra_whiten_mac` and `pra_precode_apply` (black-box lanes).
