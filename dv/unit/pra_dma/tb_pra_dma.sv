@@ -10,6 +10,9 @@ module tb_pra_dma;
   localparam logic [63:0] JobBase = 64'h0000_0002_0000_0000;
   localparam logic [63:0] JobStride = 64'h1_0000;
   localparam int unsigned BeatBytes = 64;
+  // Jobs after the last restart, with STATUS_ADDR off its line
+  localparam int unsigned UnalignedJob = NumJobs - 8;
+  localparam int unsigned UnalignedFieldJob = NumJobs - 4;
 
   // DUT
   logic clk = 1'b0;
@@ -127,6 +130,10 @@ module tb_pra_dma;
     return mem.exists(addr) ? mem[addr] : pattern(addr);
   endfunction
 
+  function automatic longint unsigned line_of(longint unsigned addr);
+    return addr & ~64'(BeatBytes - 1);
+  endfunction
+
   // JOBS
   typedef struct {
     logic [31:0] dim;
@@ -147,6 +154,7 @@ module tb_pra_dma;
     int bits;
     int seq;
     bit desc_error;  // descriptor read fails
+    bit status_unaligned;  // STATUS_ADDR off its 64-byte line, so no status write
     longint unsigned read_error_addr;  // 0 for none
     int llr_error_re;  // -1 for none
     int expected_res;
@@ -200,6 +208,7 @@ module tb_pra_dma;
     j.status_addr = base + 64'hC000 + 64'(64 * $urandom_range(0, 3));
     j.cause = 0;
     j.desc_error = 1'b0;
+    j.status_unaligned = 1'b0;
     j.read_error_addr = 0;
     j.llr_error_re = -1;
     j.llr_ok = 0;
@@ -233,6 +242,32 @@ module tb_pra_dma;
     end else if (pick < 37) begin
       j.llr_error_re = $urandom_range(0, j.group_size - 1);
     end
+
+    // STATUS_ADDR off its line, alone or beside a field failure
+    if (!j.desc_error && $urandom_range(99) < 10) begin
+      j.status_addr[5:0] = 6'($urandom_range(1, 63));
+      j.status_unaligned = 1'b1;
+      j.read_error_addr = 0;
+      j.llr_error_re = -1;
+      if (j.cause == 0) j.cause = 11;
+    end
+    jobs[i] = j;
+  endtask
+
+  // A job that passes the field checks, with STATUS_ADDR off its line and,
+  // if asked, a K of 0 as well
+  task automatic make_unaligned_status_job(int i, bit field_error);
+    job_t j = jobs[i];
+    j.dim[20:16] = 5'(j.group_size);
+    j.dim[24] = 1'b0;
+    j.search[6:0] = field_error ? 7'd0 : 7'($urandom_range(1, 64));
+    j.y_addr[5:0] = '0;
+    j.status_addr[5:0] = 6'($urandom_range(1, 63));
+    j.status_unaligned = 1'b1;
+    j.cause = field_error ? 3 : 11;
+    j.desc_error = 1'b0;
+    j.read_error_addr = 0;
+    j.llr_error_re = -1;
     jobs[i] = j;
   endtask
 
@@ -254,9 +289,11 @@ module tb_pra_dma;
     j.search[12:8] = 5'd16;
     j.alpha = 32'd1;
     j.n0 = 32'd1;
-    // The job drawn first may carry a misaligned sample address for a cause
-    // 11 refusal, so it is aligned again here.
+    // The job drawn first may carry a misaligned sample or status address
+    // for a cause 11 refusal, so both are aligned again here.
     j.y_addr[5:0] = '0;
+    j.status_addr[5:0] = '0;
+    j.status_unaligned = 1'b0;
     j.cause = 0;
     j.desc_error = 1'b0;
     j.read_error_addr = j.h_addr;
@@ -413,6 +450,12 @@ module tb_pra_dma;
         w.addr = aw_queue.pop_front();
         {w.strb, w.data} = w_queue.pop_front();
         w.ready_at = cycle + $urandom_range(3, 30);
+
+        // No strobe below the start lane of the address (AMBA AXI protocol
+        // specification, A3.4.3)
+        if ((w.strb & ((64'd1 << w.addr[5:0]) - 64'd1)) != '0) begin
+          fail($sformatf("WSTRB 0x%0h below the lane of address 0x%0h", w.strb, w.addr));
+        end
         b_queue.push_back(w);
       end
       if (axi_rsp.bvalid) begin
@@ -426,7 +469,7 @@ module tb_pra_dma;
     end
   end
 
-  // A write takes effect when its B response is given.
+  // A write takes effect on its 64-byte line when its B response is given.
   always @(negedge clk) begin
     axi_rsp.awready <= rst_n && ($urandom_range(99) >= 25);
     axi_rsp.wready <= rst_n && ($urandom_range(99) >= 25);
@@ -435,7 +478,8 @@ module tb_pra_dma;
     axi_rsp.bid <= '0;
     if (rst_n && b_queue.size() > 0 && cycle >= b_queue[0].ready_at && $urandom_range(3) != 0) begin
       automatic write_t w = b_queue[0];
-      automatic logic [511:0] old = read_beat(w.addr);
+      automatic longint unsigned line = line_of(w.addr);
+      automatic logic [511:0] old = read_beat(line);
       automatic bit error = write_error_at.exists(w.addr);
       axi_rsp.bvalid <= 1'b1;
       if (error) begin
@@ -445,12 +489,16 @@ module tb_pra_dma;
         for (int b = 0; b < 64; b++) begin
           if (w.strb[b]) old[8*b+:8] = w.data[8*b+:8];
         end
-        mem[w.addr] = old;
+        mem[line] = old;
       end
       if (w.addr >= JobBase) begin
         automatic int i = int'((w.addr - JobBase) / JobStride);
         if (jobs[i].abandoned) fail($sformatf("write for job %0d after the reset", i));
         if (jobs[i].dropped) fail($sformatf("write for job %0d dropped by a restart", i));
+        if (jobs[i].status_unaligned && line == line_of(jobs[i].status_addr)) begin
+          fail($sformatf(
+               "job %0d write at 0x%0h, in the line of its unaligned STATUS_ADDR", i, w.addr));
+        end
         if (w.addr >= jobs[i].llr_addr && w.addr < jobs[i].llr_addr + 64'h1000) begin
           automatic int re = int'((w.addr - jobs[i].llr_addr) / 64);
           automatic logic [63:0] want = '0;
@@ -548,6 +596,17 @@ module tb_pra_dma;
   end
 
   // EVENTS
+  // RING_HEAD passes a job after its status response, or at once for a job
+  // with no status write. Head moves are counted against the jobs in ring
+  // order, so a job that retires early is charged to the one ahead of it.
+  task automatic check_retirement(int i);
+    if (jobs[i].desc_error || jobs[i].status_unaligned) begin
+      if (jobs[i].status_written) fail($sformatf("job %0d retired with a status write", i));
+    end else if (!jobs[i].status_written) begin
+      fail($sformatf("job %0d retired before its status response", i));
+    end
+  endtask
+
   int unsigned done_events = 0;
   int unsigned error_events = 0;
   int unsigned bus_events = 0;
@@ -568,6 +627,7 @@ module tb_pra_dma;
       expect_eq("head after a restart", 64'(ring_head), 0);
       last_head = ring_head;
     end else if (ring_head != last_head) begin
+      check_retirement(retired);
       retired++;
       retirements++;
       last_head = ring_head;
@@ -669,6 +729,8 @@ module tb_pra_dma;
       make_job(i);
       expect_beat[i] = 0;
     end
+    make_unaligned_status_job(UnalignedJob, 1'b0);
+    make_unaligned_status_job(UnalignedFieldJob, 1'b1);
     for (int i = 0; i < NumJobs; i++) jobs[i].expected_res = expected_res(jobs[i]);
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -747,6 +809,12 @@ module tb_pra_dma;
         if (j.status_written) fail($sformatf("job %0d status written after a descriptor error", i));
         continue;
       end
+      if (j.status_unaligned) begin
+        if (j.status_written || mem.exists(line_of(j.status_addr))) begin
+          fail($sformatf("job %0d status line written", i));
+        end
+        continue;
+      end
       if (!j.status_written) fail($sformatf("job %0d has no status", i));
       records_ok = (j.cause != 0) ? 0 : j.llr_ok;
       if (j.cause == 0 && j.llr_error_re < 0 && j.read_error_addr == 0) begin
@@ -782,7 +850,7 @@ module tb_pra_dma;
       automatic int want_bus = 0;
       for (int i = reset_job; i < NumJobs; i++) begin
         if (jobs[i].dropped) continue;
-        if (!jobs[i].desc_error) want_done++;
+        if (!jobs[i].desc_error && !jobs[i].status_unaligned) want_done++;
         if (jobs[i].cause != 0 || jobs[i].desc_error || jobs[i].read_error_addr != 0 ||
             (jobs[i].llr_error_re >= 0)) begin
           want_error++;
@@ -801,11 +869,23 @@ module tb_pra_dma;
     expect_eq("writes outstanding at the end", 64'(wr_out), 0);
     expect_eq("jobs abandoned at the reset", 64'(reset_job > 0), 1);
     expect_eq("restarts", 64'(restarts), 2);
+    if (jobs[UnalignedJob].abandoned || jobs[UnalignedJob].dropped ||
+        jobs[UnalignedFieldJob].abandoned || jobs[UnalignedFieldJob].dropped) begin
+      fail("a job with an unaligned STATUS_ADDR was not run after the last restart");
+    end
     if (idle_held_cycles == 0) fail("no drain with reads open after the last retirement");
     if (busy_cycles == 0) fail("IDLE never low");
     begin
       int abandoned = 0;
-      for (int i = 0; i < NumJobs; i++) abandoned += int'(jobs[i].abandoned);
+      int unaligned = 0;
+      int unaligned_field = 0;
+      for (int i = 0; i < NumJobs; i++) begin
+        abandoned += int'(jobs[i].abandoned);
+        if (jobs[i].status_unaligned && !jobs[i].abandoned && !jobs[i].dropped) begin
+          if (jobs[i].cause == 11) unaligned++;
+          else unaligned_field++;
+        end
+      end
       $display(
           "tb_pra_dma: %0d jobs, %0d abandoned at the reset, %0d data bursts, %s %0d, %0d cycles",
           NumJobs, abandoned, data_bursts, "read high-water", max_rd_out, cycle);
@@ -813,6 +893,8 @@ module tb_pra_dma;
                dropped_jobs, drain_cycles);
       $display("tb_pra_dma: at most %0d descriptor reads after ENABLE fell, %0d %s",
                max_late_desc_reads, idle_held_cycles, "cycles held busy by open reads");
+      $display("tb_pra_dma: %0d jobs run with an unaligned STATUS_ADDR, %0d of them %s",
+               unaligned + unaligned_field, unaligned_field, "with a field cause as well");
     end
     $display("tb_pra_dma: PASS (%0d checks)", checks);
     $finish;
