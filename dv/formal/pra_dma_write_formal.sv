@@ -19,6 +19,7 @@ module pra_dma_write_formal (
   localparam int unsigned MaxWrites = 4;
   localparam int unsigned WriteIdxW = $clog2(MaxWrites);
   localparam int unsigned PendingW = $clog2(MaxGroupSize + 1);
+  localparam int unsigned StrbW = AxiDataW / 8;
 
   // JOB MODEL
   // A job is delivered with its record count and abort flag, which hold
@@ -51,7 +52,9 @@ module pra_dma_write_formal (
   // DUT
   pra_llr_rec_t record;
   logic aw_valid;
+  logic [AxiAddrW-1:0] aw_addr;
   logic w_valid;
+  logic [StrbW-1:0] w_strb;
   logic b_ready;
   logic rec_ready;
 
@@ -68,11 +71,11 @@ module pra_dma_write_formal (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .aw_valid_o   (aw_valid),
-      .aw_addr_o    (),
+      .aw_addr_o    (aw_addr),
       .aw_ready_i   (aw_ready_i),
       .w_valid_o    (w_valid),
       .w_data_o     (),
-      .w_strb_o     (),
+      .w_strb_o     (w_strb),
       .w_ready_i    (w_ready_i),
       .b_ready_o    (b_ready),
       .b_valid_i    (b_valid_i),
@@ -175,12 +178,24 @@ module pra_dma_write_formal (
       // descriptor read failed has no status word either.
       assume (runnable(entry_i) || ((records_i == '0) && !aborted_i));
       assume (32'(records_i) <= MaxGroupSize);
+
+      // The fetch refuses a misaligned LLR_ADDR with cause 11. STATUS_ADDR
+      // stays free, so runnable and refused jobs both reach the skip of a
+      // misaligned one.
+      assume (!runnable(entry_i) || (entry_i.desc.llr_addr[BeatShift-1:0] == '0));
     end
   end
 
   // PROPERTIES
+  logic [StrbW-1:0] lanes_below;
+
+  assign lanes_below = (StrbW'(1) << aw_addr[BeatShift-1:0]) - 1'b1;
+
   always_comb begin
     if (rst_ni) begin
+      // No write strobe below the lane of its address
+      w_strb_in_lanes : assert (!w_valid || ((w_strb & lanes_below) == '0));
+
       // The status word of a job follows every response of its LLR writes
       status_after_llr : assert (!u_write.status_load || (llr_open_q[u_write.status_slot] == '0));
       no_llr_after_status : assert (!u_write.rec_write || !status_sent_q[u_write.llr_slot]);
@@ -244,6 +259,13 @@ module pra_dma_write_formal (
       assert (PtrW'(status_ptr - retire_ptr) <= PtrW'(llr_ptr - retire_ptr));
       for (int s = 0; s < JobSlots; s++) begin
         assert (!status_sent_q[s] || (offset(SlotIdxW'(s)) < PtrW'(status_ptr - retire_ptr)));
+      end
+
+      // Every job in flight with records has an aligned LLR_ADDR
+      for (int s = 0; s < JobSlots; s++) begin
+        if (offset(SlotIdxW'(s)) < PtrW'(deliver_ptr_q - retire_ptr)) begin
+          assert ((records_q[s] == '0) || (table_q[s].desc.llr_addr[BeatShift-1:0] == '0));
+        end
       end
     end
   end

@@ -12,6 +12,8 @@ module pra_dma_write_sva #(
     input logic                              write_load_i,
     input logic                              status_load_i,
     input logic [SlotIdxW-1:0]               status_slot_i,
+    input logic                              status_skip_i,
+    input logic                              status_unaligned_i,
     input logic                              rec_write_i,
     input logic [SlotIdxW-1:0]               llr_slot_i,
     input logic                              b_fire_i,
@@ -133,5 +135,8 @@ module pra_dma_write_sva #(
   status_waits_c :
   cover property (@(posedge clk_i) disable iff (sva_off)
       llr_open_q[status_slot_i] != 0 ##1 status_load_i);
+
+  status_unaligned_skip_c :
+  cover property (@(posedge clk_i) disable iff (sva_off) status_skip_i && status_unaligned_i);
 
 endmodule
