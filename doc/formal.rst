@@ -97,7 +97,10 @@ The harnesses assume the following:
   beat-aligned addresses.
 * ``pra_dma_write``: B comes in order, only once both AW and W of a write are
   taken, with any BRESP. Jobs arrive with at most 16 records, a job that read
-  nothing has no records and no abort, and records come in order.
+  nothing has no records and no abort, and records come in order. A runnable
+  job has a 64-byte aligned ``LLR_ADDR``, because the fetch refuses any other
+  with cause 11. ``STATUS_ADDR`` is free, so runnable and refused jobs both
+  reach the skip of a misaligned one.
 
 Properties
 ----------
@@ -229,6 +232,9 @@ status write has been issued.
 * The unit's count of open LLR writes per slot equals the harness count.
 * Each B response matches the kind and slot of its write, and BREADY is high
   in every cycle after reset.
+* No WSTRB bit of a write lies below the lane of its address (AMBA AXI
+  protocol specification, A3.4.3). A job in flight with records has an
+  aligned ``LLR_ADDR``, which closes the induction.
 
 Concurrent assertions
 ---------------------
@@ -301,6 +307,7 @@ no LLR write after the status word   ``pra_dma_write``      ``no_llr_after_statu
 open LLR writes per slot             ``pra_dma_write``      ``pending_exact_a``                                                        checker  ``pra_dma``
 B matches the kind and slot          ``pra_dma_write``      ``b_in_order_a``, ``writes_in_flight_a``                                   checker  ``pra_dma``
 BREADY high after reset              ``pra_dma_write``      ``b_never_stalled_a``                                                      unit     ``pra_dma``, lookaside top level
+strobes from the address lane up     ``pra_dma_write``      ``w_strb_in_lanes_a``                                                      unit     ``pra_dma``, lookaside top level
 ===================================  =====================  =========================================================================  =======  ========================================
 
 Three parts of the proofs have no twin. The ``pra_rob`` invariant on the
@@ -325,8 +332,9 @@ antecedents. A coverage build (``COVERAGE=1``) of each unit test hit every
 one of them: a requester passed over (both arbiters, in ``pra_whiten`` and
 ``pra_group``), a slot freed and loaded again, a full job queue, a head held
 for two cycles, a forwarded bank read, a drop, a descriptor beat right after
-a data beat, a status word that waited for LLR responses, and both lanes of
-the LLR walker in one cycle. The job queue of the lookaside instance in the
+a data beat, a status word that waited for LLR responses, the skip of a
+descriptor with a misaligned ``STATUS_ADDR``, and both lanes of the LLR
+walker in one cycle. The job queue of the lookaside instance in the
 ``pra_csr`` test never fills, because that build refuses every push. The
 report of ``make coverage`` counts only the cover points in
 ``dv/coverage``, so these covers are read from the coverage data by hand.
@@ -385,6 +393,10 @@ Unit                   Properties                   Proof                   Dept
 ``pra_dma_write``      all                          k-induction (yices)     2      PASS    9 s
 =====================  ===========================  ======================  =====  ======  ========
 
+The strobe property of ``pra_dma_write`` and its invariant were not in that
+run. With them the proof passes alone (``make formal-pra_dma_write``) by
+k-induction at depth 2 in about 1 s.
+
 The whole target took 10.0 minutes with two proofs at a time. The time of
 the DMA read path is the sum of its 22 tasks, which take 17 to 162 seconds
 each and about four fifths of the solver time.
@@ -405,6 +417,12 @@ walker and DMA harnesses were run against these faults:
   the base case at depth 1 does not reach the fault.
 * ``pra_dma_write``: a status word without the wait for pending LLR
   responses. BMC fails at step 3.
+* ``pra_dma_write``: the status write skipped only after a descriptor read
+  error, so a misaligned ``STATUS_ADDR`` is written with WSTRB 0xF. The
+  induction step fails on the strobe property, and BMC at depth 8 fails at
+  step 4. In a copy of the unit with the same fault, ``unit-pra_dma`` stops
+  on ``aw_single_beat_a`` of ``pra_dma``, and with that assertion relaxed
+  on ``w_strb_in_lanes_a``.
 
 The ``pra_rob`` order harness with its invariants was run against a read
 issued when the output buffer and the read under way already fill its three

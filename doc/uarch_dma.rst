@@ -21,10 +21,12 @@ Job slots
 ---------
 
 A descriptor takes one of 8 slots when its fetch is issued and frees it when
-its status word has its B response. The slot holds the parsed descriptor and
-its check result in ``pra_dma_fetch``. Each stage keeps a 4-bit pointer into
-the slots (the slot index plus a wrap bit), and a stage works on a slot only
-while its pointer is behind the pointer of the stage before it:
+its status word has its B response, or, for a descriptor without a status
+write, once every descriptor ahead of it has retired. The slot holds the
+parsed descriptor and its check result in ``pra_dma_fetch``. Each stage
+keeps a 4-bit pointer into the slots (the slot index plus a wrap bit), and a
+stage works on a slot only while its pointer is behind the pointer of the
+stage before it:
 
 ==================  ============  ==============================================
 pointer             unit          advances when
@@ -36,7 +38,8 @@ deliver             pair          the framer took the last beat, or the job ende
                                   on an abort
 llr                 write         the job's last record was taken from the ROB
 status              write         the status write is loaded, or it is skipped
-retire              write         the status B response arrives
+retire              write         the status B response arrives, or it reaches a
+                                  skipped job
 ==================  ============  ==============================================
 
 Because every stage moves in ring order, status words and ``RING_HEAD``
@@ -90,9 +93,11 @@ pending LLR writes, its OKAY responses and an error flag. Once the job's last
 record is taken and its pending count is zero, the status word is written at
 ``STATUS_ADDR`` with WSTRB 0xF. Status writes take AW before LLR writes. The
 LLR writes of the next job can go out while the status write waits for the
-previous job's responses. B responses pop a FIFO of 32 entries. A status
-response retires the slot, advances ``RING_HEAD`` (wrapping at
-``RING_SIZE``) and raises ``desc_done``.
+previous job's responses. Every write starts at lane 0 of an aligned line,
+and ``w_strb_in_lanes_a`` asserts that no WSTRB bit lies below the lane of
+AWADDR. B responses pop a FIFO of 32 entries. A status response retires the
+slot, advances ``RING_HEAD`` (wrapping at ``RING_SIZE``) and raises
+``desc_done``.
 
 ``pra_dma_count`` keeps ``DMA_RD_OUT`` (AR handshakes less last R beats) and
 ``DMA_WR_OUT`` (AW handshakes less B responses). It can read at most 32 data
@@ -104,6 +109,13 @@ Errors
 
 * A refused descriptor (cause 1 to 9 or 11) issues no data read, passes the
   read and pair units at once and has only its status write.
+* A descriptor whose ``STATUS_ADDR`` has a nonzero bit in 5:0 has no write
+  at all. A status write there would need strobes below the start lane of
+  the address (AMBA AXI protocol specification, A3.4.3). The write unit
+  treats it as skipped (``status_none``), whether its cause is 11 or a field
+  cause. It retires once every descriptor ahead of it has retired and raises
+  ``desc_error`` but not ``desc_done``, so it counts in ``CNT_DESC_ERROR``
+  and sets ``STATUS.DESC_ERROR``. The descriptors around it run as usual.
 * A descriptor beat with SLVERR or DECERR marks the slot as skipped and
   counts a bus error. The slot issues no read and no write, and retires when
   every slot ahead of it has retired.
@@ -233,12 +245,22 @@ records. It writes 60 descriptors into a ring of 11 with the tail advanced
 in random steps, so the ring wraps and refills while the DMA runs. It mixes
 refused descriptors (K of 0, group size 0, downlink, misaligned sample
 address), descriptor read errors, read errors at a random beat of the
-channel or sample part, and LLR write errors. Every framer beat is compared
-with memory, every status word, record byte and strobe with the rules of the
-interface specification, and the done, error and bus error events are
-counted. A reset is applied at a random point after a third of the jobs,
-with AXI handshakes checked to stay off until edge E,
-and no access of an abandoned job is allowed after it.
+channel or sample part, and LLR write errors. About one descriptor in ten
+also gets a misaligned ``STATUS_ADDR``, alone or beside a field failure, and
+one of each kind is placed after the last restart with descriptors on both
+sides. Every framer beat is compared with memory, every status word, record
+byte and strobe with the rules of the interface specification, and the
+done, error and bus error events are counted. A reset is applied at a
+random point after a third of the jobs, with AXI handshakes checked to stay
+off until edge E, and no access of an abandoned job is allowed after it.
+
+The memory model applies a write to the 64-byte line that holds its address
+and fails any write with a strobe below the lane of that address. It also
+fails any write into the line of a misaligned ``STATUS_ADDR``. Each move of
+``RING_HEAD`` is checked against the job it passes, in ring order. A job
+with a status write must have had its B response, and a skipped one must
+have had no write, so a job that retires early is caught on the job ahead
+of it.
 
 Two restarts follow the reset. The first hands over a full ring while
 ``ENABLE`` is 0, enables it for 1 to 8 cycles, clears ``ENABLE`` and waits

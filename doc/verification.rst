@@ -439,9 +439,11 @@ Test                            Drives, and the reference
                                 model (DR-11)
 ``unit-pra_egress``             back-to-back records, backpressure and sparse input, against a beat model
 ``unit-pra_dma``                the tail moved in random steps, read and LLR write errors, refused descriptors, 4 KB
-                                boundaries, three drains that check ``IDLE`` (after a drain, a full ring dropped unread
-                                and restarted at index 0, a lone job aborted on its first beat with its reads still
-                                open), against memory and core models (DR-13, DR-22, RR-06, RR-09)
+                                boundaries, a misaligned ``STATUS_ADDR`` alone and with a field cause (no write in its
+                                line, retired in ring order, not counted as done), three drains that check ``IDLE`` (after
+                                a drain, a full ring dropped unread and restarted at index 0, a lone job aborted on its
+                                first beat with its reads still open), against memory and core models, with every WSTRB
+                                checked against the lane of its address (DR-13, DR-22, RR-06, RR-09)
 ``unit-pra_precode``            directed shapes, one RE per group, random groups with gaps and backpressure, against the
                                 precoder model
 ``unit-pra_precode_reduced``    the same at the reduced configuration
