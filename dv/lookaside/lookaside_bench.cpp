@@ -24,7 +24,6 @@ constexpr const char* kBusyTerms[] = {"a descriptor in flight", "ARVALID", "a re
 // Reaction to an error response, counted from the cycle of its handshake
 constexpr long kAbortCycles = 1;  // last cycle in which a request of the job may rise
 constexpr long kIrqCycles = 2;    // irq_o rises in this cycle
-constexpr double kTargetCycles = 45.0;
 constexpr uint32_t kBuildValue = 0x01408440u;
 constexpr uint64_t kRingBase = 0x80000000ull;
 constexpr uint64_t kMovedRingBase = 0x80040000ull;
@@ -2028,8 +2027,22 @@ void Bench::report() {
                 count ? static_cast<double>(window) / count : 0.0);
   }
   const double per_engine = vectors ? static_cast<double>(window) * kEngines / vectors : 0.0;
-  std::printf("throughput: %.2f cycles per vector per engine over %ld vectors against the target of %.0f: %s\n",
-              per_engine, vectors, kTargetCycles, per_engine > 0.0 && per_engine <= kTargetCycles ? "PASS" : "MISS");
+  const double limit = options_.stimulus.max_cycles_per_vector;
+  if (limit >= 0.0) {
+    const bool met = per_engine > 0.0 && per_engine <= limit;
+    std::printf("throughput: %.2f cycles per vector per engine over %ld vectors against the limit of %.1f: %s\n",
+                per_engine, vectors, limit, met ? "PASS" : "MISS");
+    if (per_engine <= 0.0) {
+      fail("no vector was written, so the throughput is undefined");
+    } else if (!met) {
+      char text[96];
+      std::snprintf(text, sizeof text, "%.2f cycles per vector per engine, above the limit of %.1f", per_engine, limit);
+      fail(text);
+    }
+  } else {
+    std::printf("throughput: %.2f cycles per vector per engine over %ld vectors, no limit given\n", per_engine,
+                vectors);
+  }
 
   std::printf("\nread bursts in flight: high-water mark %d in the harness, DMA_RD_HWM %u\n",
               memory_.read_high_water(), rd_hwm_register_);

@@ -26,7 +26,7 @@ namespace {
                "               [--restart plain|resize|busy|bus-error] [--restart-ring N]\n"
                "               [--rx N] [--layers N] [--qam q0,q1,..] [--k K] [--segments L] [--alpha A]\n"
                "               [--esn0 dB] [--group G] [--seed S] [--mmse] [--fill clamped|worst] [--gain G]\n"
-               "               [--watchdog N]\n");
+               "               [--watchdog N] [--max-cycles-per-vector C]\n");
   std::exit(2);
 }
 

@@ -14,7 +14,6 @@ namespace {
 constexpr int kResetCycles = 4;
 constexpr int kQueueLimit = 7;  // jobs outstanding, one below the queue depth
 constexpr int kDrainCycles = 200;
-constexpr double kTargetCycles = 45.0;
 constexpr double kOccupancyBudget = 90.0;
 
 // Rounds of --full-queue: a calibration with QUEUE reads at even or odd
@@ -829,11 +828,22 @@ void Bench::report(int phase) {
   std::printf("  all engines together: %.2f cycles per vector\n", overall);
   std::printf("  input: %ld beats taken, TREADY low in %ld cycles with a beat offered\n", beats_taken_,
               beats_refused_);
-  const bool met = average > 0.0 && average <= kTargetCycles;
-  std::printf("throughput: %.2f cycles per vector per engine against the target of %.0f: %s\n", average,
-              kTargetCycles, met ? "PASS" : "MISS");
+  const double limit = options_.max_cycles_per_vector;
+  if (limit >= 0.0) {
+    const bool met = average > 0.0 && average <= limit;
+    std::printf("throughput: %.2f cycles per vector per engine against the limit of %.1f: %s\n", average, limit,
+                met ? "PASS" : "MISS");
+    if (average <= 0.0) {
+      fail("no vector reached an engine, so the throughput is undefined");
+    } else if (!met) {
+      char text[96];
+      std::snprintf(text, sizeof text, "%.2f cycles per vector per engine, above the limit of %.1f", average, limit);
+      fail(text);
+    }
+  } else {
+    std::printf("throughput: %.2f cycles per vector per engine, no limit given\n", average);
+  }
   std::printf("group size %d: %.2f cycles per vector\n", options_.group, overall);
-  if (!met && options_.require_throughput) fail("throughput target missed");
 
   if (stats_.has_rob_max_latency) {
     std::printf("\nROB high-water mark: %u (ROB_HWM), largest dispatch-to-write latency %llu cycles\n", rob_hwm_,

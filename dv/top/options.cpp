@@ -15,9 +15,9 @@ namespace top {
                "               [--mmse] [--fill clamped|worst] [--backpressure P] [--gap N] [--gain G]\n"
                "               [--drop-tlast] [--spurious-tlast channel|sample] [--seq-gap] [--stale-group]\n"
                "               [--reset-mid] [--rank-deficient] [--all-fail] [--agree] [--noise-free]\n"
-               "               [--slow-group] [--full-queue] [--scribble-staging] [--require-throughput] [--require-full N] [--watchdog N]\n"
+               "               [--slow-group] [--full-queue] [--scribble-staging] [--require-full N] [--watchdog N]\n"
                "               [--require-stage-full N] [--require-overlap N] [--first-beat] [--refuse-rx N[/N..]]\n"
-               "               [--expect-build VALUE]\n"
+               "               [--expect-build VALUE] [--max-cycles-per-vector C]\n"
                "               [--dump FILE] [--first-write irq-enable] [--register-map FILE]\n"
                "               [--dl | --mix] [--tx N] [--cond C] [--dl-backpressure P] [--unit-symbols]\n"
                "               [--example-channel] [--min-sqnr DB] [--check-precoded] [--dump-dl FILE]\n"
@@ -187,8 +187,8 @@ bool parse_flag(Options& options, const std::string& flag, const std::function<s
     options.expect_build = std::strtol(value().c_str(), nullptr, 0);
   } else if (flag == "--scribble-staging") {
     options.scribble_staging = true;
-  } else if (flag == "--require-throughput") {
-    options.require_throughput = true;
+  } else if (flag == "--max-cycles-per-vector") {
+    options.max_cycles_per_vector = std::atof(value().c_str());
   } else if (flag == "--require-full") {
     options.require_full = std::atoi(value().c_str());
   } else if (flag == "--require-stage-full") {
@@ -243,6 +243,9 @@ void check_options(Options& options) {
   }
   if ((options.symbol_scale != 0.0 || options.min_rails != 0) && !options.dl && !options.mix) {
     usage("--symbol-scale and --min-rails need --dl or --mix");
+  }
+  if (options.max_cycles_per_vector >= 0.0 && (options.dl || !options.register_map.empty())) {
+    usage("--max-cycles-per-vector needs uplink groups, so it excludes --dl and --register-map");
   }
   if (options.symbol_scale < 0.0 || options.symbol_scale > 2.0) usage("--symbol-scale must lie in (0, 2]");
   if (options.min_rails < 0) usage("--min-rails must not be negative");

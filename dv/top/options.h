@@ -73,7 +73,7 @@ struct Options {
   bool check_precoded = false;
   std::string dump_dl;      // JSON lines of the downlink groups and output samples
 
-  bool require_throughput = false;
+  double max_cycles_per_vector = -1.0;  // average per engine, checked when not negative
   int require_full = 0;        // times the engines must reach their loop limit
   int require_stage_full = 0;  // times the engines must reach their stage limit
   int require_overlap = 0;  // groups that must start with older vectors on every engine
