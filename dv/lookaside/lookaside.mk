@@ -21,8 +21,9 @@ lookaside-memory-test: $(LA_OBJ)/axi_memory_test
 	@$<
 
 # Throughput run of the requirements through the DMA, with a memory read
-# latency of 100 cycles (222 ns at 450 MHz), outside the default test list
+# latency of 100 cycles (222 ns at 450 MHz), outside the default test list.
+# It fails above the cycles per vector per engine of the requirements.
 throughput-lookaside: $(BUILD)/pra_sim_lookaside
 	$(BUILD)/pra_sim_lookaside --variant lookaside --rx 64 --layers 4 --qam 64,64,64,64 --k 32 \
 	  --segments 16 --esn0 20 --group 16 --jobs 256 --ring 256 --seed 11 --mem-latency 100 \
-	  --bus-error none
+	  --bus-error none --max-cycles-per-vector 45

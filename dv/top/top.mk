@@ -57,10 +57,11 @@ $(eval $(call harness,pra_inline_reduced,rtl/pra_inline.f,dv/top/pra_sim.vlt,$(T
 sim: $(BUILD)/pra_sim
 sim-reduced: $(BUILD)/pra_sim_reduced
 
-# Throughput run of the requirements, outside the default test list
+# Throughput run of the requirements, outside the default test list, which
+# fails above their cycles per vector per engine
 throughput: $(BUILD)/pra_sim
 	$(BUILD)/pra_sim --variant inline --rx 64 --layers 4 --qam 64,64,64,64 --k 32 \
-	  --segments 16 --esn0 20 --vectors 4096 --seed 11
+	  --segments 16 --esn0 20 --vectors 4096 --seed 11 --max-cycles-per-vector 45
 
 # Precoder SQNR of the requirements, with their 45 dB as the pass mark
 precode-sqnr: $(BUILD)/pra_sim
