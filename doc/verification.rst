@@ -63,6 +63,12 @@ outputs and takes the rising edge.
 * After the last record the harness reads the counters, ``QUEUE``,
   ``STATUS`` and ``irq_o`` and compares them with values derived from the
   stimulus and the models.
+* Every uplink run prints the average cycles per vector per engine, taken
+  over the window from the first input beat to the last vector.
+  ``--max-cycles-per-vector C`` makes C its pass mark, and the run fails
+  when the average is above C or no vector reached an engine. The option
+  needs uplink groups, so it is refused with ``--dl`` and
+  ``--register-map``.
 
 Every run starts with a reset of 4 cycles. TREADY, PREADY and both TVALIDs
 must be low in reset and in the first cycle after it. The setup phase of an
@@ -74,8 +80,9 @@ batch, and a second batch of fresh jobs is checked in full, with sequence
 numbers and counters from 0.
 
 A run fails with exit code 1 on an assertion, a mismatch, a protocol or APB
-error, a missing record, a latency over either bound, a watchdog time
-without progress, or the cycle limit of 200,000 plus 400 per vector.
+error, a missing record, a latency over either bound, a missed pass mark,
+a watchdog time without progress, or the cycle limit of 200,000 plus 400
+per vector.
 Progress is an input beat, an APB transfer, an output beat or a completed
 vector. The watchdog is ``--watchdog`` when given, and otherwise the largest
 of 20,000 cycles and, over the vectors of the run, 11 times the vector time
@@ -142,10 +149,12 @@ Every cycle the harness checks the AXI4 master:
   its job, and ``RING_HEAD`` never past an unanswered status write;
 * no request in the 300 cycles after the ring drains.
 
-The latency bounds are checked as in the inline harness. At the end the
-counters, ``RING_HEAD``, the DMA counts, ``STATUS`` and ``irq_o`` are
-compared with values derived from the injected faults and the models. The
-watchdog is that of the inline harness plus the memory latency.
+The latency bounds and the throughput pass mark are checked as in the inline
+harness, with the throughput window running from the first AR to the last
+status write. At the end the counters, ``RING_HEAD``, the DMA counts,
+``STATUS`` and ``irq_o`` are compared with values derived from the injected
+faults and the models. The watchdog is that of the inline harness plus the
+memory latency.
 
 Initial state, seeds and limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -189,6 +198,15 @@ passes when the harness exits with 0. Unless its line says otherwise, a test
 runs 64 antennas, four 64-QAM layers, K = 32, 16 segments, alpha = 0.25, 20
 dB and groups of 16.
 
+The runs of the throughput and precoder targets are make targets outside
+the lists. ``make throughput`` and ``make throughput-lookaside`` run 4,096
+vectors at seed 11 with ``--max-cycles-per-vector 45``, and ``make
+precode-sqnr`` runs with ``--min-sqnr 45``. Each fails when its figure
+misses the target. In the inline list ``throughput_short`` holds 512
+vectors to the same throughput mark. The lookaside list has no run of the
+target case, because its tests stall the bus, inject errors or run a few
+jobs, so only ``make throughput-lookaside`` checks the mark through the DMA.
+
 Inline tests
 ~~~~~~~~~~~~
 
@@ -203,8 +221,10 @@ Test                            Drives                                          
                                                                                   flight (DR-01)
 ``group_size_1``                groups of one RE                                  rate and records at the smallest group (DR-08)
 ``group_size_4``                groups of four REs                                the same at four REs (DR-08)
-``throughput_short``            512 vectors                                       survivors, examined points and bank occupancy
-                                                                                  per stage (DR-06, DR-07)
+``throughput_short``            512 vectors with ``--max-cycles-per-vector 45``   survivors, examined points and bank occupancy
+                                                                                  per stage (DR-06, DR-07), and the throughput
+                                                                                  target over a window that includes the
+                                                                                  pipeline fill
 ``rob_full``                    ``m_axis_llr`` stalled in 95 % of cycles          every ROB slot reserved, dispatch held
 ``framing_missing_tlast``       groups of 8 with a missing TLAST                  the group still runs, ``CNT_FRAMING`` (DR-12)
 ``framing_tlast_channel``       an early TLAST in the channel part                the group dropped whole (DR-12)
