@@ -146,11 +146,10 @@ simulation").
 
 ## Known issues
 
-- `make throughput` and `make throughput-lookaside` print PASS or MISS against 45 cycles per vector per engine but do not fail on a miss, and no CI test checks the target, because that change was not finished.
-- `engine_bank_wait` does not check that a child waits for a bank held by an older vector, because no port or probe shows that wait.
+- `engine_bank_wait` does not check that a child waits for a bank held by an older vector, because no port or probe shows that wait (the other engine tests require their counts).
+- The CI test `throughput_short` reads 43.27 cycles per vector per engine over 512 vectors against the 45-cycle mark, so its margin is small.
 - The lookaside register block (`pra_csr` with the ring registers) has no layout.
 - The `pra_lookaside` figures are of 3dcf6a7 and the other rows of 3f74e44, and the summed cells and area take the unit runs of 3f74e44, which 3dcf6a7 does not change.
-- The unit testbench of the DMA does not draw descriptors with a misaligned `STATUS_ADDR`, and the DMA write proof does not cover the new strobe assertion; only the top-level tests `bad_status_address` and `bad_status_address_field` check the skip.
 - CI took 32.3 minutes on commit 3f74e44, over its half-hour aim, on a machine shared with synthesis runs (the mutants and the inline elaboration are the longest checks).
 - The requirements' `make pnr` build (reduced top, 6.3 million cells) has no layout, because 60,000 cells take 18 GB of the 23 GB here.
 - `make pnr` fails as a whole, because it refuses `pra_whiten_mac` and `pra_precode_apply` (black-box lanes).
