@@ -2107,22 +2107,9 @@ void Bench::report() {
                 count ? static_cast<double>(window) / count : 0.0);
   }
   const double per_engine = vectors ? static_cast<double>(window) * kEngines / vectors : 0.0;
-  const double limit = options_.stimulus.max_cycles_per_vector;
-  if (limit >= 0.0) {
-    const bool met = per_engine > 0.0 && per_engine <= limit;
-    std::printf("throughput: %.2f cycles per vector per engine over %ld vectors against the limit of %.1f: %s\n",
-                per_engine, vectors, limit, met ? "PASS" : "MISS");
-    if (per_engine <= 0.0) {
-      fail("no vector was written, so the throughput is undefined");
-    } else if (!met) {
-      char text[96];
-      std::snprintf(text, sizeof text, "%.2f cycles per vector per engine, above the limit of %.1f", per_engine, limit);
-      fail(text);
-    }
-  } else {
-    std::printf("throughput: %.2f cycles per vector per engine over %ld vectors, no limit given\n", per_engine,
-                vectors);
-  }
+  const std::string throughput_miss = top::throughput_verdict(
+      per_engine, " over " + std::to_string(vectors) + " vectors", options_.stimulus.max_cycles_per_vector);
+  if (!throughput_miss.empty()) fail(throughput_miss);
 
   std::printf("\nread bursts in flight: high-water mark %d in the harness, DMA_RD_HWM %u\n",
               memory_.read_high_water(), rd_hwm_register_);

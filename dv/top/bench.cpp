@@ -828,21 +828,8 @@ void Bench::report(int phase) {
   std::printf("  all engines together: %.2f cycles per vector\n", overall);
   std::printf("  input: %ld beats taken, TREADY low in %ld cycles with a beat offered\n", beats_taken_,
               beats_refused_);
-  const double limit = options_.max_cycles_per_vector;
-  if (limit >= 0.0) {
-    const bool met = average > 0.0 && average <= limit;
-    std::printf("throughput: %.2f cycles per vector per engine against the limit of %.1f: %s\n", average, limit,
-                met ? "PASS" : "MISS");
-    if (average <= 0.0) {
-      fail("no vector reached an engine, so the throughput is undefined");
-    } else if (!met) {
-      char text[96];
-      std::snprintf(text, sizeof text, "%.2f cycles per vector per engine, above the limit of %.1f", average, limit);
-      fail(text);
-    }
-  } else {
-    std::printf("throughput: %.2f cycles per vector per engine, no limit given\n", average);
-  }
+  const std::string throughput_miss = throughput_verdict(average, "", options_.max_cycles_per_vector);
+  if (!throughput_miss.empty()) fail(throughput_miss);
   std::printf("group size %d: %.2f cycles per vector\n", options_.group, overall);
 
   if (stats_.has_rob_max_latency) {

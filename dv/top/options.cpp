@@ -286,6 +286,21 @@ void check_options(Options& options) {
   }
 }
 
+std::string throughput_verdict(double per_engine, const std::string& over, double limit) {
+  if (limit < 0.0) {
+    std::printf("throughput: %.2f cycles per vector per engine%s, no limit given\n", per_engine, over.c_str());
+    return "";
+  }
+  const bool met = per_engine > 0.0 && per_engine <= limit;
+  std::printf("throughput: %.2f cycles per vector per engine%s against the limit of %.1f: %s\n", per_engine,
+              over.c_str(), limit, met ? "PASS" : "MISS");
+  if (per_engine <= 0.0) return "no vector was counted, so the throughput is undefined";
+  if (met) return "";
+  char text[96];
+  std::snprintf(text, sizeof text, "%.2f cycles per vector per engine, above the limit of %.1f", per_engine, limit);
+  return text;
+}
+
 Options parse_options(int argc, char** argv) {
   Options options;
   for (int index = 1; index < argc; ++index) {

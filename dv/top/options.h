@@ -99,6 +99,10 @@ bool parse_flag(Options& options, const std::string& flag, const std::function<s
 // Applies the defaults of the directed cases and checks the ranges
 void check_options(Options& options);
 
+// Prints the throughput verdict against --max-cycles-per-vector and returns
+// the failure text, empty when the figure meets the limit or none is given.
+std::string throughput_verdict(double per_engine, const std::string& over, double limit);
+
 [[noreturn]] void usage(const std::string& message);
 
 const char* scenario_name(Scenario scenario);
