@@ -194,12 +194,13 @@ The descriptor reads of later jobs and the data reads of the next job
 overlap with the LLR writes of earlier jobs, so we expect no gap between
 groups while the ring holds work.
 
-``make throughput-lookaside`` (4,096 vectors in 256 descriptors, memory
-latency of 100 cycles, seed 11) gives 39.27 cycles per vector per engine
-against the target of 45, with no LLR mismatch. The inline build gives 39.02
-on the same case (``make throughput``), where the group pipeline sets the
-rate, and the lookaside window also holds the first reads and the last
-status write.
+``make throughput-lookaside`` runs 4,096 vectors in 256 descriptors with a
+memory latency of 100 cycles (seed 11) and fails above 45 cycles per vector
+per engine or on any LLR mismatch. Its figure and that of ``make
+throughput`` on the same case are in the README's measured results. The
+lookaside figure is a little higher, because the group pipeline sets the
+rate in both builds and the lookaside window also holds the first reads and
+the last status write.
 
 Ports
 -----

@@ -270,8 +270,8 @@ Test                            Drives                                          
 ``mixed_eight_four``            eight and four layers, 40 % backpressure          the loop limit reached 20 times or more
 ``overtake_five_layers``        four QPSK layers at K = 1 and five 256-QAM        later vectors entering ahead (ER-01)
                                 layers at K = 64 by turns
-``engine_bank_wait``            K = 2 and K = 64 by turns                         children waiting for a bank held by an older
-                                                                                  vector
+``engine_bank_wait``            K = 2 and K = 64, alpha 0.25 and 1 by turns,      records and counters only, not the bank wait
+                                20 % backpressure                                 (known issues)
 ``engine_eight_four_long``      2,048 vectors of eight, four and four layers      the loop limit reached 200 times or more
 ``engine_limits_long``          2,048 vectors, one eight-layer group to five of   loop and stage limits each reached 200 times
                                 four                                              or more
