@@ -302,14 +302,13 @@ equals ``RING_TAIL``, so firmware keeps at most ``RING_SIZE`` - 1
 descriptors outstanding. A descriptor's job gets the sequence number of its
 ring index modulo 16.
 
-The DMA fetches descriptors ahead of the job that is running. A descriptor
-is in flight from the cycle its fetch starts until it retires, which is when
-its status write has its B response, or for a descriptor skipped after a
-read error or refused for its ``STATUS_ADDR``, when every descriptor ahead of
-it has retired. At most 8 are in
-flight, so their sequence numbers are distinct. Descriptors retire, and
-``RING_HEAD`` advances, in ring order. The LLR writes of a descriptor can be
-issued before the status write of the one ahead of it.
+The DMA fetches descriptors ahead of the job that is running. A descriptor is
+in flight from the cycle its fetch starts until it retires, which is when its
+status write has its B response, or for a descriptor skipped after a read
+error or refused for its ``STATUS_ADDR``, when every descriptor ahead of it
+has retired. At most 8 are in flight, so their sequence numbers are distinct.
+Descriptors retire, and ``RING_HEAD`` advances, in ring order. The LLR writes
+of a descriptor can be issued before the status write of the one ahead of it.
 
 The ring registers are read by the DMA in every cycle, and a write takes
 effect in the cycle after its access phase. After reset, firmware writes
@@ -436,15 +435,14 @@ A group of n_layers layers and g REs on n_rx antennas therefore reads
 n_layers * ceil(n_rx / 32) * 128 bytes from ``H_ADDR`` and
 g * ceil(n_rx / 32) * 128 bytes from ``Y_ADDR``.
 
-Every fetched descriptor passes the field check of a pushed job (causes 1 to
-9 of the register note, so a downlink descriptor is refused with cause 9)
-and an alignment check of its four addresses (cause 11). A descriptor that
-fails is not run: no data read is issued and only its status word is
-written. A descriptor whose ``STATUS_ADDR`` is not aligned gets no write
-at all. It retires as a skipped descriptor does and counts in
-``CNT_DESC_ERROR`` only. When a field and an address both fail, the field
-cause is reported. A K of 0 or a group size of 0 can therefore never reach an engine
-or a context.
+Every fetched descriptor passes the field check of a pushed job (causes 1 to 9
+of the register note, so a downlink descriptor is refused with cause 9) and an
+alignment check of its four addresses (cause 11). A descriptor that fails is
+not run: no data read is issued and only its status word is written. A
+descriptor whose ``STATUS_ADDR`` is not aligned gets no write at all. It
+retires as a skipped descriptor does and counts in ``CNT_DESC_ERROR`` only.
+When a field and an address both fail, the field cause is reported. A K of 0
+or a group size of 0 can therefore never reach an engine or a context.
 
 The DMA reads with INCR bursts of at most 256 bytes (AWSIZE and ARSIZE of 64
 bytes) that never cross a 4 KB boundary, all on ARID 0 and AWID 0. It
@@ -466,11 +464,11 @@ the memory must return R and B in request order with RLAST on beat
 ARLEN + 1. Bit 1 of RRESP and BRESP marks an error, and EXOKAY is taken as
 OKAY.
 
-The LLR record of RE r is written as one 64-byte beat (a burst of length 1)
-at ``LLR_ADDR`` + 64 r, with LLR n of the record in byte n and WSTRB set on
-bytes 0 to bits - 1 only. Records are written in RE order. After the last
-record of a job has its B response, the DMA writes the 32-bit status word at
-an aligned ``STATUS_ADDR`` with WSTRB 0xF, waits for its B response and then advances
+The LLR record of RE r is written as one 64-byte beat (a burst of length 1) at
+``LLR_ADDR`` + 64 r, with LLR n of the record in byte n and WSTRB set on bytes
+0 to bits - 1 only. Records are written in RE order. After the last record of
+a job has its B response, the DMA writes the 32-bit status word at an aligned
+``STATUS_ADDR`` with WSTRB 0xF, waits for its B response and then advances
 ``RING_HEAD``.
 
 .. list-table::
@@ -564,9 +562,10 @@ The outcome of an error depends only on where it falls in the job's data:
   issued, and the records that the core still produces for it are dropped.
   ``RECORDS`` counts the job's LLR writes that had an OKAY response, including
   writes issued before the error response arrived.
-* Each aborted job, each descriptor skipped after a read error and each
-  status write with an error response counts one in ``CNT_BUS_ERROR``. Further error responses on
-  the reads and LLR writes of a job that is already aborted are not counted.
+* Each aborted job, each descriptor skipped after a read error and each status
+  write with an error response counts one in ``CNT_BUS_ERROR``. Further error
+  responses on the reads and LLR writes of a job that is already aborted are
+  not counted.
 * The status write of an aborted job is treated as any other status write.
   An error response on it counts one more in ``CNT_BUS_ERROR`` and sets
   ``STATUS.BUS_ERROR`` with the timing given above, so when firmware has

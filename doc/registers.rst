@@ -121,8 +121,9 @@ build all three read 0.
 ``CNT_DESC_DONE`` counts descriptors whose status write has had its B
 response, whatever the response, and ``CNT_DESC_ERROR`` those among them with
 a nonzero ``CAUSE`` or with ``BUS_ERROR`` set, as well as descriptors skipped
-after a read error and descriptors refused for their ``STATUS_ADDR``. Both count when the descriptor retires, as given in the
-interface note (Lookaside bus errors).
+after a read error and descriptors refused for their ``STATUS_ADDR``. Both
+count when the descriptor retires, as given in the interface note (Lookaside
+bus errors).
 
 Jobs
 ----

@@ -71,8 +71,9 @@ can be waiting for buffer space that only the core frees.
 
 R beats come back in AR order on the one ID, so a FIFO of 64 entries records
 for each burst whether it is a descriptor read and its slot. RREADY is low
-until edge E of the interface note (Reset) and high after it. A data beat is written into the buffer
-with its slot tag, a descriptor beat goes to the fetch unit.
+until edge E of the interface note (Reset) and high after it. A data beat is
+written into the buffer with its slot tag, a descriptor beat goes to the fetch
+unit.
 
 The pair unit reads the buffer one 512-bit word per cycle. A low half goes
 into a register and the high half completes a 1024-bit beat in the output

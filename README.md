@@ -137,12 +137,12 @@ ideal clock and ideal ports.
 
 Seven blocks pass every layout check (`make pnr UNIT=...`, layout note,
 "Results"): `pra_egress`, `pra_asort`, `pra_psk` and `pra_precode_lane` on
-commit 0a0985c, `pra_gram_lane` on cebadf3, and `pra_csr` in the inline configuration and
-`pra_whiten_lane` on the release commit 3f74e44, with at least +45.9 ps of
-setup and +9.8 ps of hold. Every unit netlist of the release RTL but
-`pra_chol_matrix` passes `make gls`, and every unit has passed `make gls-top`,
-with the limits given under the known issues (verification note, "Gate-level
-simulation").
+commit 0a0985c, `pra_gram_lane` on cebadf3, and `pra_csr` in the inline
+configuration and `pra_whiten_lane` on the release commit 3f74e44, with at
+least +45.9 ps of setup and +9.8 ps of hold. Every unit netlist of the release
+RTL but `pra_chol_matrix` passes `make gls`, and every unit has passed
+`make gls-top`, with the limits given under the known issues (verification
+note, "Gate-level simulation").
 
 ## Known issues
 
